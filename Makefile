@@ -1,0 +1,44 @@
+# Tongatapu-DSP build and test entry points
+
+NS ?= 8
+SEED ?= 1
+JOBS ?= $(shell nproc)
+BUILD := build
+PYTHON ?= python3
+
+RTL_F := rtl/tg_top.f
+MACROS := dv/macros/fakeregfile_32x46.v dv/macros/fakeram7_256x32.v
+SVA_F := dv/sva/sva.f
+
+VERILATOR ?= verilator
+VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
+	-Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique \
+	-CFLAGS "-O1 -std=c++17" -Idv/model -Idv/tb
+
+UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
+
+.PHONY: all lint test elab clean $(addprefix unit-,$(UNITS))
+
+all: lint test elab
+
+-include tools/tools.mk
+-include dv/tests.mk
+
+# Unit testbenches: dv/units/<unit>/tb.cpp drives tg_<unit> directly.
+# An optional dv/units/<unit>/gen.py writes stimulus and references into the build folder first.
+define unit_rule
+$(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/units/$(1)/*.cpp dv/units/$(1)/*.h dv/model/*.h dv/model/*.cpp dv/tb/*.h)
+	$$(VERILATOR) $$(VFLAGS) -GNS=$$(NS) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
+		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \
+		$$(wildcard dv/units/$(1)/*.sv) dv/units/$(1)/tb.cpp $$(wildcard dv/model/*.cpp) > $$(@D).log 2>&1 \
+		|| (tail -40 $$(@D).log; exit 1)
+
+unit-$(1): $(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1)
+	@if [ -f dv/units/$(1)/gen.py ]; then $$(PYTHON) dv/units/$(1)/gen.py --ns $$(NS) --seed $$(SEED) --out $(BUILD)/unit_$(1)_ns$$(NS); fi
+	cd $(BUILD)/unit_$(1)_ns$$(NS) && ./Vtg_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) +ns=$$(NS) $$(ARGS)
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+
+clean:
+	rm -rf $(BUILD)
