@@ -14,7 +14,7 @@ VERILATOR ?= verilator
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique \
-	-CFLAGS "-O1 -std=c++17" -Idv/model -Idv/tb
+	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/mcheck -I$(CURDIR)/sw"
 
 UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
 
@@ -39,6 +39,19 @@ unit-$(1): $(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1)
 	cd $(BUILD)/unit_$(1)_ns$$(NS) && ./Vtg_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) +ns=$$(NS) $$(ARGS)
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+
+# Model checks: dv/mcheck/<unit>.cpp runs tg_<unit> beside its bit-true model from dv/model/
+define mcheck_rule
+$(BUILD)/mcheck_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/mcheck/$(1).cpp dv/mcheck/*.h dv/model/*.h dv/model/*.cpp)
+	$$(VERILATOR) $$(VFLAGS) -GNS=$$(NS) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
+		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \
+		dv/mcheck/$(1).cpp $$(wildcard dv/model/*.cpp) > $$(@D).log 2>&1 \
+		|| (tail -40 $$(@D).log; exit 1)
+
+mcheck-$(1): $(BUILD)/mcheck_$(1)_ns$$(NS)/Vtg_$(1)
+	cd $(BUILD)/mcheck_$(1)_ns$$(NS) && ./Vtg_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) +ns=$$(NS) $$(ARGS)
+endef
+$(foreach u,$(UNITS),$(eval $(call mcheck_rule,$(u))))
 
 clean:
 	rm -rf $(BUILD)
