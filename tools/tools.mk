@@ -1,0 +1,40 @@
+# Commands of the team's synthesis, simulator and equivalence tools
+
+GATESYN ?= gatesyn
+POPPY ?= poppy
+ELAB_NS := 8 128
+ELAB_BOXES := --blackbox tg_clock_gate --blackbox fakeregfile_32x46 --blackbox fakeram7_256x32
+
+.PHONY: elab
+
+# Elaboration check: no latch outside the clock-gate wrapper, no combinational loop,
+# no undriven or multiply driven net
+elab:
+	@for ns in $(ELAB_NS); do \
+		echo "elab NS=$$ns"; \
+		$(GATESYN) lint --top tg_top --rules chip --no-latches $(ELAB_BOXES) -G NS=$$ns \
+			-f $(RTL_F) $(MACROS) || exit 1; \
+	done
+
+# Full-size synthesis and timing at the slow corner
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_NS ?= 128
+SYNTH_DIR := $(BUILD)/synth_ns$(SYNTH_NS)
+SYNTH_LIBS := \
+	$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB)/fakeregfile_32x46.lib \
+	$(ASAP7_LIB)/fakeram7_256x32.lib
+
+.PHONY: synth
+
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(GATESYN) --top tg_top $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc \
+		--same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+		-G NS=$(SYNTH_NS) -f $(RTL_F) -o $(SYNTH_DIR)/tg_top.v 2>&1 | tee $(SYNTH_DIR)/synth.log
+	grep -q "FLOW-040" $(SYNTH_DIR)/synth.log
