@@ -22,8 +22,21 @@ UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
 
 all: lint test elab
 
--include tools/tools.mk
+include tools/tools.mk
 -include dv/tests.mk
+
+# Lint: every shipped build, both tools, no warning left
+LINT_NS := 8 128
+
+lint:
+	@for ns in $(LINT_NS); do \
+		echo "lint NS=$$ns"; \
+		$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(MACROS) --top-module tg_top -GNS=$$ns || exit 1; \
+		slang --quiet -Weverything -Wno-unused-but-set-variable --error-limit=0 -f $(RTL_F) $(MACROS) --top tg_top -G NS=$$ns || exit 1; \
+	done
+
+test:
+	$(PYTHON) dv/regress.py
 
 # Unit testbenches: dv/units/<unit>/tb.cpp drives tg_<unit> directly.
 # An optional dv/units/<unit>/gen.py writes stimulus and references into the build folder first.

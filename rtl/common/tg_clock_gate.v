@@ -1,10 +1,21 @@
-// Integrated clock gate wrapper. Synthesis maps this module to the library's gating cell.
+// Integrated clock gate wrapper. Synthesis gets the library's gating cell, simulation a latch model.
 module tg_clock_gate (
     input  wire clk,
     input  wire en,
     input  wire test_en,
     output wire gclk
 );
+
+`ifdef SYNTHESIS
+
+  ICGx2_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
+
+`else
 
   reg en_latch;
 
@@ -18,5 +29,7 @@ module tg_clock_gate (
   /* verilator lint_on LATCH */
 
   assign gclk = clk & en_latch;
+
+`endif
 
 endmodule

@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Run the regression list, compare against the known-issues list and print a summary."""
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append([field.strip() for field in line.split("|")])
+    return rows
+
+
+def run_group(tests, log_dir, timeout):
+    results = []
+    for name, target in tests:
+        log_path = os.path.join(log_dir, name + ".log")
+        start = time.time()
+        try:
+            with open(log_path, "w") as log:
+                proc = subprocess.run(["make", "--no-print-directory"] + target.split(),
+                                      cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=timeout)
+            status = "pass" if proc.returncode == 0 else "fail"
+        except subprocess.TimeoutExpired:
+            status = "timeout"
+        results.append((name, status, time.time() - start, log_path))
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "regress.list"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.list"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+
+    tests = read_table(args.list)
+    known = {row[0]: row[1] if len(row) > 1 else "" for row in read_table(args.known)}
+    if args.only:
+        tests = [row for row in tests if args.only in row[0]]
+    if not tests:
+        print("no tests selected")
+        return 1
+
+    # Tests that share a build folder run one after another
+    groups = {}
+    for name, target in tests:
+        key = " ".join(word for word in target.split() if not word.startswith(("SEED=", "ARGS=", "TEST=", "+")))
+        groups.setdefault(key, []).append((name, target))
+
+    log_dir = os.path.join(ROOT, "build", "regress")
+    os.makedirs(log_dir, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for group_results in pool.map(lambda group: run_group(group, log_dir, args.timeout), groups.values()):
+            results.extend(group_results)
+
+    passed = failed = known_failed = 0
+    for name, status, seconds, log_path in sorted(results):
+        if status == "pass":
+            passed += 1
+            note = "  (listed as a known issue, now passes)" if name in known else ""
+            print(f"PASS  {name:32s} {seconds:7.1f} s{note}")
+        elif name in known:
+            known_failed += 1
+            print(f"KNOWN {name:32s} {seconds:7.1f} s  {status}: {known[name]}")
+        else:
+            failed += 1
+            print(f"FAIL  {name:32s} {seconds:7.1f} s  {status}, log {os.path.relpath(log_path, ROOT)}")
+            with open(log_path) as log:
+                tail = log.readlines()[-15:]
+            sys.stdout.write("".join("      " + line for line in tail))
+
+    print(f"known issues failing: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
