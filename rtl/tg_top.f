@@ -1,4 +1,17 @@
 +incdir+rtl/include
++libext+.v
+-y rtl/common
+-y rtl/ingress
+-y rtl/cdc
+-y rtl/tr
+-y rtl/mimo
+-y rtl/srcmon
+-y rtl/foe
+-y rtl/cpr
+-y rtl/frm
+-y rtl/demap
+-y rtl/seq
+-y rtl/csr
 rtl/common/tg_clock_gate.v
 rtl/common/tg_ram_1r1w.v
 rtl/common/tg_ram_sp.v
