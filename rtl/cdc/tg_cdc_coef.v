@@ -1,0 +1,104 @@
+`include "tg_defs.vh"
+
+// Two banks of CD coefficients with parity, kept in flops next to the
+// multipliers. Writes and reads from the register block use the inactive
+// bank. The datapath reads one lane slice per block cycle from the bank that
+// the block took at its boundary. The bank state sits on the hard reset only.
+module tg_cdc_coef #(
+    parameter NS = 8
+) (
+    input  wire                           clk,
+    input  wire                           csr_rst_n,
+    input  wire [     `TG_CIDX_W(NS)-1:0] coef_addr,
+    input  wire                           coef_wr_en,
+    input  wire [         `TG_COEF_W-1:0] coef_wr_data,
+    output reg  [         `TG_COEF_W-1:0] coef_rd_data,
+    input  wire                           swap_req,
+    output wire                           swap_pending,
+    output wire                           active_bank,
+    input  wire                           read_valid,
+    input  wire [                    1:0] read_cyc,
+    output reg  [2*NS*(`TG_COEF_W+1)-1:0] read_data
+);
+  localparam N = 8 * NS;
+  localparam P = 2 * NS;
+  localparam LOG_P = $clog2(P);
+  localparam IDX_W = $clog2(N);
+  localparam STAGES = (LOG_P + 1) / 2;
+  localparam ENTRY_W = `TG_COEF_W + 1;
+
+  // Natural bin K sits at c*P + p with c = K mod 4 and p the digit reversal
+  // of K/4, using the digits of the in-cycle stages.
+  function [IDX_W-1:0] storage_position;
+    input [IDX_W-1:0] bin;
+    integer stage;
+    integer digit_w;
+    integer bit_index;
+    reg [LOG_P-1:0] lane_bits;
+    begin
+      lane_bits = {LOG_P{1'b0}};
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin
+        digit_w = (stage == STAGES - 1 && (LOG_P % 2) == 1) ? 1 : 2;
+        for (bit_index = 0; bit_index < digit_w; bit_index = bit_index + 1) begin
+          lane_bits[LOG_P-2*stage-digit_w+bit_index] = bin[2+2*stage+bit_index];
+        end
+      end
+      storage_position = {bin[1:0], lane_bits};
+    end
+  endfunction
+
+  // public so the testbench can corrupt a stored bit
+  reg [ENTRY_W-1:0] bank0_reg[0:N-1]  /*verilator public_flat_rw*/;
+  reg [ENTRY_W-1:0] bank1_reg[0:N-1]  /*verilator public_flat_rw*/;
+  reg active_reg;
+  reg pending_reg;
+
+  wire [IDX_W-1:0] position = storage_position(coef_addr);
+  wire [ENTRY_W-1:0] write_entry = {^coef_wr_data, coef_wr_data};
+  wire boundary = read_valid && read_cyc == 2'd0;
+
+  // bank state
+  always @(posedge clk) begin
+    if (!csr_rst_n) begin
+      active_reg  <= 1'b0;
+      pending_reg <= 1'b0;
+    end else if (boundary && pending_reg) begin
+      active_reg  <= ~active_reg;
+      pending_reg <= 1'b0;
+    end else if (swap_req) begin
+      pending_reg <= 1'b1;
+    end
+  end
+
+  assign swap_pending = pending_reg;
+  assign active_bank  = active_reg;
+
+  // register-block port
+  always @(posedge clk) begin
+    if (csr_rst_n && coef_wr_en) begin
+      if (active_reg) bank0_reg[position] <= write_entry;
+      else bank1_reg[position] <= write_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (active_reg) coef_rd_data <= bank0_reg[position][`TG_COEF_W-1:0];
+    else coef_rd_data <= bank1_reg[position][`TG_COEF_W-1:0];
+  end
+
+  // datapath read, bank taken at the boundary
+  wire read_bank = (read_cyc == 2'd0) ? (active_reg ^ pending_reg) : active_reg;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < P; lane = lane + 1) begin : g_lane
+      localparam [LOG_P-1:0] LANE = lane;
+      wire [IDX_W-1:0] slot = {read_cyc, LANE};
+      always @(posedge clk) begin
+        if (read_bank) read_data[lane*ENTRY_W+:ENTRY_W] <= bank1_reg[slot];
+        else read_data[lane*ENTRY_W+:ENTRY_W] <= bank0_reg[slot];
+      end
+    end
+  endgenerate
+
+endmodule
