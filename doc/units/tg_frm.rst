@@ -1,0 +1,284 @@
+tg_frm
+======
+
+tg_frm finds the superframe of each polarization, resolves the X/Y swap and the conjugation,
+aligns every block to lane 0, removes the quadrant ambiguity that the phase estimator leaves and
+hands tg_demap one aligned block per polarization and vector. It looks for the training header
+with differential hard decisions, which neither the carrier phase nor the quadrant can disturb.
+Each polarization is hunted on its own, with its own lane offset, because the two equalizer
+outputs can leave a whole symbol apart (a one-symbol DGD along the X/Y axes keeps both main taps
+at the center). Once both headers are found one superframe apart often enough, the frame is
+locked and every pilot corrects the quadrant of the data around it.
+
+The framing itself is described in :doc:`/framing`. This page uses
+its quadrant numbering ``q = {b1, b0 ^ b1}`` and ``NSYM = NS/2``.
+
+Ports
+-----
+
+================== ===== =============== ==================================================
+Port               Dir   Width           Meaning
+================== ===== =============== ==================================================
+in_valid           in    1               input vector present (a bubble otherwise)
+in_suspect         in    1               in-band suspect flag of the input vector
+in_x_data          in    NSYM x 24       X symbols from tg_cpr, lane 0 oldest
+in_y_data          in    NSYM x 24       Y symbols from tg_cpr
+cfg_mode           in    1               modulation (not used, the known symbols are QPSK)
+cfg_hunt_thresh    in    8               match count for a hit
+cfg_lock_hits      in    4               hits needed for lock (0 acts as 1)
+cfg_loss_misses    in    4               consecutive misses for loss (0 acts as 1)
+seq_hunt_en        in    1               level, hunting and tracking allowed
+out_valid          out   1               aligned block present
+out_suspect        out   1               block suspect (in-band or slip)
+out_header         out   1               block 0 (training header)
+out_last           out   1               block 63
+out_x_data         out   NSYM x 24       X block, lane 0 is the pilot or header symbol 0
+out_y_data         out   NSYM x 24       Y block
+out_x_ref          out   NSYM x 2        known X symbols, bits ``[2i +: 2] = {b1, b0}``
+out_y_ref          out   NSYM x 2        known Y symbols
+frm_lock           out   1               frame locked
+slip               out   1               one-cycle pulse with a block that saw a slip
+frm_hypothesis     out   2               ``{swap, conj}`` of the current lock
+pilot_valid        out   1               pilot lanes below are valid (equal to frm_lock)
+pilot_lane_x       out   log2(NSYM)      input lane that holds the X block start
+pilot_lane_y       out   log2(NSYM)      input lane that holds the Y block start
+================== ===== =============== ==================================================
+
+``out_x_ref`` holds every lane of a header block and lane 0 of a data block. Its other lanes are
+zero. The X output always carries the polarization that matched the X seed, so ``out_x_ref``
+comes from the X sequence whatever the swap.
+
+Stepping
+--------
+
+tg_frm has no feedback loop into the datapath, but all of its registers advance only on a valid
+input vector, so its output sequence does not depend on where bubbles fall. In what follows
+"vector ``t``" is the ``t``-th valid input vector after reset and "step ``t``" is the clock edge
+that takes it in. ``out_valid`` and ``slip`` are set for one cycle after a step and are low in
+every other cycle. A free-running slot counter ``slot(t) = t mod 64`` numbers the steps.
+
+The received symbol ``n`` of a polarization is lane ``n mod NSYM`` of vector ``floor(n/NSYM)``.
+
+Header hunt
+-----------
+
+Every symbol ``r = I + jQ`` is reduced to its quadrant ``q(r) = {sq, si ^ sq}`` with
+``si = (I < 0)`` and ``sq = (Q < 0)``. The differential quadrant is
+``d[n] = (q(r[n]) - q(r[n-1])) mod 4``. For seed ``k`` (0 for X, 1 for Y) the known sequence
+``K_k`` is the header followed by the pilot of block 1, ``NSYM+1`` symbols, and its differences
+are ``h_k[m] = (q(K_k[m]) - q(K_k[m-1])) mod 4`` for ``m = 1..NSYM``.
+
+For vector ``t`` the hunter of each input polarization computes, for every lane offset
+``o = 0..NSYM-1``, seed ``k`` and conjugation ``c``, the count
+
+.. code-block:: text
+
+   C(t, o, k, c) = sum over m = 1..NSYM of [ d[(t-1)*NSYM + o + m] == (c ? -h_k[m] : h_k[m]) mod 4 ]
+
+This tests a header that starts at lane ``o`` of vector ``t-1``. Every symbol it needs, the pilot
+of block 1 included, lies in vectors ``t-1`` and ``t``. The largest count is ``NSYM`` (64 at
+``NS = 128``, 4 at ``NS = 8``). After reset the hunter takes the symbols before the first vector
+as quadrant 0. The pilot term matters at small sizes: at ``NS = 8`` the X header is four equal
+symbols and pilot 1 is equal to them too, and without it the header would match one symbol late
+in every superframe.
+
+The triple ``(o, k, c)`` is a hit when ``C >= cfg_hunt_thresh``. For each ``(o, k)`` the hunter
+forms a two-bit conjugation mask ``M(o, k) = {hit(c=1), hit(c=0)}``. Conjugation is kept as a
+mask until the pair is checked, because a header can be its own conjugate (again the X header at
+``NS = 8``).
+
+Hunt table
+~~~~~~~~~~
+
+Each polarization keeps a table of 64 entries, one per slot, with fields ``o``, ``k``, a
+conjugation mask ``cm`` and a count ``n`` (0 to 15, 0 means empty). While the frame is not
+locked, the decision of vector ``t`` updates the entry ``E`` at ``slot(t)`` as follows.
+
+#. If ``E.n > 0`` and ``M(E.o, E.k) & E.cm`` is not zero, the same header was seen one
+   superframe ago. ``E.cm`` becomes ``E.cm & M(E.o, E.k)`` and ``E.n`` grows by one (saturating
+   at 15).
+#. Otherwise, if any ``M(o, k)`` is not zero, the first one in the order
+   ``(0,0), (0,1), (1,0), (1,1), ...`` (offset first, then seed) replaces the entry with
+   ``n = 1``.
+#. Otherwise ``E.n`` becomes 0.
+
+The tables are cleared (every ``n`` set to 0) by reset, while ``seq_hunt_en`` is low and on frame
+loss. They are not updated while the frame is locked.
+
+Lock
+~~~~
+
+Let ``LH = max(cfg_lock_hits, 1)``. After the table update of vector ``t`` the lock logic looks at
+the updated entries ``X0``, ``Y0`` of ``slot(t)`` and the stored entries ``X1``, ``Y1`` of
+``slot(t) - 1``. Two entries form a pair when both have ``n >= LH``, their seeds differ and their
+masks share a bit. The pairs are tried in this order, and the first one that qualifies locks the
+frame:
+
+========== ========= ========= ============================
+Pair       ``e_x``   ``e_y``   Meaning
+========== ========= ========= ============================
+X0, Y0     0         0         headers in the same vector
+X0, Y1     0         1         Y header one vector earlier
+X1, Y0     1         0         X header one vector earlier
+========== ========= ========= ============================
+
+The lock stores the offsets ``o_x``, ``o_y`` of the pair, ``swap = k`` of the X entry,
+``conj = 0`` if bit 0 of the shared mask is set and 1 otherwise, the extra delays ``e_x``, ``e_y``
+and the reference slot ``s_a = slot(t)``.
+
+========== ==================================================================
+Hypothesis Found
+========== ==================================================================
+straight   input X matches seed X, input Y matches seed Y (``swap = 0``)
+swapped    input X matches seed Y (``swap = 1``)
+plain      differences match ``h_k`` (``conj = 0``)
+conjugated differences match ``-h_k`` (``conj = 1``)
+========== ==================================================================
+
+In lock each input polarization ``P`` checks its own header at slot ``s_a - e_P``: the check is a
+hit when ``C(t, o_P, k_P, conj) >= cfg_hunt_thresh``, with ``k_x = swap`` and ``k_y = 1 - swap``.
+A miss adds one to the miss counter of ``P`` and a hit clears it. When either counter reaches
+``max(cfg_loss_misses, 1)`` the frame is lost: ``frm_lock`` falls, the counters and the tables are
+cleared and the hunt starts again. ``seq_hunt_en`` low clears the lock state, ``frm_hypothesis``
+and the pilot lanes included, and keeps the tables empty.
+
+The hunt runs as a pipeline, so the decision of vector ``t`` is taken at step ``t+3``. ``frm_lock``
+rises in the cycle after step ``t+3`` when vector ``t`` completes the lock, and it falls in the
+cycle after the step that decides the last miss. No decision is taken in the first three steps
+after reset.
+
+At ``NS = 8`` the X header is four equal symbols, so a data symbol of the same quadrant just before
+it also matches one symbol early (with probability 1/4 per superframe). A lock on that position
+is lost again after ``cfg_loss_misses`` superframes, and ``cfg_lock_hits`` of 3 or more makes it
+rare. At ``NS = 128`` the header has no such near match.
+
+Alignment
+---------
+
+The later of the two header slots is the reference slot ``s_a``. If ``(s_y - s_x) mod 64 = 1`` it
+is ``s_y`` and input X is delayed by one extra vector (``e_x = 1``). If it is 63, it is ``s_x`` and
+``e_y = 1``. If it is 0, neither is delayed. At step ``t`` the aligner builds, for each input
+polarization ``P``, the block whose lane ``i`` is received symbol ``(t - 1 - e_P)*NSYM + o_P + i``.
+The block index is ``j(t) = (slot(t) - s_a) mod 64``, so block 0 is the header of both
+polarizations. The aligner uses the lock state left by the previous step, and vector ``t`` is
+the newest vector it needs for the later polarization.
+
+The output X block is the aligned input polarization with ``k = 0`` and the output Y block the
+one with ``k = 1``. If ``conj = 1`` both have Q negated. Negation here and in the rotations below
+saturates, so -2048 becomes +2047.
+
+``pilot_lane_x = o_x`` and ``pilot_lane_y = o_y`` refer to the input polarizations of tg_frm (and
+so of tg_foe, which has no swap). Every input vector holds exactly one block start per
+polarization, at that lane. ``pilot_valid`` equals ``frm_lock``.
+
+Quadrant correction and slips
+-----------------------------
+
+Lane 0 of aligned block ``j`` is a known symbol ``R_j`` (header symbol 0 for ``j = 0``, the pilot
+of block ``j`` otherwise). Its quadrant offset is ``u_j = (q(lane 0) - q(R_j)) mod 4`` per output
+polarization. The block is rotated by ``u`` with ``r * j^(-u)``:
+
+==== ===================
+u    rotated (I, Q)
+==== ===================
+0    ``(I, Q)``
+1    ``(Q, -I)``
+2    ``(-I, -Q)``
+3    ``(-Q, I)``
+==== ===================
+
+A block is held for one step until the next block, whose lane 0 closes it. For a data block ``j``
+(1 to 63) both polarizations compare ``u_j`` with ``u_(j+1)``, where ``u_64`` is the offset of the
+next header's symbol 0. If they agree, the block leaves rotated by ``u_j``. If they differ, a
+slip happened inside the block: the block leaves rotated by its own ``u_j``, ``out_suspect`` is set
+and ``slip`` pulses. The next block is rotated by its own pilot, so the new quadrant applies from
+there on and a quarter-turn step is corrected within two blocks (128 symbols at ``NS = 128``). A
+header block leaves rotated by ``u_0`` and is never checked for a slip, since it holds no data.
+A pilot decided wrongly in noise shows up as two suspect blocks.
+
+The in-band suspect of an aligned block is the OR of ``in_suspect`` of vectors ``t``, ``t-1`` and
+``t-2``, which covers every vector that either polarization drew from. ``out_suspect`` is that flag
+of the held block OR the slip.
+
+Output
+------
+
+Block ``j`` aligned at step ``t`` is held at step ``t+1`` and leaves in the cycle after step
+``t+2``. Output starts with a header block (``out_header = 1``) aligned at least one step after
+lock, so the first block leaves between 3 and 66 steps after ``frm_lock`` rises. After that every
+block leaves in order: 64 per superframe, the 63 data blocks each carrying ``NSYM-1`` data
+symbols in lanes 1 to ``NSYM-1``, and ``out_last`` on block 63. Nothing leaves while the frame
+is not locked, and output stops with the first block aligned after loss (the held block is not
+sent either).
+
+================== ==============================================
+Output             Value for block ``j``
+================== ==============================================
+out_header         ``j == 0``
+out_last           ``j == 63``
+out_x_ref lane 0   ``{b1, b0}`` of header symbol 0 or pilot ``j``
+out_x_ref others   header symbol ``i`` for ``j == 0``, else 0
+================== ==============================================
+
+Latency
+-------
+
+=================================================== =========================
+Path                                                Steps
+=================================================== =========================
+vector ``t`` to its hunt decision                   3
+vector ``t`` (newest of block ``t``) to the output  2 (out in the cycle after step ``t+2``)
+``frm_lock`` to the first output block              3 to 66
+first vector after reset to the first hunt decision  3
+=================================================== =========================
+
+Implementation
+--------------
+
+======================= ==============================================================
+Module                  Job
+======================= ==============================================================
+tg_frm                  slot counter, lane rotators, swap and conjugation
+tg_frm_lfsr             known header and pilot symbols of one seed (constants)
+tg_frm_hunt             differential counts and hit masks of one polarization
+tg_frm_table            hunt table of one polarization
+tg_frm_lock             pair check, lock state and loss counting
+tg_frm_pilot            hold stage, quadrant offsets, rotation and slip detection
+======================= ==============================================================
+
+The hunter splits the ``NSYM`` comparisons of each count into two halves, registers the
+partial sums and adds them with the threshold compare in the next stage, so no stage has more
+than a 32-input population count at ``NS = 128``. The tables are flops (64 x 13 bits per
+polarization at ``NS = 128``).
+
+Verification
+------------
+
+The unit testbench (``make unit-frm NS=8``) replays cases that ``dv/units/frm/gen.py`` builds from
+the framing reference: transmitted superframes, a channel with swap, conjugation, quadrant
+rotation, whole-symbol delays, quarter-turn steps, noise and bubbles, and a step model of this
+page. Every step is compared with the model (lock, hypothesis, pilot lanes, every output field),
+and each output sequence is also checked against the transmitted symbols, so a model that shares
+a mistake with the RTL still fails.
+
+===================== ===========================================================================
+Case                  What it covers
+===================== ===========================================================================
+offset_0..3           hunt and alignment at every lane offset (NS = 8), random quadrants
+hyp_swap*_conj*       the four hypotheses, X/Y swapped with Q inverted included
+xy_apart_*            X and Y one symbol apart, either one later, and across the lane wrap
+lock_hits_6           lock after exactly six hits
+loss_misses           three corrupted headers, loss after two consecutive misses, relock
+step_ordinary         quarter-turn step inside a data block
+step_last_block       step in the last data block before a header
+step_header           step inside the header
+bubbles               random bubbles with noise, bubble independence
+bubble_on_header      bubbles right at the header vectors
+suspect_hunt_off      in-band suspect flags and a short drop of ``seq_hunt_en``
+===================== ===========================================================================
+
+The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on
+the last one, no output on a bubble, slips only on flagged data blocks and a stable hypothesis
+while locked. The cases pass at ``NS = 8`` and ``NS = 16`` on seeds 1 to 6 and at ``NS = 128`` on seed 1 (six
+sampled offsets there). A run at ``NS = 128`` takes about ten minutes, most of it in the Python
+step model, so it is not part of the regular runs.

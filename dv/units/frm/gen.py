@@ -1,0 +1,464 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the tg_frm testbench, from the framing specification."""
+import argparse
+import os
+import random
+
+BLOCKS = 64
+SEED_X = 0x0001
+SEED_Y = 0x7ACE
+LEVEL = 512
+
+
+def known_bits(seed, nsym):
+    s, bits = seed, []
+    for _ in range(2 * nsym + 126):
+        b = ((s >> 14) ^ (s >> 13)) & 1
+        s = ((s << 1) & 0x7FFF) | b
+        bits.append(b)
+    header = [(bits[2 * k], bits[2 * k + 1]) for k in range(nsym)]
+    pilots = [(bits[2 * nsym + 2 * j], bits[2 * nsym + 2 * j + 1]) for j in range(63)]
+    return header, pilots
+
+
+def qpsk(b0, b1):
+    return (-LEVEL if b0 else LEVEL, -LEVEL if b1 else LEVEL)
+
+
+def sat_neg(v):
+    return 2047 if v == -2048 else -v
+
+
+def rotate(sym, turns):
+    """sym * j^(-turns)"""
+    i, q = sym
+    turns %= 4
+    if turns == 0:
+        return (i, q)
+    if turns == 1:
+        return (q, sat_neg(i))
+    if turns == 2:
+        return (sat_neg(i), sat_neg(q))
+    return (sat_neg(q), i)
+
+
+def quad(sym):
+    si = 1 if sym[0] < 0 else 0
+    sq = 1 if sym[1] < 0 else 0
+    return (sq << 1) | (si ^ sq)
+
+
+def known_quad(bits):
+    b0, b1 = bits
+    return (b1 << 1) | (b0 ^ b1)
+
+
+def pack(sym):
+    return ((sym[1] & 0xFFF) << 12) | (sym[0] & 0xFFF)
+
+
+class Transmitter:
+    """Per-polarization superframes with PRBS data."""
+
+    def __init__(self, nsym, rng):
+        self.nsym = nsym
+        self.rng = rng
+        self.known = {0: known_bits(SEED_X, nsym), 1: known_bits(SEED_Y, nsym)}
+
+    def superframe(self, seed_index, header_ok=True):
+        header, pilots = self.known[seed_index]
+        out = []
+        for k in range(self.nsym):
+            if header_ok:
+                out.append(qpsk(*header[k]))
+            else:
+                out.append(qpsk(self.rng.getrandbits(1), self.rng.getrandbits(1)))
+        for j in range(1, BLOCKS):
+            out.append(qpsk(*pilots[j - 1]))
+            for _ in range(self.nsym - 1):
+                out.append(qpsk(self.rng.getrandbits(1), self.rng.getrandbits(1)))
+        return out
+
+
+class Model:
+    """Step model of tg_frm as specified in its unit document."""
+
+    def __init__(self, nsym, thresh, lock_hits, loss_misses):
+        self.nsym = nsym
+        self.thresh = thresh
+        self.lock_hits = max(lock_hits, 1)
+        self.loss_misses = max(loss_misses, 1)
+        self.known = {0: known_bits(SEED_X, nsym), 1: known_bits(SEED_Y, nsym)}
+        self.targets = {}
+        for k in (0, 1):
+            hq = [known_quad(b) for b in self.known[k][0]] + [known_quad(self.known[k][1][0])]
+            hd = [0] + [(hq[m] - hq[m - 1]) % 4 for m in range(1, nsym + 1)]
+            for c in (0, 1):
+                self.targets[(k, c)] = [(-v) % 4 if c else v for v in hd]
+        self.qlast = {0: 0, 1: 0}
+        self.diffs = {0: [], 1: []}
+        self.pending = []
+        self.tables = {p: self.empty_table() for p in (0, 1)}
+        self.offs = [0, 0]
+        self.misses = {0: 0, 1: 0}
+        self.locked = False
+        self.swap = 0
+        self.conj = 0
+        self.extra = {0: 0, 1: 0}
+        self.ref_slot = 0
+        self.vectors = []
+        self.suspects = []
+        self.al = None
+        self.hold = None
+        self.started = False
+        self.step_index = 0
+
+    @staticmethod
+    def empty_table():
+        return [dict(o=0, k=0, cm=0, n=0) for _ in range(BLOCKS)]
+
+    def hits(self, pol):
+        d_prev, d_cur = self.diffs[pol][-2], self.diffs[pol][-1]
+        window = d_prev + d_cur
+        masks = {}
+        for o in range(self.nsym):
+            for k in (0, 1):
+                mask = 0
+                for c in (0, 1):
+                    target = self.targets[(k, c)]
+                    count = sum(1 for m in range(1, self.nsym + 1) if window[o + m] == target[m])
+                    if count >= self.thresh:
+                        mask |= 1 << c
+                masks[(o, k)] = mask
+        return masks
+
+    def table_next(self, pol, slot, masks):
+        e = self.tables[pol][slot]
+        keep = masks[(e['o'], e['k'])] & e['cm']
+        if e['n'] > 0 and keep:
+            return dict(o=e['o'], k=e['k'], cm=keep, n=min(e['n'] + 1, 15))
+        for o in range(self.nsym):
+            for k in (0, 1):
+                if masks[(o, k)]:
+                    return dict(o=o, k=k, cm=masks[(o, k)], n=1)
+        return dict(e, n=0)
+
+    def clear(self):
+        for p in (0, 1):
+            self.tables[p] = self.empty_table()
+
+    def pair_ok(self, ex, ey):
+        return (ex['n'] >= self.lock_hits and ey['n'] >= self.lock_hits and ex['k'] != ey['k']
+                and (ex['cm'] & ey['cm']) != 0)
+
+    def decide(self, slot, masks, hunt_en):
+        if not hunt_en:
+            self.clear()
+            self.locked = False
+            self.swap = self.conj = 0
+            self.extra = {0: 0, 1: 0}
+            self.ref_slot = 0
+            self.offs = [0, 0]
+            self.misses = {0: 0, 1: 0}
+            return
+        if masks is None:
+            return
+        if self.locked:
+            loss = False
+            for p in (0, 1):
+                if slot == (self.ref_slot - self.extra[p]) % 64:
+                    seed = self.swap if p == 0 else 1 - self.swap
+                    if (masks[p][(self.offs[p], seed)] >> self.conj) & 1:
+                        self.misses[p] = 0
+                    else:
+                        self.misses[p] += 1
+                        if self.misses[p] >= self.loss_misses:
+                            loss = True
+            if loss:
+                self.locked = False
+                self.misses = {0: 0, 1: 0}
+                self.clear()
+            return
+        cur = [self.table_next(p, slot, masks[p]) for p in (0, 1)]
+        prev = [self.tables[p][(slot - 1) % 64] for p in (0, 1)]
+        for p in (0, 1):
+            self.tables[p][slot] = cur[p]
+        choice = None
+        if self.pair_ok(cur[0], cur[1]):
+            choice = (cur[0], cur[1], 0, 0)
+        elif self.pair_ok(cur[0], prev[1]):
+            choice = (cur[0], prev[1], 0, 1)
+        elif self.pair_ok(prev[0], cur[1]):
+            choice = (prev[0], cur[1], 1, 0)
+        if choice is not None:
+            ex, ey, xx, xy = choice
+            self.locked = True
+            self.swap = ex['k']
+            self.conj = 0 if (ex['cm'] & ey['cm']) & 1 else 1
+            self.extra = {0: xx, 1: xy}
+            self.ref_slot = slot
+            self.offs = [ex['o'], ey['o']]
+            self.misses = {0: 0, 1: 0}
+
+    def offsets(self):
+        return list(self.offs)
+
+    def step(self, vec_x, vec_y, suspect, hunt_en):
+        n = self.step_index
+        # aligner, from the state before this step
+        offsets = self.offsets()
+        self.vectors.append((vec_x, vec_y))
+        vx = self.vectors
+        aligned = []
+        for p in (0, 1):
+            def lanes(i):
+                return vx[i][p] if i >= 0 else [(0, 0)] * self.nsym
+            if self.extra[p]:
+                window = lanes(n - 2) + lanes(n - 1)
+            else:
+                window = lanes(n - 1) + lanes(n)
+            aligned.append(window[offsets[p]:offsets[p] + self.nsym])
+        if self.swap:
+            aligned = [aligned[1], aligned[0]]
+        if self.conj:
+            aligned = [[(i, sat_neg(q)) for (i, q) in blk] for blk in aligned]
+        sus_hist = self.suspects[-2:]
+        al_new = dict(x=aligned[0], y=aligned[1], locked=self.locked,
+                      suspect=suspect or any(sus_hist), index=(n - self.ref_slot) % 64)
+        self.suspects.append(suspect)
+        # pilot stage
+        out = None
+        al, hold = self.al, self.hold
+        if al is not None:
+            al_turns = self.turns(al)
+            if hold is not None:
+                hold_turns = self.turns(hold)
+                header = hold['index'] == 0
+                slip = (not header) and hold_turns != al_turns
+                send = hold['locked'] and al['locked'] and (self.started or header)
+                self.started = send
+                if send:
+                    out = dict(x=[rotate(s, hold_turns[0]) for s in hold['x']],
+                               y=[rotate(s, hold_turns[1]) for s in hold['y']],
+                               suspect=hold['suspect'] or slip, header=header,
+                               last=hold['index'] == 63, slip=slip, index=hold['index'],
+                               xref=self.refs(0, hold['index']), yref=self.refs(1, hold['index']))
+        self.hold = al
+        self.al = al_new
+        # hunt decision for vector n - 3
+        for p in (0, 1):
+            vec = vec_x if p == 0 else vec_y
+            qs = [quad(s) for s in vec]
+            d = [(qs[0] - self.qlast[p]) % 4] + [(qs[i] - qs[i - 1]) % 4 for i in range(1, self.nsym)]
+            self.qlast[p] = qs[-1]
+            if not self.diffs[p]:
+                self.diffs[p].append([0] * self.nsym)
+            self.diffs[p].append(d)
+        if n >= 3:
+            # window for vector t = n - 3 is diffs of vectors t - 1 and t
+            t = n - 3
+            masks = []
+            for p in (0, 1):
+                saved = self.diffs[p]
+                self.diffs[p] = saved[:t + 2]
+                masks.append(self.hits(p))
+                self.diffs[p] = saved
+            self.decide(t % 64, masks, hunt_en)
+        else:
+            self.decide(0, None, hunt_en)
+        self.step_index += 1
+        hyp = (self.swap << 1) | self.conj
+        lanes = self.offsets()
+        return out, self.locked, hyp, lanes
+
+    def turns(self, blk):
+        res = []
+        for p, key in ((0, 'x'), (1, 'y')):
+            header, pilots = self.known[p]
+            ref = header[0] if blk['index'] == 0 else pilots[blk['index'] - 1]
+            res.append((quad(blk[key][0]) - known_quad(ref)) % 4)
+        return tuple(res)
+
+    def refs(self, p, index):
+        header, pilots = self.known[p]
+        value = 0
+        if index == 0:
+            for i, (b0, b1) in enumerate(header):
+                value |= (b0 | (b1 << 1)) << (2 * i)
+        else:
+            b0, b1 = pilots[index - 1]
+            value = b0 | (b1 << 1)
+        return value
+
+
+def channel(tx_x, tx_y, nsym, rng, opt):
+    """Received streams of input polarizations X and Y."""
+    n = len(tx_x)
+    streams = [tx_y, tx_x] if opt.get('swap') else [tx_x, tx_y]
+    delays = opt.get('delays', (0, 0))
+    rx = []
+    for p in (0, 1):
+        d = delays[p]
+        s = [(LEVEL, LEVEL)] * d + streams[p][:n - d]
+        rx.append(s)
+    turns0 = opt.get('turns', (0, 0))
+    steps = opt.get('steps', [])
+    noise = opt.get('noise', 0)
+    out = []
+    for p in (0, 1):
+        res = []
+        for i, (si, sq) in enumerate(rx[p]):
+            if opt.get('conj'):
+                sq = -sq
+            k = turns0[p] + sum(1 for pos in steps if i >= pos)
+            si, sq = rotate((si, sq), -k)
+            if noise:
+                si += rng.randint(-noise, noise)
+                sq += rng.randint(-noise, noise)
+            res.append((si, sq))
+        out.append(res)
+    return out
+
+
+def check_truth(nsym, sx, sy, prefix, superframes, outputs, opt):
+    """Independent check of an output sequence against the transmitted symbols.
+
+    The blocks after each output header are matched as a whole against every transmitted
+    superframe, and the best one is taken, so a chance match of one short block cannot mislead.
+    """
+    sf = 64 * nsym
+    expected_slips = len(opt.get('steps', [])) + len(opt.get('bad_headers', set()))
+    slips = sum(1 for o in outputs if o['slip'])
+    groups = []
+    for o in outputs:
+        if o['header']:
+            groups.append([])
+        elif groups:
+            groups[-1].append(o)
+
+    def block_ok(o, f):
+        c = prefix + f * sf + o['index'] * nsym
+        if c + nsym > len(sx):
+            return False
+        return ([quad(v) for v in sx[c + 1:c + nsym]] == [quad(v) for v in o['x'][1:]] and
+                [quad(v) for v in sy[c + 1:c + nsym]] == [quad(v) for v in o['y'][1:]])
+
+    errors = 0
+    data_blocks = 0
+    for group in groups:
+        clean = [o for o in group if not o['suspect']]
+        best = max(range(superframes), key=lambda f: sum(1 for o in clean if block_ok(o, f)))
+        errors += sum(1 for o in clean if not block_ok(o, best))
+        data_blocks += len(group)
+        for k, o in enumerate(group):
+            if o['index'] != k + 1:
+                errors += 1
+    return dict(errors=errors, slips=slips, expected_slips=expected_slips, blocks=data_blocks)
+
+
+def build_case(name, nsym, rng, opt):
+    tx = Transmitter(nsym, rng)
+    prefix = opt.get('prefix', 0)
+    superframes = opt.get('superframes', 8)
+    bad = opt.get('bad_headers', set())
+    sx = [qpsk(rng.getrandbits(1), rng.getrandbits(1)) for _ in range(prefix)]
+    sy = [qpsk(rng.getrandbits(1), rng.getrandbits(1)) for _ in range(prefix)]
+    for f in range(superframes):
+        sx += tx.superframe(0, f not in bad)
+        sy += tx.superframe(1, f not in bad)
+    rx = channel(sx, sy, nsym, rng, opt)
+    nvec = len(rx[0]) // nsym
+    thresh = opt.get('thresh', nsym)
+    lock_hits = opt.get('lock_hits', 4 if nsym <= 4 else 2)
+    loss_misses = opt.get('loss_misses', 2)
+    model = Model(nsym, thresh, lock_hits, loss_misses)
+    bubble_rate = opt.get('bubbles', 0.0)
+    # Vectors that hold a header start or end get bubbles in front of them
+    header_vectors = set()
+    if opt.get('bubble_on_header'):
+        for f in range(superframes):
+            start = prefix + f * 64 * nsym
+            header_vectors |= {start // nsym, (start + nsym - 1) // nsym, start // nsym + 1}
+    hunt_off = opt.get('hunt_off', set())
+    stim, exp = [], []
+    model_outputs = []
+    for v in range(nvec):
+        vec_x = rx[0][v * nsym:(v + 1) * nsym]
+        vec_y = rx[1][v * nsym:(v + 1) * nsym]
+        bubbles_here = 2 if v in header_vectors else 0
+        while rng.random() < bubble_rate:
+            bubbles_here += 1
+        for _ in range(bubbles_here):
+            stim.append('0 0 1 ' + ' '.join(['0'] * (2 * nsym)))
+        suspect = 1 if v in opt.get('suspect_vectors', set()) else 0
+        hunt_en = 0 if v in hunt_off else 1
+        out, locked, hyp, lanes = model.step(vec_x, vec_y, suspect, hunt_en)
+        if out is not None:
+            model_outputs.append(out)
+        stim.append('1 %d %d ' % (suspect, hunt_en) + ' '.join('%x' % pack(s) for s in vec_x + vec_y))
+        if out is None:
+            exp.append('%d %d %d %d %d 0' % (v, int(locked), hyp, lanes[0], lanes[1]))
+        else:
+            fields = [v, int(locked), hyp, lanes[0], lanes[1], 1, int(out['suspect']),
+                      int(out['header']), int(out['last']), int(out['slip'])]
+            text = ' '.join('%d' % f for f in fields)
+            text += ' %x %x' % (out['xref'], out['yref'])
+            text += ' ' + ' '.join('%x' % pack(s) for s in out['x'] + out['y'])
+            exp.append(text)
+    truth = check_truth(nsym, sx, sy, prefix, superframes, model_outputs, opt)
+    return dict(name=name, truth=truth, cfg='%d %d %d' % (thresh, lock_hits, loss_misses), stim=stim, exp=exp,
+                tx=(sx, sy), opt=opt)
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument('--ns', type=int, default=8)
+    ap.add_argument('--seed', type=int, default=1)
+    ap.add_argument('--out', default='.')
+    args = ap.parse_args()
+    nsym = args.ns // 2
+    rng = random.Random(args.seed)
+    cases = []
+    offsets = list(range(nsym)) if nsym <= 8 else sorted(rng.sample(range(nsym), 6))
+    for o in offsets:
+        cases.append(('offset_%d' % o, dict(prefix=o + nsym * rng.randrange(64), turns=(1, 3))))
+    for swap in (0, 1):
+        for conj in (0, 1):
+            cases.append(('hyp_swap%d_conj%d' % (swap, conj),
+                          dict(prefix=rng.randrange(64 * nsym), swap=swap, conj=conj,
+                               turns=(rng.randrange(4), rng.randrange(4)))))
+    cases.append(('xy_apart_y_late', dict(prefix=nsym - 1, delays=(0, 1), swap=1, conj=1)))
+    cases.append(('xy_apart_x_late', dict(prefix=2 * nsym, delays=(1, 0))))
+    cases.append(('xy_apart_wrap', dict(prefix=3 * nsym + nsym - 1, delays=(0, 1), turns=(2, 1))))
+    cases.append(('lock_hits_6', dict(prefix=5, lock_hits=6, loss_misses=3, superframes=10)))
+    cases.append(('loss_misses', dict(prefix=7, lock_hits=4, loss_misses=2, superframes=14,
+                                      bad_headers={7, 9, 10})))
+    sf = 64 * nsym
+    cases.append(('step_ordinary', dict(prefix=3, superframes=9, steps=[6 * sf + 3 + 10 * nsym + 2])))
+    cases.append(('step_last_block', dict(prefix=3, superframes=9, steps=[6 * sf + 3 + 63 * nsym + nsym - 1])))
+    cases.append(('step_header', dict(prefix=3, superframes=9, steps=[7 * sf + 3 + nsym // 2])))
+    cases.append(('bubbles', dict(prefix=9, bubbles=0.3, superframes=7, noise=60)))
+    cases.append(('bubble_on_header', dict(prefix=nsym + 2, bubble_on_header=True, superframes=7,
+                                           delays=(1, 0))))
+    cases.append(('suspect_hunt_off', dict(prefix=2, superframes=14, lock_hits=4, suspect_vectors={300, 301, 420},
+                                           hunt_off=set(range(5 * 64, 5 * 64 + 3)))))
+    os.makedirs(args.out, exist_ok=True)
+    names = []
+    for name, opt in cases:
+        case = build_case(name, nsym, rng, opt)
+        names.append(name)
+        with open(os.path.join(args.out, 'frm_%s.stim' % name), 'w') as f:
+            f.write(case['cfg'] + '\n')
+            f.write('\n'.join(case['stim']) + '\n')
+        with open(os.path.join(args.out, 'frm_%s.exp' % name), 'w') as f:
+            f.write('\n'.join(case['exp']) + '\n')
+        truth = case['truth']
+        with open(os.path.join(args.out, 'frm_%s.truth' % name), 'w') as f:
+            f.write('%d %d %d %d\n' % (truth['errors'], truth['slips'], truth['expected_slips'],
+                                       truth['blocks']))
+    with open(os.path.join(args.out, 'frm_cases.txt'), 'w') as f:
+        f.write('\n'.join(names) + '\n')
+
+
+if __name__ == '__main__':
+    main()

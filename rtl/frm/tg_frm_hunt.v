@@ -1,0 +1,176 @@
+`include "tg_defs.vh"
+
+// Differential header hunt of one polarization. For every lane offset, seed and conjugation it
+// counts the differential quadrants of a two-vector window that match the known header, and
+// it flags a hit where the count reaches the threshold. The window also covers the pilot of
+// block 1, so a header is compared on NSYM differences. The pipeline advances on valid input
+// vectors only, so hits for vector t leave after step t+2.
+module tg_frm_hunt #(
+    parameter NS = 128
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           step,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_data,
+    input  wire [                    7:0] cfg_hunt_thresh,
+    output wire [     `TG_NSYM(NS)*4-1:0] hits
+);
+
+  localparam NSYM = `TG_NSYM(NS);
+  localparam HALF = NSYM / 2;
+  localparam COUNT_W = $clog2(NSYM) + 1;
+  localparam HYPS = 4;
+
+  wire [NSYM*2-1:0] header_x;
+  wire [NSYM*2-1:0] header_y;
+  // Only the pilot of block 1 takes part in the hunt
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`TG_BLOCKS*2-3:0] pilots_x;
+  wire [`TG_BLOCKS*2-3:0] pilots_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_frm_lfsr #(
+      .NS  (NS),
+      .SEED(`TG_LFSR_SEED_X)
+  ) u_lfsr_x (
+      .header_bits(header_x),
+      .pilot_bits (pilots_x)
+  );
+
+  tg_frm_lfsr #(
+      .NS  (NS),
+      .SEED(`TG_LFSR_SEED_Y)
+  ) u_lfsr_y (
+      .header_bits(header_y),
+      .pilot_bits (pilots_y)
+  );
+
+  // Known differences, index m = 1..NSYM, for hypothesis h = {seed, conj}. The last one
+  // reaches from the final header symbol to the pilot of block 1.
+  wire [NSYM*2+1:0] known_x = {pilots_x[1:0], header_x};
+  wire [NSYM*2+1:0] known_y = {pilots_y[1:0], header_y};
+  reg [NSYM*2+1:0] target[0:HYPS-1];
+  reg [1:0] quad_a;
+  reg [1:0] quad_b;
+  reg [1:0] diff;
+  integer h;
+  integer m;
+
+  always @* begin
+    for (h = 0; h < HYPS; h = h + 1) begin
+      target[h] = {NSYM * 2 + 2{1'b0}};
+      for (m = 1; m <= NSYM; m = m + 1) begin
+        if (h >= 2) begin
+          quad_a = {known_y[2*m+1], known_y[2*m] ^ known_y[2*m+1]};
+          quad_b = {known_y[2*m-1], known_y[2*m-2] ^ known_y[2*m-1]};
+        end else begin
+          quad_a = {known_x[2*m+1], known_x[2*m] ^ known_x[2*m+1]};
+          quad_b = {known_x[2*m-1], known_x[2*m-2] ^ known_x[2*m-1]};
+        end
+        diff = quad_a - quad_b;
+        target[h][2*m+:2] = h[0] ? (2'd0 - diff) : diff;
+      end
+    end
+  end
+
+  // Differential quadrants of the newest vector
+  reg [NSYM*2-1:0] quad_now;
+  reg [NSYM*2-1:0] diff_now;
+  integer lane;
+
+  always @* begin
+    for (lane = 0; lane < NSYM; lane = lane + 1) begin
+      quad_now[2*lane+1] = in_data[lane*`TG_CW+`TG_CW-1];
+      quad_now[2*lane]   = in_data[lane*`TG_CW+`TG_CW-1] ^ in_data[lane*`TG_CW+`TG_DW-1];
+    end
+  end
+
+  reg [1:0] quad_last_reg;
+  reg [NSYM*2-1:0] diff_cur_reg;
+  reg [NSYM*2-1:0] diff_prev_reg;
+
+  always @* begin
+    diff_now[1:0] = quad_now[1:0] - quad_last_reg;
+    for (lane = 1; lane < NSYM; lane = lane + 1) begin
+      diff_now[2*lane+:2] = quad_now[2*lane+:2] - quad_now[2*lane-2+:2];
+    end
+  end
+
+  // Symbols before the first vector count as quadrant 0
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quad_last_reg <= 2'd0;
+      diff_cur_reg  <= {NSYM * 2{1'b0}};
+      diff_prev_reg <= {NSYM * 2{1'b0}};
+    end else if (step) begin
+      quad_last_reg <= quad_now[NSYM*2-1-:2];
+      diff_cur_reg  <= diff_now;
+      diff_prev_reg <= diff_cur_reg;
+    end
+  end
+
+  // Partial counts over the two halves of the header
+  wire [NSYM*4-1:0] window = {diff_cur_reg, diff_prev_reg};
+  reg [COUNT_W-1:0] part_a[0:NSYM*HYPS-1];
+  reg [COUNT_W-1:0] part_b[0:NSYM*HYPS-1];
+  reg [COUNT_W-1:0] part_a_reg[0:NSYM*HYPS-1];
+  reg [COUNT_W-1:0] part_b_reg[0:NSYM*HYPS-1];
+  integer offset;
+
+  always @* begin
+    for (offset = 0; offset < NSYM; offset = offset + 1) begin
+      for (h = 0; h < HYPS; h = h + 1) begin
+        part_a[offset*HYPS+h] = {COUNT_W{1'b0}};
+        part_b[offset*HYPS+h] = {COUNT_W{1'b0}};
+        for (m = 1; m <= NSYM; m = m + 1) begin
+          if (window[2*(offset+m)+:2] == target[h][2*m+:2]) begin
+            if (m <= HALF) begin
+              part_a[offset*HYPS+h] = part_a[offset*HYPS+h] + 1'b1;
+            end else begin
+              part_b[offset*HYPS+h] = part_b[offset*HYPS+h] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < NSYM * HYPS; index = index + 1) begin
+        part_a_reg[index] <= {COUNT_W{1'b0}};
+        part_b_reg[index] <= {COUNT_W{1'b0}};
+      end
+    end else if (step) begin
+      for (index = 0; index < NSYM * HYPS; index = index + 1) begin
+        part_a_reg[index] <= part_a[index];
+        part_b_reg[index] <= part_b[index];
+      end
+    end
+  end
+
+  // Threshold compare, hit bit (offset*4 + seed*2 + conj)
+  reg [ NSYM*4-1:0] hits_reg;
+  reg [ NSYM*4-1:0] hits_next;
+  reg [COUNT_W+7:0] total;
+
+  always @* begin
+    for (index = 0; index < NSYM * HYPS; index = index + 1) begin
+      total = {8'd0, part_a_reg[index]} + {8'd0, part_b_reg[index]};
+      hits_next[index] = (total >= {{COUNT_W{1'b0}}, cfg_hunt_thresh});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hits_reg <= {NSYM * 4{1'b0}};
+    end else if (step) begin
+      hits_reg <= hits_next;
+    end
+  end
+
+  assign hits = hits_reg;
+
+endmodule

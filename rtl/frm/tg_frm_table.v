@@ -1,0 +1,116 @@
+`include "tg_defs.vh"
+
+// Hunt table of one polarization. Each of the 64 slots of a superframe remembers the header
+// position last hit there and for how many superframes in a row it repeated. The updated entry
+// of the current slot and the stored entry of the slot before it go to the pair check.
+module tg_frm_table #(
+    parameter NS = 128
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      decide,
+    input  wire                      clear,
+    input  wire [               5:0] slot,
+    input  wire [`TG_NSYM(NS)*4-1:0] hits,
+    output wire [`TG_LANE_W(NS)-1:0] cur_offset,
+    output wire                      cur_seed,
+    output wire [               1:0] cur_mask,
+    output wire [               3:0] cur_count,
+    output wire [`TG_LANE_W(NS)-1:0] prev_offset,
+    output wire                      prev_seed,
+    output wire [               1:0] prev_mask,
+    output wire [               3:0] prev_count
+);
+
+  localparam NSYM = `TG_NSYM(NS);
+  localparam LANE_W = `TG_LANE_W(NS);
+  localparam SLOTS = `TG_BLOCKS;
+  localparam PAIRS = NSYM * 2;
+
+  reg [LANE_W-1:0] entry_offset_reg[0:SLOTS-1];
+  reg entry_seed_reg[0:SLOTS-1];
+  reg [1:0] entry_mask_reg[0:SLOTS-1];
+  reg [3:0] entry_count_reg[0:SLOTS-1];
+
+  // Entry of this slot
+  wire [LANE_W-1:0] entry_offset = entry_offset_reg[slot];
+  wire entry_seed = entry_seed_reg[slot];
+  wire [1:0] entry_mask = entry_mask_reg[slot];
+  wire [3:0] entry_count = entry_count_reg[slot];
+
+  wire [1:0] entry_hits = hits[{entry_offset, entry_seed, 1'b0}+:2];
+  wire [1:0] entry_keep = entry_hits & entry_mask;
+  wire entry_repeats = (entry_count != 4'd0) && (entry_keep != 2'd0);
+
+  // First hit in offset-then-seed order
+  reg first_any;
+  reg [LANE_W:0] first_pair;
+  integer pair;
+
+  always @* begin
+    first_any  = 1'b0;
+    first_pair = {(LANE_W + 1) {1'b0}};
+    for (pair = PAIRS - 1; pair >= 0; pair = pair - 1) begin
+      if (hits[2*pair+:2] != 2'd0) begin
+        first_any  = 1'b1;
+        first_pair = pair[LANE_W:0];
+      end
+    end
+  end
+
+  wire [1:0] first_mask = hits[{first_pair, 1'b0}+:2];
+
+  // Next entry
+  reg [LANE_W-1:0] next_offset;
+  reg next_seed;
+  reg [1:0] next_mask;
+  reg [3:0] next_count;
+
+  always @* begin
+    next_offset = entry_offset;
+    next_seed   = entry_seed;
+    next_mask   = entry_mask;
+    next_count  = 4'd0;
+    if (entry_repeats) begin
+      next_mask  = entry_keep;
+      next_count = (entry_count == 4'd15) ? 4'd15 : entry_count + 4'd1;
+    end else if (first_any) begin
+      next_offset = first_pair[LANE_W:1];
+      next_seed   = first_pair[0];
+      next_mask   = first_mask;
+      next_count  = 4'd1;
+    end
+  end
+
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        entry_count_reg[index] <= 4'd0;
+      end
+    end else if (decide) begin
+      entry_count_reg[slot] <= next_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      entry_offset_reg[slot] <= next_offset;
+      entry_seed_reg[slot]   <= next_seed;
+      entry_mask_reg[slot]   <= next_mask;
+    end
+  end
+
+  wire [5:0] prev_slot = slot - 6'd1;
+
+  assign cur_offset  = next_offset;
+  assign cur_seed    = next_seed;
+  assign cur_mask    = next_mask;
+  assign cur_count   = next_count;
+  assign prev_offset = entry_offset_reg[prev_slot];
+  assign prev_seed   = entry_seed_reg[prev_slot];
+  assign prev_mask   = entry_mask_reg[prev_slot];
+  assign prev_count  = entry_count_reg[prev_slot];
+
+endmodule
