@@ -18,7 +18,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 
 UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
 
-.PHONY: all lint test elab clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -38,14 +38,22 @@ lint:
 test:
 	$(PYTHON) dv/regress.py
 
+# Deliberate test bugs, each on a copy of the tree
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)"
+
 # Unit testbenches: dv/units/<unit>/tb.cpp drives tg_<unit> directly.
 # An optional dv/units/<unit>/gen.py writes stimulus and references into the build folder first.
 define unit_rule
 $(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/units/$(1)/*.cpp dv/units/$(1)/*.h dv/model/*.h dv/model/*.cpp dv/tb/*.h)
-	$$(VERILATOR) $$(VFLAGS) -GNS=$$(NS) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
+	$$(VERILATOR) $$(VFLAGS) $$(if $$(filter seq,$(1)),,-GNS=$$(NS)) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
 		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \
 		$$(wildcard dv/units/$(1)/*.sv) dv/units/$(1)/tb.cpp $$(wildcard dv/model/*.cpp) > $$(@D).log 2>&1 \
 		|| (tail -40 $$(@D).log; exit 1)
+
+build-unit-$(1): $(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1)
 
 unit-$(1): $(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1)
 	@if [ -f dv/units/$(1)/gen.py ]; then $$(PYTHON) dv/units/$(1)/gen.py --ns $$(NS) --seed $$(SEED) --out $(BUILD)/unit_$(1)_ns$$(NS); fi
