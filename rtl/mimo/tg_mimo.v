@@ -1,5 +1,11 @@
 `include "tg_defs.vh"
 
+// 2x2 adaptive equalizer with four 15-tap T/2 complex FIRs. The datapath advances one step per
+// valid input vector on a gated clock, so the output sequence and the CMA/RDE update loop do not
+// depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
+// vectors and added to the taps 17 vectors after the last block (19 with per-tap steps). It keeps
+// a smoothed error power for its lock, the tap centroid for tg_tr, and the centering, Y restart
+// and MUCMA controls that tg_seq drives during acquisition.
 module tg_mimo #(
     parameter NS = 128
 ) (
@@ -7,29 +13,305 @@ module tg_mimo #(
     input  wire                                  rst_n,
     input  wire                                  in_valid,
     input  wire                                  in_suspect,
-    input  wire [                 NS*`TG_CW-1:0] in_x_data,
-    input  wire [                 NS*`TG_CW-1:0] in_y_data,
+    input  wire        [          NS*`TG_CW-1:0] in_x_data,
+    input  wire        [          NS*`TG_CW-1:0] in_y_data,
     input  wire                                  cfg_mode,
-    input  wire [                           4:0] cfg_mu_shift,
-    input  wire [                          15:0] cfg_cma_r2,
-    input  wire [                          47:0] cfg_rde_r2,
-    input  wire [                           4:0] cfg_step_min,
-    input  wire [                           4:0] cfg_step_max,
-    input  wire [                           7:0] cfg_center_thresh,
-    input  wire [                           7:0] cfg_mucma_gamma,
-    input  wire [                          15:0] cfg_lock_thresh,
+    input  wire        [                    4:0] cfg_mu_shift,
+    input  wire        [                   15:0] cfg_cma_r2,
+    input  wire        [                   47:0] cfg_rde_r2,
+    input  wire        [                    4:0] cfg_step_min,
+    input  wire        [                    4:0] cfg_step_max,
+    input  wire        [                    7:0] cfg_center_thresh,
+    input  wire        [                    7:0] cfg_mucma_gamma,
+    input  wire        [                   15:0] cfg_lock_thresh,
     input  wire                                  seq_taps_reset,
     input  wire                                  seq_hold,
     input  wire                                  seq_center_en,
     input  wire                                  seq_y_restart,
     input  wire                                  seq_mucma_en,
-    input  wire [`TG_SRC_LAGS*2*16-1:0]          mucma_corr,
+    input  wire        [  `TG_SRC_LAGS*2*16-1:0] mucma_corr,
     output wire                                  out_valid,
     output wire                                  out_suspect,
-    output wire [      `TG_NSYM(NS)*`TG_CW-1:0] out_x_data,
-    output wire [      `TG_NSYM(NS)*`TG_CW-1:0] out_y_data,
+    output wire        [`TG_NSYM(NS)*`TG_CW-1:0] out_x_data,
+    output wire        [`TG_NSYM(NS)*`TG_CW-1:0] out_y_data,
     output wire                                  mimo_lock,
     output wire signed [                    7:0] mimo_centroid,
     output wire                                  tap_saturated
 );
+
+  localparam NSYM = `TG_NSYM(NS);
+  localparam CW = `TG_CW;
+  localparam TAIL = 7;
+  localparam HEAD = 6;
+  localparam WIN = NS + TAIL + HEAD;
+  localparam NCOEF = 4 * `TG_NTAP * 2;
+  localparam POWER_SHIFT = $clog2(NSYM / 2) + 4;
+  localparam CW_RESTART = 5;
+  localparam [CW_RESTART-1:0] COUNT_LOCK = 5'd20;
+  localparam [CW_RESTART-1:0] COUNT_STEP = 5'd24;
+  localparam [CW_RESTART-1:0] COUNT_UPDATE = 5'd25;
+  localparam [CW_RESTART-1:0] COUNT_UPDATE_STEP = 5'd27;
+  localparam [CW_RESTART-1:0] COUNT_TOP = 5'd28;
+  localparam MW = 20;
+
+
+  // Registered valid and commands
+  reg         valid_q;
+  reg         taps_reset_q;
+  reg         hold_q;
+  reg         center_en_q;
+  reg         y_restart_q;
+  reg         mucma_en_q;
+  reg         out_valid_reg;
+  reg         sat_toggle_q;
+  wire        sat_toggle;
+
+  // Configuration taken with the vector, like the commands
+  reg         mode_q;
+  reg  [ 4:0] mu_shift_q;
+  reg  [15:0] cma_r2_q;
+  reg  [47:0] rde_r2_q;
+  reg  [ 4:0] step_min_q;
+  reg  [ 4:0] step_max_q;
+  reg  [ 7:0] center_thresh_q;
+  reg  [ 7:0] gamma_q;
+  reg  [15:0] lock_thresh_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q         <= 1'b0;
+      taps_reset_q    <= 1'b0;
+      hold_q          <= 1'b0;
+      center_en_q     <= 1'b0;
+      y_restart_q     <= 1'b0;
+      mucma_en_q      <= 1'b0;
+      out_valid_reg   <= 1'b0;
+      sat_toggle_q    <= 1'b0;
+      mode_q          <= 1'b0;
+      mu_shift_q      <= 5'd0;
+      cma_r2_q        <= 16'd0;
+      rde_r2_q        <= 48'd0;
+      step_min_q      <= 5'd0;
+      step_max_q      <= 5'd0;
+      center_thresh_q <= 8'd0;
+      gamma_q         <= 8'd0;
+      lock_thresh_q   <= 16'd0;
+    end else begin
+      valid_q         <= in_valid;
+      taps_reset_q    <= seq_taps_reset;
+      hold_q          <= seq_hold;
+      center_en_q     <= seq_center_en;
+      y_restart_q     <= seq_y_restart;
+      mucma_en_q      <= seq_mucma_en;
+      out_valid_reg   <= valid_q;
+      sat_toggle_q    <= sat_toggle;
+      mode_q          <= cfg_mode;
+      mu_shift_q      <= cfg_mu_shift;
+      cma_r2_q        <= cfg_cma_r2;
+      rde_r2_q        <= cfg_rde_r2;
+      step_min_q      <= cfg_step_min;
+      step_max_q      <= cfg_step_max;
+      center_thresh_q <= cfg_center_thresh;
+      gamma_q         <= cfg_mucma_gamma;
+      lock_thresh_q   <= cfg_lock_thresh;
+    end
+  end
+
+  // Clock gates
+  wire in_clk;
+  wire data_clk;
+  wire ctrl_clk;
+  wire ctrl_en = valid_q | !rst_n | taps_reset_q | hold_q | center_en_q | y_restart_q | mucma_en_q;
+
+  tg_clock_gate u_gate_in (
+      .clk    (clk),
+      .en     (in_valid),
+      .test_en(1'b0),
+      .gclk   (in_clk)
+  );
+
+  tg_clock_gate u_gate_data (
+      .clk    (clk),
+      .en     (valid_q),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
+  tg_clock_gate u_gate_ctrl (
+      .clk    (clk),
+      .en     (ctrl_en),
+      .test_en(1'b0),
+      .gclk   (ctrl_clk)
+  );
+
+  // Input window, three vectors deep
+  reg [  NS*CW-1:0] cur_x_reg;
+  reg [  NS*CW-1:0] cur_y_reg;
+  reg [  NS*CW-1:0] prev_x_reg;
+  reg [  NS*CW-1:0] prev_y_reg;
+  reg [TAIL*CW-1:0] tail_x_reg;
+  reg [TAIL*CW-1:0] tail_y_reg;
+  reg [        2:0] suspect_win_reg;
+
+  always @(posedge in_clk) begin
+    cur_x_reg       <= in_x_data;
+    cur_y_reg       <= in_y_data;
+    prev_x_reg      <= cur_x_reg;
+    prev_y_reg      <= cur_y_reg;
+    tail_x_reg      <= prev_x_reg[(NS-TAIL)*CW+:TAIL*CW];
+    tail_y_reg      <= prev_y_reg[(NS-TAIL)*CW+:TAIL*CW];
+    suspect_win_reg <= {in_suspect, suspect_win_reg[2:1]};
+  end
+
+  wire [WIN*CW-1:0] win_x = {cur_x_reg[HEAD*CW-1:0], prev_x_reg, tail_x_reg};
+  wire [WIN*CW-1:0] win_y = {cur_y_reg[HEAD*CW-1:0], prev_y_reg, tail_y_reg};
+
+  // Filters
+  wire [NCOEF*`TG_TW-1:0] taps;
+  wire [NSYM*CW-1:0] fir_x;
+  wire [NSYM*CW-1:0] fir_y;
+
+  tg_mimo_fir #(
+      .NS(NS)
+  ) u_fir (
+      .clk  (data_clk),
+      .win_x(win_x),
+      .win_y(win_y),
+      .taps (taps),
+      .out_x(fir_x),
+      .out_y(fir_y)
+  );
+
+  // Suspect flag beside the filter pipeline
+  reg [3:0] suspect_pipe_reg;
+  reg       out_suspect_reg;
+  reg       lock_reg;
+
+  always @(posedge data_clk) begin
+    suspect_pipe_reg <= {suspect_pipe_reg[2:0], |suspect_win_reg};
+    out_suspect_reg  <= suspect_pipe_reg[3] | !lock_reg;
+  end
+
+  // Restart counter
+  reg [CW_RESTART-1:0] count_reg;
+  wire shift_late;
+  wire shift_early;
+  wire restart = taps_reset_q | shift_late | shift_early;
+  wire block_first = count_reg[1:0] == 2'd0;
+  wire step_enable = step_min_q < step_max_q;
+  wire step_update = valid_q && !hold_q && count_reg >= COUNT_STEP && block_first;
+
+  // Per-tap steps add two vectors to the update path
+  wire apply_fixed = count_reg >= COUNT_UPDATE && count_reg[1:0] == 2'd1;
+  wire apply_step = count_reg >= COUNT_UPDATE_STEP && count_reg[1:0] == 2'd3;
+  wire apply = valid_q && !hold_q && (step_enable ? apply_step : apply_fixed);
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || restart) begin
+      count_reg <= {CW_RESTART{1'b0}};
+    end else if (valid_q) begin
+      count_reg <= (count_reg == COUNT_TOP) ? COUNT_UPDATE : count_reg + 1'b1;
+    end
+  end
+
+  // Gradients
+  wire [NCOEF*32-1:0] delta;
+  wire [        31:0] err_power;
+  wire [NCOEF*32-1:0] block_sum;
+
+  tg_mimo_grad #(
+      .NS(NS)
+  ) u_grad (
+      .clk            (data_clk),
+      .out_x          (fir_x),
+      .out_y          (fir_y),
+      .win_x          (win_x),
+      .win_y          (win_y),
+      .cfg_mode       (mode_q),
+      .cfg_cma_r2     (cma_r2_q),
+      .cfg_rde_r2     (rde_r2_q),
+      .cfg_mucma_gamma(gamma_q),
+      .cfg_mu_shift   (mu_shift_q),
+      .mucma_corr     (mucma_corr),
+      .mucma_en       (mucma_en_q),
+      .block_first    (block_first),
+      .delta          (delta),
+      .block_sum      (block_sum),
+      .err_power      (err_power)
+  );
+
+  // Per-tap steps
+  wire [NCOEF*32-1:0] delta_step;
+
+  tg_mimo_step u_step (
+      .ctrl_clk    (ctrl_clk),
+      .data_clk    (data_clk),
+      .rst_n       (rst_n),
+      .restart     (restart),
+      .update      (step_update),
+      .cfg_mu_shift(mu_shift_q),
+      .cfg_step_min(step_min_q),
+      .cfg_step_max(step_max_q),
+      .block_sum   (block_sum),
+      .delta       (delta_step)
+  );
+
+  // Taps
+  tg_mimo_taps u_taps (
+      .clk        (ctrl_clk),
+      .rst_n      (rst_n),
+      .taps_reset (taps_reset_q),
+      .y_restart  (y_restart_q && valid_q),
+      .apply      (apply),
+      .shift_late (shift_late),
+      .shift_early(shift_early),
+      .delta      (step_enable ? delta_step : delta),
+      .taps       (taps),
+      .sat_toggle (sat_toggle)
+  );
+
+  // Centroid and centering
+  tg_mimo_centroid u_centroid (
+      .clk              (ctrl_clk),
+      .rst_n            (rst_n),
+      .restart          (restart),
+      .valid            (valid_q),
+      .center_en        (center_en_q),
+      .cfg_center_thresh(center_thresh_q),
+      .taps             (taps),
+      .centroid         (mimo_centroid),
+      .shift_late       (shift_late),
+      .shift_early      (shift_early)
+  );
+
+  // Lock metric
+  reg  [MW-1:0] metric_reg;
+  wire [  15:0] metric = metric_reg[MW-1:4];
+  wire [  31:0] power_scaled = err_power >> POWER_SHIFT;
+  wire [  15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
+  wire [  16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || taps_reset_q) begin
+      metric_reg <= {MW{1'b1}};
+      lock_reg   <= 1'b0;
+    end else if (valid_q) begin
+      if (count_reg >= COUNT_LOCK) begin
+        metric_reg <= metric_reg + {{(MW - 16) {1'b0}}, power_block} - {4'd0, metric_reg[MW-1:4]};
+      end
+      if (!lock_reg && metric < lock_thresh_q) begin
+        lock_reg <= 1'b1;
+      end else if (lock_reg && {1'b0, metric} >= unlock_level) begin
+        lock_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign out_valid     = out_valid_reg;
+  assign out_suspect   = out_suspect_reg;
+  assign out_x_data    = fir_x;
+  assign out_y_data    = fir_y;
+  assign mimo_lock     = lock_reg;
+  assign tap_saturated = sat_toggle ^ sat_toggle_q;
+
 endmodule

@@ -1,19 +1,387 @@
 `include "tg_defs.vh"
 
+// Source monitor behind the equalizer. On every vector that tg_mimo takes it correlates the X
+// and Y outputs at lags -3..+3 and measures both powers, sums them over windows of 2^W vectors,
+// and declares a source loss when a correlation stays large against the powers for several
+// windows. The scaled correlations also go back to tg_mimo as the MUCMA term.
 module tg_srcmon #(
     parameter NS = 128
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                in_adv,
-    input  wire [    `TG_NSYM(NS)*`TG_CW-1:0] in_x_data,
-    input  wire [    `TG_NSYM(NS)*`TG_CW-1:0] in_y_data,
-    input  wire [                         3:0] cfg_win_log2,
-    input  wire [                         7:0] cfg_src_thresh,
-    input  wire [                         3:0] cfg_src_count,
-    input  wire                                seq_restart,
-    output wire                                src_ok,
-    output wire                                src_loss,
-    output wire [`TG_SRC_LAGS*2*16-1:0]        mucma_corr
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           in_adv,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_x_data,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_y_data,
+    input  wire [                    3:0] cfg_win_log2,
+    input  wire [                    7:0] cfg_src_thresh,
+    input  wire [                    3:0] cfg_src_count,
+    input  wire                           seq_restart,
+    output wire                           src_ok,
+    output wire                           src_loss,
+    output wire [  `TG_SRC_LAGS*2*16-1:0] mucma_corr
 );
+
+  localparam NSYM = `TG_NSYM(NS);
+  localparam LOG2_NSYM = $clog2(NSYM);
+  localparam CW = `TG_CW;
+  localparam DW = `TG_DW;
+  localparam NLAG = `TG_SRC_LAGS;
+  localparam MAXLAG = 3;
+  localparam PW = 24;
+  localparam TW = 32;
+  localparam AW = 48;
+  localparam NTERM = 2 * NSYM;
+  localparam NSUM = NLAG * 2 + 2;
+  localparam SKIP = 8;
+  localparam SCALE_BIAS = LOG2_NSYM + 5;
+  localparam [AW-1:0] NSYM_W = 48'd1 << LOG2_NSYM;
+
+  // Registered advance and restart
+  reg       adv_q;
+  reg       restart_q;
+  reg       loss_toggle_q;
+  reg       loss_toggle_reg;
+
+  // Configuration taken with the advance, like the restart
+  reg [3:0] win_log2_q;
+  reg [7:0] src_thresh_q;
+  reg [3:0] src_count_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adv_q         <= 1'b0;
+      restart_q     <= 1'b0;
+      loss_toggle_q <= 1'b0;
+      win_log2_q    <= 4'd0;
+      src_thresh_q  <= 8'd0;
+      src_count_q   <= 4'd0;
+    end else begin
+      adv_q         <= in_adv;
+      restart_q     <= seq_restart;
+      loss_toggle_q <= loss_toggle_reg;
+      win_log2_q    <= cfg_win_log2;
+      src_thresh_q  <= cfg_src_thresh;
+      src_count_q   <= cfg_src_count;
+    end
+  end
+
+  wire gclk;
+  wire gate_en = adv_q | !rst_n | restart_q;
+
+  tg_clock_gate u_gate (
+      .clk    (clk),
+      .en     (gate_en),
+      .test_en(1'b0),
+      .gclk   (gclk)
+  );
+
+  // Lag and power products
+  reg [MAXLAG*CW-1:0] x_prev_reg;
+  reg [MAXLAG*CW-1:0] y_prev_reg;
+  reg [NSUM*NTERM*PW-1:0] prod_reg;
+  wire [(NSYM+MAXLAG)*CW-1:0] x_ext = {in_x_data, x_prev_reg};
+  wire [(NSYM+MAXLAG)*CW-1:0] y_ext = {in_y_data, y_prev_reg};
+
+  reg [NSUM*NTERM*PW-1:0] prod_next;
+  integer n;
+  integer l;
+  integer a;
+  integer b;
+  reg signed [DW-1:0] xr;
+  reg signed [DW-1:0] xi;
+  reg signed [DW-1:0] yr;
+  reg signed [DW-1:0] yi;
+  reg signed [PW-1:0] prod_a;
+  reg signed [PW-1:0] prod_b;
+  reg signed [PW-1:0] prod_c;
+  reg signed [PW-1:0] prod_d;
+
+  // Lag l is d = l - 3, and the later symbol of each pair is in the current vector
+  always @* begin
+    for (n = 0; n < NSYM; n = n + 1) begin
+      for (l = 0; l < NLAG; l = l + 1) begin
+        if (l >= MAXLAG) begin
+          a = n + MAXLAG;
+          b = n + MAXLAG - (l - MAXLAG);
+        end else begin
+          a = n + MAXLAG + (l - MAXLAG);
+          b = n + MAXLAG;
+        end
+        xr = x_ext[a*CW+:DW];
+        xi = x_ext[a*CW+DW+:DW];
+        yr = y_ext[b*CW+:DW];
+        yi = y_ext[b*CW+DW+:DW];
+        prod_a = xr * yr;
+        prod_b = xi * yi;
+        prod_c = xi * yr;
+        prod_d = xr * yi;
+        prod_next[((2*l)*NTERM+2*n)*PW+:PW] = prod_a;
+        prod_next[((2*l)*NTERM+2*n+1)*PW+:PW] = prod_b;
+        prod_next[((2*l+1)*NTERM+2*n)*PW+:PW] = prod_c;
+        prod_next[((2*l+1)*NTERM+2*n+1)*PW+:PW] = ~prod_d;
+      end
+      xr = in_x_data[n*CW+:DW];
+      xi = in_x_data[n*CW+DW+:DW];
+      yr = in_y_data[n*CW+:DW];
+      yi = in_y_data[n*CW+DW+:DW];
+      prod_a = xr * xr;
+      prod_b = xi * xi;
+      prod_c = yr * yr;
+      prod_d = yi * yi;
+      prod_next[((2*NLAG)*NTERM+2*n)*PW+:PW] = prod_a;
+      prod_next[((2*NLAG)*NTERM+2*n+1)*PW+:PW] = prod_b;
+      prod_next[((2*NLAG+1)*NTERM+2*n)*PW+:PW] = prod_c;
+      prod_next[((2*NLAG+1)*NTERM+2*n+1)*PW+:PW] = prod_d;
+    end
+  end
+
+  always @(posedge gclk) begin
+    x_prev_reg <= in_x_data[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    y_prev_reg <= in_y_data[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    prod_reg   <= prod_next;
+  end
+
+  // Lane sums, four stages
+  wire [NSUM*TW-1:0] lane_sum;
+
+  genvar g;
+  generate
+    for (g = 0; g < NSUM; g = g + 1) begin : g_sum
+      tg_mimo_tree #(
+          .N     (NTERM),
+          .IW    (PW),
+          .OW    (TW),
+          .STAGES(4)
+      ) u_tree (
+          .clk     (gclk),
+          .in_terms(prod_reg[g*NTERM*PW+:NTERM*PW]),
+          .out_sum (lane_sum[g*TW+:TW])
+      );
+    end
+  endgenerate
+
+  // Window position of each sample as it is read, carried beside the lane sums
+  localparam FLAGS = 7;
+  reg     [      3:0] skip_reg;
+  reg     [     14:0] wpos_reg;
+  reg     [      3:0] wlog_reg;
+  reg     [FLAGS-1:0] flag_pipe_reg                                                           [0:4];
+  wire                sample_measure = skip_reg == SKIP[3:0];
+  wire                sample_first = wpos_reg == 15'd0;
+  wire    [      3:0] sample_wlog = sample_first ? win_log2_q : wlog_reg;
+  wire                sample_last = wpos_reg == ((15'd1 << sample_wlog) - 15'd1);
+  wire    [FLAGS-1:0] sample_flags = {sample_measure, sample_first, sample_last, sample_wlog};
+
+  integer             d;
+
+  always @(posedge gclk) begin
+    if (!rst_n || restart_q) begin
+      skip_reg <= 4'd0;
+      wpos_reg <= 15'd0;
+      wlog_reg <= 4'd0;
+      for (d = 0; d < 5; d = d + 1) begin
+        flag_pipe_reg[d] <= {FLAGS{1'b0}};
+      end
+    end else if (adv_q) begin
+      if (!sample_measure) begin
+        skip_reg <= skip_reg + 4'd1;
+      end else begin
+        wlog_reg <= sample_wlog;
+        wpos_reg <= sample_last ? 15'd0 : wpos_reg + 15'd1;
+      end
+      flag_pipe_reg[0] <= sample_flags;
+      for (d = 1; d < 5; d = d + 1) begin
+        flag_pipe_reg[d] <= flag_pipe_reg[d-1];
+      end
+    end
+  end
+
+  // Window sums
+  reg        [NSUM*AW-1:0] acc_reg;
+  reg        [NSUM*AW-1:0] snap_reg;
+  reg        [        3:0] snap_log_reg;
+  reg                      snap_valid_reg;
+  wire                     measure = flag_pipe_reg[4][6];
+  wire                     first = flag_pipe_reg[4][5];
+  wire                     last = flag_pipe_reg[4][4];
+  wire       [        3:0] wlog = flag_pipe_reg[4][3:0];
+
+  reg        [NSUM*AW-1:0] sum_next;
+  integer                  s;
+  reg signed [     AW-1:0] total;
+
+  // The imaginary lag sums carry NSYM inverted products
+  always @* begin
+    for (s = 0; s < NSUM; s = s + 1) begin
+      total = first ? {AW{1'b0}} : acc_reg[s*AW+:AW];
+      total = total + {{(AW - TW) {lane_sum[s*TW+TW-1]}}, lane_sum[s*TW+:TW]};
+      if (s < 2 * NLAG && s % 2 == 1) begin
+        total = total + NSYM_W;
+      end
+      sum_next[s*AW+:AW] = total;
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!rst_n || restart_q) begin
+      snap_valid_reg <= 1'b0;
+    end else if (adv_q) begin
+      snap_valid_reg <= 1'b0;
+      if (measure) begin
+        acc_reg <= sum_next;
+        if (last) begin
+          snap_reg       <= sum_next;
+          snap_log_reg   <= wlog;
+          snap_valid_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Scaled window results
+  reg        [NLAG*2*16-1:0] corr_reg;
+  reg        [         15:0] power_x_reg;
+  reg        [         15:0] power_y_reg;
+  reg                        scaled_valid_reg;
+  wire       [          5:0] scale = {2'd0, snap_log_reg} + SCALE_BIAS[5:0];
+  reg        [NLAG*2*16-1:0] corr_next;
+  reg        [         15:0] power_x_next;
+  reg        [         15:0] power_y_next;
+  reg signed [         AW:0] rounded;
+
+  always @* begin
+    corr_next = corr_reg;
+    power_x_next = power_x_reg;
+    power_y_next = power_y_reg;
+    for (s = 0; s < NSUM; s = s + 1) begin
+      // Shifting one bit short and adding one before the last bit rounds half up, with a
+      // short incrementer after the shifter instead of a full adder in front of it
+      rounded = $signed({snap_reg[s*AW+AW-1], snap_reg[s*AW+:AW]}) >>> (scale - 6'd1);
+      rounded = (rounded + 1) >>> 1;
+      if (s < 2 * NLAG) begin
+        if (rounded > 32767) begin
+          corr_next[s*16+:16] = 16'h7FFF;
+        end else if (rounded < -32768) begin
+          corr_next[s*16+:16] = 16'h8000;
+        end else begin
+          corr_next[s*16+:16] = rounded[15:0];
+        end
+      end else if (s == 2 * NLAG) begin
+        power_x_next = (rounded > 65535) ? 16'hFFFF : rounded[15:0];
+      end else begin
+        power_y_next = (rounded > 65535) ? 16'hFFFF : rounded[15:0];
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!rst_n || restart_q) begin
+      corr_reg         <= {(NLAG * 2 * 16) {1'b0}};
+      power_x_reg      <= 16'd0;
+      power_y_reg      <= 16'd0;
+      scaled_valid_reg <= 1'b0;
+    end else if (adv_q) begin
+      scaled_valid_reg <= snap_valid_reg;
+      if (snap_valid_reg) begin
+        corr_reg    <= corr_next;
+        power_x_reg <= power_x_next;
+        power_y_reg <= power_y_next;
+      end
+    end
+  end
+
+  // Loss test, products split over two stages each
+  reg        [NLAG*2*2*24-1:0] csq_part_reg;
+  reg        [    NLAG*32-1:0] csq_reg;
+  reg        [    NLAG*32-1:0] csq_d1_reg;
+  reg        [    NLAG*32-1:0] csq_d2_reg;
+  reg        [       2*24-1:0] pxy_part_reg;
+  reg        [           31:0] pxy_reg;
+  reg        [       2*24-1:0] limit_part_reg;
+  reg        [           39:0] limit_reg;
+  reg        [            3:0] stage_valid_reg;
+  reg        [            3:0] hits_reg;
+  reg                          loss_reg;
+  wire       [            3:0] hits_needed = (src_count_q == 4'd0) ? 4'd1 : src_count_q;
+
+  reg        [NLAG*2*2*24-1:0] csq_part_next;
+  reg        [    NLAG*32-1:0] csq_next;
+  reg                          hit;
+  integer                      c;
+  reg signed [           15:0] cval;
+  reg signed [            7:0] chigh;
+  reg        [            7:0] clow;
+  reg signed [           31:0] square;
+  reg        [           31:0] csq;
+
+  // Squares of the correlations from high and low bytes
+  always @* begin
+    for (c = 0; c < NLAG * 2; c = c + 1) begin
+      cval = corr_reg[c*16+:16];
+      chigh = cval[15:8];
+      clow = cval[7:0];
+      csq_part_next[(2*c)*24+:24] = chigh * cval;
+      csq_part_next[(2*c+1)*24+:24] = $signed({1'b0, clow}) * cval;
+    end
+    for (l = 0; l < NLAG; l = l + 1) begin
+      csq = 32'd0;
+      for (c = 2 * l; c < 2 * l + 2; c = c + 1) begin
+        square = $signed({csq_part_reg[(2*c)*24+:24], 8'd0}) +
+            $signed({{8{csq_part_reg[(2*c+1)*24+23]}}, csq_part_reg[(2*c+1)*24+:24]});
+        csq = csq + square;
+      end
+      csq_next[l*32+:32] = csq;
+    end
+    hit = 1'b0;
+    for (l = 0; l < NLAG; l = l + 1) begin
+      if ({csq_d2_reg[l*32+:32], 8'd0} > limit_reg) begin
+        hit = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    csq_part_reg <= csq_part_next;
+    csq_reg <= csq_next;
+    csq_d1_reg <= csq_reg;
+    csq_d2_reg <= csq_d1_reg;
+
+    // Power product and threshold
+    pxy_part_reg[0+:24] <= power_y_reg[15:8] * power_x_reg;
+    pxy_part_reg[24+:24] <= power_y_reg[7:0] * power_x_reg;
+    pxy_reg <= {pxy_part_reg[0+:24], 8'd0} + {8'd0, pxy_part_reg[24+:24]};
+    limit_part_reg[0+:24] <= pxy_reg[31:16] * src_thresh_q;
+    limit_part_reg[24+:24] <= pxy_reg[15:0] * src_thresh_q;
+    limit_reg <= {limit_part_reg[0+:24], 16'd0} + {16'd0, limit_part_reg[24+:24]};
+  end
+
+  // Hit count and loss
+  always @(posedge gclk) begin
+    if (!rst_n || restart_q) begin
+      stage_valid_reg <= 4'd0;
+      hits_reg        <= 4'd0;
+      loss_reg        <= 1'b0;
+      if (!rst_n) begin
+        loss_toggle_reg <= 1'b0;
+      end
+    end else if (adv_q) begin
+      stage_valid_reg <= {stage_valid_reg[2:0], scaled_valid_reg};
+      if (stage_valid_reg[3]) begin
+        if (!hit) begin
+          hits_reg <= 4'd0;
+        end else if (!loss_reg) begin
+          hits_reg <= hits_reg + 4'd1;
+          if (hits_reg + 4'd1 >= hits_needed) begin
+            loss_reg        <= 1'b1;
+            loss_toggle_reg <= ~loss_toggle_reg;
+          end
+        end
+      end
+    end
+  end
+
+  assign src_ok     = !loss_reg;
+  assign src_loss   = loss_toggle_reg ^ loss_toggle_q;
+  assign mucma_corr = corr_reg;
+
 endmodule

@@ -1,0 +1,342 @@
+tg_mimo
+=======
+
+tg_mimo is the adaptive 2x2 equalizer. It takes tg_tr's T/2-spaced samples of both polarizations
+and runs four complex FIR filters of 15 taps (hxx, hxy, hyx, hyy) in a butterfly, producing
+``NSYM = NS/2`` symbols per polarization per valid vector. The taps adapt blindly with the
+constant modulus algorithm (CMA) for QPSK or the radially directed equalizer (RDE) for 16QAM,
+from gradients averaged over blocks of four vectors. During acquisition the unit can also keep
+the taps centered, add tg_srcmon's MUCMA decorrelation term to the Y filters, and reload the Y
+filters from the converged X filters after a source loss.
+
+The algorithms follow *Processamento de sinais para redes ópticas coerentes digitais de alta
+velocidade* (Signal processing for high-speed coherent optical networks), sections 5.1 (CMA),
+5.2 (RDE), 5.3 (gain adaptation and MUCMA) and 5.4 (source loss and the restart rule of equation
+(43)).
+
+Notation
+--------
+
+All arithmetic is on two's complement integers and every intermediate result is exact unless a
+rounding or clip is written. ``rnd_s(x)`` is ``floor((x + 2^(s-1)) / 2^s)`` for ``s >= 1``
+(round half up) and ``x`` for ``s = 0``. ``clip_w(x)`` clamps ``x`` to the symmetric range
+``[-(2^(w-1)-1), 2^(w-1)-1]``, and ``sat_w(x)`` to ``[-2^(w-1), 2^(w-1)-1]``. ``conj`` negates
+the imaginary part. A complex sample is 12-bit I in the low half and Q in the high half of a
+24-bit lane.
+
+Filter index ``f`` is 0 for hxx, 1 for hxy, 2 for hyx and 3 for hyy. Filter ``f`` feeds output
+polarization ``f >> 1`` (X for hxx and hxy) from input polarization ``f & 1`` (X for hxx and hyx).
+
+Ports
+-----
+
+===================== ===== =============================================================
+Port                  Dir   Meaning
+===================== ===== =============================================================
+``in_valid``          in    input vector valid, the unit advances only on it
+``in_suspect``        in    input vector suspect
+``in_x_data``         in    NS T/2 samples of X (lane 2m symbol m, lane 2m+1 midpoint)
+``in_y_data``         in    NS T/2 samples of Y
+``cfg_mode``          in    0 = CMA (QPSK), 1 = RDE (16QAM)
+``cfg_mu_shift``      in    step exponent ``sh``, see the tap update
+``cfg_cma_r2``        in    CMA radius squared in units of 16 LSB^2 (QPSK: 32768)
+``cfg_rde_r2``        in    three RDE ring radii squared, units of 16 LSB^2, ring 1 in [15:0]
+``cfg_step_min/max``  in    per-tap step bounds as log2 exponents, on when min < max
+``cfg_center_thresh`` in    centering threshold, unsigned Q4.4 in T/2 taps
+``cfg_mucma_gamma``   in    MUCMA weight, gamma = value / 128
+``cfg_lock_thresh``   in    lock threshold on the smoothed error metric ``M``
+``seq_taps_reset``    in    level, taps to the center spike and adaptation restarted
+``seq_hold``          in    level, tap updates discarded, filtering continues
+``seq_center_en``     in    level, tap centering allowed
+``seq_y_restart``     in    level, Y filters reloaded from the X filters
+``seq_mucma_en``      in    level, MUCMA term added to the Y gradient
+``mucma_corr``        in    tg_srcmon's c(d), lag d at 32-bit field d+3, {Q[15:0], I[15:0]}
+``out_valid``         out   output vector valid
+``out_suspect``       out   output vector suspect
+``out_x_data``        out   NSYM symbols of X
+``out_y_data``        out   NSYM symbols of Y
+``mimo_lock``         out   convergence lock
+``mimo_centroid``     out   tap energy centroid minus 7, signed Q4.4 in T/2 taps
+``tap_saturated``     out   one-cycle pulse when a tap accumulator saturates
+===================== ===== =============================================================
+
+Vector timing
+-------------
+
+The unit advances only on valid input vectors. Its input window registers sit on a clock gated
+by ``in_valid``, the rest of the datapath on a clock gated by ``in_valid`` delayed by one cycle,
+and the tap and control registers on a clock whose enable is that delayed valid, reset or any
+active command. The ``seq_*`` and ``cfg_*`` inputs are registered together with ``in_valid``, so a
+command or setting present in the cycle of a valid input applies to that vector.
+
+``mucma_corr`` is different. It is read on the datapath clock edge itself, in the cycle after
+``in_valid``, because it is a register of tg_srcmon that moves on the same edges. Registering it
+with ``in_valid`` would make its delay depend on bubbles. A testbench that drives it directly
+presents the value meant for vector ``i`` in the cycle after that vector's ``in_valid`` and holds
+it until the cycle after the next one. Every pipeline stage below moves
+by exactly one step per valid vector, so the output sequence and every loop delay are counted in
+vectors and do not depend on where bubbles fall. ``out_valid`` is a register on the free-running
+clock and follows every valid input two cycles later.
+
+The description below numbers valid input vectors ``i = 0, 1, 2, ...`` from the last restart. A
+restart is a reset, a cycle with ``seq_taps_reset`` high, or a centering shift. Vector 0 is the
+first valid vector after the restart (a vector that arrives while ``seq_taps_reset`` is high is
+not counted). For every vector the unit first computes with the taps as they stand and then
+updates its registers.
+
+Tap and data formats
+--------------------
+
+================ ====== ============================================================
+Quantity         Width  Format
+================ ====== ============================================================
+tap accumulator  24 s   per real component, 1.0 = 2^22
+tap ``h``        14 s   ``acc >>> 10`` (floor), 1.0 = 4096, range ``[-2, 2)``
+input sample     12 s   per component, nominal RMS 512
+output symbol    12 s   per component, clipped to +-2047, QPSK points at +-512
+================ ====== ============================================================
+
+After a reset or while ``seq_taps_reset`` is high, hxx[7] and hyy[7] hold ``4044 + j0`` (the
+accumulator holds ``4044 * 1024``) and every other tap is zero. The spike is
+``4096 * sqrt(1 - 0.1/4)`` rounded down. A raised-cosine signal with roll-off 0.1 and an RMS of
+512 per component has symbol samples of about +-518.5, and 4044/4096 of that is +-512.
+
+FIR filters
+-----------
+
+The input window of output block ``u`` has 13 + NS samples per polarization: ``s = -7..-1`` are
+the last seven samples of input vector ``u - 1``, ``s = 0..NS-1`` are input vector ``u`` and
+``s = NS..NS+5`` are the first six samples of input vector ``u + 1``. Output symbol ``n`` of
+polarization X is::
+
+   A = sum over k = 0..14 of  hxx[k] * x[2n+7-k]  +  hxy[k] * y[2n+7-k]
+   out_x[n] = clip_12(rnd_12(Re A)) + j clip_12(rnd_12(Im A))
+
+with complex products ``(hr + j hi)(xr + j xi) = (hr xr - hi xi) + j(hr xi + hi xr)``. Y uses
+hyx and hyy likewise. The sum is exact in 32 bits. Block ``u`` is computed with the taps that
+stand before input vector ``u + 1`` is processed, and it is presented with the ``out_valid``
+that follows input vector ``u + 5``. Without bubbles that is seven cycles after input vector
+``u`` arrives.
+
+The FIR pipeline has five stages: registered products (the taps and the window registers are the
+multiplier inputs), three adder stages that each add groups of up to four terms, and the rounding
+and clipping into the output register. ``out_suspect`` of block ``u`` is the OR of the suspect
+flags of input vectors ``u - 1``, ``u`` and ``u + 1`` and of ``mimo_lock`` being low when the
+block enters the output register.
+
+Adaptation
+----------
+
+Gradients are taken on the symbol lanes ``n = 4j`` for ``j = 0 .. NSYM/4 - 1`` (lanes 0, 4, 8,
+and so on, one lane at NS = 8). For each such lane of output block ``u`` and each output
+polarization ``p`` with symbol ``y = out_p[n]``:
+
+1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
+   ``R1, R2, R3`` from ``cfg_rde_r2``, ``t1 = (R1 + R2) >> 1`` and ``t2 = (R2 + R3) >> 1``,
+   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise. Then
+   ``e = clip_12(rnd_10(16 R - Q))``.
+2. Error times output. ``z = clip_12(rnd_9(e yr)) + j clip_12(rnd_9(e yi))``.
+3. MUCMA, Y only. See below. Without it ``z' = z``.
+4. Gradient. For every filter ``f`` with ``p = f >> 1`` and input ``v`` of polarization
+   ``f & 1`` and every tap ``k``, ``G_f[k] = z' * conj(v[2n+7-k])``, exactly, where the window
+   is the same one that produced block ``u``.
+
+``cfg_mode``, ``cfg_cma_r2`` and ``cfg_rde_r2`` are read for block ``u`` at input vector ``u + 8``
+(see the pipeline table below).
+
+The gradients of the lanes are summed exactly per block, and four consecutive blocks form one
+update. Update ``j`` (``j >= 1``) sums blocks ``4j .. 4j+3`` into ``S_f[k]`` (32 bits, never
+overflows), and at input vector ``4j + 21`` every tap accumulator takes::
+
+   acc = sat_24(acc + rnd_sh(S))      per real component, sh = cfg_mu_shift
+
+so output blocks from ``4j + 21`` on use it. The loop delay is therefore 17 vectors from the last
+block of an update to the first block that sees it. Blocks 0 to 3 after a restart are not used.
+``cfg_mu_shift`` is read at the vector of the rounding (``4j + 20``). The update is discarded
+when ``seq_hold`` is high at vector ``4j + 21``, and the Y half of it when ``seq_y_restart`` is.
+
+In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
+is ``h += 2^-(5+sh) * sum of e y v*`` over the 4 * NSYM/4 symbols of the update, with ``e``
+taken against ``R2 = 2`` for QPSK. A saturating accumulator raises ``tap_saturated`` for one
+cycle.
+
+Per-tap steps
+~~~~~~~~~~~~~
+
+When ``cfg_step_min < cfg_step_max``, every real accumulator component ``i`` has its own step
+instead of ``sh``, adapted with the gain adaptation of section 5.3. The step is held as a level
+``L`` in eighths of an octave (8 bits), so the step is about ``2^(-L/8)`` in the units of ``sh``.
+The rule of the reference document multiplies the step by ``max(1/2, 1 + alpha g[k] gbar[k-1])``.
+We use the sign of that product only, and a fixed factor of ``2^(1/8)`` for agreement and
+``2^(-1/4)`` for disagreement. Both stay inside the clamp at 1/2, and the step can never turn
+negative.
+
+A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
+first update after it starts every level at ``L = clamp(8 cfg_mu_shift, 8 cfg_step_min,
+8 cfg_step_max)`` with the settings of that vector. At input vector ``4j + 20`` of update ``j``,
+unless ``seq_hold`` is high, each component with block sum ``S`` is updated as::
+
+   if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
+   if gbar != 0 and (S < 0) != (gbar < 0):  L = min(8 cfg_step_max, L + 2)
+   gbar = gbar + ((S - gbar) >>> 2)
+
+where ``L`` and ``gbar`` on the right are the values before the update. The tap update uses the
+level from before this step update::
+
+   M     = round(256 * 2^(-(L mod 8)/8)) = 256, 235, 215, 197, 181, 166, 152, 140
+   delta = rnd_s(S * M)       s = (L >> 3) + 8
+   acc   = sat_24(acc + delta)
+
+``S * M`` is formed in two 16 x 9 halves over two vectors and rounded at the third, so update
+``j`` reaches the accumulators at input vector ``4j + 23`` and output blocks from ``4j + 23`` on,
+two vectors later than with the fixed step. Hold and Y restart act on that vector as for the
+fixed step. With ``L = 8 sh`` the result equals the fixed-step update.
+
+MUCMA term
+~~~~~~~~~~
+
+With ``seq_mucma_en`` high, the Y outputs' ``z`` is replaced by ``z' = clip_12(z - m)``, where::
+
+   g_d = clip_14(rnd_9(gamma_code * c_d))    per component, c_d from mucma_corr, d = -3..3
+   m   = clip_12(rnd_12(sum over d of conj(g_d) * x_out[n+d]))   per component
+
+``x_out[n+d]`` is X output symbol ``n + d`` of the same block, or of the previous block
+(lane ``NSYM + n + d``) when ``n + d < 0``. This is the gradient of ``gamma * sum |c(d)|^2`` with
+respect to the Y filters, since ``c(d) = E{x[n] y*[n-d]}`` depends on the conjugate Y taps
+through ``y*[n-d]``. With tg_srcmon's scaling (``c = 16384`` for identical QPSK outputs),
+``gamma_code = 64`` is the reference document's gamma of 0.5. The term for block ``u`` uses
+``mucma_corr`` and ``cfg_mucma_gamma`` as read with input vector ``u + 4``, and ``seq_mucma_en``
+with vector ``u + 11``.
+
+Gradient pipeline
+~~~~~~~~~~~~~~~~~
+
+Every stage is a register stage clocked by the valid vectors. For output block ``u``:
+
+======== ====================================================================
+Vector   Stage
+======== ====================================================================
+u + 5    block ``u`` in the output register
+u + 6    ``yr^2``, ``yi^2`` registered, MUCMA products ``conj(g_d) x_out``
+u + 7    ``Q``, MUCMA partial sums
+u + 8    ``e``, MUCMA sum
+u + 9    products ``e yr``, ``e yi``, ``m`` rounded, lock products ``e^2``
+u + 10   ``z``
+u + 11   ``z'``
+u + 12   gradient products ``z' conj(v)``
+u + 13   lane sums, three adder stages to u + 15
+u + 16   block accumulated into ``S``
+======== ====================================================================
+
+The window samples of the gradient lanes are carried along in eleven delay registers.
+
+Tap centering and centroid
+--------------------------
+
+Every 16 vectors, at ``i mod 16 = 0``, the unit takes a snapshot of the taps and computes the
+energy centroid from ``a = h >>> 2`` (12 bits)::
+
+   E_k = sum over the four filters of ar^2 + ai^2
+   N   = sum over k of (k - 7) E_k         D = sum over k of E_k
+   q   = floor(16 |N| / D)   (0 when D = 0)
+   centroid = -q if N < 0 else q
+
+The division is a restoring division of seven steps, one per vector. ``mimo_centroid`` takes the
+new value at ``i mod 16 = 12``. A positive value means the energy sits in taps above 7, so the
+filters delay more than nominal and the symbol instants arrive early.
+
+At ``i mod 16 = 13``, if ``seq_center_en`` is high and ``|centroid| > cfg_center_thresh``,
+all taps of all four filters move by two positions: ``h[k] = h[k+2]`` for a positive centroid
+and ``h[k] = h[k-2]`` for a negative one, with zeros shifted in. This moves the output by one
+symbol, so centering is allowed only during acquisition. The shift is a restart, so partial
+gradients are dropped and the centroid schedule starts again. With ``seq_center_en`` low the
+taps never shift. A threshold of at least 20 (1.25 taps) avoids a shift back and forth, and 24
+is the default.
+
+Y restart
+---------
+
+On every valid vector with ``seq_y_restart`` high, the Y filters are loaded from the 14-bit X
+taps with the rule of equation (43), ``hyy[k] = conj(hxx[14-k])`` and ``hyx[k] = -conj(hxy[14-k])``,
+and the fraction bits of their accumulators are cleared. A negated -8192 becomes 8191. The load
+reads the X taps as they stand before that vector's own update, and the X filters keep adapting.
+The reload waits for a valid vector so that its result does not depend on bubbles, so tg_seq
+must hold the command until at least one valid vector has arrived. When a centering shift falls
+on the same vector, the reloaded Y filters are shifted together with the X filters.
+
+Lock metric
+-----------
+
+Each block gives ``P = sum of e^2`` over the gradient lanes of both polarizations and
+``m = min(65535, P >> (log2(NSYM/2) + 4))``. From restart vector 20 on, the block's metric updates
+the 20-bit average ``M20 = M20 + m - (M20 >> 4)`` at vector ``u + 13``, and ``M = M20 >> 4``.
+Reset and ``seq_taps_reset`` set ``M20`` to its maximum and clear the lock. At every vector
+``mimo_lock`` is set when ``M < cfg_lock_thresh`` and cleared when
+``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``, evaluated on ``M`` as it stood before that
+vector.
+
+For QPSK, ``m`` is about 4096 times the mean of ``(2 - |y|^2)^2`` in normalized units. On the
+testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed and settles near
+400, and the testbench uses a threshold of 1000.
+
+Implementation
+--------------
+
+================== ==============================================================
+Figure             Value
+================== ==============================================================
+FIR multipliers    NSYM x 2 x 120 (14 x 12), 15,360 at NS = 128
+Gradient products  4 filters x 15 taps x NSYM/4 lanes x 4 (12 x 12)
+FIR latency        5 vectors plus 2 cycles
+Update loop        17 vectors from the last gradient block to its first use (19 with
+                   per-tap steps)
+MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s gradient
+================== ==============================================================
+
+Every multiplier has registered inputs and a registered product. The MUCMA weight product
+``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``. The adder
+stages add at most four terms of at most 32 bits, and the tap update rounds ``S`` at one vector
+and adds it at the next.
+
+Verification
+------------
+
+The unit testbench (``make unit-mimo NS=8 SEED=1``) drives tg_mimo directly. Stimulus and
+double-precision references come from its generator, which models raised-cosine QPSK and 16QAM
+(roll-off 0.1) through a rotation, a quarter-symbol DGD and a second rotation, with AWGN. The
+expected FIR outputs are computed in the testbench from the formula above. Where taps are forced,
+the testbench writes the accumulators directly while ``seq_hold`` is high.
+
+===================== ============================================================ ==========
+Test                  Check                                                        Result
+===================== ============================================================ ==========
+``fir``               forced random taps and random inputs with bubbles, every     pass
+                      output bit-exact and ``out_suspect`` as specified
+``bubble``            one input with and without 45% bubbles, adaptation, MUCMA,   pass
+                      centering, hold and Y restart active, identical outputs,
+                      flags, lock and centroid
+``cma``               QPSK channel at 20 dB SNR, mean CMA error over the last      pass
+                      quarter within 30% of the reference, settling time within
+                      30%, lock reached, no saturation
+``step``              as ``cma`` with per-tap steps between exponents 3 and 8      pass
+``rde``               16QAM channel at 25 dB SNR, CMA then RDE from the midpoint,  pass
+                      final RDE error between 0.7 and 1.4 times the reference
+``yrestart``          reload rule exact with held taps, and while X adapts         pass
+``center``            centroid formula, no shift while disabled, exact two-tap     pass
+                      shifts toward the center while enabled
+``reset``             reset in mid-traffic, no output during reset, a vector in    pass
+                      the first cycle after it taken, spike taps and exact outputs
+``saturate``          accumulators forced near their limits with a large step      pass
+                      clamp and pulse ``tap_saturated``
+``mucma``             Y copied onto the X source, correlation above 0.9 without    fails on
+                      MUCMA and below 0.3 with it, Y error below 0.3 at the end    some seeds
+``mucma_off``         as ``mucma`` with 256-symbol windows and MUCMA off for the   fails on
+                      last third                                                   some seeds
+===================== ============================================================ ==========
+
+Of seeds 1 to 6, ``mucma`` passes on 1, 3 and 5 and ``mucma_off`` on 1, 3, 4 and 5. In both tests
+the correlation always drops below 0.3, but on the other seeds the Y output is left
+decorrelated without having converged onto the second source, most likely onto a combination
+that includes the first source at a lag outside +-3 symbols. This is listed as a known issue.
+The unit elaborates and passes lint at
+NS = 128, and its tests run at NS = 8.

@@ -1,0 +1,437 @@
+`include "tg_defs.vh"
+
+// CMA/RDE gradient path of the equalizer. It takes the error on every fourth output symbol,
+// adds the MUCMA decorrelation term to the Y outputs, correlates with the input window that
+// produced the symbol and sums the result over the lanes and over blocks of four vectors. The
+// window samples are carried along in a delay line so they meet their own output symbol.
+module tg_mimo_grad #(
+    parameter NS = 128
+) (
+    input  wire                           clk,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] out_x,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y,
+    input  wire [     (NS+13)*`TG_CW-1:0] win_x,
+    input  wire [     (NS+13)*`TG_CW-1:0] win_y,
+    input  wire                           cfg_mode,
+    input  wire [                   15:0] cfg_cma_r2,
+    input  wire [                   47:0] cfg_rde_r2,
+    input  wire [                    7:0] cfg_mucma_gamma,
+    input  wire [                    4:0] cfg_mu_shift,
+    input  wire [  `TG_SRC_LAGS*2*16-1:0] mucma_corr,
+    input  wire                           mucma_en,
+    input  wire                           block_first,
+    output wire [    4*`TG_NTAP*2*32-1:0] delta,
+    output wire [    4*`TG_NTAP*2*32-1:0] block_sum,
+    output wire [                   31:0] err_power
+);
+
+  localparam NSYM = `TG_NSYM(NS);
+  localparam LANES = NSYM / 4;
+  localparam DW = `TG_DW;
+  localparam CW = `TG_CW;
+  localparam NTAP = `TG_NTAP;
+  localparam NLAG = `TG_SRC_LAGS;
+  localparam GW = 14;
+  localparam PW = 24;
+  localparam MPW = GW + DW;
+  localparam AW = 32;
+  localparam NCOEF = 4 * NTAP * 2;
+  localparam DEPTH = 11;
+  localparam SUBW = LANES * 2 * NTAP * CW;
+  localparam GTERM = 2 * LANES;
+  localparam CLIP12 = 2047;
+  localparam CLIP14 = 8191;
+
+  function [DW-1:0] clip12;
+    input signed [AW-1:0] value;
+    begin
+      if (value > CLIP12) begin
+        clip12 = CLIP12;
+      end else if (value < -CLIP12) begin
+        clip12 = -CLIP12;
+      end else begin
+        clip12 = value[DW-1:0];
+      end
+    end
+  endfunction
+
+  // Window delay line, lanes 4j only
+  reg  [SUBW-1:0] delay_reg  [0:DEPTH-1];
+  wire [SUBW-1:0] window_sub;
+
+  genvar gj;
+  genvar gk;
+  generate
+    for (gj = 0; gj < LANES; gj = gj + 1) begin : g_sub_lane
+      for (gk = 0; gk < NTAP; gk = gk + 1) begin : g_sub_tap
+        assign window_sub[((gj*2+0)*NTAP+gk)*CW+:CW] = win_x[(8*gj+14-gk)*CW+:CW];
+        assign window_sub[((gj*2+1)*NTAP+gk)*CW+:CW] = win_y[(8*gj+14-gk)*CW+:CW];
+      end
+    end
+  endgenerate
+
+  // Only the samples of the gradient lanes are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_window = &{1'b0, win_x, win_y};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer d;
+
+  always @(posedge clk) begin
+    delay_reg[0] <= window_sub;
+    for (d = 1; d < DEPTH; d = d + 1) begin
+      delay_reg[d] <= delay_reg[d-1];
+    end
+  end
+
+  // MUCMA weights
+  reg [NLAG*2*PW-1:0] weight_prod_reg;
+  reg [NLAG*2*PW-1:0] weight_prod_next;
+  reg [NLAG*2*GW-1:0] weight_reg;
+  reg [NLAG*2*GW-1:0] weight_next;
+  integer l;
+  reg signed [15:0] corr_value;
+  reg signed [PW-1:0] weight_sum;
+
+  always @* begin
+    for (l = 0; l < NLAG * 2; l = l + 1) begin
+      corr_value = mucma_corr[l*16+:16];
+      weight_prod_next[l*PW+:PW] = corr_value * $signed({1'b0, cfg_mucma_gamma});
+      weight_sum = $signed(weight_prod_reg[l*PW+:PW]) + 256;
+      if ((weight_sum >>> 9) > CLIP14) begin
+        weight_next[l*GW+:GW] = CLIP14;
+      end else if ((weight_sum >>> 9) < -CLIP14) begin
+        weight_next[l*GW+:GW] = -CLIP14;
+      end else begin
+        weight_next[l*GW+:GW] = weight_sum[9+:GW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    weight_prod_reg <= weight_prod_next;
+    weight_reg <= weight_next;
+  end
+
+  // Stage 1: squares, symbol copy and MUCMA products
+  reg        [            3*CW-1:0] x_prev_reg;
+  reg        [      LANES*2*CW-1:0] sym1_reg;
+  reg        [      LANES*2*CW-1:0] sym1_next;
+  reg        [      LANES*2*CW-1:0] sym2_reg;
+  reg        [      LANES*2*CW-1:0] sym3_reg;
+  reg        [      LANES*4*PW-1:0] square_reg;
+  reg        [      LANES*4*PW-1:0] square_next;
+  reg        [LANES*2*NLAG*MPW-1:0] mucma_re_reg;
+  reg        [LANES*2*NLAG*MPW-1:0] mucma_re_next;
+  reg        [LANES*2*NLAG*MPW-1:0] mucma_im_reg;
+  reg        [LANES*2*NLAG*MPW-1:0] mucma_im_next;
+  integer                           j;
+  integer                           p;
+  integer                           idx;
+  reg signed [              DW-1:0] sym_re;
+  reg signed [              DW-1:0] sym_im;
+  reg signed [              DW-1:0] lag_re;
+  reg signed [              DW-1:0] lag_im;
+  reg signed [              GW-1:0] w_re;
+  reg signed [              GW-1:0] w_im;
+  reg signed [             MPW-1:0] mprod_a;
+  reg signed [             MPW-1:0] mprod_b;
+  reg signed [             MPW-1:0] mprod_c;
+  reg signed [             MPW-1:0] mprod_d;
+  reg signed [              PW-1:0] square_re;
+  reg signed [              PW-1:0] square_im;
+
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (p == 0) begin
+          sym_re = out_x[(4*j)*CW+:DW];
+          sym_im = out_x[(4*j)*CW+DW+:DW];
+        end else begin
+          sym_re = out_y[(4*j)*CW+:DW];
+          sym_im = out_y[(4*j)*CW+DW+:DW];
+        end
+        square_re = sym_re * sym_re;
+        square_im = sym_im * sym_im;
+        sym1_next[(j*2+p)*CW+:CW] = {sym_im, sym_re};
+        square_next[((j*2+p)*2)*PW+:PW] = square_re;
+        square_next[((j*2+p)*2+1)*PW+:PW] = square_im;
+      end
+      for (l = 0; l < NLAG; l = l + 1) begin
+        idx = 4 * j + l - 3;
+        if (idx < 0) begin
+          lag_re = x_prev_reg[(idx+3)*CW+:DW];
+          lag_im = x_prev_reg[(idx+3)*CW+DW+:DW];
+        end else begin
+          lag_re = out_x[idx*CW+:DW];
+          lag_im = out_x[idx*CW+DW+:DW];
+        end
+        w_re = weight_reg[(2*l)*GW+:GW];
+        w_im = weight_reg[(2*l+1)*GW+:GW];
+        mprod_a = w_re * lag_re;
+        mprod_b = w_im * lag_im;
+        mprod_c = w_re * lag_im;
+        mprod_d = w_im * lag_re;
+        mucma_re_next[((j*NLAG+l)*2)*MPW+:MPW] = mprod_a;
+        mucma_re_next[((j*NLAG+l)*2+1)*MPW+:MPW] = mprod_b;
+        mucma_im_next[((j*NLAG+l)*2)*MPW+:MPW] = mprod_c;
+        mucma_im_next[((j*NLAG+l)*2+1)*MPW+:MPW] = ~mprod_d;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    x_prev_reg   <= out_x[(NSYM-3)*CW+:3*CW];
+    sym1_reg     <= sym1_next;
+    square_reg   <= square_next;
+    mucma_re_reg <= mucma_re_next;
+    mucma_im_reg <= mucma_im_next;
+  end
+
+  // MUCMA sums, two stages
+  wire [LANES*2*AW-1:0] mucma_sum;
+  generate
+    for (gj = 0; gj < LANES; gj = gj + 1) begin : g_mucma
+      tg_mimo_tree #(
+          .N     (2 * NLAG),
+          .IW    (MPW),
+          .OW    (AW),
+          .STAGES(2)
+      ) u_tree_re (
+          .clk     (clk),
+          .in_terms(mucma_re_reg[gj*2*NLAG*MPW+:2*NLAG*MPW]),
+          .out_sum (mucma_sum[(2*gj)*AW+:AW])
+      );
+      tg_mimo_tree #(
+          .N     (2 * NLAG),
+          .IW    (MPW),
+          .OW    (AW),
+          .STAGES(2)
+      ) u_tree_im (
+          .clk     (clk),
+          .in_terms(mucma_im_reg[gj*2*NLAG*MPW+:2*NLAG*MPW]),
+          .out_sum (mucma_sum[(2*gj+1)*AW+:AW])
+      );
+    end
+  endgenerate
+
+  // Stages 2 and 3: modulus and error
+  reg        [LANES*2*PW-1:0] modulus_reg;
+  reg        [LANES*2*PW-1:0] modulus_next;
+  reg        [LANES*2*DW-1:0] error_reg;
+  reg        [LANES*2*DW-1:0] error_next;
+  wire       [          15:0] ring1 = cfg_rde_r2[15:0];
+  wire       [          15:0] ring2 = cfg_rde_r2[31:16];
+  wire       [          15:0] ring3 = cfg_rde_r2[47:32];
+  wire       [          16:0] ring_mid1 = ({1'b0, ring1} + {1'b0, ring2}) >> 1;
+  wire       [          16:0] ring_mid2 = ({1'b0, ring2} + {1'b0, ring3}) >> 1;
+  reg        [        PW-1:0] modulus;
+  reg signed [        AW-1:0] error_full;
+
+  // All four errors are formed beside the ring compares, so only a mux follows the adders
+  function signed [AW-1:0] ring_error;
+    input [15:0] radius;
+    input [PW-1:0] power;
+    begin
+      ring_error = $signed({12'd0, radius, 4'd0}) + 512 - $signed({8'd0, power});
+    end
+  endfunction
+
+  always @* begin
+    for (idx = 0; idx < LANES * 2; idx = idx + 1) begin
+      modulus_next[idx*PW+:PW] = square_reg[(2*idx)*PW+:PW] + square_reg[(2*idx+1)*PW+:PW];
+      modulus = modulus_reg[idx*PW+:PW];
+      if (cfg_mode == `TG_MODE_QPSK) begin
+        error_full = ring_error(cfg_cma_r2, modulus);
+      end else if ({1'b0, modulus[PW-1:4]} < {4'd0, ring_mid1}) begin
+        error_full = ring_error(ring1, modulus);
+      end else if ({1'b0, modulus[PW-1:4]} < {4'd0, ring_mid2}) begin
+        error_full = ring_error(ring2, modulus);
+      end else begin
+        error_full = ring_error(ring3, modulus);
+      end
+      error_next[idx*DW+:DW] = clip12(error_full >>> 10);
+    end
+  end
+
+  always @(posedge clk) begin
+    modulus_reg <= modulus_next;
+    error_reg   <= error_next;
+    sym2_reg    <= sym1_reg;
+    sym3_reg    <= sym2_reg;
+  end
+
+  // Stages 4 to 6: error times output, MUCMA combine
+  reg [LANES*2*2*PW-1:0] err_prod_reg;
+  reg [LANES*2*2*PW-1:0] err_prod_next;
+  reg [LANES*2*PW-1:0] err_square_reg;
+  reg [LANES*2*PW-1:0] err_square_next;
+  reg [LANES*2*DW-1:0] mucma_term_reg;
+  reg [LANES*2*DW-1:0] mucma_term_next;
+  reg [LANES*2*DW-1:0] mucma_term5_reg;
+  reg [LANES*2*2*DW-1:0] z5_reg;
+  reg [LANES*2*2*DW-1:0] z5_next;
+  reg [LANES*2*2*DW-1:0] z6_reg;
+  reg [LANES*2*2*DW-1:0] z6_next;
+  integer c;
+  reg signed [DW-1:0] err_value;
+  reg signed [DW-1:0] err_re;
+  reg signed [DW-1:0] err_im;
+  reg signed [AW-1:0] z_value;
+  reg signed [AW-1:0] m_value;
+
+  always @* begin
+    for (idx = 0; idx < LANES * 2; idx = idx + 1) begin
+      err_value = error_reg[idx*DW+:DW];
+      err_re = sym3_reg[idx*CW+:DW];
+      err_im = sym3_reg[idx*CW+DW+:DW];
+      err_prod_next[(2*idx)*PW+:PW] = err_value * err_re;
+      err_prod_next[(2*idx+1)*PW+:PW] = err_value * err_im;
+      err_square_next[idx*PW+:PW] = err_value * err_value;
+    end
+
+    // The imaginary sum carries seven inverted products
+    for (j = 0; j < LANES; j = j + 1) begin
+      m_value = $signed(mucma_sum[(2*j)*AW+:AW]) + 2048;
+      mucma_term_next[(2*j)*DW+:DW] = clip12(m_value >>> 12);
+      m_value = $signed(mucma_sum[(2*j+1)*AW+:AW]) + 2048 + NLAG;
+      mucma_term_next[(2*j+1)*DW+:DW] = clip12(m_value >>> 12);
+    end
+
+    for (idx = 0; idx < LANES * 2 * 2; idx = idx + 1) begin
+      z_value = $signed({{(AW - PW) {err_prod_reg[idx*PW+PW-1]}}, err_prod_reg[idx*PW+:PW]}) + 256;
+      z5_next[idx*DW+:DW] = clip12(z_value >>> 9);
+    end
+
+    for (j = 0; j < LANES; j = j + 1) begin
+      z6_next[(j*4)*DW+:2*DW] = z5_reg[(j*4)*DW+:2*DW];
+      for (c = 0; c < 2; c = c + 1) begin
+        z_value = $signed({{(AW - DW) {z5_reg[(j*4+2+c)*DW+DW-1]}}, z5_reg[(j*4+2+c)*DW+:DW]}) -
+            $signed({{(AW - DW) {mucma_term5_reg[(2*j+c)*DW+DW-1]}},
+                     mucma_term5_reg[(2*j+c)*DW+:DW]});
+        if (mucma_en) begin
+          z6_next[(j*4+2+c)*DW+:DW] = clip12(z_value);
+        end else begin
+          z6_next[(j*4+2+c)*DW+:DW] = z5_reg[(j*4+2+c)*DW+:DW];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    err_prod_reg    <= err_prod_next;
+    err_square_reg  <= err_square_next;
+    mucma_term_reg  <= mucma_term_next;
+    mucma_term5_reg <= mucma_term_reg;
+    z5_reg          <= z5_next;
+    z6_reg          <= z6_next;
+  end
+
+  // Error power for the lock metric
+  tg_mimo_tree #(
+      .N     (LANES * 2),
+      .IW    (PW),
+      .OW    (AW),
+      .STAGES(3)
+  ) u_tree_power (
+      .clk     (clk),
+      .in_terms(err_square_reg),
+      .out_sum (err_power)
+  );
+
+  // Stage 7: gradient products
+  reg        [NCOEF*GTERM*PW-1:0] grad_prod_reg;
+  reg        [NCOEF*GTERM*PW-1:0] grad_prod_next;
+  wire       [      NCOEF*AW-1:0] grad_sum;
+  integer                         f;
+  integer                         k;
+  integer                         q;
+  integer                         tap_idx;
+  reg signed [            DW-1:0] z_re;
+  reg signed [            DW-1:0] z_im;
+  reg signed [            DW-1:0] v_re;
+  reg signed [            DW-1:0] v_im;
+  reg signed [            PW-1:0] gprod_a;
+  reg signed [            PW-1:0] gprod_b;
+  reg signed [            PW-1:0] gprod_c;
+  reg signed [            PW-1:0] gprod_d;
+
+  always @* begin
+    for (f = 0; f < 4; f = f + 1) begin
+      for (k = 0; k < NTAP; k = k + 1) begin
+        for (j = 0; j < LANES; j = j + 1) begin
+          p = f / 2;
+          q = f % 2;
+          z_re = z6_reg[(j*4+p*2)*DW+:DW];
+          z_im = z6_reg[(j*4+p*2+1)*DW+:DW];
+          v_re = delay_reg[DEPTH-1][((j*2+q)*NTAP+k)*CW+:DW];
+          v_im = delay_reg[DEPTH-1][((j*2+q)*NTAP+k)*CW+DW+:DW];
+          gprod_a = z_re * v_re;
+          gprod_b = z_im * v_im;
+          gprod_c = z_im * v_re;
+          gprod_d = z_re * v_im;
+          tap_idx = (f * NTAP + k) * 2;
+          grad_prod_next[(tap_idx*GTERM+2*j)*PW+:PW] = gprod_a;
+          grad_prod_next[(tap_idx*GTERM+2*j+1)*PW+:PW] = gprod_b;
+          grad_prod_next[((tap_idx+1)*GTERM+2*j)*PW+:PW] = gprod_c;
+          grad_prod_next[((tap_idx+1)*GTERM+2*j+1)*PW+:PW] = ~gprod_d;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    grad_prod_reg <= grad_prod_next;
+  end
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NCOEF; gc = gc + 1) begin : g_grad
+      tg_mimo_tree #(
+          .N     (GTERM),
+          .IW    (PW),
+          .OW    (AW),
+          .STAGES(3)
+      ) u_tree (
+          .clk     (clk),
+          .in_terms(grad_prod_reg[gc*GTERM*PW+:GTERM*PW]),
+          .out_sum (grad_sum[gc*AW+:AW])
+      );
+    end
+  endgenerate
+
+  // Block accumulation and step, the imaginary sums carry LANES inverted products
+  reg [NCOEF*AW-1:0] block_sum_reg;
+  reg [NCOEF*AW-1:0] block_sum_next;
+  reg [NCOEF*AW-1:0] delta_reg;
+  reg [NCOEF*AW-1:0] delta_next;
+  reg signed [AW-1:0] acc_value;
+  reg signed [AW:0] rounded;
+
+  always @* begin
+    for (idx = 0; idx < NCOEF; idx = idx + 1) begin
+      acc_value = block_first ? {AW{1'b0}} : block_sum_reg[idx*AW+:AW];
+      acc_value = acc_value + $signed(grad_sum[idx*AW+:AW]);
+      if (idx % 2 == 1) begin
+        acc_value = acc_value + LANES;
+      end
+      block_sum_next[idx*AW+:AW] = acc_value;
+      rounded = {block_sum_reg[idx*AW+AW-1], block_sum_reg[idx*AW+:AW]};
+      if (cfg_mu_shift != 5'd0) begin
+        // Shifting one bit short and adding one before the last bit rounds half up, with a
+        // short incrementer after the shifter instead of a full adder in front of it
+        rounded = ((rounded >>> (cfg_mu_shift - 5'd1)) + 1) >>> 1;
+      end
+      delta_next[idx*AW+:AW] = rounded[AW-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    block_sum_reg <= block_sum_next;
+    delta_reg     <= delta_next;
+  end
+
+  assign delta = delta_reg;
+  assign block_sum = block_sum_reg;
+
+endmodule

@@ -1,0 +1,164 @@
+`include "tg_defs.vh"
+
+// Per-tap step adaptation after Almeida's rule. Every accumulator component keeps a step level in
+// eighths of an octave and a smoothed gradient. When the new block gradient agrees in sign with
+// the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
+// factor comes near the clamp at 1/2. The scaled update leaves three vectors after the gradient.
+module tg_mimo_step (
+    input  wire                       ctrl_clk,
+    input  wire                       data_clk,
+    input  wire                       rst_n,
+    input  wire                       restart,
+    input  wire                       update,
+    input  wire [                4:0] cfg_mu_shift,
+    input  wire [                4:0] cfg_step_min,
+    input  wire [                4:0] cfg_step_max,
+    input  wire [4*`TG_NTAP*2*32-1:0] block_sum,
+    output wire [4*`TG_NTAP*2*32-1:0] delta
+);
+
+  localparam NCOEF = 4 * `TG_NTAP * 2;
+  localparam AW = 32;
+  localparam LW = 8;
+  localparam MW = 9;
+  localparam HW = 16;
+  localparam PW = AW + MW;
+  localparam SHW = 6;
+  localparam [LW-1:0] STEP_UP = 8'd1;
+  localparam [LW-1:0] STEP_DOWN = 8'd2;
+
+  // Mantissas round(256 * 2^(-f/8))
+  function [MW-1:0] mantissa;
+    input [2:0] fraction;
+    begin
+      case (fraction)
+        3'd0: mantissa = 9'd256;
+        3'd1: mantissa = 9'd235;
+        3'd2: mantissa = 9'd215;
+        3'd3: mantissa = 9'd197;
+        3'd4: mantissa = 9'd181;
+        3'd5: mantissa = 9'd166;
+        3'd6: mantissa = 9'd152;
+        default: mantissa = 9'd140;
+      endcase
+    end
+  endfunction
+
+  wire [LW-1:0] level_min = {cfg_step_min, 3'd0};
+  wire [LW-1:0] level_max = {cfg_step_max, 3'd0};
+  wire [LW-1:0] level_start = ({cfg_mu_shift, 3'd0} < level_min) ? level_min :
+      ({cfg_mu_shift, 3'd0} > level_max) ? level_max : {cfg_mu_shift, 3'd0};
+
+  reg [LW-1:0] level_reg[0:NCOEF-1];
+  reg fresh_reg;
+
+  // The levels start at the first update after a restart, with that vector's settings, so a
+  // reset that clears the registered settings cannot leave them at zero
+  wire [LW-1:0] level_now[0:NCOEF-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < NCOEF; g = g + 1) begin : g_level
+      assign level_now[g] = fresh_reg ? level_start : level_reg[g];
+    end
+  endgenerate
+
+  reg [LW-1:0] level_next[0:NCOEF-1];
+  reg [AW-1:0] smooth_reg[0:NCOEF-1];
+  reg [AW-1:0] smooth_next[0:NCOEF-1];
+
+  integer i;
+  reg signed [AW-1:0] grad;
+  reg signed [AW-1:0] smooth;
+  reg signed [AW:0] diff;
+
+  // Step level and smoothed gradient
+  always @* begin
+    for (i = 0; i < NCOEF; i = i + 1) begin
+      grad = block_sum[i*AW+:AW];
+      smooth = smooth_reg[i];
+      level_next[i] = level_now[i];
+      if (smooth != {AW{1'b0}}) begin
+        if (grad[AW-1] == smooth[AW-1]) begin
+          level_next[i] = (level_now[i] < level_min + STEP_UP) ? level_min : level_now[i] - STEP_UP;
+        end else begin
+          level_next[i] = (level_now[i] + STEP_DOWN > level_max) ? level_max :
+              level_now[i] + STEP_DOWN;
+        end
+      end
+      diff = {grad[AW-1], grad} - {smooth[AW-1], smooth};
+      smooth_next[i] = smooth_reg[i] + {diff[AW], diff[AW:2]};
+    end
+  end
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || restart) begin
+      fresh_reg <= 1'b1;
+    end else if (update) begin
+      fresh_reg <= 1'b0;
+    end
+    for (i = 0; i < NCOEF; i = i + 1) begin
+      if (!rst_n || restart) begin
+        level_reg[i]  <= {LW{1'b0}};
+        smooth_reg[i] <= {AW{1'b0}};
+      end else if (update) begin
+        level_reg[i]  <= level_next[i];
+        smooth_reg[i] <= smooth_next[i];
+      end
+    end
+  end
+
+  // Scaled update in three stages, the product split in two halves
+  reg [NCOEF*2*(HW+MW+1)-1:0] part_reg;
+  reg [NCOEF*2*(HW+MW+1)-1:0] part_next;
+  reg [        NCOEF*SHW-1:0] shift_a_reg;
+  reg [        NCOEF*SHW-1:0] shift_a_next;
+  reg [        NCOEF*SHW-1:0] shift_b_reg;
+  reg [         NCOEF*PW-1:0] product_reg;
+  reg [         NCOEF*PW-1:0] product_next;
+  reg [         NCOEF*AW-1:0] delta_reg;
+  reg [         NCOEF*AW-1:0] delta_next;
+  localparam QW = HW + MW + 1;
+  reg signed [ HW-1:0] high;
+  reg        [ HW-1:0] low;
+  reg        [ MW-1:0] mant;
+  reg signed [ PW-1:0] product;
+  // The scaled update never exceeds the block sum, so its top bits are only sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [   PW:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        [SHW-1:0] shift;
+
+  always @* begin
+    for (i = 0; i < NCOEF; i = i + 1) begin
+      high = block_sum[i*AW+HW+:HW];
+      low = block_sum[i*AW+:HW];
+      mant = mantissa(level_now[i][2:0]);
+      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant});
+      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant});
+      shift_a_next[i*SHW+:SHW] = {1'b0, level_now[i][LW-1:3]} + 6'd8;
+
+      product = $signed({part_reg[(2*i)*QW+:QW-1], {HW{1'b0}}}) +
+          $signed({{(PW - QW) {part_reg[(2*i+1)*QW+QW-1]}}, part_reg[(2*i+1)*QW+:QW]});
+      product_next[i*PW+:PW] = product;
+
+      shift = shift_b_reg[i*SHW+:SHW];
+      // Shifting one bit short and adding one before the last bit rounds half up, with a
+      // short incrementer after the shifter instead of a full adder in front of it
+      rounded = $signed({product_reg[i*PW+PW-1], product_reg[i*PW+:PW]}) >>> (shift - 6'd1);
+      rounded = (rounded + 1) >>> 1;
+      delta_next[i*AW+:AW] = rounded[AW-1:0];
+    end
+  end
+
+  always @(posedge data_clk) begin
+    part_reg    <= part_next;
+    shift_a_reg <= shift_a_next;
+    product_reg <= product_next;
+    shift_b_reg <= shift_a_reg;
+    delta_reg   <= delta_next;
+  end
+
+  assign delta = delta_reg;
+
+endmodule

@@ -1,0 +1,136 @@
+`include "tg_defs.vh"
+
+// Tap accumulators of the four equalizer filters. They take the block update, the centering
+// shift, the Y reload from the X filters and the reset to a center spike, and present the top
+// 14 bits of each accumulator to the filters.
+module tg_mimo_taps (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           taps_reset,
+    input  wire                           y_restart,
+    input  wire                           apply,
+    input  wire                           shift_late,
+    input  wire                           shift_early,
+    input  wire [    4*`TG_NTAP*2*32-1:0] delta,
+    output wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
+    output wire                           sat_toggle
+);
+
+  localparam NTAP = `TG_NTAP;
+  localparam TW = `TG_TW;
+  localparam ACCW = 24;
+  localparam FRAC = ACCW - TW;
+  localparam NCOEF = 4 * NTAP * 2;
+  localparam DW = 32;
+  localparam SW = DW + 1;
+  localparam [ACCW-1:0] SPIKE = 24'd4044 << FRAC;
+  localparam signed [SW-1:0] ACC_MAX = (1 <<< (ACCW - 1)) - 1;
+  localparam signed [SW-1:0] ACC_MIN = -(1 <<< (ACCW - 1));
+  localparam FILTER_XX = 0;
+  localparam FILTER_YX = 2;
+  localparam FILTER_YY = 3;
+  localparam SPIKE_XX = (FILTER_XX * NTAP + `TG_CENTER_TAP) * 2;
+  localparam SPIKE_YY = (FILTER_YY * NTAP + `TG_CENTER_TAP) * 2;
+
+  reg [ACCW-1:0] acc_reg        [0:NCOEF-1];
+  reg [ACCW-1:0] acc_next       [0:NCOEF-1];
+  reg [ACCW-1:0] reloaded       [0:NCOEF-1];
+  reg            saturated;
+  reg            sat_toggle_reg;
+
+  function [TW-1:0] negate;
+    input [TW-1:0] value;
+    begin
+      if (value == {1'b1, {(TW - 1) {1'b0}}}) begin
+        negate = {1'b0, {(TW - 1) {1'b1}}};
+      end else begin
+        negate = -value;
+      end
+    end
+  endfunction
+
+  integer f;
+  integer k;
+  integer c;
+  integer idx;
+  reg [TW-1:0] mirror;
+  reg signed [SW-1:0] sum;
+
+  // Y reload from the mirrored X taps, hyy from hxx and hyx from hxy
+  always @* begin
+    mirror = {TW{1'b0}};
+    for (f = 0; f < 4; f = f + 1) begin
+      for (k = 0; k < NTAP; k = k + 1) begin
+        for (c = 0; c < 2; c = c + 1) begin
+          idx = (f * NTAP + k) * 2 + c;
+          reloaded[idx] = acc_reg[idx];
+          if (y_restart && f >= FILTER_YX) begin
+            mirror = acc_reg[((3-f)*NTAP+(NTAP-1-k))*2+c][ACCW-1:FRAC];
+            if ((f == FILTER_YY) == (c == 1)) begin
+              mirror = negate(mirror);
+            end
+            reloaded[idx] = {mirror, {FRAC{1'b0}}};
+          end
+        end
+      end
+    end
+  end
+
+  // A centering shift moves the reloaded Y taps with the rest and drops the update
+  always @* begin
+    saturated = 1'b0;
+    sum = {SW{1'b0}};
+    for (f = 0; f < 4; f = f + 1) begin
+      for (k = 0; k < NTAP; k = k + 1) begin
+        for (c = 0; c < 2; c = c + 1) begin
+          idx = (f * NTAP + k) * 2 + c;
+          acc_next[idx] = reloaded[idx];
+          if (shift_late) begin
+            acc_next[idx] = (k + 2 < NTAP) ? reloaded[idx+4] : {ACCW{1'b0}};
+          end else if (shift_early) begin
+            acc_next[idx] = (k >= 2) ? reloaded[idx-4] : {ACCW{1'b0}};
+          end else if (apply && !(y_restart && f >= FILTER_YX)) begin
+            sum = $signed({{(SW - ACCW) {acc_reg[idx][ACCW-1]}}, acc_reg[idx]}) +
+                $signed({delta[idx*DW+DW-1], delta[idx*DW+:DW]});
+            if (sum > ACC_MAX) begin
+              acc_next[idx] = ACC_MAX[ACCW-1:0];
+              saturated = 1'b1;
+            end else if (sum < ACC_MIN) begin
+              acc_next[idx] = ACC_MIN[ACCW-1:0];
+              saturated = 1'b1;
+            end else begin
+              acc_next[idx] = sum[ACCW-1:0];
+            end
+          end
+
+          // Reset to the center spike
+          if (taps_reset) begin
+            acc_next[idx] = (idx == SPIKE_XX || idx == SPIKE_YY) ? SPIKE : {ACCW{1'b0}};
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (idx = 0; idx < NCOEF; idx = idx + 1) begin
+      acc_reg[idx] <= (!rst_n) ? ((idx == SPIKE_XX || idx == SPIKE_YY) ? SPIKE : {ACCW{1'b0}})
+          : acc_next[idx];
+    end
+    if (!rst_n) begin
+      sat_toggle_reg <= 1'b0;
+    end else if (saturated && !taps_reset) begin
+      sat_toggle_reg <= ~sat_toggle_reg;
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NCOEF; g = g + 1) begin : g_taps
+      assign taps[g*TW+:TW] = acc_reg[g][ACCW-1:FRAC];
+    end
+  endgenerate
+
+  assign sat_toggle = sat_toggle_reg;
+
+endmodule
