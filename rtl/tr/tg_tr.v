@@ -1,32 +1,493 @@
 `include "tg_defs.vh"
 
+// Timing recovery. An NCO lays out the symbol positions inside each input vector, the Farrow
+// interpolators produce a symbol and a midpoint per position, and a Gardner detector with a PI
+// loop filter steers the NCO, helped by a clock-tone frequency detector until lock. The loop
+// runs on a clock gated by the input valid, so its delays
+// are whole vectors; the re-packer behind it runs on the free clock and turns the varying number
+// of pairs per vector into full output vectors and bubbles.
 module tg_tr #(
     parameter NS = 128
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  in_valid,
-    input  wire                  in_suspect,
-    input  wire [ NS*`TG_CW-1:0] in_x_data,
-    input  wire [ NS*`TG_CW-1:0] in_y_data,
-    input  wire [           4:0] cfg_kp_shift,
-    input  wire [           4:0] cfg_ki_shift,
-    input  wire [           7:0] cfg_centroid_weight,
-    input  wire [          15:0] cfg_lock_on,
-    input  wire [          15:0] cfg_lock_off,
-    input  wire signed [     7:0] mimo_centroid,
-    input  wire                  mimo_lock,
-    input  wire                  seq_restart,
-    input  wire                  seq_freewheel,
-    input  wire [           1:0] seq_ted_select,
-    output wire                  out_valid,
-    output wire                  out_suspect,
-    output wire [ NS*`TG_CW-1:0] out_x_data,
-    output wire [ NS*`TG_CW-1:0] out_y_data,
-    output wire                  tr_lock,
-    output wire                  repack_overflow,
-    output wire                  repack_underflow,
-    output wire [           8:0] repack_fill,
-    output wire [          31:0] tr_freq
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        in_valid,
+    input  wire                        in_suspect,
+    input  wire        [NS*`TG_CW-1:0] in_x_data,
+    input  wire        [NS*`TG_CW-1:0] in_y_data,
+    input  wire        [          4:0] cfg_kp_shift,
+    input  wire        [          4:0] cfg_ki_shift,
+    input  wire        [          7:0] cfg_centroid_weight,
+    input  wire        [         15:0] cfg_lock_on,
+    input  wire        [         15:0] cfg_lock_off,
+    input  wire signed [          7:0] mimo_centroid,
+    input  wire                        mimo_lock,
+    input  wire                        seq_restart,
+    input  wire                        seq_freewheel,
+    input  wire        [          1:0] seq_ted_select,
+    output wire                        out_valid,
+    output wire                        out_suspect,
+    output wire        [NS*`TG_CW-1:0] out_x_data,
+    output wire        [NS*`TG_CW-1:0] out_y_data,
+    output wire                        tr_lock,
+    output wire                        repack_overflow,
+    output wire                        repack_underflow,
+    output wire        [          8:0] repack_fill,
+    output wire        [         31:0] tr_freq
 );
+
+  localparam NSYM = NS / 2;
+  localparam SLOTS = NSYM + 1;
+  localparam LOG_NS = $clog2(NS);
+  localparam LOG_NSYM = $clog2(NSYM);
+  localparam CNT_W = $clog2(NSYM + 2);
+  localparam CW = `TG_CW;
+  localparam PAIR_W = 4 * CW;
+  localparam FRAC = 24;
+  localparam POS_W = 28;
+  localparam P_W = FRAC + LOG_NS + 3;
+  localparam F_W = 16;
+  localparam IFP_W = F_W + 8;
+  localparam ERR_W = 24;
+  localparam ERR_MAX = (1 << (ERR_W - 1)) - 1;
+  localparam PROP_MAX = 1 << 20;
+  // The integrator is held to +-488 ppm. The idle cycle drains one vector in 1,024, about
+  // 977 ppm, so the re-packer cannot overflow at any frequency the loop can reach.
+  localparam F_MAX = (1 << (F_W - 2)) - 1;
+  localparam F_MIN = -(1 << (F_W - 2));
+  localparam TED_SHIFT = LOG_NSYM + 6;
+  localparam WIN_BASE = NS - 6;
+  localparam QS_W = 29;
+  localparam WARM = 256;
+  localparam TONE_W = 16;
+  localparam TONE_MAX = (1 << (TONE_W - 1)) - 1;
+  localparam FD_W = 2 * TONE_W + 1;
+  localparam FD_SHIFT = 12;
+  localparam MIN_POWER = 16;
+
+  genvar i;
+
+  // Clock gate: vectors, reset and restart reach the loop
+  wire clear = !rst_n || seq_restart;
+  wire gclk;
+
+  tg_clock_gate u_gate (
+      .clk    (clk),
+      .en     (in_valid || clear),
+      .test_en(1'b0),
+      .gclk   (gclk)
+  );
+
+  // Holdover and lock state (free clock, see below)
+  reg lock_reg;
+  reg hold_reg;
+  wire freewheel = seq_freewheel || hold_reg;
+
+  // Loop error (stage 18) and its scaled copies (stage 19). The gain shifts get a stage of their
+  // own so that the NCO update starts from registers.
+  reg signed [ERR_W-1:0] err_reg;
+  reg signed [21:0] gain_prop_reg;
+  reg signed [ERR_W-1:0] gain_freq_reg;
+
+  wire signed [ERR_W+13:0] err_wide14 = $signed({{14{err_reg[ERR_W-1]}}, err_reg}) <<< 13;
+  wire signed [ERR_W+13:0] prop_wide = err_wide14 >>> cfg_kp_shift;
+  wire signed [21:0] prop_sat = (prop_wide > PROP_MAX) ? PROP_MAX[21:0] :
+      (prop_wide < -PROP_MAX) ? -PROP_MAX[21:0] : prop_wide[21:0];
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      gain_prop_reg <= 22'sd0;
+      gain_freq_reg <= {ERR_W{1'b0}};
+    end else begin
+      gain_prop_reg <= prop_sat;
+      gain_freq_reg <= err_reg >>> cfg_ki_shift;
+    end
+  end
+
+  wire signed [21:0] prop = freewheel ? 22'sd0 : gain_prop_reg;
+
+  reg signed [F_W-1:0] freq_reg;
+  wire signed [ERR_W-1:0] freq_step = gain_freq_reg;
+  wire signed [FD_W-1:0] tone_fd;
+  wire signed [FD_W-1:0] tone_shifted = tone_fd >>> FD_SHIFT;
+  wire signed [FD_W-1:0] tone_step = lock_reg ? {FD_W{1'b0}} : tone_shifted;
+  wire signed [FD_W+1:0] freq_sum = {{(FD_W + 2 - F_W) {freq_reg[F_W-1]}}, freq_reg} -
+      {{(FD_W + 2 - ERR_W) {freq_step[ERR_W-1]}}, freq_step} - {{2{tone_step[FD_W-1]}}, tone_step};
+  wire signed [F_W-1:0]    freq_next = freewheel ? freq_reg :
+      (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
+
+  // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols
+  wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
+  wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
+  wire signed [POS_W-1:0] step_less = step_mid - freq_wide - (28'sd1 <<< 25);
+  wire signed [POS_W-1:0] step_more = step_mid + freq_wide + (28'sd1 <<< 25);
+  wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {prop[21]}}, prop};
+
+  reg signed [POS_W-1:0] step_less_reg;
+  reg signed [POS_W-1:0] step_mid_reg;
+  reg signed [POS_W-1:0] move_less_reg;
+  reg signed [POS_W-1:0] move_mid_reg;
+  reg signed [POS_W-1:0] move_more_reg;
+  reg signed [POS_W-1:0] pos_reg;
+  reg signed [F_W-1:0] freq_lay_reg;
+  reg live0_reg;
+
+  wire signed [POS_W-1:0] ahead_less = pos_reg + step_less_reg;
+  wire signed [POS_W-1:0] ahead_mid = pos_reg + step_mid_reg;
+  wire [CNT_W-1:0]        count_now = !ahead_less[POS_W-1] ? NSYM[CNT_W-1:0] - 1'b1 :
+      !ahead_mid[POS_W-1] ? NSYM[CNT_W-1:0] : NSYM[CNT_W-1:0] + 1'b1;
+  wire signed [POS_W-1:0] pos_next = pos_reg + (!ahead_less[POS_W-1] ? move_less_reg :
+      !ahead_mid[POS_W-1] ? move_mid_reg : move_more_reg);
+
+  // Stage 0: input vector and NCO
+  reg [NS*CW-1:0] cur_x_reg;
+  reg [NS*CW-1:0] cur_y_reg;
+  reg [NS*CW-1:0] prev_x_reg;
+  reg [NS*CW-1:0] prev_y_reg;
+  reg cur_susp_reg;
+  reg prev_susp_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      live0_reg <= 1'b0;
+      pos_reg <= {POS_W{1'b0}};
+      freq_reg <= {F_W{1'b0}};
+      freq_lay_reg <= {F_W{1'b0}};
+      step_less_reg <= {POS_W{1'b0}};
+      step_mid_reg <= {POS_W{1'b0}};
+      move_less_reg <= {POS_W{1'b0}};
+      move_mid_reg <= {POS_W{1'b0}};
+      move_more_reg <= {POS_W{1'b0}};
+    end else begin
+      live0_reg <= 1'b1;
+      pos_reg <= live0_reg ? pos_next : {POS_W{1'b0}};
+      freq_reg <= freq_next;
+      freq_lay_reg <= freq_reg;
+      step_less_reg <= step_less;
+      step_mid_reg <= step_mid;
+      move_less_reg <= step_less - prop_wide28;
+      move_mid_reg <= step_mid - prop_wide28;
+      move_more_reg <= step_more - prop_wide28;
+    end
+    prev_x_reg <= cur_x_reg;
+    prev_y_reg <= cur_y_reg;
+    prev_susp_reg <= cur_susp_reg;
+  end
+
+  // The vector before vector 0 is zero, so the first pairs after a clear are defined
+  always @(posedge gclk) begin
+    if (clear) begin
+      cur_x_reg <= {NS * CW{1'b0}};
+      cur_y_reg <= {NS * CW{1'b0}};
+      cur_susp_reg <= 1'b0;
+    end else begin
+      cur_x_reg <= in_x_data;
+      cur_y_reg <= in_y_data;
+      cur_susp_reg <= in_suspect;
+    end
+  end
+
+  // Stages 1 to 3: slot positions
+  reg        [2*NS*CW-1:0] buf1_x_reg;
+  reg        [2*NS*CW-1:0] buf1_y_reg;
+  reg        [2*NS*CW-1:0] buf2_x_reg;
+  reg        [2*NS*CW-1:0] buf2_y_reg;
+  reg        [2*NS*CW-1:0] buf3_x_reg;
+  reg        [2*NS*CW-1:0] buf3_y_reg;
+  reg signed [  POS_W-1:0] pos1_reg;
+  reg signed [  POS_W-1:0] pos2_reg;
+  reg signed [    F_W-1:0] freq1_reg;
+  reg        [  CNT_W-1:0] count_reg  [1:11];
+  reg                      susp_reg   [1:11];
+  reg        [       11:1] live_reg;
+
+  always @(posedge gclk) begin
+    buf1_x_reg <= {cur_x_reg, prev_x_reg};
+    buf1_y_reg <= {cur_y_reg, prev_y_reg};
+    buf2_x_reg <= buf1_x_reg;
+    buf2_y_reg <= buf1_y_reg;
+    buf3_x_reg <= buf2_x_reg;
+    buf3_y_reg <= buf2_y_reg;
+    pos1_reg <= pos_reg;
+    pos2_reg <= pos1_reg;
+    freq1_reg <= freq_lay_reg;
+    count_reg[1] <= count_now;
+    susp_reg[1] <= cur_susp_reg || prev_susp_reg;
+  end
+
+  integer stage;
+  always @(posedge gclk) begin
+    for (stage = 2; stage <= 11; stage = stage + 1) begin
+      count_reg[stage] <= count_reg[stage-1];
+      susp_reg[stage]  <= susp_reg[stage-1];
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      live_reg <= 11'd0;
+    end else begin
+      live_reg <= {live_reg[10:1], live0_reg};
+    end
+  end
+
+  // Slot products i*f, then positions p_i = pos + i*s
+  wire [PAIR_W*SLOTS-1:0] pairs11;
+
+  generate
+    for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
+      localparam signed [7:0] SLOT = i;
+      reg signed [IFP_W-1:0] ifp2_reg;
+      // Position bits below mu only serve the NCO sum
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg signed [  P_W-1:0] p3_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge gclk) begin
+        ifp2_reg <= freq1_reg * SLOT;
+        p3_reg <= {{(P_W - POS_W) {pos2_reg[POS_W-1]}}, pos2_reg} + ($signed(
+            {{(P_W - 1) {1'b0}}, 1'b1}
+        ) <<< 25) * i + {{(P_W - IFP_W) {ifp2_reg[IFP_W-1]}}, ifp2_reg};
+      end
+
+      // Tap selection: window base NS - 4, taps b - 1 .. b + 3
+      // A symbol slot has an integer position from -1 to NS - 1, so LOG_NS + 1 bits of it select
+      wire    [LOG_NS:0] whole = p3_reg[FRAC+LOG_NS:FRAC];
+      wire               valid_slot = i < count_reg[3];
+      wire    [LOG_NS:0] select = valid_slot ? whole + 1'b1 : {(LOG_NS + 1) {1'b0}};
+      wire    [    31:0] select_wide = {{(31 - LOG_NS) {1'b0}}, select};
+      wire    [     9:0] mu = p3_reg[FRAC-1:FRAC-10];
+
+      reg     [5*CW-1:0] taps_x;
+      reg     [5*CW-1:0] taps_y;
+      integer            t;
+      always @(*) begin
+        for (t = 0; t < 5; t = t + 1) begin
+          taps_x[t*CW+:CW] = buf3_x_reg[(WIN_BASE+select_wide+t)*CW+:CW];
+          taps_y[t*CW+:CW] = buf3_y_reg[(WIN_BASE+select_wide+t)*CW+:CW];
+        end
+      end
+
+      wire [CW-1:0] sym_x;
+      wire [CW-1:0] mid_x;
+      wire [CW-1:0] sym_y;
+      wire [CW-1:0] mid_y;
+
+      tg_tr_farrow u_farrow (
+          .gclk  (gclk),
+          .mu    (mu),
+          .taps_x(taps_x),
+          .taps_y(taps_y),
+          .sym_x (sym_x),
+          .mid_x (mid_x),
+          .sym_y (sym_y),
+          .mid_y (mid_y)
+      );
+
+      assign pairs11[i*PAIR_W+:PAIR_W] = {mid_y, sym_y, mid_x, sym_x};
+    end
+  endgenerate
+
+  // Stages 12 to 17: detector
+  wire               ted_live;
+  wire signed [35:0] ted_sum;
+  wire signed [22:0] quality_sum;
+  wire        [22:0] power_sum;
+
+  tg_tr_gardner #(
+      .NS(NS)
+  ) u_gardner (
+      .gclk       (gclk),
+      .clear      (clear),
+      .in_live    (live_reg[11]),
+      .ted_select (seq_ted_select),
+      .count      (count_reg[11]),
+      .pairs      (pairs11),
+      .out_live   (ted_live),
+      .ted_sum    (ted_sum),
+      .quality_sum(quality_sum),
+      .power_sum  (power_sum)
+  );
+
+  // Stage 18: loop error with the centroid term, whose product is registered with the vector
+  // before so that it stays off the error path
+  reg signed [17:0] centroid_term_reg;
+  always @(posedge gclk) begin
+    centroid_term_reg <= mimo_lock ?
+        ($signed(mimo_centroid) * $signed({1'b0, cfg_centroid_weight})) <<< 2 : 18'sd0;
+  end
+
+  wire signed [35:0] ted_scaled = ted_sum >>> TED_SHIFT;
+  wire signed [36:0] err_wide = {ted_scaled[35], ted_scaled} + {{19{centroid_term_reg[17]}}, centroid_term_reg};
+  wire signed [ERR_W-1:0] err_sat = (err_wide > ERR_MAX) ? ERR_MAX[ERR_W-1:0] :
+      (err_wide < -ERR_MAX) ? -ERR_MAX[ERR_W-1:0] : err_wide[ERR_W-1:0];
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      err_reg <= {ERR_W{1'b0}};
+    end else begin
+      err_reg <= ted_live ? err_sat : {ERR_W{1'b0}};
+    end
+  end
+
+  // Frequency detector for acquisition. The detector sum and the L1 contrast are the sine and
+  // cosine of the clock-tone phase, so the cross product of consecutive vectors measures how fast
+  // that phase turns. At NS = 128 and 200 ppm the tone turns a quarter cycle within the loop
+  // delay, where the Gardner loop alone pulls the wrong way, so this term drives the integrator
+  // until the lock detector declares lock.
+  wire signed [35:0] tone_cos_full = $signed({{13{quality_sum[22]}}, quality_sum}) >>> LOG_NSYM;
+  wire signed [TONE_W-1:0] tone_sin = (ted_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
+      (ted_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : ted_scaled[TONE_W-1:0];
+  wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
+      (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
+
+  reg signed [TONE_W-1:0] sin18_reg;
+  reg signed [TONE_W-1:0] cos18_reg;
+  reg signed [TONE_W-1:0] sin_prev18_reg;
+  reg signed [TONE_W-1:0] cos_prev18_reg;
+  reg signed [FD_W-2:0] cross19_a_reg;
+  reg signed [FD_W-2:0] cross19_b_reg;
+  reg signed [FD_W-2:0] cross20_a_reg;
+  reg signed [FD_W-2:0] cross20_b_reg;
+  reg signed [FD_W-1:0] fd21_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      sin18_reg <= {TONE_W{1'b0}};
+      cos18_reg <= {TONE_W{1'b0}};
+      sin_prev18_reg <= {TONE_W{1'b0}};
+      cos_prev18_reg <= {TONE_W{1'b0}};
+      cross19_a_reg <= {(FD_W - 1) {1'b0}};
+      cross19_b_reg <= {(FD_W - 1) {1'b0}};
+      cross20_a_reg <= {(FD_W - 1) {1'b0}};
+      cross20_b_reg <= {(FD_W - 1) {1'b0}};
+      fd21_reg <= {FD_W{1'b0}};
+    end else begin
+      sin18_reg <= ted_live ? tone_sin : {TONE_W{1'b0}};
+      cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
+      sin_prev18_reg <= sin18_reg;
+      cos_prev18_reg <= cos18_reg;
+      cross19_a_reg <= sin18_reg * cos_prev18_reg;
+      cross19_b_reg <= cos18_reg * sin_prev18_reg;
+      cross20_a_reg <= cross19_a_reg;
+      cross20_b_reg <= cross19_b_reg;
+      fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};
+    end
+  end
+
+  assign tone_fd = fd21_reg;
+
+  // Lock detector, advancing with the loop but kept on the free clock so that re-packer errors
+  // reach it in any cycle
+  wire advance = in_valid && !clear;
+  wire repack_error;
+
+  reg signed [QS_W-1:0] quality_smooth_reg;
+  reg [QS_W-1:0] power_smooth_reg;
+  reg [8:0] warm_reg;
+  reg [3:0] metric_live_reg;
+  reg signed [16:0] qm19_reg;
+  reg [16:0] pm19_reg;
+  reg signed [34:0] q_scaled20_reg;
+  reg [32:0] on20_reg;
+  reg [32:0] off20_reg;
+  reg power_ok20_reg;
+  reg signed [34:0] q_scaled21_reg;
+  reg [32:0] on21_reg;
+  reg [32:0] off21_reg;
+  reg power_ok21_reg;
+
+  wire lock_rise = !lock_reg && metric_live_reg[3] && (warm_reg >= WARM) && power_ok21_reg &&
+      (q_scaled21_reg >= $signed(
+      {2'b00, on21_reg}
+  ));
+  wire lock_fall = lock_reg && metric_live_reg[3] && (q_scaled21_reg < $signed({2'b00, off21_reg}));
+
+  wire signed [16:0] qm_full = quality_smooth_reg[QS_W-1:12];
+  wire signed [QS_W-1:0] quality_leak = quality_smooth_reg >>> 6;
+  wire signed [QS_W-1:0] quality_add = {{(QS_W - 23) {quality_sum[22]}}, quality_sum};
+  wire [16:0] pm_full = power_smooth_reg[QS_W-1:12];
+
+  always @(posedge clk) begin
+    if (clear) begin
+      quality_smooth_reg <= {QS_W{1'b0}};
+      power_smooth_reg <= {QS_W{1'b0}};
+      metric_live_reg <= 4'd0;
+    end else if (advance) begin
+      metric_live_reg <= {metric_live_reg[2:0], ted_live};
+      if (ted_live) begin
+        quality_smooth_reg <= quality_smooth_reg - quality_leak + quality_add;
+        power_smooth_reg <= power_smooth_reg - (power_smooth_reg >> 6) + {{(QS_W - 23) {1'b0}}, power_sum};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      qm19_reg <= qm_full;
+      pm19_reg <= pm_full;
+      q_scaled20_reg <= {{2{qm19_reg[16]}}, qm19_reg, 16'd0};
+      on20_reg <= pm19_reg * cfg_lock_on;
+      off20_reg <= pm19_reg * cfg_lock_off;
+      power_ok20_reg <= pm19_reg >= MIN_POWER;
+      q_scaled21_reg <= q_scaled20_reg;
+      on21_reg <= on20_reg;
+      off21_reg <= off20_reg;
+      power_ok21_reg <= power_ok20_reg;
+    end
+  end
+
+
+  always @(posedge clk) begin
+    if (clear) begin
+      lock_reg <= 1'b0;
+      hold_reg <= 1'b0;
+      warm_reg <= 9'd0;
+    end else if (repack_error) begin
+      lock_reg <= 1'b0;
+      hold_reg <= 1'b1;
+      warm_reg <= 9'd0;
+    end else if (advance && metric_live_reg[3]) begin
+      if (lock_fall) begin
+        lock_reg <= 1'b0;
+        hold_reg <= 1'b1;
+        warm_reg <= 9'd0;
+      end else begin
+        if (lock_rise) begin
+          lock_reg <= 1'b1;
+          hold_reg <= 1'b0;
+        end
+        if (warm_reg < WARM) begin
+          warm_reg <= warm_reg + 9'd1;
+        end
+      end
+    end
+  end
+
+  // Re-packer
+  wire pairs_suspect = susp_reg[11] || !lock_reg || freewheel;
+
+  tg_tr_repack #(
+      .NS(NS)
+  ) u_repack (
+      .clk        (clk),
+      .clear      (clear),
+      .wr_en      (advance && live_reg[11]),
+      .wr_count   (count_reg[11]),
+      .wr_pairs   (pairs11),
+      .wr_suspect (pairs_suspect),
+      .out_valid  (out_valid),
+      .out_suspect(out_suspect),
+      .out_x_data (out_x_data),
+      .out_y_data (out_y_data),
+      .overflow   (repack_overflow),
+      .underflow  (repack_underflow),
+      .fill       (repack_fill)
+  );
+
+  assign repack_error = repack_overflow || repack_underflow;
+  assign tr_lock = lock_reg;
+  assign tr_freq = {{(32 - F_W) {freq_reg[F_W-1]}}, freq_reg};
+
 endmodule
+

@@ -1,0 +1,442 @@
+tg_tr: timing recovery
+======================
+
+tg_tr resamples both polarizations from the ADC clock onto the transmitter's symbol clock. A
+numerically controlled oscillator (NCO) lays out the positions of the symbols that fall in each
+input vector, a cubic Lagrange interpolator in Farrow form computes a symbol sample and the
+midpoint after it at each position, and a Gardner detector measures the timing error of those
+samples. A PI loop filter closes the loop onto the NCO. The number of symbols per input vector is
+NSYM - 1, NSYM or NSYM + 1, so an elastic re-packer collects the symbol/midpoint pairs and emits
+a full vector of NSYM pairs whenever it holds enough of them.
+
+The detector and the loop filter are those of *Processamento de sinais para redes ópticas
+coerentes digitais de alta velocidade* (Signal processing for high-speed coherent optical
+networks), section 4.2.
+
+Everything up to the re-packer's write side is one pipeline that advances only on valid input
+vectors (its registers sit behind the clock gate, enabled by ``in_valid``, reset or
+``seq_restart``). Delays inside it are counted in vectors, and the sequence of pairs it writes is
+a function of the sequence of valid input vectors alone. The re-packer's read side and output
+run every cycle. A bit-true model is therefore a per-vector model of the loop followed by a
+cycle model of the re-packer. ``seq_freewheel``, ``seq_ted_select`` and the tg_mimo inputs only
+act on the processing of a vector, so they need no clock edge of their own and are not part of
+the gate enable.
+
+Notation: ``x >>> s`` is an arithmetic right shift (floor), ``sat(x, lo, hi)`` clamps, and all
+values are integers. Vectors are the valid input vectors, numbered from 0 after reset or
+``seq_restart``. ``NSYM = NS/2`` and ``L = log2(NSYM)``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - clk, rst_n
+     - in
+     - 1
+     - core clock, synchronous active-low reset
+   * - in_valid, in_suspect
+     - in
+     - 1
+     - input vector valid and suspect flag
+   * - in_x_data, in_y_data
+     - in
+     - NS x 24
+     - complex samples at two samples per symbol
+   * - cfg_kp_shift, cfg_ki_shift
+     - in
+     - 5
+     - proportional and integral gains as right shifts
+   * - cfg_centroid_weight
+     - in
+     - 8
+     - weight of tg_mimo's tap centroid, 0 = off
+   * - cfg_lock_on, cfg_lock_off
+     - in
+     - 16
+     - lock thresholds of the quality ratio, 1.0 = 65536
+   * - mimo_centroid
+     - in
+     - 8
+     - tap centroid offset, signed Q4.4 in T/2 taps
+   * - mimo_lock
+     - in
+     - 1
+     - tg_mimo converged, enables the centroid term
+   * - seq_restart
+     - in
+     - 1
+     - level, reinitializes the NCO, loop filter, lock detector and re-packer
+   * - seq_freewheel
+     - in
+     - 1
+     - level, holds the loop (holdover)
+   * - seq_ted_select
+     - in
+     - 2
+     - detector input: 0 X and Y, 1 X only, 2 X+Y, 3 X+jY
+   * - out_valid, out_suspect
+     - out
+     - 1
+     - output vector valid and suspect flag
+   * - out_x_data, out_y_data
+     - out
+     - NS x 24
+     - lanes 2m and 2m+1 are symbol m and the midpoint after it
+   * - tr_lock
+     - out
+     - 1
+     - timing lock
+   * - repack_overflow, repack_underflow
+     - out
+     - 1
+     - one-cycle error pulses
+   * - repack_fill
+     - out
+     - 9
+     - pairs held by the re-packer
+   * - tr_freq
+     - out
+     - 32
+     - NCO frequency word ``f``, sign-extended
+
+NCO
+---
+
+Positions are in input samples with 24 fraction bits. The symbol step is ``s = 2^25 + f``, where
+``f`` is the loop integrator (16-bit signed, ``sat(f, -2^14, 2^14 - 1)``, which is +-488 ppm).
+The limit keeps the symbol rate below what the ADC's idle cycle can drain from the re-packer (one
+vector in 1,024, about 977 ppm).
+``pos`` is the position of the next symbol inside the window of the current vector. The window
+is NS samples long and starts 4 samples before the start of the current vector, at index
+``NS - 4`` of the 2 NS-sample buffer formed by the previous vector (indices 0 to NS - 1) and the
+current one (NS to 2 NS - 1). The window ends 4 samples before the newest sample because a cubic
+point at ``b + mu`` needs samples ``b - 1`` to ``b + 2`` and the midpoint one sample later needs
+``b + 3``.
+
+For vector v, with the loop filter's ``prop_v`` and ``f_v``:
+
+.. code-block:: text
+
+   s_v       = 2^25 + f_v
+   p_i       = pos_v + i*s_v                         i = 0 .. NSYM
+   count_v   = number of i with p_i < NS*2^24        NSYM - 1, NSYM or NSYM + 1
+   pos_{v+1} = pos_v + count_v*s_v - NS*2^24 - prop_v
+   pos_0     = 0,  f_0 = 0
+
+``tr_freq`` is ``f``. A transmitter clock 200 ppm fast needs ``f`` near -6,700 (about -0.03 ppm
+per LSB), and the tests settle around -6,200 to -6,700 with loop noise.
+
+``pos`` stays within [-1/16, 2 + 1/8) samples, so slot i = 0 can start one sample before the
+window, and the hardware only evaluates ``count`` from the three candidates NSYM - 1, NSYM and
+NSYM + 1. ``pos`` is 28-bit signed and ``p_i`` is ``log2(NS) + 27`` bits signed.
+
+Slot ``i < count_v`` is a symbol. Its base index and fractional position are
+
+.. code-block:: text
+
+   b_i  = NS - 4 + (p_i >>> 24)                     NS - 5 .. 2 NS - 5
+   mu_i = (p_i >> 14) & 1023                        10 bits, truncated
+
+For example, at NS = 8 with ``pos = 0.3`` and ``f = 0`` the slots sit at 0.3, 2.3, 4.3 and 6.3
+samples into the window, so slot 0 interpolates between buffer indices 4 and 5 (the last samples
+of the previous vector) and slot 3 between 10 and 11, using samples up to index 13 for its
+midpoint.
+
+Interpolator
+------------
+
+The cubic Lagrange interpolator is written in Farrow form: its four taps are polynomials in
+``mu`` with fixed coefficients, evaluated once per slot and shared by both polarizations, both
+components and both points of the slot. With ``m = mu_i`` (0 to 1023):
+
+.. code-block:: text
+
+   a  = m << 10                                     mu, Q0.20
+   b  = m*m                                         mu^2, Q0.20
+   c  = (b >> 10)*m                                 mu^3, Q0.20 (truncated)
+
+   N_{-1} = -c + 3b - 2a                            6 h_{-1}, Q0.20, 24-bit signed
+   N_0    = 3c - 6b - 3a + 6*2^20                   6 h_0
+   N_1    = -3c + 3b + 6a                           6 h_1
+   N_2    = c - a                                   6 h_2
+
+   h_k    = (N_k*43691 + 2^23) >>> 24               h_k, Q1.14, 16-bit signed
+
+43691 is ``round(2^18 / 6)``. The Farrow coefficient matrix is thus the exact Lagrange matrix
+times 6, and the single division by 6 is a constant product. For each polarization and each
+component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index j:
+
+.. code-block:: text
+
+   symbol   y_i  = sat((sum over k = -1..2 of x(b_i + k)*h_k + 2^13) >>> 14, -2048, 2047)
+   midpoint ym_i = sat((sum over k = -1..2 of x(b_i + 1 + k)*h_k + 2^13) >>> 14, -2048, 2047)
+
+Each ``x * h`` product is 12 x 16 bits and takes two pipeline stages. The sum of the four
+products is 30 bits and cannot overflow. At ``mu = 0`` the taps are exactly (0, 16384, 0, 0),
+so the interpolator returns the input sample. Against a double-precision cubic Lagrange
+interpolator at the same ``mu`` the error is within 1 LSB, and the truncation of ``mu`` adds at
+most 2^-10 sample of position error.
+
+Gardner detector
+----------------
+
+``seq_ted_select`` picks two channels ``A`` and ``B`` from the interpolated samples of each
+slot, for the symbol and the midpoint alike:
+
+.. list-table::
+   :header-rows: 1
+
+   * - seq_ted_select
+     - A
+     - B
+   * - 0
+     - X
+     - Y
+   * - 1
+     - X
+     - 0
+   * - 2
+     - X + Y
+     - 0
+   * - 3
+     - X + jY = (XI - YQ) + j (XQ + YI)
+     - 0
+
+Channel components are 13-bit signed. For every symbol slot ``i < count_v`` and each channel:
+
+.. code-block:: text
+
+   e_i = Re{ Am_{i-1} * conj(A_i - A_{i-1}) }
+       = AmI_{i-1}*(AI_i - AI_{i-1}) + AmQ_{i-1}*(AQ_i - AQ_{i-1})
+
+where slot ``i - 1`` of slot 0 is the last symbol slot (``count - 1``) of the previous vector.
+Slot 0 of vector 0 adds nothing. Each product is 13 x 14 bits in two stages. The vector's
+detector output is
+
+.. code-block:: text
+
+   E_v   = sum over i < count_v of e_i(A) + e_i(B)         36-bit signed, cannot overflow
+   ted_v = sat(E_v >>> (L + 6), -(2^23 - 1), 2^23 - 1)
+
+With this sign ``ted`` is positive when we sample late. For raised-cosine QPSK with a roll-off of
+0.1 at the nominal level the S-curve of ``ted`` in mode 0 peaks near 780 at a quarter symbol off
+and has a slope of about 2,300 per sample at the origin. The projections in modes 2 and 3
+exist because at half-symbol DGD at 45 degrees the S-curves of the two polarizations cancel in
+the sum while one projection keeps at least 58% of it. The sequencer steps through modes 1 to 3
+after a timing timeout. ``seq_ted_select`` is sampled when vector v + 12 arrives, which is when
+the detector terms of vector v are formed.
+
+Centroid term and loop error
+----------------------------
+
+.. code-block:: text
+
+   cent_v = mimo_lock ? (mimo_centroid * cfg_centroid_weight) << 2 : 0
+   err_v  = sat(ted_v + cent_v, -(2^23 - 1), 2^23 - 1)
+
+A positive centroid means the equalizer's energy sits in the taps above the center, which is what
+it does when we sample late, so it adds with the sign of a late Gardner error. A weight of
+37 gives one sample of centroid offset the same weight as one sample of timing error in the
+Gardner S-curve at the nominal level in mode 0. ``mimo_centroid`` and ``mimo_lock`` are sampled when vector v + 17 arrives and enter ``err_v``,
+which is formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
+``err_v`` when vector v + 19 arrives.
+
+Loop filter
+-----------
+
+The loop error of vector v reaches the NCO with a loop delay of ``D = 20`` vectors. The filter
+input of vector v is ``u_v = err_{v-20}``, and ``u_v = 0`` for v < 20. With ``fw_v`` the holdover
+state (below) as it is when vector v arrives:
+
+.. code-block:: text
+
+   prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
+   t_v     = tr_lock ? 0 : (fd_{v-22} >>> 12)
+   f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
+
+Here ``tr_lock`` is the lock state when vector v arrives and ``fd`` is the acquisition frequency
+detector below (``fd_w = 0`` for w < 0).
+
+``prop`` is a phase step of at most 1/16 sample per vector, applied to ``pos`` as shown in the
+NCO equations. The error of vector v therefore moves the position of vector v + 21 first. The
+pipeline behind the delay is: NCO (1 vector), slot products and positions (2), tap selection and
+Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
+over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
+and the step candidates minus ``prop`` are registered so that the NCO recursion itself is one
+28-bit addition and a three-way select per vector.
+
+At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
+of a timing error per vector. ``cfg_kp_shift = 6`` (g near 1/56, ``g * D`` near 0.36) with
+``cfg_ki_shift = 3`` at NS = 8 gives a damping near 1, and ``cfg_ki_shift = 5`` at NS = 128 a
+damping near 0.55, which the tests use. A larger
+``cfg_kp_shift`` lowers the jitter from the detector's pattern noise, which is large at a roll-off
+of 0.1.
+
+Acquisition frequency detector
+------------------------------
+
+The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
+the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
+product of two consecutive vectors measures how fast:
+
+.. code-block:: text
+
+   s_w  = sat(ted_w, -32767, 32767)
+   c_w  = sat(Q_w >>> L, -32767, 32767)
+   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
+
+``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
+lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
+the tone by a quarter cycle within the 20-vector loop delay, and at that phase lag the Gardner
+loop alone pulls the integrator the wrong way, out to its limit. At NS = 8 the same offset moves
+the tone 16 times slower, and the detector only speeds up the pull-in. The
+error of vector w enters ``fd`` when vector w + 18 arrives, the products take two more vectors,
+and ``fd_w`` reaches the integrator when vector w + 22 arrives.
+
+Lock detector
+-------------
+
+The quality metric compares the L1 amplitude at the symbol instants with that at the midpoints,
+always on X and Y whatever ``seq_ted_select`` is. Constant-modulus symbol samples have a larger
+mean ``|I| + |Q|`` than the midpoints, so the ratio is positive and large when we sample on time,
+near zero while the clock slips, and negative half a symbol off. A projection of two independent
+polarizations is not constant-modulus, so the metric does not follow the detector's selection.
+Per vector:
+
+.. code-block:: text
+
+   a_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|         symbol samples
+   am_i = same on the midpoints
+   Q_v  = sum over i < count_v of (a_i - am_i)
+   P_v  = sum over i < count_v of (a_i + am_i)
+   Qs  += Q_v - (Qs >>> 6)                          29-bit signed, reset 0
+   Ps  += P_v - (Ps >> 6)                           29-bit unsigned, reset 0
+   qm   = Qs >>> 12,  pm = Ps >> 12
+
+The smoothing time constant is 64 vectors. ``P_v`` stays below 2^22 (65 slots at NS = 128), so
+``Qs`` and ``Ps`` stay below 2^28 and need no saturation. ``qm`` (signed) and ``pm`` are 17 bits. A lock decision
+is made when vector n arrives, for every n >= 22, from ``Qs`` and ``Ps`` as they were after vector
+n - 22 was added (the sums are complete 18 vectors after a vector arrives, and the comparison takes
+four more). With ``warm`` the number of decisions since reset, restart or the last loss
+(saturating at 256, and counted after the decision):
+
+.. code-block:: text
+
+   fall = tr_lock && qm * 65536 < pm * cfg_lock_off
+   rise = !tr_lock && warm >= 256 && pm >= 16 && qm * 65536 >= pm * cfg_lock_on
+
+A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
+``hold``. ``cfg_lock_off`` must be below ``cfg_lock_on``. For raised-cosine QPSK with a roll-off
+of 0.1 at the nominal level the ratio ``qm/pm`` is about 0.117 on time, 0.04 at a fifth of a
+symbol off, and near zero while the clock slips, so ``cfg_lock_on = 4096`` (1/16) and
+``cfg_lock_off = 2048`` are reasonable. The earliest lock is at vector 278 after a reset.
+
+Holdover
+--------
+
+``fw_v = seq_freewheel | hold``. ``hold`` is set when ``tr_lock`` falls and on a re-packer
+overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``seq_restart``. An
+overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
+or not a vector arrives. In holdover the integrator is frozen and the proportional path is muted,
+so the NCO keeps its last frequency and the interpolator keeps producing pairs, which leave
+flagged suspect.
+
+Re-packer
+---------
+
+The pairs of vector v (``count_v`` of them, in slot order, each with X and Y symbol and
+midpoint) are written in the cycle in which vector v + 12 arrives. Vectors 0 to 11 after a reset
+or restart write nothing, because the vectors in the pipeline before the command are discarded.
+The read side runs every cycle:
+
+.. code-block:: text
+
+   rd        = fill >= NSYM                          fill at the start of the cycle
+   fill_next = fill - NSYM*rd + count*wr
+   output    = the NSYM oldest pairs when rd, in the next cycle; a bubble otherwise
+
+The depth is ``5 NSYM / 2 + 8`` pairs (18 at NS = 8, 168 at NS = 128). At +200 ppm each vector
+brings ``NSYM (1 + 2e-4)`` pairs on average, 1,023 vectors arrive in 1,024 cycles, and the idle
+cycle drains the surplus. The fill then stays at or below ``2 NSYM + ceil(0.2046 NSYM)``
+(9 at NS = 8, 142 at NS = 128), and the +200 ppm test reaches 137 at NS = 128. At -200 ppm it
+stays at or below ``2 NSYM``. A write that would take the fill past the depth drops the pairs that do not
+fit and pulses ``repack_overflow``. ``repack_underflow`` pulses when a window of 1,024 cycles
+(counted from reset or restart, the window of the first output excluded) emits fewer than 1,000
+vectors, which means a clock or an upstream rate well outside the supported range. Both errors
+drop the timing lock. At NS = 8 the surplus of +200 ppm is under one pair per 1,024 cycles and
+the fill stays at or below 8, which the tests observe.
+
+Every pair is emitted exactly once and in the order written. Output lane 2m is the symbol of pair
+m and lane 2m + 1 its midpoint, each as 12-bit I in [11:0] and Q in [23:12]. ``repack_fill`` is
+the fill at the start of the cycle.
+
+Suspect flag
+------------
+
+A pair is suspect when the vector it came from or the vector before it was suspect, or when it
+was written while ``tr_lock`` was low or the loop was in holdover (``seq_freewheel`` or ``hold``
+in the cycle of the write). An output vector is suspect when any of its pairs is.
+
+Latency
+-------
+
+A vector's pairs are written to the re-packer twelve valid vectors after the vector arrives and
+leave at least one cycle later. The loop delay is ``D = 20`` vectors, and a lock decision uses the
+metric of the vector that arrived 22 vectors earlier. Bubbles only stretch these delays in
+cycles.
+
+Restart and reset
+-----------------
+
+While ``rst_n`` is low or ``seq_restart`` is high, ``pos``, ``f``, the error pipeline, the
+detector's previous-symbol registers, the lock detector and the re-packer are cleared, the
+vectors in the pipeline are discarded, ``tr_lock`` is low and nothing leaves. The first valid
+vector in a cycle without the command is vector 0, and the vector before it is taken as all zeros
+(not suspect). A restart therefore behaves exactly like a reset of the unit, and the unit takes no
+vector while either is asserted.
+
+Verification
+------------
+
+The unit testbench runs the RTL beside a per-vector model written from this document and
+compares every pair that leaves the re-packer, in order, and every output suspect flag. It uses
+raised-cosine QPSK (roll-off 0.1, two samples per symbol) from ``gen.py`` and runs at NS = 8
+(``make unit-tr NS=8``). The same suite passes at NS = 128, where the generator alone takes about
+four minutes. The bound checker asserts pair conservation through the re-packer, the fill limit,
+no overflow, and that the loop only moves on a valid vector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - interpolation
+     - all 64 coarse bins of ``mu`` and slots at both vector edges, within 1 LSB of a
+       double-precision cubic Lagrange interpolator at the same ``mu``
+   * - ppm_plus200, ppm_minus200
+     - 22,000 cycles each at +-200 ppm with the ADC idle cycle: exact pair conservation and
+       order, no overflow or underflow, fill within the bound, lock, and a timing error below
+       0.15 sample RMS against the true symbol instants
+   * - bubble_independence
+     - one input with the idle cycle alone and with 1% random bubbles added gives the same
+       pairs and flags
+   * - ted_select_1 to ted_select_3
+     - lock and a timing error below 0.2 sample RMS with X alone and with each projection
+   * - centroid_term
+     - a centroid of +0.125 sample at a weight of 37 moves the sampling about an eighth of a
+       sample early (sign and scale of the term)
+   * - lock_loss_freewheel
+     - lock, ``f`` frozen under ``seq_freewheel``, suspect inputs flagged, timing loss on a dead
+       signal with ``f`` held in holdover, and relock
+   * - restart, reset_mid_traffic
+     - ``seq_restart`` or ``rst_n`` under traffic: quiet outputs during the command, then exactly
+       the behaviour after the first reset, with a vector in the first cycle after it
+   * - overflow_out_of_range
+     - run on request only (``ARGS="+test=overflow +tr_overflow_expected"``): +200 ppm without the
+       idle cycle overflows, pulses ``repack_overflow`` and drops the lock

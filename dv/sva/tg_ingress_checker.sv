@@ -1,0 +1,59 @@
+// Output timing and sticky-status rules of tg_ingress
+`include "tg_defs.vh"
+
+module tg_ingress_checker #(
+    parameter NS = 128
+) (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      s_adc_valid,
+    input wire                      out_valid,
+    input wire                      applied,
+    input wire [$clog2(4*NS+1)-1:0] clip_samples
+);
+  localparam LATENCY = 8;
+
+  // cycles since reset, saturating at the latency
+  reg [3:0] since_reset_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset_reg <= 4'd0;
+    end else if (since_reset_reg < LATENCY) begin
+      since_reset_reg <= since_reset_reg + 4'd1;
+    end
+  end
+
+  // valid comes out eight cycles after it went in
+  property p_valid_latency;
+    @(posedge clk) (rst_n && since_reset_reg >= LATENCY) |-> (out_valid == $past(
+        s_adc_valid, LATENCY
+    ));
+  endproperty
+  a_valid_latency :
+  assert property (p_valid_latency);
+
+  // nothing leaves during reset or before the pipeline refills
+  a_reset_out :
+  assert property (@(posedge clk) !rst_n |=> !out_valid);
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset_reg < LATENCY) |-> !out_valid);
+
+  // the GSOP matrix, once applied, stays until reset
+  a_applied_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) applied |=> applied);
+
+  a_clip_range :
+  assert property (@(posedge clk) clip_samples <= 4 * NS);
+
+endmodule
+
+bind tg_ingress tg_ingress_checker #(
+    .NS(NS)
+) u_ingress_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_adc_valid (s_adc_valid),
+    .out_valid   (out_valid),
+    .applied     (applied_reg),
+    .clip_samples(clip_samples)
+);

@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+"""tg_tr stimulus: raised-cosine QPSK at two samples per symbol with a fractional delay and a clock offset."""
+import argparse
+import os
+
+import numpy as np
+
+RMS_LEVEL = 512.0
+
+
+def raised_cosine(t, beta):
+    t = np.asarray(t, dtype=float)
+    denom = 1.0 - (2.0 * beta * t) ** 2
+    edge = np.isclose(denom, 0.0)
+    out = np.sinc(t) * np.cos(np.pi * beta * t) / np.where(edge, 1.0, denom)
+    out[edge] = np.pi / 4.0 * np.sinc(1.0 / (2.0 * beta))
+    return out
+
+
+def sample_qpsk(symbols, times, beta=0.1, span=24):
+    """Raised-cosine pulse train evaluated at arbitrary times given in symbol periods."""
+    base = np.floor(times).astype(np.int64)
+    wave = np.zeros(len(times), dtype=complex)
+    for offset in range(-span, span + 1):
+        index = base + offset
+        inside = (index >= 0) & (index < len(symbols))
+        wave[inside] += symbols[index[inside]] * raised_cosine(times[inside] - index[inside], beta)
+    return wave
+
+
+def stream(rng, nsamples, ppm, delay):
+    """Two polarizations; sample k is taken at k/2 (1 + ppm 1e-6) + delay symbols."""
+    times = np.arange(nsamples) / 2.0 * (1.0 + ppm * 1e-6) + delay + 40.0
+    nsym = int(times[-1]) + 80
+    pols = []
+    for _ in range(2):
+        symbols = (rng.choice([-1.0, 1.0], nsym) + 1j * rng.choice([-1.0, 1.0], nsym))
+        pols.append(sample_qpsk(symbols, times))
+    scale = RMS_LEVEL / np.sqrt(np.mean(np.concatenate([p.real ** 2 for p in pols])))
+    out = np.zeros((nsamples, 2, 2), dtype=np.int16)
+    for index, wave in enumerate(pols):
+        out[:, index, 0] = np.clip(np.round(wave.real * scale), -2048, 2047)
+        out[:, index, 1] = np.clip(np.round(wave.imag * scale), -2048, 2047)
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ns", type=int, default=8)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default=".")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    ns = args.ns
+    os.makedirs(args.out, exist_ok=True)
+    # Vectors per record: a run covers 20,000 cycles and more at any NS
+    nvec = 24000
+    for name, ppm, delay in (("plus", 200.0, 0.37), ("minus", -200.0, 0.81), ("zero", 0.0, 0.5)):
+        data = stream(rng, nvec * ns, ppm, delay)
+        # Layout: vector, polarization, sample, component
+        data.reshape(nvec, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
+    with open(os.path.join(args.out, "tr_params.txt"), "w") as handle:
+        handle.write("nvec %d\n" % nvec)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,812 @@
+// tg_tr unit testbench
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <fstream>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtg_tr.h"
+#include "verilated.h"
+
+namespace {
+
+int g_ns = 8;
+int g_kp = 6;
+int g_ki = -1;
+int g_passed = 0;
+int g_failed = 0;
+
+void report(const std::string& name, bool ok, const std::string& detail) {
+  std::printf("%-26s %s  %s\n", name.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
+  if (ok) {
+    g_passed++;
+  } else {
+    g_failed++;
+  }
+}
+
+template <typename T>
+uint32_t* words_of(T& port) {
+  return reinterpret_cast<uint32_t*>(&port);
+}
+template <std::size_t N>
+uint32_t* words_of(VlWide<N>& port) {
+  return port.data();
+}
+
+template <typename T>
+void put_bits(T& port, int lsb, int width, int64_t value) {
+  uint32_t* words = words_of(port);
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1) {
+      words[bit / 32] |= mask;
+    } else {
+      words[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename T>
+int64_t get_signed(T& port, int lsb, int width) {
+  uint32_t* words = words_of(port);
+  int64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    value |= int64_t((words[bit / 32] >> (bit % 32)) & 1u) << b;
+  }
+  if (value >> (width - 1)) value -= int64_t(1) << width;
+  return value;
+}
+
+int64_t clamp(int64_t value, int64_t lo, int64_t hi) { return value < lo ? lo : (value > hi ? hi : value); }
+
+struct Cplx {
+  int64_t i = 0;
+  int64_t q = 0;
+  bool operator==(const Cplx& o) const { return i == o.i && q == o.q; }
+};
+
+// One input vector: X and Y, NS samples each
+struct Vec {
+  std::vector<Cplx> x, y;
+  bool suspect = false;
+};
+
+// Symbol/midpoint pair of both polarizations
+struct Pair {
+  Cplx sym_x, mid_x, sym_y, mid_y;
+  bool operator==(const Pair& o) const {
+    return sym_x == o.sym_x && mid_x == o.mid_x && sym_y == o.sym_y && mid_y == o.mid_y;
+  }
+};
+
+// Loop gains from the unit specification's recommendation, or from +kp= and +ki=
+int default_ki() {
+  if (g_ki >= 0) return g_ki;
+  int log_ratio = 0;
+  while ((8 << log_ratio) < g_ns) log_ratio++;
+  return 3 + log_ratio / 2;
+}
+
+struct Controls {
+  int kp = g_kp;
+  int ki = default_ki();
+  int weight = 0;
+  int lock_on = 4096;
+  int lock_off = 2048;
+  int centroid = 0;
+  bool mimo_lock = false;
+  bool freewheel = false;
+  int ted_select = 0;
+};
+
+// Bit-true per-vector reference of the loop, from the unit specification
+struct Model {
+  static constexpr int kDelay = 20;
+  static constexpr int kWriteLag = 12;
+  static constexpr int kLockLag = 22;
+  int ns, nsym, log_nsym;
+  int64_t pos = 0, freq = 0;
+  std::vector<int64_t> err_hist;
+  Vec prev;
+  bool have_prev = false;
+  Cplx last_a[2], last_am[2];
+  bool last_valid = false;
+  int64_t qs = 0, ps = 0;
+  std::vector<int64_t> qs_hist, ps_hist;
+  std::vector<int64_t> tone_fd;
+  int64_t tone_sin_prev = 0, tone_cos_prev = 0;
+  static constexpr int kToneLag = 22;
+  bool lock = false, hold = false;
+  int warm = 0;
+  long n = 0;
+  struct Pending {
+    std::vector<Pair> pairs;
+    bool suspect_in;
+  };
+  std::vector<Pending> produced;
+  std::vector<Pair> written;
+  std::vector<bool> written_suspect;
+  std::vector<int> mu_seen;
+  long edge_slots = 0;
+  // Positions of the written pairs, for the accuracy check
+  std::vector<double> position;
+
+  explicit Model(int ns_value) : ns(ns_value), nsym(ns_value / 2) {
+    log_nsym = 0;
+    while ((1 << log_nsym) < nsym) log_nsym++;
+    mu_seen.assign(1024, 0);
+  }
+
+  static void taps(int m, int64_t h[4]) {
+    int64_t a = int64_t(m) << 10, b = int64_t(m) * m, c = (b >> 10) * m;
+    int64_t one = int64_t(1) << 20;
+    int64_t nk[4] = {-c + 3 * b - 2 * a, 3 * c - 6 * b - 3 * a + 6 * one, -3 * c + 3 * b + 6 * a, c - a};
+    for (int k = 0; k < 4; k++) h[k] = (nk[k] * 43691 + (int64_t(1) << 23)) >> 24;
+  }
+
+  static int64_t interp(const int64_t x[4], const int64_t h[4]) {
+    int64_t sum = 0;
+    for (int k = 0; k < 4; k++) sum += x[k] * h[k];
+    return clamp((sum + (1 << 13)) >> 14, -2048, 2047);
+  }
+
+  void channels(int sel, const Cplx& x, const Cplx& y, Cplx& a, Cplx& b) const {
+    b = Cplx();
+    switch (sel) {
+      case 0:
+        a = x;
+        b = y;
+        break;
+      case 1:
+        a = x;
+        break;
+      case 2:
+        a.i = x.i + y.i;
+        a.q = x.q + y.q;
+        break;
+      default:
+        a.i = x.i - y.q;
+        a.q = x.q + y.i;
+        break;
+    }
+  }
+
+  // One valid vector arrives (edge n). Returns nothing; fills written/written_suspect.
+  void step(const Vec& in, const Controls& ctl) {
+    bool fw = ctl.freewheel || hold;
+    bool lock_before = lock;
+
+    // Write of vector n - 12, seen with the lock state before this edge
+    if (n >= kWriteLag) {
+      const Pending& p = produced[n - kWriteLag];
+      bool suspect = p.suspect_in || !lock || fw;
+      for (const Pair& pair : p.pairs) {
+        written.push_back(pair);
+        written_suspect.push_back(suspect);
+      }
+    }
+
+    // Lock decision from the metric of vector n - 22
+    if (n >= kLockLag) {
+      long w = n - kLockLag;
+      int64_t qm = qs_hist[w] >> 12;
+      int64_t pm = ps_hist[w] >> 12;
+      bool power_ok = pm >= 16;
+      bool rise = !lock && warm >= 256 && power_ok && (qm << 16) >= pm * ctl.lock_on;
+      bool fall = lock && (qm << 16) < pm * ctl.lock_off;
+      if (fall) {
+        lock = false;
+        hold = true;
+        warm = 0;
+      } else {
+        if (rise) {
+          lock = true;
+          hold = false;
+        }
+        if (warm < 256) warm++;
+      }
+    }
+
+    // Loop filter
+    int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
+    int64_t prop = fw ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
+    int64_t fd = n >= kToneLag ? tone_fd[n - kToneLag] : 0;
+    int64_t tone_step = lock_before ? 0 : (fd >> 12);
+    int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - tone_step, -16384, 16383);
+
+    // Slots of vector n
+    int64_t step = (int64_t(1) << 25) + freq;
+    int64_t limit = int64_t(ns) << 24;
+    int count = 0;
+    while (count <= nsym && pos + count * step < limit) count++;
+    std::vector<Cplx> bx(2 * ns), by(2 * ns);
+    for (int k = 0; k < ns; k++) {
+      bx[k] = have_prev ? prev.x[k] : Cplx();
+      by[k] = have_prev ? prev.y[k] : Cplx();
+      bx[ns + k] = in.x[k];
+      by[ns + k] = in.y[k];
+    }
+    Pending pend;
+    pend.suspect_in = in.suspect || (have_prev && prev.suspect);
+    for (int i = 0; i < count; i++) {
+      int64_t p = pos + i * step;
+      int64_t whole = p >> 24;
+      int m = int((p >> 14) & 1023);
+      mu_seen[m]++;
+      if (whole == -1 || whole == ns - 1) edge_slots++;
+      int64_t base = ns - 4 + whole;
+      int64_t h[4];
+      taps(m, h);
+      Pair pair;
+      int64_t xs[4];
+      auto fill = [&](const std::vector<Cplx>& buf, int64_t start, bool imag) {
+        for (int k = 0; k < 4; k++) xs[k] = imag ? buf[start + k].q : buf[start + k].i;
+      };
+      fill(bx, base - 1, false);
+      pair.sym_x.i = interp(xs, h);
+      fill(bx, base - 1, true);
+      pair.sym_x.q = interp(xs, h);
+      fill(bx, base, false);
+      pair.mid_x.i = interp(xs, h);
+      fill(bx, base, true);
+      pair.mid_x.q = interp(xs, h);
+      fill(by, base - 1, false);
+      pair.sym_y.i = interp(xs, h);
+      fill(by, base - 1, true);
+      pair.sym_y.q = interp(xs, h);
+      fill(by, base, false);
+      pair.mid_y.i = interp(xs, h);
+      fill(by, base, true);
+      pair.mid_y.q = interp(xs, h);
+      pend.pairs.push_back(pair);
+      position.push_back(double(n) * ns - 4.0 + double(p) / 16777216.0);
+    }
+
+    // Detector
+    int64_t e_sum = 0, q_sum = 0, p_sum = 0;
+    for (int i = 0; i < count; i++) {
+      const Pair& pr = pend.pairs[i];
+      Cplx a[2], am[2];
+      channels(ctl.ted_select, pr.sym_x, pr.sym_y, a[0], a[1]);
+      channels(ctl.ted_select, pr.mid_x, pr.mid_y, am[0], am[1]);
+      Cplx before_a[2], before_am[2];
+      bool usable = i > 0 || last_valid;
+      if (i == 0) {
+        for (int c = 0; c < 2; c++) {
+          before_a[c] = last_a[c];
+          before_am[c] = last_am[c];
+        }
+      } else {
+        const Pair& pp = pend.pairs[i - 1];
+        channels(ctl.ted_select, pp.sym_x, pp.sym_y, before_a[0], before_a[1]);
+        channels(ctl.ted_select, pp.mid_x, pp.mid_y, before_am[0], before_am[1]);
+      }
+      if (usable) {
+        for (int c = 0; c < 2; c++) {
+          e_sum += before_am[c].i * (a[c].i - before_a[c].i) + before_am[c].q * (a[c].q - before_a[c].q);
+        }
+      }
+      int64_t ls = std::llabs(pr.sym_x.i) + std::llabs(pr.sym_x.q) + std::llabs(pr.sym_y.i) + std::llabs(pr.sym_y.q);
+      int64_t lm = std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
+      q_sum += ls - lm;
+      p_sum += ls + lm;
+      if (i == count - 1) {
+        last_a[0] = a[0];
+        last_a[1] = a[1];
+        last_am[0] = am[0];
+        last_am[1] = am[1];
+      }
+    }
+    last_valid = true;
+    int64_t cent = ctl.mimo_lock ? int64_t(ctl.centroid) * ctl.weight * 4 : 0;
+    const int64_t err_max = (int64_t(1) << 23) - 1;
+    int64_t ted = clamp(e_sum >> (log_nsym + 6), -err_max, err_max);
+    err_hist.push_back(clamp((e_sum >> (log_nsym + 6)) + cent, -err_max, err_max));
+    int64_t tone_sin = clamp(ted, -32767, 32767);
+    int64_t tone_cos = clamp(q_sum >> log_nsym, -32767, 32767);
+    tone_fd.push_back(tone_sin * tone_cos_prev - tone_cos * tone_sin_prev);
+    tone_sin_prev = tone_sin;
+    tone_cos_prev = tone_cos;
+    qs = qs - (qs >> 6) + q_sum;
+    ps = ps - (ps >> 6) + p_sum;
+    qs_hist.push_back(qs);
+    ps_hist.push_back(ps);
+    produced.push_back(pend);
+
+    pos = pos + count * step - limit - prop;
+    freq = freq_next;
+    prev = in;
+    have_prev = true;
+    n++;
+  }
+};
+
+// Harness around the RTL
+struct Harness {
+  Vtg_tr* dut;
+  uint64_t cycle = 0;
+  std::vector<Pair> out_pairs;
+  std::vector<bool> out_vector_suspect;
+  long overflow = 0, underflow = 0;
+  int max_fill = 0;
+  explicit Harness(Vtg_tr* d) : dut(d) {}
+
+  void controls(const Controls& c) {
+    dut->cfg_kp_shift = c.kp;
+    dut->cfg_ki_shift = c.ki;
+    dut->cfg_centroid_weight = c.weight;
+    dut->cfg_lock_on = c.lock_on;
+    dut->cfg_lock_off = c.lock_off;
+    dut->mimo_centroid = c.centroid;
+    dut->mimo_lock = c.mimo_lock;
+    dut->seq_freewheel = c.freewheel;
+    dut->seq_ted_select = c.ted_select;
+  }
+
+  void drive(bool valid, const Vec* v) {
+    dut->in_valid = valid;
+    dut->in_suspect = v ? v->suspect : 0;
+    for (int k = 0; k < g_ns; k++) {
+      int64_t xi = v ? v->x[k].i : 0x155, xq = v ? v->x[k].q : 0x2AA;
+      int64_t yi = v ? v->y[k].i : 0x3C3, yq = v ? v->y[k].q : 0x0F0;
+      put_bits(dut->in_x_data, k * 24, 12, xi);
+      put_bits(dut->in_x_data, k * 24 + 12, 12, xq);
+      put_bits(dut->in_y_data, k * 24, 12, yi);
+      put_bits(dut->in_y_data, k * 24 + 12, 12, yq);
+    }
+  }
+
+  void tick() {
+    dut->clk = 0;
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+    if (dut->repack_overflow) overflow++;
+    if (dut->repack_underflow) underflow++;
+    max_fill = std::max<int>(max_fill, dut->repack_fill);
+    if (dut->out_valid) {
+      for (int m = 0; m < g_ns / 2; m++) {
+        Pair p;
+        p.sym_x.i = get_signed(dut->out_x_data, (2 * m) * 24, 12);
+        p.sym_x.q = get_signed(dut->out_x_data, (2 * m) * 24 + 12, 12);
+        p.mid_x.i = get_signed(dut->out_x_data, (2 * m + 1) * 24, 12);
+        p.mid_x.q = get_signed(dut->out_x_data, (2 * m + 1) * 24 + 12, 12);
+        p.sym_y.i = get_signed(dut->out_y_data, (2 * m) * 24, 12);
+        p.sym_y.q = get_signed(dut->out_y_data, (2 * m) * 24 + 12, 12);
+        p.mid_y.i = get_signed(dut->out_y_data, (2 * m + 1) * 24, 12);
+        p.mid_y.q = get_signed(dut->out_y_data, (2 * m + 1) * 24 + 12, 12);
+        out_pairs.push_back(p);
+      }
+      out_vector_suspect.push_back(dut->out_suspect);
+    }
+  }
+
+  void reset() {
+    dut->rst_n = 0;
+    dut->seq_restart = 0;
+    drive(false, nullptr);
+    for (int i = 0; i < 4; i++) tick();
+    dut->rst_n = 1;
+    out_pairs.clear();
+    out_vector_suspect.clear();
+    overflow = underflow = 0;
+    max_fill = 0;
+  }
+};
+
+std::vector<Vec> load_record(const std::string& name, long& nvec) {
+  std::ifstream file("tr_" + name + ".bin", std::ios::binary | std::ios::ate);
+  std::vector<Vec> out;
+  if (!file) return out;
+  long bytes = long(file.tellg());
+  file.seekg(0);
+  std::vector<int16_t> raw(bytes / 2);
+  file.read(reinterpret_cast<char*>(raw.data()), bytes);
+  nvec = long(raw.size()) / (4 * g_ns);
+  out.resize(nvec);
+  for (long v = 0; v < nvec; v++) {
+    out[v].x.resize(g_ns);
+    out[v].y.resize(g_ns);
+    for (int k = 0; k < g_ns; k++) {
+      const int16_t* px = &raw[((v * 2 + 0) * g_ns + k) * 2];
+      const int16_t* py = &raw[((v * 2 + 1) * g_ns + k) * 2];
+      out[v].x[k] = Cplx{px[0], px[1]};
+      out[v].y[k] = Cplx{py[0], py[1]};
+    }
+  }
+  return out;
+}
+
+// Runs a record through RTL and model with the ADC idle cycle and optional random bubbles
+struct RunStats {
+  long cycles = 0;
+  long vectors = 0;
+  long compared = 0;
+  long pair_errors = 0;
+  long suspect_errors = 0;
+  long lock_cycle = -1;
+};
+
+template <typename Hook>
+RunStats run(Harness& h, Model& model, const std::vector<Vec>& rec, long ncycles, Controls& ctl, double bubble_rate,
+             uint32_t seed, Hook hook) {
+  RunStats st;
+  std::mt19937 rng(seed);
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  long v = 0;
+  for (long c = 0; c < ncycles && v < long(rec.size()); c++) {
+    hook(c, v, ctl);
+    h.controls(ctl);
+    bool idle = (h.cycle % 1024) == 1023;
+    bool valid = !idle && uni(rng) >= bubble_rate;
+    if (valid) {
+      model.step(rec[v], ctl);
+      h.drive(true, &rec[v]);
+      v++;
+    } else {
+      h.drive(false, nullptr);
+    }
+    h.tick();
+    if (st.lock_cycle < 0 && h.dut->tr_lock) st.lock_cycle = c;
+    st.cycles++;
+  }
+  st.vectors = v;
+  // Output pairs in order against the model's written pairs
+  size_t n = std::min(h.out_pairs.size(), model.written.size());
+  for (size_t k = 0; k < n; k++) {
+    st.compared++;
+    if (!(h.out_pairs[k] == model.written[k])) st.pair_errors++;
+  }
+  size_t nsym = size_t(g_ns / 2);
+  for (size_t ov = 0; ov < h.out_vector_suspect.size() && (ov + 1) * nsym <= model.written_suspect.size(); ov++) {
+    bool expect = false;
+    for (size_t k = ov * nsym; k < (ov + 1) * nsym; k++) expect = expect || model.written_suspect[k];
+    if (expect != bool(h.out_vector_suspect[ov])) st.suspect_errors++;
+  }
+  return st;
+}
+
+auto no_hook = [](long, long, Controls&) {};
+
+std::string stats_text(const RunStats& st, const Harness& h, const Model& m) {
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "%ld cycles, %ld vectors, %zu pairs out of %zu written, %ld compared, %ld data errors, %ld suspect "
+                "errors, max fill %d, %ld overflow, %ld underflow",
+                st.cycles, st.vectors, h.out_pairs.size(), m.written.size(), st.compared, st.pair_errors,
+                st.suspect_errors, h.max_fill, h.overflow, h.underflow);
+  return text;
+}
+
+// Double-precision cubic Lagrange interpolation of the record at a sample position
+double lagrange(const std::vector<Vec>& rec, double position, int pol, bool imag) {
+  double base = std::floor(position);
+  double mu = position - base;
+  long b = long(base);
+  double h[4] = {-mu * (mu - 1) * (mu - 2) / 6.0, (mu + 1) * (mu - 1) * (mu - 2) / 2.0,
+                 -(mu + 1) * mu * (mu - 2) / 2.0, (mu + 1) * mu * (mu - 1) / 6.0};
+  double sum = 0.0;
+  for (int k = 0; k < 4; k++) {
+    long idx = b - 1 + k;
+    if (idx < 0) continue;
+    const Cplx& s = pol == 0 ? rec[idx / g_ns].x[idx % g_ns] : rec[idx / g_ns].y[idx % g_ns];
+    sum += h[k] * double(imag ? s.q : s.i);
+  }
+  return sum;
+}
+
+void test_interpolation(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  RunStats st = run(h, model, rec, 6000, ctl, 0.0, 7, no_hook);
+  // Accuracy of the written pairs against the exact Lagrange value at the truncated mu and at the
+  // exact position
+  double worst_mu = 0.0, worst_exact = 0.0;
+  for (size_t k = 0; k < model.written.size(); k++) {
+    double pos = model.position[k];
+    double truncated = std::floor(pos) + std::floor((pos - std::floor(pos)) * 1024.0) / 1024.0;
+    const Pair& p = model.written[k];
+    const Cplx* got[4] = {&p.sym_x, &p.mid_x, &p.sym_y, &p.mid_y};
+    for (int point = 0; point < 4; point++) {
+      int pol = point / 2;
+      double offset = (point % 2) ? 1.0 : 0.0;
+      for (int imag = 0; imag < 2; imag++) {
+        double value = double(imag ? got[point]->q : got[point]->i);
+        double ref_mu = lagrange(rec, truncated + offset, pol, imag);
+        double ref_exact = lagrange(rec, pos + offset, pol, imag);
+        if (std::fabs(ref_mu) < 2047) worst_mu = std::max(worst_mu, std::fabs(value - ref_mu));
+        if (std::fabs(ref_exact) < 2047) worst_exact = std::max(worst_exact, std::fabs(value - ref_exact));
+      }
+    }
+  }
+  int bins_hit = 0;
+  for (int b = 0; b < 64; b++) {
+    int hits = 0;
+    for (int m = b * 16; m < b * 16 + 16; m++) hits += model.mu_seen[m];
+    bins_hit += hits > 0;
+  }
+  char text[300];
+  std::snprintf(text, sizeof text,
+                ", worst error %.3f LSB at the same mu, %.3f LSB at the exact position, %d of 64 mu bins, %ld "
+                "slots at the vector edges",
+                worst_mu, worst_exact, bins_hit, model.edge_slots);
+  // Tolerance: 1 LSB at the same mu; at the exact position the mu truncation (2^-10 sample) adds up
+  // to the slope of the signal times 2^-10
+  bool ok = st.pair_errors == 0 && st.compared > 1000 && worst_mu <= 1.0 && worst_exact <= 4.0 && bins_hit == 64 &&
+            model.edge_slots > 0;
+  report("interpolation", ok, stats_text(st, h, model) + text);
+}
+
+// RMS distance in samples between the model's symbol positions and the true symbol instants of
+// the record, over the second half of the run
+double timing_error(const Model& model, double ppm, double delay) {
+  double sum = 0.0;
+  long count = 0;
+  for (size_t k = model.position.size() / 2; k < model.position.size(); k++) {
+    double phase = model.position[k] / 2.0 * (1.0 + ppm * 1e-6) + delay;
+    double error = phase - std::floor(phase + 0.5);
+    sum += 4.0 * error * error;
+    count++;
+  }
+  return count ? std::sqrt(sum / count) : 1e9;
+}
+
+// Mean signed timing error in samples (positive = late) over the second half of the run
+double timing_bias(const Model& model, double ppm, double delay) {
+  double sum = 0.0;
+  long count = 0;
+  for (size_t k = model.position.size() / 2; k < model.position.size(); k++) {
+    double phase = model.position[k] / 2.0 * (1.0 + ppm * 1e-6) + delay;
+    sum += 2.0 * (phase - std::floor(phase + 0.5));
+    count++;
+  }
+  return count ? sum / count : 1e9;
+}
+
+// Detector projections and the centroid term
+void test_modes(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  for (int sel = 1; sel <= 3; sel++) {
+    Harness h(dut);
+    Controls ctl;
+    ctl.ted_select = sel;
+    h.controls(ctl);
+    h.reset();
+    Model model(g_ns);
+    // X alone halves the detector and the frequency detector, so acquisition takes up to about
+    // 6,000 vectors at NS = 128; the timing error is measured over the second half of the run
+    RunStats st = run(h, model, rec, 16000, ctl, 0.0, 31 + sel, no_hook);
+    double jitter = timing_error(model, 200.0, 0.37);
+    char text[80];
+    std::snprintf(text, sizeof text, ", timing error %.3f sample RMS", jitter);
+    report("ted_select_" + std::to_string(sel),
+           st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && jitter < 0.2,
+           stats_text(st, h, model) + text);
+  }
+  // A centroid of +0.125 sample (2 in Q4.4) at a weight of 37 matches a Gardner error of an eighth
+  // of a sample late, so the loop settles about an eighth of a sample early
+  Harness h(dut);
+  Controls ctl;
+  ctl.mimo_lock = true;
+  ctl.centroid = 2;
+  ctl.weight = 37;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  RunStats st = run(h, model, rec, 8000, ctl, 0.0, 41, no_hook);
+  double bias = timing_bias(model, 200.0, 0.37);
+  double jitter = timing_error(model, 200.0, 0.37);
+  char text[120];
+  std::snprintf(text, sizeof text, ", timing offset %.3f sample (expected near -0.13), %.3f sample RMS", bias, jitter);
+  report("centroid_term", st.pair_errors == 0 && st.suspect_errors == 0 && bias > -0.2 && bias < -0.07,
+         stats_text(st, h, model) + text);
+}
+
+void test_ppm(Vtg_tr* dut, const std::vector<Vec>& rec, const char* name, double bubble_rate, double ppm,
+              double delay) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  RunStats st = run(h, model, rec, 22000, ctl, bubble_rate, 11, no_hook);
+  // Conservation: every written pair comes out once, in order, apart from those still buffered
+  long nsym = g_ns / 2;
+  long held = long(model.written.size()) - long(h.out_pairs.size());
+  int bound = g_ns == 8 ? 9 : 2 * int(nsym) + int(std::ceil(0.2046 * nsym));
+  double jitter = timing_error(model, ppm, delay);
+  // Tolerance: 0.15 sample RMS timing error once locked, at the recommended gains
+  bool ok = st.cycles >= 20000 && st.pair_errors == 0 && st.suspect_errors == 0 && held >= 0 && held < 2 * nsym &&
+            h.overflow == 0 && h.underflow == 0 && h.max_fill <= bound && st.lock_cycle >= 0 && jitter < 0.15;
+  char text[160];
+  std::snprintf(text, sizeof text,
+                ", %ld pairs held at the end, fill bound %d, lock at cycle %ld, freq %d, timing error %.3f sample RMS",
+                held, bound, st.lock_cycle, int(int32_t(dut->tr_freq)), jitter);
+  report(std::string("ppm_") + name, ok, stats_text(st, h, model) + text);
+}
+
+void test_bubbles(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  std::vector<Pair> first;
+  std::vector<bool> first_suspect;
+  long errors = 0;
+  for (int pattern = 0; pattern < 2; pattern++) {
+    Harness h(dut);
+    Controls ctl;
+    h.controls(ctl);
+    h.reset();
+    Model model(g_ns);
+    // The ADC idle cycle alone, then 1% random bubbles on top of it
+    RunStats st = run(h, model, rec, pattern == 0 ? 3000 : 3100, ctl, pattern == 0 ? 0.0 : 0.01, 100 + pattern, no_hook);
+    errors += st.pair_errors + st.suspect_errors + h.overflow + h.underflow;
+    size_t n = std::min<size_t>(h.out_pairs.size(), 2900 * g_ns / 2);
+    if (pattern == 0) {
+      first.assign(h.out_pairs.begin(), h.out_pairs.begin() + n);
+      first_suspect = h.out_vector_suspect;
+    } else {
+      size_t m = std::min(n, first.size());
+      for (size_t k = 0; k < m; k++) errors += !(h.out_pairs[k] == first[k]);
+      size_t vs = std::min(h.out_vector_suspect.size(), first_suspect.size());
+      for (size_t k = 0; k < vs; k++) errors += h.out_vector_suspect[k] != first_suspect[k];
+      char text[160];
+      std::snprintf(text, sizeof text, "%zu pairs and %zu vector flags compared, %ld differences", m, vs, errors);
+      report("bubble_independence", errors == 0 && m > 1000 && n >= first.size(), text);
+    }
+  }
+}
+
+void test_lock_loss_freewheel(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  // Lock on the signal, then a freewheel command, then a dead signal (zeros) causing timing loss
+  std::vector<Vec> mod(rec.begin(), rec.begin() + std::min<size_t>(rec.size(), 14000));
+  // A few suspect input vectors while locked, whose pairs must leave flagged
+  for (size_t v = 7000; v < 7010 && v < mod.size(); v++) mod[v].suspect = true;
+  for (size_t v = 9000; v < 11000 && v < mod.size(); v++) {
+    for (int k = 0; k < g_ns; k++) {
+      mod[v].x[k] = Cplx();
+      mod[v].y[k] = Cplx();
+    }
+  }
+  bool locked_before = false, freq_held = true, lost = false, freq_held_loss = true, relocked = false;
+  int32_t freq_at_fw = 0, freq_at_loss = 0;
+  long loss_cycle = -1;
+  auto hook = [&](long c, long v, Controls& c2) {
+    c2.freewheel = (v >= 5000 && v < 6000);
+    if (v == 4999) locked_before = h.dut->tr_lock;
+    if (v == 5002) freq_at_fw = int32_t(h.dut->tr_freq);
+    if (v > 5030 && v < 6000 && int32_t(h.dut->tr_freq) != freq_at_fw) freq_held = false;
+    if (v > 9000 && !lost && !h.dut->tr_lock) {
+      lost = true;
+      loss_cycle = c;
+      freq_at_loss = int32_t(h.dut->tr_freq);
+    }
+    if (lost && v < 11000 && loss_cycle >= 0 && c > loss_cycle + 2 && int32_t(h.dut->tr_freq) != freq_at_loss)
+      freq_held_loss = false;
+    if (v > 11000 && lost && h.dut->tr_lock) relocked = true;
+  };
+  RunStats st = run(h, model, mod, 16000, ctl, 0.0, 21, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && freq_held && lost && freq_held_loss &&
+            relocked;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                ", locked before freewheel %d, freq held in freewheel %d, loss %d, freq held in holdover %d, relock %d",
+                locked_before, freq_held, lost, freq_held_loss, relocked);
+  report("lock_loss_freewheel", ok, stats_text(st, h, model) + text);
+}
+
+void test_restart(Vtg_tr* dut, const std::vector<Vec>& rec, bool use_reset) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  // Traffic, then a restart held for 3 cycles, then the record again from its start
+  Model warmup(g_ns);
+  run(h, warmup, rec, 1500, ctl, 0.0, 5, no_hook);
+  if (use_reset) {
+    h.dut->rst_n = 0;
+  } else {
+    h.dut->seq_restart = 1;
+  }
+  long flags = 0;
+  for (int c = 0; c < 3; c++) {
+    h.drive(c == 1, &rec[0]);
+    h.tick();
+    if (h.dut->tr_lock || h.dut->repack_fill || h.dut->out_valid) flags++;
+  }
+  h.dut->rst_n = 1;
+  h.dut->seq_restart = 0;
+  bool quiet = !h.dut->out_valid;
+  h.out_pairs.clear();
+  h.out_vector_suspect.clear();
+  Model model(g_ns);
+  RunStats st = run(h, model, rec, 3000, ctl, 0.0, 6, no_hook);
+  // After a restart or a reset under traffic the unit must behave exactly as after the first
+  // reset, starting with a vector in the first cycle after the command
+  char text[100];
+  std::snprintf(text, sizeof text, ", %ld flags during the command", flags);
+  report(use_reset ? "reset_mid_traffic" : "restart", st.pair_errors == 0 && st.compared > 1000 && flags == 0 && quiet,
+         stats_text(st, h, model) + text);
+}
+
+// Clock outside the supported range: +200 ppm without the ADC idle cycle, so nothing drains the
+// surplus. Runs only on request, together with +tr_overflow_expected for the checker.
+void test_overflow(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  long first_overflow = -1, lock_after = 0, over_depth = 0;
+  int depth = 5 * (g_ns / 2) / 2 + 8;
+  for (long c = 0; c < 20000 && c < long(rec.size()); c++) {
+    h.drive(true, &rec[c]);
+    bool pulse_before = h.dut->repack_overflow;
+    h.tick();
+    if (pulse_before && h.dut->tr_lock) lock_after++;
+    if (h.dut->repack_fill > depth) over_depth++;
+    if (first_overflow < 0 && h.dut->repack_overflow) first_overflow = c;
+  }
+  char text[200];
+  std::snprintf(text, sizeof text, "first overflow at cycle %ld, %ld pulses, %ld locks right after a pulse, %ld fills past %d",
+                first_overflow, h.overflow, lock_after, over_depth, depth);
+  report("overflow_out_of_range", first_overflow > 0 && lock_after == 0 && over_depth == 0, text);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string test = "all";
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+    if (arg.rfind("+ns=", 0) == 0) g_ns = std::stoi(arg.substr(4));
+    if (arg.rfind("+kp=", 0) == 0) g_kp = std::stoi(arg.substr(4));
+    if (arg.rfind("+ki=", 0) == 0) g_ki = std::stoi(arg.substr(4));
+  }
+  long nvec = 0;
+  std::vector<Vec> plus = load_record("plus", nvec);
+  std::vector<Vec> minus = load_record("minus", nvec);
+  std::vector<Vec> zero = load_record("zero", nvec);
+  if (plus.empty() || minus.empty() || zero.empty()) {
+    std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
+    return 1;
+  }
+  Vtg_tr* dut = new Vtg_tr;
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->seq_restart = 0;
+  dut->eval();
+  auto want = [&](const char* name) { return test == "all" || test == name; };
+  if (want("interp")) test_interpolation(dut, plus);
+  if (want("ppm")) {
+    test_ppm(dut, plus, "plus200", 0.0, 200.0, 0.37);
+    test_ppm(dut, minus, "minus200", 0.0, -200.0, 0.81);
+  }
+  if (want("bubbles")) test_bubbles(dut, zero);
+  if (want("modes")) test_modes(dut, plus);
+  if (want("lock")) test_lock_loss_freewheel(dut, plus);
+  if (want("restart")) {
+    test_restart(dut, zero, false);
+    test_restart(dut, zero, true);
+  }
+  if (test == "overflow") test_overflow(dut, plus);
+  dut->final();
+  delete dut;
+  std::printf("%d passed, %d failed\n", g_passed, g_failed);
+  return g_failed ? 1 : 0;
+}

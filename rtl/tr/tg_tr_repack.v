@@ -1,0 +1,156 @@
+`include "tg_defs.vh"
+
+// Elastic re-packer between the timing loop and the symbol-rate units. The write side appends the
+// NSYM - 1 to NSYM + 1 pairs of a loop vector; the read side runs every cycle on the free clock and
+// takes the NSYM oldest pairs whenever that many are held. The buffer is kept packed from entry 0,
+// so a read is a fixed shift and only the write needs a variable position.
+module tg_tr_repack #(
+    parameter NS = 128
+) (
+    input  wire                         clk,
+    input  wire                         clear,
+    input  wire                         wr_en,
+    input  wire [   $clog2(NS/2+2)-1:0] wr_count,
+    input  wire [(NS/2+1)*4*`TG_CW-1:0] wr_pairs,
+    input  wire                         wr_suspect,
+    output reg                          out_valid,
+    output reg                          out_suspect,
+    output wire [        NS*`TG_CW-1:0] out_x_data,
+    output wire [        NS*`TG_CW-1:0] out_y_data,
+    output reg                          overflow,
+    output reg                          underflow,
+    output wire [                  8:0] fill
+);
+
+  localparam NSYM = NS / 2;
+  localparam SLOTS = NSYM + 1;
+  localparam CNT_W = $clog2(NSYM + 2);
+  localparam CW = `TG_CW;
+  localparam PAIR_W = 4 * CW;
+  localparam ENTRY_W = PAIR_W + 1;
+  localparam DEPTH = 5 * NSYM / 2 + 8;
+  localparam FILL_W = 9;
+  localparam MIN_PER_WINDOW = 1000;
+
+  genvar k;
+
+  reg [ENTRY_W-1:0] entry_reg[0:DEPTH-1];
+  reg [ FILL_W-1:0] fill_reg;
+
+  localparam [FILL_W-1:0] NSYM_FILL = NSYM[FILL_W-1:0];
+  localparam [FILL_W:0] DEPTH_WIDE = DEPTH[FILL_W:0];
+  localparam [FILL_W:0] SLOTS_WIDE = SLOTS[FILL_W:0];
+
+  // The read decision and the write position for the next cycle are registered with the fill
+  reg               read_reg;
+  reg  [FILL_W-1:0] base_reg;
+  wire              read = read_reg;
+  wire [FILL_W-1:0] base = base_reg;
+  wire [  FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
+  wire [  FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
+  wire              too_many = wanted > DEPTH_WIDE;
+
+  // Buffer update: shift out a read, append the write behind what stays
+  generate
+    for (k = 0; k < DEPTH; k = k + 1) begin : g_entry
+      localparam [FILL_W:0] INDEX = k;
+      wire [FILL_W:0] offset = INDEX - {1'b0, base};
+      wire keep = INDEX < {1'b0, base};
+      wire append = wr_en && !keep && (offset < count_wide);
+      wire [ENTRY_W-1:0] shifted = (read && (k + NSYM < DEPTH)) ? entry_reg[(k+NSYM<DEPTH)?k+NSYM:0] : entry_reg[k];
+      wire [FILL_W:0] slot = (offset < SLOTS_WIDE) ? offset : {(FILL_W + 1) {1'b0}};
+      wire [PAIR_W-1:0] incoming = wr_pairs[slot*PAIR_W+:PAIR_W];
+
+      always @(posedge clk) begin
+        if (keep) begin
+          entry_reg[k] <= shifted;
+        end else if (append) begin
+          entry_reg[k] <= {wr_suspect, incoming};
+        end
+      end
+    end
+  endgenerate
+
+  wire [FILL_W-1:0] fill_next = too_many ? DEPTH_WIDE[FILL_W-1:0] : wanted[FILL_W-1:0];
+  wire              read_next = fill_next >= NSYM_FILL;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      fill_reg <= {FILL_W{1'b0}};
+      read_reg <= 1'b0;
+      base_reg <= {FILL_W{1'b0}};
+      overflow <= 1'b0;
+    end else begin
+      fill_reg <= fill_next;
+      read_reg <= read_next;
+      base_reg <= read_next ? fill_next - NSYM_FILL : fill_next;
+      overflow <= too_many;
+    end
+  end
+
+  // Output vector
+  reg [PAIR_W*NSYM-1:0] out_reg;
+  integer m;
+  reg any_suspect;
+  always @(*) begin
+    any_suspect = 1'b0;
+    for (m = 0; m < NSYM; m = m + 1) begin
+      any_suspect = any_suspect | entry_reg[m][PAIR_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      out_valid   <= 1'b0;
+      out_suspect <= 1'b0;
+    end else begin
+      out_valid   <= read;
+      out_suspect <= read && any_suspect;
+    end
+    for (m = 0; m < NSYM; m = m + 1) begin
+      out_reg[m*PAIR_W+:PAIR_W] <= entry_reg[m][PAIR_W-1:0];
+    end
+  end
+
+  generate
+    for (k = 0; k < NSYM; k = k + 1) begin : g_lanes
+      wire [PAIR_W-1:0] pair = out_reg[k*PAIR_W+:PAIR_W];
+      assign out_x_data[(2*k)*CW+:CW]   = pair[0*CW+:CW];
+      assign out_x_data[(2*k+1)*CW+:CW] = pair[1*CW+:CW];
+      assign out_y_data[(2*k)*CW+:CW]   = pair[2*CW+:CW];
+      assign out_y_data[(2*k+1)*CW+:CW] = pair[3*CW+:CW];
+    end
+  endgenerate
+
+  // Rate monitor: fewer than 1,000 vectors in a 1,024-cycle window after the first output
+  reg [ 9:0] cycle_reg;
+  reg [10:0] emitted_reg;
+  reg        started_reg;
+  reg        armed_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      cycle_reg   <= 10'd0;
+      emitted_reg <= 11'd0;
+      started_reg <= 1'b0;
+      armed_reg   <= 1'b0;
+      underflow   <= 1'b0;
+    end else begin
+      cycle_reg <= cycle_reg + 10'd1;
+      underflow <= 1'b0;
+      if (read) begin
+        started_reg <= 1'b1;
+      end
+      if (cycle_reg == 10'd1023) begin
+        emitted_reg <= 11'd0;
+        armed_reg   <= started_reg || read;
+        underflow   <= armed_reg && (emitted_reg + {10'd0, read} < MIN_PER_WINDOW);
+      end else begin
+        emitted_reg <= emitted_reg + {10'd0, read};
+      end
+    end
+  end
+
+  assign fill = fill_reg;
+
+endmodule
