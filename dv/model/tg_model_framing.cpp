@@ -13,13 +13,13 @@ FrameReference::FrameReference(int ns) : nsym_(ns / 2) {
   }
 }
 
-int qam16_level(int sign_bit, int magnitude_bit) {
-  int magnitude = magnitude_bit ? kQam16Inner : kQam16Outer;
+int qam16_level(int sign_bit, int inner_bit) {
+  int magnitude = inner_bit ? kQam16Inner : kQam16Outer;
   return sign_bit ? -magnitude : magnitude;
 }
 
 Sample qam16_symbol(const std::array<uint8_t, 4>& bits) {
-  return Sample{qam16_level(bits[0], bits[2]), qam16_level(bits[1], bits[3])};
+  return Sample{qam16_level(bits[0], bits[1]), qam16_level(bits[2], bits[3])};
 }
 
 Framer::Framer(int ns, Mode mode, uint64_t seed)

@@ -73,8 +73,8 @@ struct TxSymbol {
   int index = 0;
 };
 
-// Gray 16QAM level for two bits (sign bit, magnitude bit)
-int qam16_level(int sign_bit, int magnitude_bit);
+// Gray 16QAM level: b0 and b1 give I, b2 and b3 give Q, a set second bit is the inner level
+int qam16_level(int sign_bit, int inner_bit);
 Sample qam16_symbol(const std::array<uint8_t, 4>& bits);
 
 class Framer {

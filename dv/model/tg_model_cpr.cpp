@@ -1,0 +1,180 @@
+#include "tg_model_cpr.h"
+
+#include <algorithm>
+
+#include "tg_model_phase.h"
+
+namespace tgm {
+
+namespace {
+
+int ceil_log2(int v) {
+  int r = 0;
+  while ((1 << r) < v) ++r;
+  return r;
+}
+
+int64_t level_error(int64_t x) {
+  if (x >= 458) return x - 687;
+  if (x >= 0) return x - 229;
+  if (x >= -458) return x + 229;
+  return x + 687;
+}
+
+}  // namespace
+
+CprModel::CprModel(int ns, const CprConfig& config) : ns_(ns), nsym_(ns / 2), config_(config) {
+  look_ahead_ = (15 + nsym_ - 1) / nsym_;
+  prefix_ = (ceil_log2(nsym_) + 1) / 2;
+  delay_ = 24 + look_ahead_ + prefix_;
+}
+
+CprModel::VectorData CprModel::front_end(const CprInput& in) const {
+  VectorData d;
+  d.suspect = in.suspect;
+  for (int p = 0; p < 2; ++p) {
+    const Vector& v = p ? in.y : in.x;
+    d.symbol[p] = v;
+    for (const Sample& s : v) {
+      int64_t a = s.i, b = s.q;
+      int64_t ur = saturate(round_shift(a * a - b * b, 11), 12);
+      int64_t ui = saturate(round_shift(a * b, 10), 12);
+      int64_t vr = saturate(round_shift(ur * ur - ui * ui, 7), 16);
+      int64_t vi = saturate(round_shift(ur * ui, 6), 16);
+      d.power[p].push_back(Sample{static_cast<int32_t>(vr), static_cast<int32_t>(vi)});
+      d.magnitude[p].push_back(std::min<int64_t>(round_shift(ur * ur + ui * ui, 7), 65535));
+      std::array<int, 32> dist{};
+      if (config_.mode == Mode::qam16) {
+        for (int t = 0; t < 32; ++t) {
+          Sample r = derotate16(s, (t - 16) * 512);
+          int64_t er = level_error(r.i), ei = level_error(r.q);
+          dist[t] = static_cast<int>(std::min<int64_t>((er * er + ei * ei) >> 6, 65535));
+        }
+      }
+      d.distance[p].push_back(dist);
+    }
+  }
+  return d;
+}
+
+CprModel::Estimate CprModel::estimate(long c) const {
+  Estimate e;
+  const int w = config_.window;
+  bool good[2] = {false, false};
+  for (int p = 0; p < 2; ++p) {
+    e.phi[p].resize(nsym_);
+    for (int k = 0; k < nsym_; ++k) {
+      long g = c * nsym_ + k;
+      int64_t sr = 0, si = 0, incoherent = 0;
+      std::array<int64_t, 32> sums{};
+      for (long h = g - w; h <= g + w; ++h) {
+        long vi = h >= 0 ? h / nsym_ : (h - nsym_ + 1) / nsym_;
+        int lane = static_cast<int>(h - vi * nsym_);
+        auto it = vectors_.find(vi);
+        if (it == vectors_.end()) continue;
+        sr += it->second.power[p][lane].i;
+        si += it->second.power[p][lane].q;
+        incoherent += it->second.magnitude[p][lane];
+        if (config_.mode == Mode::qam16)
+          for (int t = 0; t < 32; ++t) sums[t] += it->second.distance[p][lane][t];
+      }
+      if (config_.mode == Mode::qpsk) {
+        Cordic angle = cordic_atan2(sr, si);
+        int theta = static_cast<int>(sign_extend((angle.angle + 32768) & 0xFFFF, 16));
+        e.phi[p][k] = theta >> 2;
+        if (k == 0) good[p] = angle.mag * 16384 > int64_t(config_.lock_thresh) * incoherent;
+      } else {
+        int best = 0;
+        for (int t = 1; t < 32; ++t)
+          if (sums[t] < sums[best]) best = t;
+        e.phi[p][k] = (best - 16) * 512;
+        if (k == 0) good[p] = sums[best] * 16384 < int64_t(config_.lock_thresh) * sums[(best + 16) % 32];
+      }
+    }
+  }
+  e.good = good[0] && good[1];
+  return e;
+}
+
+void CprModel::unwrap(long c) {
+  const Estimate& e = estimates_.at(c);
+  for (int p = 0; p < 2; ++p) {
+    std::vector<int> psi(nsym_);
+    for (int k = 0; k < nsym_; ++k) {
+      int d = (((e.phi[p][k] - prev_phi_[p] + 8192) % 16384) + 16384) % 16384 - 8192;
+      prev_psi_[p] = (prev_psi_[p] + d) & 0xFFFF;
+      prev_phi_[p] = e.phi[p][k];
+      psi[k] = prev_psi_[p];
+    }
+    psi_[p][c] = psi;
+  }
+}
+
+CprOutput CprModel::step(const CprInput& in) {
+  CprOutput out;
+  long n = count_;
+  vectors_[n] = front_end(in);
+
+  // Restart clears the unwrap and the lock, counted again from its falling edge
+  if (in.restart) {
+    restarting_ = true;
+    lock_ = false;
+    run_ = 0;
+    prev_phi_[0] = prev_phi_[1] = 0;
+    prev_psi_[0] = prev_psi_[1] = 0;
+    unwrapped_to_ = -1;
+  } else if (restarting_) {
+    restarting_ = false;
+    restart_point_ = n;
+  }
+
+  // Estimate of the centre vector whose look-ahead is complete
+  long c = n - look_ahead_;
+  if (c >= 0) estimates_[c] = estimate(c);
+
+  // Lock counter
+  long decided = n - look_ahead_ - 23;
+  bool frozen = in.restart || n < restart_point_ + 32;
+  if (!frozen && decided >= 0 && estimates_.count(decided)) {
+    bool good = estimates_[decided].good;
+    if (good == lock_) {
+      run_ = 0;
+    } else if (++run_ >= 8) {
+      lock_ = good;
+      run_ = 0;
+    }
+  }
+
+  // Output vector n - D
+  long leaving = n - delay_;
+  out.vector = leaving;
+  long first = restart_point_ + 12 - look_ahead_;
+  if (!restarting_ && leaving >= first && estimates_.count(leaving)) {
+    if (unwrapped_to_ < first) {
+      prev_phi_[0] = prev_phi_[1] = 0;
+      prev_psi_[0] = prev_psi_[1] = 0;
+      for (long v = first; v <= leaving; ++v) unwrap(v);
+    } else {
+      for (long v = unwrapped_to_ + 1; v <= leaving; ++v) unwrap(v);
+    }
+    unwrapped_to_ = leaving;
+    out.defined = true;
+    const VectorData& d = vectors_.at(leaving);
+    for (int p = 0; p < 2; ++p) {
+      Vector& dest = p ? out.y : out.x;
+      for (int k = 0; k < nsym_; ++k) dest.push_back(derotate16(d.symbol[p][k], psi_[p][leaving][k]));
+    }
+  }
+  auto it = vectors_.find(leaving);
+  out.suspect = (it != vectors_.end() && it->second.suspect) || !lock_;
+  out.lock = lock_;
+
+  // Trim history
+  vectors_.erase(vectors_.begin(), vectors_.lower_bound(n - delay_ - 2 * look_ahead_ - 4));
+  estimates_.erase(estimates_.begin(), estimates_.lower_bound(n - delay_ - 4));
+  for (auto& m : psi_) m.erase(m.begin(), m.lower_bound(n - delay_ - 4));
+  ++count_;
+  return out;
+}
+
+}  // namespace tgm

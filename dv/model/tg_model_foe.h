@@ -1,0 +1,106 @@
+// Frequency offset estimation: power-ratio coarse term, fourth-power fine loop and NCO rotator
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "tg_model.h"
+
+namespace tgm {
+
+struct FoeConfig {
+  Mode mode = Mode::qpsk;
+  int kappa = 0;
+  int coarse_avg_log2 = 2;
+  int fine_shift = 8;
+  int disagree_bound = 0;
+};
+
+struct FoeCycleInput {
+  bool valid = false;
+  bool suspect = false;
+  Vector x;
+  Vector y;
+  bool spec_valid = false;
+  uint32_t spec_pos = 0;
+  uint32_t spec_neg = 0;
+  bool pilot_valid = false;
+  int pilot_lane_x = 0;
+  int pilot_lane_y = 0;
+  bool coarse_run = false;
+  bool fine_en = false;
+  bool freq_hold = false;
+  FoeConfig config;
+};
+
+struct FoeCycleOutput {
+  bool valid = false;
+  bool defined = false;
+  long vector = 0;
+  Vector x;
+  Vector y;
+  bool suspect = false;
+  bool coarse_done = false;
+  bool fine_lock = false;
+  bool disagree = false;
+  uint32_t foe_freq = 0;
+};
+
+// log2 with 10 fractional bits, as the coarse estimator takes it
+int foe_log2(uint64_t s);
+
+class FoeModel {
+ public:
+  explicit FoeModel(int ns);
+
+  FoeCycleOutput cycle(const FoeCycleInput& in);
+
+  long loads() const { return loads_; }
+  long estimates() const { return estimates_; }
+  int64_t fine_term() const { return f_fine_; }
+  int64_t coarse_term() const { return f_coarse_; }
+
+ private:
+  struct Rotated {
+    Vector x;
+    Vector y;
+    bool suspect = false;
+  };
+
+  int ns_;
+  int nsym_;
+  int loop_delay_;
+  long cycle_ = 0;
+  long count_ = 0;
+
+  // Coarse estimator on clk
+  std::deque<uint32_t> ring_pos_, ring_neg_;
+  uint64_t sum_pos_ = 0, sum_neg_ = 0;
+  long blocks_ = 0;
+  std::map<long, int64_t> pending_estimate_;
+  int64_t f_est_ = 0;
+  bool coarse_done_ = false;
+  bool loaded_ = false;
+
+  // Vector loop
+  int64_t phi0_ = 0;
+  int64_t f_coarse_ = 0;
+  int64_t f_fine_ = 0;
+  int64_t error_ = 0;
+  bool lock_ = false;
+  int lock_run_ = 0;
+  bool fine_seen_ = false;
+  std::deque<Rotated> rotated_;
+  std::map<long, int> alpha_;
+  Rotated last_output_;
+  bool have_last_ = false;
+  bool disagree_ = false;
+  long loads_ = 0;
+  long estimates_ = 0;
+
+  int measure(const Rotated& now, const Rotated& before, bool have_before, const FoeCycleInput& in) const;
+};
+
+}  // namespace tgm

@@ -1,0 +1,254 @@
+#include "tg_model_frm.h"
+
+#include <algorithm>
+
+namespace tgm {
+
+namespace {
+
+int32_t negate_saturating(int32_t v) { return v == -2048 ? 2047 : -v; }
+
+const Sample kZero{};
+
+}  // namespace
+
+Sample derotate_quadrant(const Sample& s, int u) {
+  switch (u & 3) {
+    case 1: return Sample{s.q, negate_saturating(s.i)};
+    case 2: return Sample{negate_saturating(s.i), negate_saturating(s.q)};
+    case 3: return Sample{negate_saturating(s.q), s.i};
+    default: return s;
+  }
+}
+
+Sample conjugate_saturating(const Sample& s) { return Sample{s.i, negate_saturating(s.q)}; }
+
+FrmModel::FrmModel(int ns, const FrmConfig& config) : nsym_(ns / 2), config_(config), reference_(ns) {
+  // Known sequence: the header and the pilot of block 1
+  for (int k = 0; k < 2; ++k) {
+    std::vector<int> known(nsym_ + 1);
+    for (int m = 0; m < nsym_; ++m)
+      known[m] = quadrant_of_bits(reference_.header_bit(k, m, 0), reference_.header_bit(k, m, 1));
+    known[nsym_] = quadrant_of_bits(reference_.pilot_bit(k, 1, 0), reference_.pilot_bit(k, 1, 1));
+    header_diff_[k].assign(nsym_ + 1, 0);
+    for (int m = 1; m <= nsym_; ++m) header_diff_[k][m] = (known[m] - known[m - 1]) & 3;
+  }
+}
+
+// Vectors before the first are taken as zero
+const Sample& FrmModel::symbol(long n, int pol) const {
+  if (n < 0) return kZero;
+  long vector = n / nsym_;
+  long first = step_ - static_cast<long>(history_.size()) + 1;
+  if (vector < first || vector > step_) return kZero;
+  const FrmInput& in = history_[vector - first];
+  return pol ? in.y[n % nsym_] : in.x[n % nsym_];
+}
+
+FrmModel::Masks FrmModel::hunt(int pol) const {
+  Masks masks(nsym_);
+  long base = (step_ - 1) * nsym_;
+  for (int o = 0; o < nsym_; ++o) {
+    for (int k = 0; k < 2; ++k) {
+      int count[2] = {0, 0};
+      for (int m = 1; m <= nsym_; ++m) {
+        long n = base + o + m;
+        int d = (quadrant_of(symbol(n, pol)) - quadrant_of(symbol(n - 1, pol))) & 3;
+        if (d == header_diff_[k][m]) ++count[0];
+        if (d == ((-header_diff_[k][m]) & 3)) ++count[1];
+      }
+      int mask = 0;
+      if (count[0] >= config_.hunt_thresh) mask |= 1;
+      if (count[1] >= config_.hunt_thresh) mask |= 2;
+      masks[o][k] = mask;
+    }
+  }
+  return masks;
+}
+
+void FrmModel::clear_pol(int pol) {
+  PolState& p = pol_[pol];
+  for (auto& e : p.table) e.n = 0;
+  p.misses = 0;
+}
+
+void FrmModel::decide(long t) {
+  const std::array<Masks, 2>& m = masks_.front();
+  int slot = static_cast<int>(t % kBlocks);
+  int lock_hits = std::max(config_.lock_hits, 1);
+  int loss_misses = std::max(config_.loss_misses, 1);
+
+  // In lock, each polarization checks its own header
+  if (lock_.locked) {
+    bool lost = false;
+    for (int pol = 0; pol < 2; ++pol) {
+      if (slot != ((lock_.s_a - lock_.delay[pol]) & (kBlocks - 1))) continue;
+      int k = pol == 0 ? (lock_.swap ? 1 : 0) : (lock_.swap ? 0 : 1);
+      bool hit = (m[pol][lock_.offset[pol]][k] >> (lock_.conj ? 1 : 0)) & 1;
+      if (hit) pol_[pol].misses = 0;
+      else if (++pol_[pol].misses >= loss_misses) lost = true;
+    }
+    if (lost) {
+      lock_.locked = false;
+      clear_pol(0);
+      clear_pol(1);
+    }
+    return;
+  }
+
+  // Table update
+  for (int pol = 0; pol < 2; ++pol) {
+    const Masks& mask = m[pol];
+    Entry& e = pol_[pol].table[slot];
+    if (e.n > 0 && (mask[e.o][e.k] & e.cm)) {
+      e.cm &= mask[e.o][e.k];
+      e.n = std::min(e.n + 1, 15);
+    } else {
+      bool any = false;
+      for (int o = 0; o < nsym_ && !any; ++o) {
+        for (int k = 0; k < 2 && !any; ++k) {
+          if (mask[o][k]) {
+            e.o = o;
+            e.k = k;
+            e.cm = mask[o][k];
+            e.n = 1;
+            any = true;
+          }
+        }
+      }
+      if (!any) e.n = 0;
+    }
+  }
+
+  // Pairs of this slot and the one before
+  int before = (slot - 1) & (kBlocks - 1);
+  struct Pair {
+    const Entry* x;
+    const Entry* y;
+    int delay_x;
+    int delay_y;
+  };
+  const Pair pairs[3] = {{&pol_[0].table[slot], &pol_[1].table[slot], 0, 0},
+                         {&pol_[0].table[slot], &pol_[1].table[before], 0, 1},
+                         {&pol_[0].table[before], &pol_[1].table[slot], 1, 0}};
+  for (const Pair& pair : pairs) {
+    const Entry& x = *pair.x;
+    const Entry& y = *pair.y;
+    int shared = x.cm & y.cm;
+    if (x.n < lock_hits || y.n < lock_hits || x.k == y.k || !shared) continue;
+    lock_.locked = true;
+    lock_.swap = x.k != 0;
+    lock_.conj = !(shared & 1);
+    lock_.delay[0] = pair.delay_x;
+    lock_.delay[1] = pair.delay_y;
+    lock_.s_a = slot;
+    lock_.offset[0] = x.o;
+    lock_.offset[1] = y.o;
+    hypothesis_ = (lock_.swap ? 2 : 0) | (lock_.conj ? 1 : 0);
+    pol_[0].misses = 0;
+    pol_[1].misses = 0;
+    break;
+  }
+}
+
+FrmModel::Aligned FrmModel::align(long u) const {
+  Aligned a;
+  if (!lock_.locked) return a;
+  a.valid = true;
+  a.block = static_cast<int>((u - lock_.s_a) & (kBlocks - 1));
+
+  Vector input[2];
+  for (int p = 0; p < 2; ++p) {
+    input[p].resize(nsym_);
+    long base = (u - 1 - lock_.delay[p]) * nsym_ + lock_.offset[p];
+    for (int i = 0; i < nsym_; ++i) input[p][i] = symbol(base + i, p);
+  }
+
+  // Output X carries the seed-X polarization
+  a.pol[0] = lock_.swap ? input[1] : input[0];
+  a.pol[1] = lock_.swap ? input[0] : input[1];
+  for (int p = 0; p < 2; ++p) {
+    if (lock_.conj)
+      for (auto& s : a.pol[p]) s = conjugate_saturating(s);
+    int known = a.block == 0 ? quadrant_of_bits(reference_.header_bit(p, 0, 0), reference_.header_bit(p, 0, 1))
+                             : quadrant_of_bits(reference_.pilot_bit(p, a.block, 0), reference_.pilot_bit(p, a.block, 1));
+    a.u[p] = (quadrant_of(a.pol[p][0]) - known) & 3;
+  }
+
+  long first = step_ - static_cast<long>(history_.size()) + 1;
+  for (long v = u - 2; v <= u; ++v)
+    if (v >= first && v >= 0) a.suspect |= history_[v - first].suspect;
+  return a;
+}
+
+FrmOutput FrmModel::step(const FrmInput& in) {
+  history_.push_back(in);
+  if (history_.size() > 4) history_.pop_front();
+  long u = step_;
+
+  FrmOutput out;
+
+  // Align with the lock left by the previous step
+  Aligned aligned = align(u);
+
+  // Release the held block, closed by the block aligned one step later
+  const Aligned& held = hold_reg_;
+  const Aligned& closer = align_reg_;
+  if (held.valid && closer.valid) {
+    if (!streaming_ && held.block == 0) streaming_ = true;
+  } else {
+    streaming_ = false;
+  }
+  if (streaming_) {
+    out.valid = true;
+    out.block = held.block;
+    out.header = held.block == 0;
+    out.last = held.block == kBlocks - 1;
+    bool slip = false;
+    if (held.block != 0)
+      for (int p = 0; p < 2; ++p) slip |= held.u[p] != closer.u[p];
+    out.slip = slip;
+    out.suspect = held.suspect || slip;
+    out.x.resize(nsym_);
+    out.y.resize(nsym_);
+    for (int i = 0; i < nsym_; ++i) {
+      out.x[i] = derotate_quadrant(held.pol[0][i], held.u[0]);
+      out.y[i] = derotate_quadrant(held.pol[1][i], held.u[1]);
+    }
+    out.x_ref.assign(nsym_, 0);
+    out.y_ref.assign(nsym_, 0);
+    if (held.block == 0) {
+      for (int i = 0; i < nsym_; ++i) {
+        out.x_ref[i] = reference_.header_ref(0, i);
+        out.y_ref[i] = reference_.header_ref(1, i);
+      }
+    } else {
+      out.x_ref[0] = reference_.pilot_ref(0, held.block);
+      out.y_ref[0] = reference_.pilot_ref(1, held.block);
+    }
+  }
+  hold_reg_ = align_reg_;
+  align_reg_ = aligned;
+
+  // Hunt decision of vector u-3
+  if (!in.hunt_enable) {
+    lock_ = LockState{};
+    hypothesis_ = 0;
+    clear_pol(0);
+    clear_pol(1);
+  } else if (masks_.size() == 3) {
+    decide(u - 3);
+  }
+  if (masks_.size() == 3) masks_.pop_front();
+  masks_.push_back({hunt(0), hunt(1)});
+
+  locked_ = lock_.locked;
+  out.lock = lock_.locked;
+  out.hypothesis = hypothesis_;
+  out.pilot_lane_x = lock_.offset[0];
+  out.pilot_lane_y = lock_.offset[1];
+  ++step_;
+  return out;
+}
+
+}  // namespace tgm

@@ -1,0 +1,114 @@
+// 2x2 butterfly equalizer with CMA/RDE block updates, MUCMA term, centering, Y restart and lock
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "tg_model.h"
+
+namespace tgm {
+
+constexpr int kTaps = 15;
+constexpr int kCenterTap = 7;
+constexpr int kLags = 7;
+
+struct MimoConfig {
+  Mode mode = Mode::qpsk;
+  int mu_shift = 8;
+  int cma_r2 = 32768;
+  int rde_r2[3] = {0, 0, 0};
+  int center_thresh = 24;
+  int step_min = 0;  // per-tap steps when step_min < step_max
+  int step_max = 0;
+  int mucma_gamma = 0;
+  int lock_thresh = 0;
+};
+
+struct MimoInput {
+  Vector x;
+  Vector y;
+  bool suspect = false;
+  bool taps_reset = false;
+  bool hold = false;
+  bool center_en = false;
+  bool y_restart = false;
+  bool mucma_en = false;
+  std::array<Sample, kLags> mucma_corr{};  // lag d at index d + 3, 16-bit parts
+  MimoConfig config;
+};
+
+struct MimoOutput {
+  long block = 0;          // absolute output block index
+  bool defined = false;
+  Vector x;
+  Vector y;
+  bool suspect = false;
+  bool lock = false;
+  int centroid = 0;
+  bool tap_saturated = false;
+};
+
+struct MimoTap {
+  int64_t r = 0;
+  int64_t i = 0;
+};
+
+class MimoModel {
+ public:
+  explicit MimoModel(int ns);
+
+  MimoOutput step(const MimoInput& in);
+
+  // 14-bit tap of filter f (0 hxx, 1 hxy, 2 hyx, 3 hyy)
+  MimoTap tap(int f, int k) const;
+  long restarts() const { return restarts_; }
+  long updates() const { return updates_; }
+  long shifts() const { return shifts_; }
+
+ private:
+  struct Block {
+    std::vector<Sample> window[2];  // s = -7 .. NS+5 at index s + 7
+    Vector out[2];
+    bool suspect = false;
+    bool defined = false;
+    long relative = -1;             // restart-relative index, -1 before the restart
+    std::vector<int> error[2];      // per gradient lane
+    std::vector<Sample> z[2];
+  };
+
+  int ns_;
+  int nsym_;
+  std::array<std::array<MimoTap, kTaps>, 4> acc_{};
+  long absolute_ = 0;
+  long relative_ = 0;
+  long base_ = 0;
+  std::deque<MimoInput> inputs_;
+  std::map<long, Block> blocks_;
+  std::map<long, std::array<Sample, kLags>> corr_;
+  std::map<long, int> gamma_;
+  std::map<long, std::array<std::array<MimoTap, kTaps>, 4>> sums_;
+  std::map<long, std::array<std::array<MimoTap, kTaps>, 4>> rounded_;
+  std::array<std::array<std::array<int, 2>, kTaps>, 4> level_{};
+  std::array<std::array<std::array<int64_t, 2>, kTaps>, 4> smoothed_{};
+  bool levels_ready_ = false;
+  uint32_t m20_ = (1u << 20) - 1;
+  bool lock_ = false;
+  int centroid_ = 0;
+  int centroid_next_ = 0;
+  long restarts_ = 0;
+  long updates_ = 0;
+  long shifts_ = 0;
+
+  void reset_taps();
+  void restart();
+  void reset_levels(const MimoConfig& config);
+  Block compute_block(long absolute, long relative, const MimoInput& before, const MimoInput& now,
+                      const MimoInput& after) const;
+  void accumulate_gradient(long relative, bool mucma_en);
+  int compute_centroid() const;
+};
+
+}  // namespace tgm
