@@ -1,0 +1,192 @@
+Verification
+============
+
+The top-level testbench drives tg_top in Verilator from stimulus that a Python channel generator
+writes for a seed and a channel description. The generator also writes the transmitted payload
+and the CD coefficients, and a double-precision model of the receive chain runs on the same
+stimulus, so every expected value comes from the generator or the model and none from the
+design. Unit testbenches and the bit-true models are described with their units.
+
+Channel generator
+-----------------
+
+``dv/py/channel.py`` builds both polarizations from the block's own framing (see
+:doc:`/framing`) with a PRBS23 payload per polarization, seeded from the run's seed. The
+transmitter starts at a random symbol of a superframe. The chain below runs on whole records in
+double precision.
+
+============================ ==========================================================================
+Step                         Model
+============================ ==========================================================================
+pulse shaping                root-raised cosine, roll-off 0.1, two samples per symbol, unit energy
+transmit laser               Wiener phase noise with the per-laser linewidth
+fiber                        CD as exp(-j pi D L lambda^2 f^2 / c) with lambda = 1,550 nm, then a
+                             rotation, DGD and PDL (a random unitary on each side, or a fixed angle)
+ADC clock                    band-limited (Kaiser-windowed sinc) resampling, ADC sample k taken at
+                             transmit sample k (1 + ppm 1e-6) plus a random phase
+local oscillator             frequency offset and its own Wiener phase noise
+noise                        complex AWGN at the stated SNR per symbol (Es/N0 after a matched filter)
+hybrid                       Q' = Q cos(theta) + I sin(theta) for a hybrid angle error theta
+ADC                          one common scale to the stated RMS (40 LSB by default), rounding, clipping
+                             to 8 bits, and one idle cycle in every 1,024 (valid low, random data)
+============================ ==========================================================================
+
+The sample rate is 128 x 533.33 MHz = 68.27 GS/s, and the symbol rate half of it. A positive ppm
+offset means a transmitter faster than the ADC, so each valid vector carries slightly more than
+NS/2 symbols.
+
+The CD coefficients for tg_cdc are the inverse CD response times the matched root-raised-cosine
+filter (peak 1.0), taken at the 8·NS bins of tg_cdc's FFT in natural order (bin K at K f_s / 8·NS
+below 4·NS, and at (K - 8·NS) f_s / 8·NS above), rounded to 14 bits with 1.0 = 4096. The
+testbench writes them into the coefficient window as described in :doc:`/interface`.
+
+A run folder holds the following files.
+
+================== =========================================================================
+File               Contents
+================== =========================================================================
+stimulus.bin       per cycle one valid byte, then NS bytes each of XI, XQ, YI and YQ
+payload.bin        per superframe, data symbol and polarization, the symbol's bits (b0 in bit 0)
+cd_coef.txt        8·NS lines of real and imaginary coefficient
+channel.json       the channel as run, with the random choices filled in
+stimulus.txt       NS, cycles, mode and payload sizes for the testbench
+model.txt          the model's bit count, errors and Q-factor (operating tests only)
+================== =========================================================================
+
+Channel descriptions live in ``dv/tests/cases/`` as small JSON files written by
+``make_cases.py`` beside them. A key such as ``ns128`` holds the overrides for that NS (for
+example 10,000 ps/nm at NS = 128). Command-line options override the file.
+
+Reference model
+---------------
+
+``dv/py/refchain.py`` runs the receive chain in floating point on a run folder and reports BER,
+the Q-factor (from the BER and from the constellation's level means and deviations), rough lock
+times in cycles (timing, equalizer, and the first header after the equalizer), the frame
+position and the number of Y restarts. The steps are those of the design at the algorithm level:
+DC removal and GSOP per polarization over the whole record, overlap-save CD equalization with
+tg_cdc's block sizes and the same quantized coefficients, a Gardner loop updated once per vector
+with a cubic Lagrange interpolator, a 2x2 CMA equalizer of 15 T/2-spaced taps with block-averaged
+gradients and the Y restart from the X filters on source loss, a fourth-power differential
+frequency estimate, fourth-power phase estimation per polarization with quarter-turn unwrap, a
+hunt on the known header and pilots for the four swap and conjugation hypotheses, and the pilot
+quadrant per block. The model does not adapt per-tap steps or run the sequencer, so its lock
+times are a lower bound for the design's rather than a target.
+
+Before the first 25% of the record the model is still converging, and it counts bits only after
+that. With the NS = 8 operating channel of seed 1 it gives a BER of about 3.7e-4 (Q 10.6 dB) with
+the equalizer converged near cycle 11,400, and on the clean channel of seed 1 it recovers every
+bit when the lane means are kept.
+
+Testbench
+---------
+
+``dv/tb/tb_top.cpp`` holds the clock loop and the tests. ``apb.h`` is an APB4 master that checks
+``pslverr`` on every transfer, ``axis.h`` the tready patterns and a monitor that checks a
+presented beat stays unchanged until it transfers, ``scoreboard.h`` the superframe and payload
+checks, ``stimulus.h`` the run folder and ``registers.h`` the register map as the interface
+specification gives it. Every run starts from random initial state (``+verilator+rand+reset+2``)
+and with assertions on, and stops at a cycle watchdog.
+
+Each cycle drives the next ADC vector and tready, samples the ports before the rising edge and
+then clocks. The ADC stream runs from the first cycle, including through resets. The start-up
+sequence writes ``MODE`` and ``COMMIT``, the 8·NS coefficient words, ``CD_SWAP``, polls
+``STATUS.SWAP_PENDING`` and sets ``CTRL.ENABLE``.
+
+The scoreboard cuts the stream into superframes at ``tlast``. A superframe of 63 beats is complete
+and one of fewer beats must end with a beat that has ``tlast`` and ``tuser`` set. Beat j of a
+superframe is frame block j + 1. The first superframe is matched against every transmitted one,
+and each later one against a window of four after the last match, or against all of them again
+after a gap (a frame loss, say). A superframe that matches none with fewer than 10% bit errors is
+counted as unaligned, which fails the test. Bits are recovered from the
+LLR signs (a zero LLR counts as an error) and compared on every beat without ``tuser``. Every beat
+is also checked for the QPSK ``tkeep`` pattern and for zero unkept bytes.
+
+The bound checker ``dv/sva/tg_top_checker.sv`` holds the port rules and the flag rule.
+
+====================== ================================================================================
+Assertion              Rule
+====================== ================================================================================
+a_reset_*              from the second cycle of ``rst_n`` low, tvalid, irq and pready are low
+a_axis_*               a beat presented with tready low stays, with every field unchanged
+a_flag_lock_down       a new beat is flagged if ``lock_down`` was high in any cycle since the last
+                       beat was first presented (the tuser rule of tg_demap)
+a_flag_out_enable      the same for ``out_enable`` low
+a_apb_*                master phases and stable address and data, zero wait states, prdata 0 on
+                       writes and refused transfers
+====================== ================================================================================
+
+Cover points: a stalled beat, a closing beat (tlast with tuser), a clean tlast, a lock drop
+under a stalled beat and a refused APB transfer.
+
+Tests
+-----
+
+The tests run at NS = 8 in CI (``TOP_TESTS``), in DP-QPSK.
+
+=================== ==================================== ===============================================
+Test                Stimulus                             Pass when
+=================== ==================================== ===============================================
+clean               20 dB SNR, no other impairment,      frame lock within 60,000 cycles, every payload
+                    40,000 cycles                        bit recovered, tlast every 63 beats, no suspect
+                                                         beat
+operating_pos       12 dB, 1.5 GHz offset, 500 kHz per   frame lock within 60,000 cycles, errors below
+                    laser, random polarization,          the margin below, at least half of the bits of
+                    +200 ppm, 200 ps/nm, 60,000 cycles   complete superframes unflagged, no unflagged
+                                                         beat while a lock is down
+operating_neg       as above with -200 ppm and -1.5 GHz  as above
+resets              20 dB, 250,000 cycles                see below
+registers           no ADC traffic until the swap check  every reset value, access type and refusal
+backpressure_in     20 dB, single tready low cycles      no drop (``CNT_DROP`` 0, ``STICKY.DROP`` 0),
+                    64 to 95 cycles apart                no cut superframe, every bit recovered
+backpressure_out    20 dB, tready low 24 of every 256    drops counted and flagged, cut superframes
+                    cycles after lock                    closed with tlast and tuser
+=================== ==================================== ===============================================
+
+The BER margin of the operating tests is the BER of a Q-factor 0.5 dB below the model's (from its
+BER), plus three standard deviations and three errors, over the bits the design delivered
+unflagged. At NS = 8 the overlap of tg_cdc is only 16 samples, which covers about 700 ps/nm with
+this pulse, so the operating tests use 200 ps/nm there. At NS = 128 they use 10,000 ps/nm.
+
+The resets test locks, waits 2,000 cycles and then takes three steps, each followed by a new lock:
+
+#. ``rst_n`` low for 4 cycles in mid-traffic, released with an APB read of ``ID`` whose access
+   phase is the first cycle after reset and a valid ADC vector on that cycle. ``CTRL`` must read 0.
+#. ``SOFT_RST`` set for 64 cycles in mid-traffic and cleared, then ``CTRL`` and ``MODE`` read back
+   unchanged in the next access, with a valid ADC vector as the reset ends.
+#. ``SOFT_RST`` set while a beat is presented with tready low. The beat must stay unchanged for
+   100 cycles, transfer when tready rises, be followed by no new beat while the bit is set and,
+   if it was not a tlast beat, by a closing beat once the bit clears.
+
+The registers test reads every register after reset against the interface specification,
+writes all ones and all zeros to every RW register (CTRL excepted), checks that writes to RO and
+RP registers and to every gap of the map are refused and change nothing, that W1C and WP registers
+read 0, that byte strobes are honoured, and then checks the coefficient window: 28-bit read-back,
+bits 31:28 ignored, a partial-strobe write refused, a write refused while ``SWAP_PENDING`` is
+set, ``ACTIVE_BANK`` after the swap and a write accepted afterwards.
+
+Running
+-------
+
+``make top-build NS=8`` builds ``build/top_ns8/Vtg_top``, ``make top-test NS=8 TEST=clean SEED=1``
+generates the channel (and runs the model for the operating tests) in
+``build/top_ns8/<test>_s<seed>/`` and runs the test there, and ``make top-tests NS=8`` runs the
+whole list with a log per test. ``make top-rate NS=128`` runs a short smoke test that programs the
+block, plays 8,192 cycles of the clean channel and checks only the port rules, and prints the
+simulation rate. Extra plusargs go in ``ARGS`` (``+lock_limit=``, ``+watchdog=``).
+
+The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``--keep-dc`` leaves the lane
+means in place.
+
+Limitations
+-----------
+
+* At NS = 8 the known symbols of X have a mean of 0.18 + 0.10j of the QPSK amplitude (the
+  header opens with identical symbols and the 63 pilots are a quarter of the symbols), so a
+  channel without frequency offset carries a DC line that the ingress DC removal takes out. The
+  model shows a BER of 1.5e-2 on the clean channel with DC removal and none without it. At
+  NS = 128 the mean is 0.017 of the amplitude.
+* The model's timing loop gains are set by hand for NS = 8. It has no tap centering, so a long
+  run with many timing slips in one direction can walk its equalizer off the taps.
+* 16QAM, the frequency-offset edge, the DGD collapse, source loss, slips and loss of signal have
+  no top-level test yet.

@@ -1,0 +1,300 @@
+#!/usr/bin/env python3
+# Channel generator: framed DP-QPSK or DP-16QAM through an optical channel into four 8-bit ADC lanes
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import framing  # noqa: E402
+
+CLOCK_HZ = 533.333333e6
+SAMPLE_RATE = 128 * CLOCK_HZ
+SYMBOL_RATE = SAMPLE_RATE / 2
+LIGHT_SPEED = 299792458.0
+WAVELENGTH = 1550e-9
+ROLL_OFF = 0.1
+IDLE_PERIOD = 1024
+GUARD_SYMBOLS = 2048
+INTERP_HALF = 16
+
+DEFAULTS = {
+    "mode": framing.QPSK,
+    "ns": 8,
+    "cycles": 20000,
+    "snr_db": 20.0,
+    "cd_ps_nm": 0.0,
+    "freq_offset_hz": 0.0,
+    "linewidth_hz": 0.0,
+    "rotation": "none",
+    "rotation_deg": 0.0,
+    "dgd_ps": 0.0,
+    "pdl_db": 0.0,
+    "hybrid_deg": 0.0,
+    "ppm": 0.0,
+    "sampling_phase": "random",
+    "loading_rms": 40.0,
+    "idle_phase": IDLE_PERIOD - 1,
+    "frame_offset": "random",
+}
+
+
+def cd_phase(freq, cd_ps_nm):
+    """Phase of the fiber's CD response, exp(-j pi D L lambda^2 f^2 / c), in radians."""
+    dispersion = cd_ps_nm * 1e-3
+    return -np.pi * dispersion * WAVELENGTH**2 * freq**2 / LIGHT_SPEED
+
+
+def raised_cosine_root(freq, symbol_rate, roll_off):
+    """Root-raised-cosine amplitude with a peak of 1."""
+    edge_low = (1.0 - roll_off) * symbol_rate / 2
+    edge_high = (1.0 + roll_off) * symbol_rate / 2
+    magnitude = np.abs(freq)
+    response = np.zeros_like(magnitude)
+    response[magnitude <= edge_low] = 1.0
+    slope = (magnitude > edge_low) & (magnitude < edge_high)
+    argument = np.pi / (roll_off * symbol_rate) * (magnitude[slope] - edge_low)
+    response[slope] = np.sqrt(0.5 * (1.0 + np.cos(argument)))
+    return response
+
+
+def cd_coefficients(ns, cd_ps_nm):
+    """Inverse CD times the matched filter at the 8*NS natural-order FFT bins, 14-bit with 1.0 = 4096."""
+    points = 8 * ns
+    bins = np.arange(points)
+    freq = np.where(bins < points // 2, bins, bins - points) * SAMPLE_RATE / points
+    response = raised_cosine_root(freq, SYMBOL_RATE, ROLL_OFF) * np.exp(-1j * cd_phase(freq, cd_ps_nm))
+    real = np.clip(np.round(response.real * 4096), -8192, 8191).astype(int)
+    imag = np.clip(np.round(response.imag * 4096), -8192, 8191).astype(int)
+    return real, imag
+
+
+def prbs23(state, count):
+    """PRBS23 (x^23 + x^18 + 1) from a nonzero 23-bit state, 18 bits at a time."""
+    bits = np.zeros(count + 23, dtype=np.uint8)
+    for index in range(23):
+        bits[index] = (state >> (22 - index)) & 1
+    position = 23
+    while position < count + 23:
+        step = min(18, count + 23 - position)
+        bits[position:position + step] = bits[position - 23:position - 23 + step] ^ bits[position - 18:position - 18 + step]
+        position += step
+    return bits[23:]
+
+
+def haar_unitary(rng):
+    matrix = rng.normal(size=(2, 2)) + 1j * rng.normal(size=(2, 2))
+    q, r = np.linalg.qr(matrix)
+    return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def rotation(angle_deg):
+    angle = np.radians(angle_deg)
+    return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]], dtype=complex)
+
+
+def wiener_phase(rng, count, linewidth, rate):
+    if linewidth <= 0:
+        return np.zeros(count)
+    steps = rng.normal(scale=np.sqrt(2 * np.pi * linewidth / rate), size=count)
+    return np.cumsum(steps)
+
+
+def resample(signal, positions):
+    """Kaiser-windowed sinc interpolation of signal at fractional sample positions."""
+    out = np.zeros(len(positions), dtype=complex)
+    offsets = np.arange(-INTERP_HALF + 1, INTERP_HALF + 1)
+    chunk = 65536
+    for start in range(0, len(positions), chunk):
+        pos = positions[start:start + chunk]
+        base = np.floor(pos).astype(np.int64)
+        frac = pos - base
+        distance = frac[:, None] - offsets[None, :]
+        window = np.kaiser(2 * INTERP_HALF + 1, 8.0)
+        taper = np.interp(distance, np.linspace(-INTERP_HALF, INTERP_HALF, 2 * INTERP_HALF + 1), window)
+        weights = np.sinc(distance) * taper
+        out[start:start + chunk] = np.sum(signal[base[:, None] + offsets[None, :]] * weights, axis=1)
+    return out
+
+
+def load_case(path):
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def build_channel(args):
+    channel = dict(DEFAULTS)
+    case = load_case(args.case) if args.case else {}
+    channel.update({key: value for key, value in case.items() if not key.startswith("ns")})
+    for key in DEFAULTS:
+        value = getattr(args, key, None)
+        if value is not None:
+            channel[key] = value
+
+    # Per-NS overrides, for example "ns128": {"cd_ps_nm": 10000}
+    channel.update(case.get(f"ns{channel['ns']}", {}))
+    for key in DEFAULTS:
+        value = getattr(args, key, None)
+        if value is not None and key != "ns":
+            channel[key] = value
+    channel["seed"] = args.seed
+    return channel
+
+
+def generate(channel, out_dir):
+    rng = np.random.default_rng(channel["seed"])
+    ns = int(channel["ns"])
+    nsym = ns // 2
+    mode = channel["mode"]
+    cycles = int(channel["cycles"])
+    frame = framing.Superframe(nsym)
+    bps = framing.bits_per_symbol(mode)
+
+    # ADC timing
+    valid = np.ones(cycles, dtype=np.uint8)
+    valid[np.arange(cycles) % IDLE_PERIOD == int(channel["idle_phase"]) % IDLE_PERIOD] = 0
+    adc_samples = int(valid.sum()) * ns
+    ratio = 1.0 + float(channel["ppm"]) * 1e-6
+    phase = rng.uniform(0, 2) if channel["sampling_phase"] == "random" else float(channel["sampling_phase"])
+    tx_span = adc_samples * ratio + 2 * INTERP_HALF + 4
+    tx_symbols = int(np.ceil(tx_span / 2)) + 2 * GUARD_SYMBOLS
+
+    # Framed symbols, starting part way into superframe 0
+    if channel["frame_offset"] == "random":
+        frame_offset = int(rng.integers(0, frame.length))
+    else:
+        frame_offset = int(channel["frame_offset"])
+    first_symbol = frame_offset - GUARD_SYMBOLS
+    superframe_first = int(np.floor(first_symbol / frame.length))
+    superframe_count = int(np.ceil((first_symbol + tx_symbols) / frame.length)) - superframe_first
+    payload_count = superframe_count * frame.data_per_superframe * bps
+    symbols = {}
+    payload = {}
+    for pol in ("x", "y"):
+        bits = prbs23(int(rng.integers(1, 1 << 23)), payload_count)
+        payload[pol] = bits.reshape(superframe_count, frame.data_per_superframe, bps)
+        data = framing.symbol_map(mode, bits).reshape(superframe_count, -1)
+        stream = np.concatenate([frame.assemble(pol, row) for row in data])
+        start = first_symbol - superframe_first * frame.length
+        symbols[pol] = stream[start:start + tx_symbols] / np.sqrt(framing.mean_energy(mode))
+
+    # Pulse shaping at two samples per symbol with unit energy per symbol
+    length = 2 * tx_symbols
+    freq = np.fft.fftfreq(length, d=1.0 / (2 * SYMBOL_RATE))
+    shaping = raised_cosine_root(freq, SYMBOL_RATE, ROLL_OFF) * np.sqrt(2.0)
+    tx_phase = wiener_phase(rng, length, float(channel["linewidth_hz"]), 2 * SYMBOL_RATE)
+    field = []
+    for pol in ("x", "y"):
+        upsampled = np.zeros(length, dtype=complex)
+        upsampled[::2] = symbols[pol]
+        field.append(np.fft.ifft(np.fft.fft(upsampled) * shaping) * np.exp(1j * tx_phase))
+
+    # Fiber: CD, rotation, DGD and PDL in the frequency domain
+    spectra = [np.fft.fft(component) for component in field]
+    dispersion = np.exp(1j * cd_phase(freq, float(channel["cd_ps_nm"])))
+    if channel["rotation"] == "random":
+        rotation_in = haar_unitary(rng)
+        rotation_out = haar_unitary(rng)
+    else:
+        rotation_in = rotation(float(channel["rotation_deg"]))
+        rotation_out = np.eye(2, dtype=complex)
+    dgd = float(channel["dgd_ps"]) * 1e-12
+    delay = [np.exp(1j * np.pi * freq * dgd), np.exp(-1j * np.pi * freq * dgd)]
+    loss = [1.0, 10 ** (-float(channel["pdl_db"]) / 20)]
+    mixed = [rotation_in[row, 0] * spectra[0] + rotation_in[row, 1] * spectra[1] for row in range(2)]
+    mixed = [mixed[row] * delay[row] * loss[row] for row in range(2)]
+    received = [np.fft.ifft(dispersion * (rotation_out[row, 0] * mixed[0] + rotation_out[row, 1] * mixed[1])) for row in range(2)]
+
+    # ADC sampling with the clock offset
+    positions = 2 * GUARD_SYMBOLS + phase + np.arange(adc_samples) * ratio
+    sampled = [resample(component, positions) for component in received]
+
+    # Local oscillator, noise and hybrid
+    time = np.arange(adc_samples) / SAMPLE_RATE
+    lo_phase = 2 * np.pi * float(channel["freq_offset_hz"]) * time + wiener_phase(rng, adc_samples, float(channel["linewidth_hz"]), SAMPLE_RATE)
+    rotator = np.exp(1j * lo_phase)
+    noise_var = 1.0 / (10 ** (float(channel["snr_db"]) / 10))
+    hybrid = np.radians(float(channel["hybrid_deg"]))
+    lanes = []
+    for component in sampled:
+        noisy = component * rotator + np.sqrt(noise_var / 2) * (rng.normal(size=adc_samples) + 1j * rng.normal(size=adc_samples))
+        lanes.append(noisy.real)
+        lanes.append(noisy.imag * np.cos(hybrid) + noisy.real * np.sin(hybrid))
+
+    # Quantization at the stated loading
+    rms = np.sqrt(np.mean(np.concatenate(lanes) ** 2))
+    scale = float(channel["loading_rms"]) / rms
+    codes = [np.clip(np.round(lane * scale), -128, 127).astype(np.int8) for lane in lanes]
+
+    # Stimulus: per cycle one valid byte, then XI, XQ, YI, YQ with sample 0 first
+    record = np.zeros((cycles, 1 + 4 * ns), dtype=np.uint8)
+    record[:, 0] = valid
+    valid_rows = np.flatnonzero(valid)
+    for lane, code in enumerate(codes):
+        record[valid_rows, 1 + lane * ns:1 + (lane + 1) * ns] = code.view(np.uint8).reshape(-1, ns)
+    idle_rows = np.flatnonzero(valid == 0)
+    record[idle_rows, 1:] = rng.integers(0, 256, size=(len(idle_rows), 4 * ns), dtype=np.uint8)
+    os.makedirs(out_dir, exist_ok=True)
+    record.tofile(os.path.join(out_dir, "stimulus.bin"))
+
+    # Payload: per superframe, data symbol and polarization, the bits as one byte (b0 in bit 0)
+    weights = (1 << np.arange(bps)).astype(np.uint8)
+    packed = np.stack([(payload[pol] * weights).sum(axis=2).astype(np.uint8) for pol in ("x", "y")], axis=2)
+    packed.tofile(os.path.join(out_dir, "payload.bin"))
+
+    real, imag = cd_coefficients(ns, float(channel["cd_ps_nm"]))
+    with open(os.path.join(out_dir, "cd_coef.txt"), "w") as handle:
+        for re_value, im_value in zip(real, imag):
+            handle.write(f"{re_value} {im_value}\n")
+
+    channel = dict(channel)
+    channel.update({
+        "frame_offset": frame_offset,
+        "sampling_phase": phase,
+        "adc_scale": scale,
+        "superframes": superframe_count,
+        "first_superframe": superframe_first,
+        "rotation_in": [[str(value) for value in row] for row in rotation_in],
+        "rotation_out": [[str(value) for value in row] for row in rotation_out],
+        "clip_fraction": float(np.mean(np.abs(np.concatenate([code.astype(int) for code in codes])) >= 127)),
+    })
+    with open(os.path.join(out_dir, "channel.json"), "w") as handle:
+        json.dump(channel, handle, indent=2)
+
+    # Plain key-value summary for the testbench
+    with open(os.path.join(out_dir, "stimulus.txt"), "w") as handle:
+        handle.write(f"ns {ns}\ncycles {cycles}\nmode {0 if mode == framing.QPSK else 1}\n")
+        handle.write(f"superframes {superframe_count}\ndata_per_superframe {frame.data_per_superframe}\n")
+        handle.write(f"bits_per_symbol {bps}\n")
+    return channel
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", help="JSON channel description")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--ns", type=int)
+    parser.add_argument("--cycles", type=int)
+    parser.add_argument("--mode", choices=[framing.QPSK, framing.QAM16])
+    parser.add_argument("--snr-db", dest="snr_db", type=float)
+    parser.add_argument("--cd-ps-nm", dest="cd_ps_nm", type=float)
+    parser.add_argument("--freq-offset-hz", dest="freq_offset_hz", type=float)
+    parser.add_argument("--linewidth-hz", dest="linewidth_hz", type=float)
+    parser.add_argument("--rotation", choices=["none", "random", "angle"])
+    parser.add_argument("--rotation-deg", dest="rotation_deg", type=float)
+    parser.add_argument("--dgd-ps", dest="dgd_ps", type=float)
+    parser.add_argument("--pdl-db", dest="pdl_db", type=float)
+    parser.add_argument("--hybrid-deg", dest="hybrid_deg", type=float)
+    parser.add_argument("--ppm", type=float)
+    parser.add_argument("--loading-rms", dest="loading_rms", type=float)
+    args = parser.parse_args()
+    channel = generate(build_channel(args), args.out)
+    print(f"channel: {channel['cycles']} cycles at NS={channel['ns']}, {channel['superframes']} superframes, "
+          f"scale {channel['adc_scale']:.2f}, clipped {channel['clip_fraction']:.2e}")
+
+
+if __name__ == "__main__":
+    main()

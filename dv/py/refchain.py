@@ -1,0 +1,366 @@
+#!/usr/bin/env python3
+# Double-precision receive chain for a stimulus folder written by channel.py
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+from scipy.special import erfc, erfcinv
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import framing  # noqa: E402
+
+TAPS = 15
+CENTER = 7
+
+
+def read_stimulus(folder):
+    with open(os.path.join(folder, "channel.json")) as handle:
+        channel = json.load(handle)
+    ns = int(channel["ns"])
+    record = np.fromfile(os.path.join(folder, "stimulus.bin"), dtype=np.uint8).reshape(-1, 1 + 4 * ns)
+    valid = record[:, 0] != 0
+    lanes = record[valid, 1:].view(np.int8).astype(float)
+    lane = [lanes[:, index * ns:(index + 1) * ns].reshape(-1) for index in range(4)]
+    return channel, valid, lane
+
+
+def gsop(in_phase, quadrature, remove_dc=True):
+    if remove_dc:
+        in_phase = in_phase - in_phase.mean()
+        quadrature = quadrature - quadrature.mean()
+    power_i = np.mean(in_phase**2)
+    rho = np.mean(in_phase * quadrature)
+    quadrature = quadrature - rho / power_i * in_phase
+    return in_phase / np.sqrt(power_i) + 1j * quadrature / np.sqrt(np.mean(quadrature**2))
+
+
+def overlap_save(signal, coefficients, ns):
+    points = 8 * ns
+    discard = ns
+    advance = points - 2 * discard
+    blocks = int(np.ceil(len(signal) / advance))
+    padded = np.concatenate([np.zeros(discard, dtype=complex), signal, np.zeros(blocks * advance + points, dtype=complex)])
+    index = np.arange(blocks)[:, None] * advance + np.arange(points)[None, :]
+    spectra = np.fft.fft(padded[index], axis=1) * coefficients[None, :]
+    kept = np.fft.ifft(spectra, axis=1)[:, discard:discard + advance]
+    return kept.reshape(-1)[:len(signal)]
+
+
+def cubic(signal, positions):
+    base = np.floor(positions).astype(np.int64)
+    mu = positions - base
+    xm1, x0, x1, x2 = (signal[base + offset] for offset in (-1, 0, 1, 2))
+    return (-mu * (mu - 1) * (mu - 2) / 6 * xm1 + (mu + 1) * (mu - 1) * (mu - 2) / 2 * x0
+            - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
+
+
+def gardner(x, y, nsym, ratio_guess=1.0, kp=0.006, ki=4e-6):
+    """Timing loop per vector of nsym symbols. Returns T/2-spaced samples and the loop trace."""
+    period = 2.0 / ratio_guess
+    position = 4.0
+    limit = len(x) - 4
+    out_x, out_y, trace = [], [], []
+    integrator = 0.0
+
+    # The integral path acts on nsym symbols per update, so scale it to keep the loop the same at any NS
+    ki = ki * 4 / nsym
+    while True:
+        offsets = np.arange(nsym) * period
+        if position + offsets[-1] + period / 2 + 1 >= limit:
+            break
+        points = np.empty(2 * nsym)
+        points[0::2] = position + offsets
+        points[1::2] = position + offsets + period / 2
+        samples_x = cubic(x, points)
+        samples_y = cubic(y, points)
+        error = 0.0
+        for samples in (samples_x, samples_y):
+            symbol = samples[0::2]
+            middle = samples[1::2]
+            error += np.sum((middle[:-1] * np.conj(symbol[1:] - symbol[:-1])).real)
+        error /= 2
+        integrator += ki * error
+        out_x.append(samples_x)
+        out_y.append(samples_y)
+        trace.append(period)
+        period = 2.0 / ratio_guess - integrator
+        position += nsym * period - kp * error
+    return np.concatenate(out_x), np.concatenate(out_y), np.array(trace)
+
+
+def sliding(signal, count):
+    """Rows of the T/2 input window for each output symbol n: signal[2n + 7 - k] for k = 0..14."""
+    index = 2 * np.arange(count)[:, None] + CENTER - np.arange(TAPS)[None, :] + CENTER
+    return signal[index]
+
+
+def cma(x, y, block=16, step=2e-3, check_every=512):
+    count = len(x) // 2 - TAPS
+    win_x = sliding(x, count)
+    win_y = sliding(y, count)
+    h = np.zeros((2, 2, TAPS), dtype=complex)
+    h[0, 0, CENTER] = h[1, 1, CENTER] = 1.0
+    out = np.zeros((2, count), dtype=complex)
+    modulus = 1.0
+    restarts = 0
+    for start in range(0, count - block + 1, block):
+        wx = win_x[start:start + block]
+        wy = win_y[start:start + block]
+        for pol in range(2):
+            z = wx @ h[pol, 0] + wy @ h[pol, 1]
+            out[pol, start:start + block] = z
+            err = (modulus - np.abs(z) ** 2) * z
+            h[pol, 0] += step / block * (err @ np.conj(wx))
+            h[pol, 1] += step / block * (err @ np.conj(wy))
+
+        # Source loss: restart Y from X when the outputs carry one source
+        if start and start % (check_every * block) == 0:
+            recent = slice(start - check_every * block, start + block)
+            ox, oy = out[0, recent], out[1, recent]
+            lags = [abs(np.mean(ox[3:-3] * np.conj(np.roll(oy, lag)[3:-3]))) for lag in range(-3, 4)]
+            power = np.sqrt(np.mean(np.abs(ox) ** 2) * np.mean(np.abs(oy) ** 2))
+            if max(lags) > 0.5 * power:
+                h[1, 1] = np.conj(h[0, 0][::-1])
+                h[1, 0] = -np.conj(h[0, 1][::-1])
+                restarts += 1
+    return out, restarts
+
+
+def fine_frequency(out, window=4096):
+    product = np.zeros(out.shape[1] - 1, dtype=complex)
+    for pol in range(2):
+        product += (out[pol, 1:] * np.conj(out[pol, :-1])) ** 4
+    kernel = np.ones(window) / window
+    smoothed = np.convolve(product, kernel, mode="same")
+    step = np.angle(smoothed) / 4
+    phase = np.concatenate([[0.0], np.cumsum(step)])
+    return out * np.exp(-1j * phase)[None, :], step
+
+
+def phase_estimate(out, half_window=12):
+    corrected = np.zeros_like(out)
+    kernel = np.ones(2 * half_window + 1)
+    for pol in range(2):
+        fourth = out[pol] ** 4
+        summed = np.convolve(fourth, kernel, mode="same")
+        phase = np.unwrap(np.angle(-summed)) / 4
+        corrected[pol] = out[pol] * np.exp(-1j * phase)
+    return corrected
+
+
+def quadrant(value):
+    return np.round(np.angle(value) / (np.pi / 2)).astype(int) % 4
+
+
+def hunt(out, frame):
+    """Correlate with the known header and pilots over one superframe for the four X/Y hypotheses."""
+    best = None
+    length = len(out[0])
+    for swap in (0, 1):
+        for conj in (0, 1):
+            first = out[swap]
+            second = out[1 - swap]
+            if conj:
+                first, second = np.conj(first), np.conj(second)
+            score = np.zeros(length - frame.length)
+            for signal, pol in ((first, "x"), (second, "y")):
+                template = np.zeros(frame.length, dtype=complex)
+                template[: frame.nsym] = frame.known[pol]["header"]
+                template[frame.pilot_index] = frame.known[pol]["pilots"]
+                decided = np.exp(1j * (np.pi / 4 + np.pi / 2 * np.floor(np.angle(signal) / (np.pi / 2))))
+                size = 1 << int(np.ceil(np.log2(length + frame.length)))
+                corr = np.fft.ifft(np.fft.fft(decided, size) * np.conj(np.fft.fft(template, size)))
+                score += np.abs(corr[: length - frame.length])
+            peak = int(np.argmax(score[: frame.length]))
+            value = score[peak]
+            if best is None or value > best[0]:
+                best = (value, peak, swap, conj)
+    return best
+
+
+def align(signal, pol, frame, start, reach=8):
+    """Start of one polarization's superframe near the joint estimate, since CMA may settle each output on its own delay."""
+    template = np.zeros(frame.length, dtype=complex)
+    template[: frame.nsym] = frame.known[pol]["header"]
+    template[frame.pilot_index] = frame.known[pol]["pilots"]
+    best = (0.0, start)
+    for shift in range(-reach, reach + 1):
+        if start + shift < 0:
+            continue
+        window = signal[start + shift:start + shift + frame.length]
+        decided = np.exp(1j * (np.pi / 4 + np.pi / 2 * np.floor(np.angle(window) / (np.pi / 2))))
+        score = abs(np.sum(decided * np.conj(template)))
+        best = max(best, (score, start + shift))
+    return best[1]
+
+
+def payload_bits(folder, channel, frame):
+    bps = framing.bits_per_symbol(channel["mode"])
+    packed = np.fromfile(os.path.join(folder, "payload.bin"), dtype=np.uint8)
+    packed = packed.reshape(-1, frame.data_per_superframe, 2)
+    return packed, bps
+
+
+def recover(out, frame, channel, folder, settle):
+    _, start, swap, conj = hunt(out[:, settle:], frame)
+    start += settle
+    signals = [out[swap], out[1 - swap]]
+    if conj:
+        signals = [np.conj(value) for value in signals]
+    starts = [align(signals[pol], name, frame, start) for pol, name in enumerate(("x", "y"))]
+    first_starts = list(starts)
+    packed, bps = payload_bits(folder, channel, frame)
+    mode = channel["mode"]
+    scale = np.sqrt(framing.mean_energy(mode) / 2.0)
+    superframes = (len(signals[0]) - max(starts)) // frame.length - 2
+    decided_bits = np.zeros((superframes, frame.data_per_superframe, 2), dtype=np.uint8)
+    suspect_blocks = 0
+    constellation = []
+    for index in range(superframes):
+        for pol, name in enumerate(("x", "y")):
+            # Follow a timing slip of a symbol or two, as a frame re-hunt would
+            starts[pol] = align(signals[pol], name, frame, starts[pol] + (frame.length if index else 0), reach=2)
+            base = starts[pol]
+            if base + frame.length + 1 > len(signals[pol]):
+                break
+            sf = signals[pol][base:base + frame.length + 1]
+            pilots = sf[frame.pilot_index]
+            turns = quadrant(pilots * np.conj(frame.known[name]["pilots"]))
+            closing = np.append(turns[1:], quadrant(sf[frame.length] * np.conj(frame.known[name]["header"][0])))
+            suspect_blocks += int(np.sum(turns != closing))
+            data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
+            data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
+            data = data.reshape(-1) * scale
+            constellation.append(data)
+            bits = framing.symbol_demap(mode, data)
+            weights = (1 << np.arange(bps)).astype(np.uint8)
+            decided_bits[index, :, pol] = (bits * weights).sum(axis=1)
+
+    # Tx superframe of the first received one
+    first = decided_bits[0]
+    errors = [np.sum(np.unpackbits(np.bitwise_xor(packed[cand], first)[..., None], axis=-1)) for cand in range(len(packed))]
+    offset = int(np.argmin(errors))
+    count = min(superframes, len(packed) - offset)
+    diff = np.bitwise_xor(packed[offset:offset + count], decided_bits[:count])
+    bit_errors = int(np.unpackbits(diff[..., None], axis=-1).sum())
+    bits = count * frame.data_per_superframe * 2 * bps
+    return {
+        "frame_start_symbol": int(start),
+        "xy_delay": int(first_starts[1] - first_starts[0]),
+        "swap": int(swap),
+        "conj": int(conj),
+        "superframes": int(count),
+        "tx_superframe": offset,
+        "bits": int(bits),
+        "bit_errors": bit_errors,
+        "suspect_blocks": suspect_blocks,
+    }, np.concatenate(constellation)
+
+
+def q_from_ber(ber):
+    ber = max(ber, 1e-12)
+    return 20 * np.log10(np.sqrt(2) * erfcinv(2 * ber))
+
+
+def q_constellation(symbols):
+    """Q from the means and deviations of the two levels of each component."""
+    values = np.concatenate([symbols.real, symbols.imag])
+    upper = values[values > 0]
+    lower = values[values <= 0]
+    if mode_is_16qam(values):
+        upper = upper[upper < 2]
+        lower = lower[lower > -2]
+    q = (upper.mean() - lower.mean()) / (upper.std() + lower.std())
+    return 20 * np.log10(q)
+
+
+def mode_is_16qam(values):
+    return np.mean(np.abs(values) > 2) > 0.2
+
+
+def settle_index(values, tolerance):
+    """First index after which values stay within tolerance of their final mean."""
+    final = np.mean(values[-max(1, len(values) // 10):])
+    outside = np.flatnonzero(np.abs(values - final) > tolerance)
+    return int(outside[-1] + 1) if len(outside) else 0
+
+
+def lock_cycles(trace, out, nsym, frame):
+    """Rough lock times in cycles: one vector per valid cycle and one idle cycle in 1,024."""
+    stretch = 1024 / 1023
+    timing = settle_index(trace, 2e-4)
+    window = 1024
+    modulus = np.convolve((np.abs(out[0]) ** 2 - 1) ** 2, np.ones(window) / window, mode="valid")
+    final = np.mean(modulus[-len(modulus) // 10:])
+    equalizer = int(np.argmax(modulus < 1.5 * final))
+    frame_symbol = (equalizer // frame.length + 1) * frame.length
+    return {
+        "timing_lock_cycle": int(timing * stretch),
+        "equalizer_lock_cycle": int((timing + equalizer / nsym) * stretch),
+        "frame_lock_cycle": int((timing + frame_symbol / nsym) * stretch),
+    }
+
+
+def run(folder, skip_fraction=0.25, remove_dc=True):
+    channel, valid, lane = read_stimulus(folder)
+    ns = int(channel["ns"])
+    nsym = ns // 2
+    frame = framing.Superframe(nsym)
+    x = gsop(lane[0], lane[1], remove_dc)
+    y = gsop(lane[2], lane[3], remove_dc)
+
+    coef = np.loadtxt(os.path.join(folder, "cd_coef.txt"))
+    coefficients = (coef[:, 0] + 1j * coef[:, 1]) / 4096
+    x = overlap_save(x, coefficients, ns)
+    y = overlap_save(y, coefficients, ns)
+
+    half_x, half_y, trace = gardner(x, y, nsym)
+    power = np.sqrt(np.mean(np.abs(half_x[0::2]) ** 2))
+    out, restarts = cma(half_x / power, half_y / power)
+    out, _ = fine_frequency(out)
+    out = phase_estimate(out)
+    settle = int(out.shape[1] * skip_fraction)
+    result, constellation = recover(out, frame, channel, folder, settle)
+
+    ber = result["bit_errors"] / max(result["bits"], 1)
+    result.update({
+        "ber": ber,
+        "q_ber_db": float(q_from_ber(ber)),
+        "q_constellation_db": float(q_constellation(constellation)),
+        "cma_restarts": restarts,
+        **lock_cycles(trace, out, nsym, frame),
+        "timing_period_end": float(trace[-1]),
+        "settle_symbols": settle,
+        "snr_db": channel["snr_db"],
+        "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
+    })
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder")
+    parser.add_argument("--skip", type=float, default=0.25, help="fraction of the record left for convergence")
+    parser.add_argument("--keep-dc", action="store_true", help="leave the mean of each lane in place")
+    parser.add_argument("--max-ber", type=float, help="exit with an error above this BER")
+    args = parser.parse_args()
+    result = run(args.folder, args.skip, not args.keep_dc)
+    with open(os.path.join(args.folder, "model.json"), "w") as handle:
+        json.dump(result, handle, indent=2)
+    with open(os.path.join(args.folder, "model.txt"), "w") as handle:
+        handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
+    print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}), "
+          f"Q {result['q_ber_db']:.2f} dB from BER, {result['q_constellation_db']:.2f} dB from constellation, "
+          f"frame at symbol {result['frame_start_symbol']}, X/Y delay {result['xy_delay']}, swap {result['swap']} conj {result['conj']}, "
+          f"suspect blocks {result['suspect_blocks']}, Y restarts {result['cma_restarts']}")
+    print(f"model: lock near cycle {result['timing_lock_cycle']} (timing), {result['equalizer_lock_cycle']} (equalizer), "
+          f"{result['frame_lock_cycle']} (first header after it)")
+    if args.max_ber is not None and (result["bits"] == 0 or result["ber"] > args.max_ber):
+        print(f"model: BER above {args.max_ber:.1e}")
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,482 @@
+// Top-level testbench for tg_top
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <string>
+
+#include "Vtg_top.h"
+#include "apb.h"
+#include "axis.h"
+#include "registers.h"
+#include "scoreboard.h"
+#include "stimulus.h"
+#include "verilated.h"
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const Stimulus& stim, uint32_t seed, uint64_t watchdog)
+      : context_(context),
+        top(new Vtg_top(context, "tg_top")),
+        stim(stim),
+        ready(seed),
+        axis(top.get(), stim.ns),
+        board(stim),
+        apb(top.get(), [this] { step(); }),
+        watchdog(watchdog) {
+    top->clk = 0;
+    top->rst_n = 0;
+    top->s_adc_valid = 0;
+    top->m_axis_tready = 1;
+    top->eval();
+  }
+
+  ~Bench() { top->final(); }
+
+  // One clock cycle: drive inputs, sample the ports before the edge, then the edge
+  void step() {
+    if (stream_on && position < stim.cycles) {
+      top->s_adc_valid = stim.valid(position);
+      put_bytes(top->s_adc_xi_data, stim.lane(position, 0), stim.ns);
+      put_bytes(top->s_adc_xq_data, stim.lane(position, 1), stim.ns);
+      put_bytes(top->s_adc_yi_data, stim.lane(position, 2), stim.ns);
+      put_bytes(top->s_adc_yq_data, stim.lane(position, 3), stim.ns);
+      position++;
+    } else {
+      top->s_adc_valid = 0;
+    }
+    top->m_axis_tready = ready.next();
+    top->clk = 0;
+    top->eval();
+    context_->timeInc(1);
+
+    apb.sample();
+    Beat beat;
+    if (axis.sample(cycle, beat)) {
+      board.on_beat(beat);
+      last_beat = beat;
+    }
+
+    top->clk = 1;
+    top->eval();
+    context_->timeInc(1);
+    cycle++;
+    if (cycle >= watchdog && !timed_out) {
+      timed_out = true;
+      fprintf(stderr, "watchdog: %lu cycles\n", static_cast<unsigned long>(cycle));
+    }
+    if (context_->gotFinish()) timed_out = true;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !timed_out; i++) step();
+  }
+
+  bool stimulus_left() const { return position < stim.cycles; }
+
+  void hard_reset(int cycles = 8) {
+    top->rst_n = 0;
+    run(cycles);
+    top->rst_n = 1;
+    board.flush();
+  }
+
+  // Mode, coefficients into the inactive bank, swap, enable
+  bool program() {
+    apb.write(kRegMode, static_cast<uint32_t>(stim.mode));
+    apb.write(kRegCommit, 1);
+    for (int k = 0; k < 8 * stim.ns; k++) apb.write(kRegCoef + 4 * k, stim.coef_word(k));
+    apb.write(kRegCdSwap, 1);
+    bool taken = false;
+    for (int poll = 0; poll < 400 && !timed_out; poll++) {
+      if (!(apb.read(kRegStatus) & kStatusSwapPending)) {
+        taken = true;
+        break;
+      }
+      run(8);
+    }
+    if (!taken) fprintf(stderr, "program: CD bank swap still pending\n");
+    apb.write(kRegCtrl, kCtrlEnable);
+    return taken;
+  }
+
+  // Logs a change of the sequencer state seen in STATUS
+  void poll_status() {
+    uint32_t status = apb.read(kRegStatus);
+    if ((status & kStatusStateMask) != last_state_) {
+      last_state_ = status & kStatusStateMask;
+      printf("status: cycle %lu state %u status 0x%08x\n", static_cast<unsigned long>(cycle), last_state_, status);
+    }
+  }
+
+  // Runs until the first beat after the given count
+  bool wait_beat(uint64_t limit, uint64_t after_beats) {
+    uint64_t start = cycle;
+    while (!timed_out && stimulus_left() && cycle - start < limit && board.beats <= after_beats) {
+      run(256);
+      if (((cycle - start) & 0x3FF) < 256) poll_status();
+    }
+    return board.beats > after_beats;
+  }
+
+  // Plays the rest of the stimulus
+  void run_rest() {
+    while (stimulus_left() && !timed_out) {
+      run(1024);
+      poll_status();
+    }
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vtg_top> top;
+  const Stimulus& stim;
+  ReadyPattern ready;
+  AxisMonitor axis;
+  Scoreboard board;
+  Apb apb;
+  uint64_t watchdog;
+  uint64_t cycle = 0;
+  size_t position = 0;
+  bool stream_on = true;
+  bool timed_out = false;
+  Beat last_beat;
+
+ private:
+  uint32_t last_state_ = 0xFF;
+};
+
+struct Verdict {
+  int failures = 0;
+  void check(bool ok, const char* what) {
+    if (!ok) {
+      failures++;
+      fprintf(stderr, "FAIL: %s\n", what);
+    }
+  }
+};
+
+static uint64_t plusarg(VerilatedContext* context, const char* name, uint64_t fallback) {
+  std::string prefix = std::string(name) + "=";
+  const char* value = context->commandArgsPlusMatch(prefix.c_str());
+  if (value && *value) return std::strtoull(value + prefix.size() + 1, nullptr, 0);
+  return fallback;
+}
+
+static std::string plusarg_text(VerilatedContext* context, const char* name, const char* fallback) {
+  std::string prefix = std::string(name) + "=";
+  const char* value = context->commandArgsPlusMatch(prefix.c_str());
+  if (value && *value) return std::string(value + prefix.size() + 1);
+  return fallback;
+}
+
+static void common_checks(Bench& bench, Verdict& verdict) {
+  verdict.check(bench.apb.failures == 0, "APB responses");
+  verdict.check(bench.axis.failures == 0, "AXI4-Stream handshake");
+  verdict.check(bench.board.structure_errors == 0, "superframe structure (tlast every 63 beats, cut ones flagged)");
+  verdict.check(bench.board.keep_errors == 0, "tkeep pattern and unkept bytes");
+}
+
+// Clean channel: every bit, no suspect beat
+static void test_clean(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
+  bench.hard_reset();
+  verdict.check(bench.program(), "CD bank swap taken");
+  bool locked = bench.wait_beat(lock_limit, 0);
+  verdict.check(locked, "frame lock (first beat) within the lock limit");
+  if (locked) printf("lock: first beat at cycle %lu\n", static_cast<unsigned long>(bench.board.first_beat_cycle));
+  bench.run_rest();
+  bench.board.print();
+  verdict.check(bench.board.complete >= 2, "at least two complete superframes");
+  verdict.check(bench.board.unaligned == 0, "every superframe matches the transmitted one");
+  verdict.check(bench.board.bit_errors == 0, "every payload bit recovered");
+  verdict.check(bench.board.suspect_beats == 0, "no suspect beat after lock");
+  common_checks(bench, verdict);
+}
+
+// Operating channel: BER within the stated margin of the double-precision model
+static void test_operating(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
+  bench.hard_reset();
+  verdict.check(bench.program(), "CD bank swap taken");
+  bool locked = bench.wait_beat(lock_limit, 0);
+  verdict.check(locked, "frame lock (first beat) within the lock limit");
+  if (locked) printf("lock: first beat at cycle %lu\n", static_cast<unsigned long>(bench.board.first_beat_cycle));
+  bench.run_rest();
+  bench.board.print();
+
+  auto model = read_key_values("model.txt");
+  verdict.check(!model.empty(), "model result (model.txt) present");
+  double bits = static_cast<double>(bench.board.bits_checked);
+  uint64_t possible = bench.board.complete * kDataBlocks * (bench.stim.ns / 2 - 1) * 2 * bench.stim.bits_per_symbol;
+  verdict.check(bits > 0 && bits >= 0.5 * static_cast<double>(possible), "at least half the recovered bits unflagged");
+  if (!model.empty() && bits > 0) {
+    // Allowed: the BER of a Q-factor 0.5 dB below the model's, plus three standard deviations and three errors
+    double q_linear = std::pow(10.0, (model["q_ber_db"] - 0.5) / 20.0);
+    double allowed_ber = 0.5 * std::erfc(q_linear / std::sqrt(2.0));
+    double allowed = allowed_ber * bits + 3.0 * std::sqrt(allowed_ber * bits) + 3.0;
+    double ber = static_cast<double>(bench.board.bit_errors) / bits;
+    printf("ber: design %.3e (%lu errors), model %.3e (Q %.2f dB), allowed %.0f errors\n", ber,
+           static_cast<unsigned long>(bench.board.bit_errors), model["bit_errors"] / std::max(model["bits"], 1.0),
+           model["q_ber_db"], allowed);
+    verdict.check(static_cast<double>(bench.board.bit_errors) <= allowed, "BER within the margin of the model");
+  }
+  verdict.check(bench.board.unaligned == 0, "every superframe matches the transmitted one");
+  common_checks(bench, verdict);
+}
+
+// Releases rst_n with an APB read of ID in its access phase and an ADC vector on that cycle
+static void release_reset_with_access(Bench& bench, Verdict& verdict) {
+  while (bench.stimulus_left() && !bench.stim.valid(bench.position)) bench.run(1);
+  bench.apb.setup(kRegId, false);
+  bench.run(1);
+  bench.top->rst_n = 1;
+  bench.board.flush();
+  ApbResult result = bench.apb.access();
+  uint32_t expected = 0x54470100u | static_cast<uint32_t>(bench.stim.ns & 0xFF);
+  if (result.wait_states) printf("resets: access after rst_n took %d wait state(s)\n", result.wait_states);
+  verdict.check(result.done && result.wait_states == 0, "APB access completes in the first cycle after rst_n rises");
+  verdict.check(result.done && !result.error && result.data == expected, "ID read in the first cycle after reset");
+}
+
+static void test_resets(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
+  bench.hard_reset();
+  bench.program();
+  verdict.check(bench.wait_beat(lock_limit, 0), "first lock");
+  bench.run(2000);
+
+  // Hard reset in mid-traffic
+  bench.top->rst_n = 0;
+  bench.run(4);
+  release_reset_with_access(bench, verdict);
+  verdict.check(bench.apb.read(kRegCtrl) == 0, "CTRL back to 0 after rst_n");
+  uint64_t beats = bench.board.beats;
+  bench.program();
+  verdict.check(bench.wait_beat(lock_limit, beats), "lock again after rst_n");
+  bench.run(2000);
+
+  // Soft datapath reset in mid-traffic, then an access and an ADC vector right after it clears
+  bench.apb.write(kRegCtrl, kCtrlEnable | kCtrlSoftReset);
+  bench.run(64);
+  while (bench.stimulus_left() && !bench.stim.valid(bench.position + 2)) bench.run(1);
+  bench.apb.write(kRegCtrl, kCtrlEnable);
+  verdict.check(bench.apb.read(kRegCtrl) == kCtrlEnable, "CTRL kept through the soft reset");
+  verdict.check(bench.apb.read(kRegMode) == static_cast<uint32_t>(bench.stim.mode), "MODE kept through the soft reset");
+  beats = bench.board.beats;
+  verdict.check(bench.wait_beat(lock_limit, beats), "lock again after the soft reset");
+
+  // Soft reset while a beat is presented with tready low
+  bench.ready.set(Ready::held_low);
+  uint64_t start = bench.cycle;
+  while (!bench.axis.holding() && bench.cycle - start < 4096 && !bench.timed_out) bench.run(1);
+  verdict.check(bench.axis.holding(), "a beat presented with tready low");
+  if (bench.axis.holding()) {
+    Beat held = bench.axis.held_beat();
+    bench.apb.write(kRegCtrl, kCtrlEnable | kCtrlSoftReset);
+    bench.run(100);
+    verdict.check(bench.axis.holding() && bench.axis.held_beat().data == held.data &&
+                      bench.axis.held_beat().last == held.last && bench.axis.held_beat().user == held.user,
+                  "the presented beat stays unchanged through the soft reset");
+    beats = bench.board.beats;
+    bench.ready.set(Ready::always);
+    bench.run(1);
+    verdict.check(bench.board.beats == beats + 1 && bench.last_beat.data == held.data, "the held beat is accepted");
+    bench.run(100);
+    verdict.check(bench.board.beats == beats + 1, "no new beat while the soft reset is set");
+    bench.apb.write(kRegCtrl, kCtrlEnable);
+    if (!held.last) {
+      bench.run(32);
+      verdict.check(bench.board.beats == beats + 2 && bench.last_beat.last && bench.last_beat.user,
+                    "a closing beat with tlast and tuser after the soft reset");
+    }
+  }
+  bench.ready.set(Ready::always);
+  beats = bench.board.beats;
+  verdict.check(bench.wait_beat(lock_limit, beats), "lock again after the soft reset under a held beat");
+  bench.board.print();
+  common_checks(bench, verdict);
+}
+
+// Reset values, access types, refused transfers
+static void test_registers(Bench& bench, Verdict& verdict) {
+  bench.stream_on = false;
+  bench.hard_reset();
+  Apb& apb = bench.apb;
+  char text[160];
+  auto map = register_map(bench.stim.ns);
+
+  for (const auto& reg : map) {
+    if (reg.offset == TG_CYCLE_LO || reg.offset == TG_CYCLE_HI) continue;
+    uint32_t value = apb.read(reg.offset);
+    snprintf(text, sizeof(text), "%s reset value 0x%08x, read 0x%08x", reg.name, reg.reset, value);
+    verdict.check(value == reg.reset, text);
+  }
+  verdict.check(bench.top->irq == 0, "irq low after reset");
+
+  for (const auto& reg : map) {
+    uint32_t before = reg.access == Access::rp ? 0 : apb.read(reg.offset);
+    switch (reg.access) {
+      case Access::ro:
+      case Access::rp:
+        apb.write(reg.offset, 0xFFFFFFFF, true);
+        if (reg.access == Access::ro && reg.offset != kRegStatus && reg.offset != TG_CYCLE_HI) {
+          snprintf(text, sizeof(text), "%s unchanged by a refused write", reg.name);
+          verdict.check(apb.read(reg.offset) == before, text);
+        }
+        break;
+      case Access::rw: {
+        if (reg.offset == kRegCtrl) break;
+        apb.write(reg.offset, 0xFFFFFFFF);
+        uint32_t ones = apb.read(reg.offset);
+        apb.write(reg.offset, 0);
+        uint32_t zeros = apb.read(reg.offset);
+        apb.write(reg.offset, reg.reset);
+        snprintf(text, sizeof(text), "%s writable bits 0x%08x, read 0x%08x then 0x%08x", reg.name, reg.mask, ones, zeros);
+        verdict.check(ones == reg.mask && zeros == 0, text);
+        break;
+      }
+      case Access::w1c:
+        apb.write(reg.offset, 0xFFFFFFFF);
+        snprintf(text, sizeof(text), "%s reads 0 after a W1C write", reg.name);
+        verdict.check(apb.read(reg.offset) == 0, text);
+        break;
+      case Access::wp:
+        if (reg.offset == kRegCdSwap) break;
+        apb.write(reg.offset, reg.mask);
+        snprintf(text, sizeof(text), "%s reads 0 after a trigger", reg.name);
+        verdict.check(apb.read(reg.offset) == 0, text);
+        break;
+    }
+  }
+
+  // Byte strobes on a writable register
+  apb.write(kRegTrLock, 0xFFFFFFFF, false, 0x1);
+  verdict.check(apb.read(kRegTrLock) == 0x040008FFu, "TR_LOCK written through byte strobe 0 only");
+  apb.write(kRegTrLock, 0x04000800u);
+
+  // Unmapped addresses
+  for (uint16_t addr : unmapped_addresses(bench.stim.ns)) {
+    apb.read(addr, true);
+    apb.write(addr, 0x1, true);
+  }
+  verdict.check(bench.top->irq == 0, "irq low after the register sweep");
+
+  // Coefficient window: read back, strobes, writes while a swap is pending
+  apb.write(kRegCoef + 8, 0x0ABCDEF1u);
+  verdict.check(apb.read(kRegCoef + 8) == 0x0ABCDEF1u, "coefficient word reads back (28 bits)");
+  apb.write(kRegCoef + 12, 0xF0001234u);
+  verdict.check(apb.read(kRegCoef + 12) == 0x00001234u, "coefficient bits 31:28 ignored");
+  apb.write(kRegCoef + 8, 0x1, true, 0x3);
+  verdict.check(apb.read(kRegCoef + 8) == 0x0ABCDEF1u, "partial-strobe coefficient write refused");
+
+  // Without ADC vectors no CD block ends, so the swap stays pending until the stream starts
+  apb.write(kRegCoef, 0x0123456u);
+  apb.write(kRegCdSwap, 1);
+  uint32_t status = apb.read(kRegStatus);
+  verdict.check((status & kStatusSwapPending) != 0, "swap pending while no CD block ends");
+  apb.write(kRegCoef, 0x1000, true);
+  verdict.check((apb.read(kRegCdSwap) & kSwapPending) != 0, "CD_SWAP reads SWAP_PENDING");
+  apb.read(kRegCoef);
+  bench.stream_on = true;
+  bool taken = false;
+  for (int poll = 0; poll < 200 && !taken; poll++) {
+    taken = !(apb.read(kRegStatus) & kStatusSwapPending);
+    bench.run(4);
+  }
+  verdict.check(taken, "swap taken at a block boundary");
+  verdict.check((apb.read(kRegCdSwap) & kSwapActiveBank) != 0, "CD_SWAP reads ACTIVE_BANK 1 after one swap");
+  apb.write(kRegCoef, 0x1000, false);
+  verdict.check(apb.read(kRegCoef) == 0x1000, "coefficient write accepted once the swap is taken");
+
+  // Swap back and find the word that the refused write must not have touched
+  apb.write(kRegCdSwap, 1);
+  taken = false;
+  for (int poll = 0; poll < 200 && !taken; poll++) {
+    taken = !(apb.read(kRegStatus) & kStatusSwapPending);
+    bench.run(4);
+  }
+  verdict.check(taken && apb.read(kRegCoef) == 0x0123456u, "the write refused during the swap changed nothing");
+  common_checks(bench, verdict);
+}
+
+// Backpressure inside the contract loses nothing, outside it drops are counted and flagged
+static void test_backpressure(Bench& bench, Verdict& verdict, uint64_t lock_limit, bool inside) {
+  bench.hard_reset();
+  bench.program();
+  if (inside) bench.ready.set(Ready::contract);
+  bool locked = bench.wait_beat(lock_limit, 0);
+  verdict.check(locked, "frame lock (first beat) within the lock limit");
+  if (!inside) bench.ready.set(Ready::outside);
+  bench.run_rest();
+  bench.ready.set(Ready::always);
+  bench.run(256);
+  bench.board.print();
+  uint32_t drops = bench.apb.read(kRegCntDrop);
+  uint32_t sticky = bench.apb.read(kRegSticky);
+  printf("backpressure: tready low %lu cycles, CNT_DROP %u, STICKY 0x%04x\n",
+         static_cast<unsigned long>(bench.ready.low_cycles), drops, sticky);
+  verdict.check(bench.board.complete >= 2, "at least two complete superframes");
+  verdict.check(bench.board.unaligned == 0, "every superframe matches the transmitted one");
+  if (inside) {
+    verdict.check(drops == 0 && !(sticky & kStickyDrop), "no drop inside the contract");
+    verdict.check(bench.board.cut == 0, "no superframe cut inside the contract");
+    verdict.check(bench.board.bit_errors == 0, "every payload bit recovered");
+  } else {
+    verdict.check(drops > 0 && (sticky & kStickyDrop), "drops counted and flagged outside the contract");
+    verdict.check(bench.board.cut > 0, "cut superframes closed with tlast and tuser");
+  }
+  common_checks(bench, verdict);
+}
+
+// Programs the block and runs the stimulus with the port checks only
+static void test_smoke(Bench& bench, Verdict& verdict) {
+  bench.hard_reset();
+  bench.program();
+  bench.run_rest();
+  bench.board.print();
+  common_checks(bench, verdict);
+}
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  std::string test = plusarg_text(context.get(), "test", "clean");
+  std::string folder = plusarg_text(context.get(), "stim", ".");
+  uint32_t seed = static_cast<uint32_t>(plusarg(context.get(), "seed", 1));
+  uint64_t lock_limit = plusarg(context.get(), "lock_limit", 60000);
+
+  Stimulus stim;
+  if (!stim.load(folder)) {
+    printf("FAIL %s: no stimulus in %s\n", test.c_str(), folder.c_str());
+    return 1;
+  }
+  uint64_t watchdog = plusarg(context.get(), "watchdog", stim.cycles + 4 * lock_limit);
+  Bench bench(context.get(), stim, seed, watchdog);
+  Verdict verdict;
+
+  auto start = std::chrono::steady_clock::now();
+  if (test == "clean") {
+    test_clean(bench, verdict, lock_limit);
+  } else if (test == "operating") {
+    test_operating(bench, verdict, lock_limit);
+  } else if (test == "resets") {
+    test_resets(bench, verdict, lock_limit);
+  } else if (test == "smoke") {
+    test_smoke(bench, verdict);
+  } else if (test == "registers") {
+    test_registers(bench, verdict);
+  } else if (test == "backpressure_in") {
+    test_backpressure(bench, verdict, lock_limit, true);
+  } else if (test == "backpressure_out") {
+    test_backpressure(bench, verdict, lock_limit, false);
+  } else {
+    fprintf(stderr, "unknown test %s\n", test.c_str());
+    return 2;
+  }
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+
+  verdict.check(!bench.timed_out, "finished inside the cycle watchdog");
+  verdict.check(context->errorCount() == 0, "no assertion failure");
+  printf("rate: %lu cycles in %.2f s, %.0f cycles/s\n", static_cast<unsigned long>(bench.cycle), seconds,
+         bench.cycle / std::max(seconds, 1e-9));
+  printf("%s %s: %d check(s) failed\n", verdict.failures ? "FAIL" : "PASS", test.c_str(), verdict.failures);
+  return verdict.failures ? 1 : 0;
+}

@@ -1,0 +1,54 @@
+# Top-level tests: build tg_top with the testbench, generate a channel, run one test
+
+TOP_DIR := $(BUILD)/top_ns$(NS)
+TOP_BIN := $(TOP_DIR)/Vtg_top
+TOP_CHECKER := $(if $(shell grep -s tg_top_checker $(SVA_F)),,dv/sva/tg_top_checker.sv)
+TOP_TIMEOUT ?= 3600
+
+# Tests that CI runs, at NS=8
+TOP_TESTS := clean operating_pos operating_neg resets registers backpressure_in backpressure_out
+
+# Channel case and testbench test of each name
+top_case = $(strip $(if $(filter backpressure_%,$(1)),backpressure,$(1)))
+top_bench = $(strip $(if $(filter operating_%,$(1)),operating,$(1)))
+top_model = $(filter operating_%,$(1))
+
+TEST ?= clean
+TOP_RUN := $(TOP_DIR)/$(TEST)_s$(SEED)
+
+.PHONY: top-build top-test top-tests top-rate model-check
+
+$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.cpp dv/tb/*.h sw/*.h)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	$(VERILATOR) $(VFLAGS) -GNS=$(NS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
+		-f $(RTL_F) $(MACROS) $(if $(wildcard $(SVA_F)),-f $(SVA_F)) $(TOP_CHECKER) \
+		dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }; \
+	echo "top-build NS=$(NS): $$(( $$(date +%s) - start )) s"
+
+top-build: $(TOP_BIN)
+
+top-test: $(TOP_BIN)
+	@mkdir -p $(TOP_RUN)
+	$(PYTHON) dv/py/channel.py --case dv/tests/cases/$(call top_case,$(TEST)).json --ns $(NS) --seed $(SEED) --out $(TOP_RUN)
+	$(if $(call top_model,$(TEST)),$(PYTHON) dv/py/refchain.py $(TOP_RUN))
+	cd $(TOP_RUN) && timeout $(TOP_TIMEOUT) $(CURDIR)/$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+50 \
+		+test=$(call top_bench,$(TEST)) +stim=. +seed=$(SEED) $(ARGS)
+
+# Every CI test in turn, a failure does not stop the others
+top-tests: $(TOP_BIN)
+	@failed=0; for test in $(TOP_TESTS); do \
+		$(MAKE) --no-print-directory top-test NS=$(NS) SEED=$(SEED) TEST=$$test > $(TOP_DIR)/$$test.log 2>&1 \
+			&& echo "pass $$test" || { echo "FAIL $$test"; failed=1; }; \
+	done; exit $$failed
+
+# Simulation rate on the short smoke stimulus
+top-rate: $(TOP_BIN)
+	$(MAKE) --no-print-directory top-test NS=$(NS) SEED=$(SEED) TEST=smoke
+
+# The double-precision model alone recovers the payload of the clean and operating channels
+model-check:
+	$(PYTHON) dv/py/channel.py --case dv/tests/cases/clean.json --ns 8 --seed $(SEED) --out $(BUILD)/top_ns8/model_clean_s$(SEED)
+	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_clean_s$(SEED) --keep-dc --max-ber 1e-5
+	$(PYTHON) dv/py/channel.py --case dv/tests/cases/operating_pos.json --ns 8 --seed $(SEED) --out $(BUILD)/top_ns8/model_operating_pos_s$(SEED)
+	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_operating_pos_s$(SEED) --max-ber 1e-3
