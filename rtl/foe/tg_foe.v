@@ -1,35 +1,255 @@
 `include "tg_defs.vh"
 
+// Frequency offset estimation and removal. An NCO rotator turns every symbol back by the
+// offset frequency F = coarse + fine. The coarse term comes from the spectrum power ratio
+// and is loaded once per coarse run; the fine term is a first-order loop on the differential
+// fourth power of the rotated symbols. The coarse estimate keeps running to flag disagreement.
 module tg_foe #(
     parameter NS = 128
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             in_valid,
-    input  wire                             in_suspect,
-    input  wire [ `TG_NSYM(NS)*`TG_CW-1:0] in_x_data,
-    input  wire [ `TG_NSYM(NS)*`TG_CW-1:0] in_y_data,
-    input  wire                             spec_valid,
-    input  wire [          `TG_SPEC_W-1:0] spec_pos,
-    input  wire [          `TG_SPEC_W-1:0] spec_neg,
-    input  wire                             cfg_mode,
-    input  wire [                     15:0] cfg_kappa,
-    input  wire [                      3:0] cfg_coarse_avg_log2,
-    input  wire [                      4:0] cfg_fine_shift,
-    input  wire [                     15:0] cfg_disagree_bound,
-    input  wire                             pilot_valid,
-    input  wire [    `TG_LANE_W(NS)-1:0]   pilot_lane_x,
-    input  wire [    `TG_LANE_W(NS)-1:0]   pilot_lane_y,
-    input  wire                             seq_coarse_run,
-    input  wire                             seq_fine_en,
-    input  wire                             seq_freq_hold,
-    output wire                             out_valid,
-    output wire                             out_suspect,
-    output wire [ `TG_NSYM(NS)*`TG_CW-1:0] out_x_data,
-    output wire [ `TG_NSYM(NS)*`TG_CW-1:0] out_y_data,
-    output wire                             coarse_done,
-    output wire                             fine_lock,
-    output wire                             disagree,
-    output wire [                     31:0] foe_freq
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           in_valid,
+    input  wire                           in_suspect,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_x_data,
+    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_y_data,
+    input  wire                           spec_valid,
+    input  wire [         `TG_SPEC_W-1:0] spec_pos,
+    input  wire [         `TG_SPEC_W-1:0] spec_neg,
+    input  wire                           cfg_mode,
+    input  wire [                   15:0] cfg_kappa,
+    input  wire [                    3:0] cfg_coarse_avg_log2,
+    input  wire [                    4:0] cfg_fine_shift,
+    input  wire [                   15:0] cfg_disagree_bound,
+    input  wire                           pilot_valid,
+    input  wire [     `TG_LANE_W(NS)-1:0] pilot_lane_x,
+    input  wire [     `TG_LANE_W(NS)-1:0] pilot_lane_y,
+    input  wire                           seq_coarse_run,
+    input  wire                           seq_fine_en,
+    input  wire                           seq_freq_hold,
+    output wire                           out_valid,
+    output wire                           out_suspect,
+    output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_x_data,
+    output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y_data,
+    output wire                           coarse_done,
+    output wire                           fine_lock,
+    output wire                           disagree,
+    output wire [                   31:0] foe_freq
 );
+
+  localparam NSYM = `TG_NSYM(NS);
+  localparam LOG_NSYM = $clog2(NSYM);
+  localparam F_W = 24;
+  localparam STEP_W = 32;
+  localparam E_W = 24;
+  localparam ROT_STAGES = 5;
+  localparam WARMUP = 32;
+  localparam COUNT_W = 6;
+  localparam signed [F_W:0] FINE_MAX = 1 <<< 21;
+  localparam signed [F_W:0] FINE_MIN = -(1 <<< 21);
+  localparam signed [E_W-1:0] E_PRESET = 1 <<< 20;
+  localparam [E_W-1:0] LOCK_ENTER = 1 << 18;
+  localparam [E_W-1:0] LOCK_LEAVE = 1 << 19;
+  localparam LOCK_RUN = 63;
+  localparam RUN_W = 6;
+
+  // clock gates
+  wire data_clk;
+  wire ctrl_clk;
+  wire ctrl_enable = in_valid || !rst_n || seq_coarse_run || seq_fine_en || seq_freq_hold;
+
+  tg_clock_gate u_data_gate (
+      .clk    (clk),
+      .en     (in_valid),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
+  tg_clock_gate u_ctrl_gate (
+      .clk    (clk),
+      .en     (ctrl_enable),
+      .test_en(1'b0),
+      .gclk   (ctrl_clk)
+  );
+
+  // coarse estimator
+  wire [F_W-1:0] coarse_estimate;
+  wire           coarse_ready;
+
+  tg_foe_coarse u_coarse (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (seq_coarse_run),
+      .avg_log2  (cfg_coarse_avg_log2),
+      .kappa     (cfg_kappa),
+      .spec_valid(spec_valid),
+      .spec_pos  (spec_pos),
+      .spec_neg  (spec_neg),
+      .estimate  (coarse_estimate),
+      .done      (coarse_ready)
+  );
+
+  // NCO state
+  reg signed  [    F_W-1:0] coarse_reg;
+  reg signed  [    F_W-1:0] fine_reg;
+  reg         [    F_W-1:0] phase_reg;
+  reg signed  [    E_W-1:0] error_avg_reg;
+  reg                       lock_reg;
+  reg         [  RUN_W-1:0] lock_run_reg;
+  reg                       loaded_reg;
+  reg                       fine_en_seen_reg;
+  reg         [COUNT_W-1:0] warmup_reg;
+
+  wire signed [    F_W-1:0] freq = coarse_reg + fine_reg;
+
+  // rotator
+  tg_foe_rotator #(
+      .NS(NS)
+  ) u_rotator (
+      .clk       (data_clk),
+      .phase_base(phase_reg),
+      .freq      (freq),
+      .in_x_data (in_x_data),
+      .in_y_data (in_y_data),
+      .out_x_data(out_x_data),
+      .out_y_data(out_y_data)
+  );
+
+  // fine detector on the rotated symbols
+  wire signed [15:0] error_angle;
+
+  tg_foe_fine #(
+      .NS(NS)
+  ) u_fine (
+      .clk         (data_clk),
+      .cfg_mode    (cfg_mode),
+      .pilot_valid (pilot_valid),
+      .pilot_lane_x(pilot_lane_x),
+      .pilot_lane_y(pilot_lane_y),
+      .in_x_data   (out_x_data),
+      .in_y_data   (out_y_data),
+      .error_angle (error_angle)
+  );
+
+  // loop arithmetic
+  wire signed [STEP_W-1:0] error_scaled = {{(STEP_W - 22) {error_angle[15]}}, error_angle, 6'd0};
+  wire signed [STEP_W-1:0] step_round = (cfg_fine_shift == 5'd0) ? {STEP_W{1'b0}} :
+      ({{(STEP_W - 1) {1'b0}}, 1'b1} << (cfg_fine_shift - 5'd1));
+  // The step never exceeds 2^21 in magnitude, so its top bits are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [STEP_W-1:0] step = (error_scaled + step_round) >>> cfg_fine_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [F_W:0] fine_sum = {fine_reg[F_W-1], fine_reg} + step[F_W:0];
+  wire signed [F_W-1:0] fine_next = (fine_sum > FINE_MAX) ? FINE_MAX[F_W-1:0] :
+      (fine_sum < FINE_MIN) ? FINE_MIN[F_W-1:0] : fine_sum[F_W-1:0];
+  wire signed [E_W-1:0] error_ext = {{(E_W - 16) {error_angle[15]}}, error_angle};
+  wire signed [E_W-1:0] error_decay = error_avg_reg >>> 8;
+  wire signed [E_W-1:0] error_next = error_avg_reg + error_ext - error_decay;
+  wire [E_W-1:0] error_abs = error_avg_reg[E_W-1] ? -error_avg_reg : error_avg_reg;
+
+  wire warm = (warmup_reg == WARMUP[COUNT_W-1:0]);
+  wire load_coarse = seq_coarse_run && coarse_ready && !loaded_reg && !seq_freq_hold;
+  wire fine_rise = seq_fine_en && !fine_en_seen_reg;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n) begin
+      coarse_reg       <= {F_W{1'b0}};
+      fine_reg         <= {F_W{1'b0}};
+      phase_reg        <= {F_W{1'b0}};
+      error_avg_reg    <= {E_W{1'b0}};
+      lock_reg         <= 1'b0;
+      lock_run_reg     <= {RUN_W{1'b0}};
+      fine_en_seen_reg <= 1'b0;
+      warmup_reg       <= {COUNT_W{1'b0}};
+    end else if (in_valid) begin
+      phase_reg        <= phase_reg + (freq << LOG_NSYM);
+      fine_en_seen_reg <= seq_fine_en;
+      if (!warm) begin
+        warmup_reg <= warmup_reg + 1'b1;
+      end
+
+      if (load_coarse) begin
+        coarse_reg    <= coarse_estimate;
+        fine_reg      <= {F_W{1'b0}};
+        error_avg_reg <= E_PRESET;
+      end else if (!seq_freq_hold) begin
+        if (fine_rise) begin
+          error_avg_reg <= E_PRESET;
+        end else if (seq_fine_en && warm) begin
+          fine_reg      <= fine_next;
+          error_avg_reg <= error_next;
+        end
+      end
+
+      // lock hysteresis, restarted with the smoothed error
+      if (!seq_fine_en || load_coarse || fine_rise) begin
+        lock_reg <= 1'b0;
+        lock_run_reg <= {RUN_W{1'b0}};
+      end else if (!seq_freq_hold) begin
+        if (error_abs >= LOCK_LEAVE) begin
+          lock_reg <= 1'b0;
+          lock_run_reg <= {RUN_W{1'b0}};
+        end else if (!lock_reg && (error_abs < LOCK_ENTER)) begin
+          if (lock_run_reg == LOCK_RUN[RUN_W-1:0]) begin
+            lock_reg <= 1'b1;
+            lock_run_reg <= {RUN_W{1'b0}};
+          end else begin
+            lock_run_reg <= lock_run_reg + 1'b1;
+          end
+        end else if (!lock_reg) begin
+          lock_run_reg <= {RUN_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // The load flag clears on any cycle with the coarse run low, bubbles included.
+  always @(posedge clk) begin
+    if (!rst_n || !seq_coarse_run) begin
+      loaded_reg <= 1'b0;
+    end else if (in_valid && load_coarse) begin
+      loaded_reg <= 1'b1;
+    end
+  end
+
+  // disagreement with the running coarse estimate
+  wire signed [F_W+1:0] total_ext = {{2{coarse_reg[F_W-1]}}, coarse_reg} +
+      {{2{fine_reg[F_W-1]}}, fine_reg};
+  wire signed [F_W+1:0] estimate_ext = {{2{coarse_estimate[F_W-1]}}, coarse_estimate};
+  wire signed [F_W+1:0] gap = estimate_ext - total_ext;
+  wire [F_W+1:0] gap_abs = gap[F_W+1] ? -gap : gap;
+  wire [F_W+1:0] bound = {2'd0, cfg_disagree_bound, 8'd0};
+  reg disagree_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disagree_reg <= 1'b0;
+    end else begin
+      disagree_reg <= coarse_ready && loaded_reg && (gap_abs > bound);
+    end
+  end
+
+  // valid and suspect
+  reg                  out_valid_reg;
+  reg [ROT_STAGES-1:0] suspect_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge data_clk) begin
+    suspect_pipe_reg <= {suspect_pipe_reg[ROT_STAGES-2:0], in_suspect};
+  end
+
+  assign out_valid   = out_valid_reg;
+  assign out_suspect = suspect_pipe_reg[ROT_STAGES-1] || (seq_fine_en && !fine_lock);
+  assign coarse_done = coarse_ready;
+  assign fine_lock   = lock_reg && seq_fine_en;
+  assign disagree    = disagree_reg;
+  assign foe_freq    = {coarse_reg[F_W-1:8], fine_reg[F_W-1:8]};
+
 endmodule

@@ -1,0 +1,220 @@
+tg_cpr
+======
+
+tg_cpr removes the laser phase noise that is left after tg_foe. For QPSK it is a feedforward
+Viterbi-Viterbi estimator: every symbol's fourth power is summed over a sliding window of
+``2W+1`` symbols centred on it, and a quarter of the sum's angle is the phase estimate. For 16QAM
+a blind phase search picks the best of 32 test phases over the same window. The estimates of a
+vector are unwrapped across the lanes in parallel and the symbols are derotated.
+Each polarization has its own estimate, because CMA and RDE leave the two equalizer outputs
+with unrelated constant phases and a joint estimate would split the difference between them.
+
+The QPSK algorithm is the fourth-power (m-th power, ``M = 4``) phase estimator of *Processamento
+de sinais para redes ópticas coerentes digitais de alta velocidade* (Signal processing for
+high-speed coherent optical networks), section 6.2. ``cfg_mode`` selects the estimator (0 QPSK,
+1 16QAM) and must only change while ``seq_restart`` is held.
+
+The notation (``rnd_s``, ``sat_w``, ``>>>``), the sine table, the derotation and the CORDIC
+angle unit are those of the tg_foe document. Everything below is done separately for X and Y.
+
+Fourth power
+------------
+
+A symbol ``y = a + jb`` is squared twice with rounding between the steps:
+
+.. code-block:: text
+
+   u = sat12(rnd11(a^2 - b^2)), sat12(rnd10(a*b))
+   v = sat16(rnd7(ur^2 - ui^2)), sat16(rnd6(ur*ui))
+   m = min(rnd7(ur^2 + ui^2), 65535)
+
+``v`` is the raw fourth power (no amplitude normalization) and ``m = |u|^2`` scaled alike is its
+magnitude, used only by the lock metric. A QPSK point at +-512 gives ``|u| = 256`` and
+``|v| = m = 512``. ``u`` saturates for ``|y|`` above 2047, which only happens at the corners of
+the 12-bit range.
+
+Window
+------
+
+Number the symbols of one polarization ``g = n*NSYM + k`` for input vector ``n`` and lane
+``k``. With ``W = cfg_cpr_window`` (0 to 15) the window sums are
+
+.. code-block:: text
+
+   S_g = sum over d = -W..W of v_{g+d}           21-bit signed, cannot overflow
+   I_g = sum over d = -W..W of m_{g+d}           21-bit unsigned, lane 0 only
+
+The window reaches ``V = ceil(15 / NSYM)`` vectors to either side of the centre vector (4 at
+``NS = 8``, 1 at ``NS = 128``), so estimation waits for ``V`` vectors after the one it serves. A
+sum of up to 31 terms is built as a five-level adder tree, in three register stages.
+
+Phase estimate
+--------------
+
+The CORDIC gives ``theta_g = atan2(S_g)``, a 16-bit angle. A QPSK symbol's fourth power points
+at ``4 phi + pi``, so half a turn is added before the division by four:
+
+.. code-block:: text
+
+   phi_g = ((theta_g + 32768) mod 65536, read as signed) >>> 2       in [-8192, 8191]
+
+The estimate is in 16-bit phase units (full turn = 65536), so ``phi_g`` covers ``[-pi/4, pi/4)``.
+
+Blind phase search (16QAM)
+--------------------------
+
+Test phase ``t = 0..31`` is ``p_t = (t - 16) * 512``, from ``-pi/4`` up to ``pi/4 - pi/64``.
+Every symbol is derotated by every test phase with the sine table and rounding of the shared
+derotation, and each component of the result ``r`` is compared with the nearest 16QAM level:
+
+.. code-block:: text
+
+   e(x) = x - 687   if x >= 458
+          x - 229   if 0 <= x < 458
+          x + 229   if -458 <= x < 0
+          x + 687   if x < -458
+   dist_t = min((e(r_re)^2 + e(r_im)^2) >> 6, 65535)
+
+The distances are summed over the same window as the fourth powers into 21-bit sums
+``B_t``, and the estimate is ``phi = p_t`` for the ``t`` with the smallest ``B_t`` (the lowest
+``t`` on a tie). It lies in ``[-8192, 7680]`` and goes through the same unwrap. The search has the
+same four-stage front end, look-ahead and window as the fourth-power path, then a compare tree of
+three stages, and its result is delayed to arrive together with the CORDIC output, so the latency
+does not depend on the mode.
+
+Unwrap
+------
+
+The estimate is only known modulo a quarter turn. Each lane's difference from the lane before
+it in time is wrapped into ``[-pi/4, pi/4)`` and the differences are added up:
+
+.. code-block:: text
+
+   d_g   = ((phi_g - phi_{g-1} + 8192) mod 16384) - 8192
+   psi_g = (psi_{g-1} + d_g) mod 65536
+
+For lane 0, ``phi_{g-1}`` and ``psi_{g-1}`` are those of the last lane of the previous vector.
+In hardware the ``NSYM`` lanes of a vector are done at once: a register stage forms all ``d``,
+a parallel prefix adder (two levels per stage, ``P = ceil(log2(NSYM) / 2)`` stages) sums them,
+and a last stage adds the previous vector's ``psi`` of the last lane, which is the only
+vector-to-vector feedback. Because every ``d`` lies in ``[-8192, 8191]``, ``psi`` never steps by
+more than ``pi/4`` between adjacent symbols, and a bound checker asserts it. Slips (a step of
+the true phase by a quarter turn) are left to tg_frm.
+
+As an example with ``NSYM = 4``: if the previous vector ended with ``phi = 8000`` and
+``psi = 40000``, and the estimates of the next vector are ``-8100, -8000, 100, 8100``, the
+differences are ``-16100 -> 284``, ``100``, ``8100``, ``8000`` and the unwrapped phases are 40284,
+40384, 48484 and 56484.
+
+After reset or ``seq_restart`` both the previous ``phi`` and ``psi`` are zero. They stay zero
+until the pipeline holds real data again. The first input vector that is unwrapped from this
+zero state is the vector that reaches the first unwrap stage on the 33rd valid input vector
+after reset, or after ``seq_restart`` falls. That is input vector ``12 - V`` counted from 0 at
+the same point.
+
+Derotation
+----------
+
+Each symbol is derotated by its own ``psi_g`` with the sine table and the rounding of tg_foe:
+``out_g = derotate(y_g, psi_g)``.
+
+Lock
+----
+
+Per input vector the metric looks at the window sums of lane 0. In QPSK it compares the coherent
+and incoherent fourth-power sums. ``mag`` is the CORDIC magnitude of ``S`` (1.647 times ``|S|``),
+and a polarization is good when
+
+.. code-block:: text
+
+   mag * 2^14 > cfg_lock_thresh * I
+
+so ``cfg_lock_thresh = 16384 * 1.647 * r`` asks for ``|S| / I > r``. With random phases the
+ratio is about ``1 / sqrt(2W+1)`` (0.18 for ``W = 15``), and QPSK at 12 dB SNR gives about 0.7.
+``r = 0.5`` (``cfg_lock_thresh = 13491``) separates the two.
+
+The fourth-power ratio of 16QAM is only about 0.5 even without noise, so in 16QAM the search
+sums are used instead. With ``B_best`` the smallest sum and ``B_opp`` the sum of the test phase
+16 steps (``pi/4``) away, a polarization is good when
+
+.. code-block:: text
+
+   B_best * 2^14 < cfg_lock_thresh * B_opp
+
+which asks for ``B_best / B_opp < cfg_lock_thresh / 16384``. Noise gives a ratio near 1, and a
+recovered constellation well below 0.5 (``cfg_lock_thresh = 8192``).
+
+A vector is good when both polarizations are.
+
+``cpr_lock`` sets after 8 consecutive good vectors and clears after 8 consecutive vectors that are
+not good. It and its counter are cleared by reset and by ``seq_restart``, and they do not move
+during the first 32 valid vectors afterwards.
+
+Latency and timing
+------------------
+
+All registers sit on a clock gated by ``in_valid`` (control registers also by reset and
+``seq_restart``), so the unit advances one stage per valid input vector and bubbles reappear at
+the output one cycle later. Output vector ``n`` is input vector ``n - D`` derotated, with
+
+================= ========= =========================================
+Stage             Vectors   Note
+================= ========= =========================================
+fourth power      4         test rotations and distances in 16QAM
+look-ahead        ``V``     4 at NS = 8, 1 at NS = 128
+window sum        3
+CORDIC            13        compare tree and alignment in 16QAM
+unwrap            ``2 + P`` P = 1 at NS = 8, 3 at NS = 128
+derotation        3
+================= ========= =========================================
+
+so ``D = 24 + V + P``, which is 29 vectors at ``NS = 8`` and 28 at ``NS = 128``. The lock
+decision of centre vector ``c`` passes through four more stages (alignment and a two-stage
+multiply) and enters the counter on input vector ``c + V + 23``. The lock state that flags output
+vector ``n`` therefore includes the decisions of centre vectors up to ``n + 1 + P``.
+
+``out_valid`` is ``in_valid`` delayed by one cycle. ``out_suspect`` is the input suspect flag of
+the same vector OR not ``cpr_lock``.
+
+Ports
+-----
+
+======================== ===== =========================================================
+Port                     Dir   Description
+======================== ===== =========================================================
+``in_*``                 in    rotated symbols from tg_foe
+``cfg_mode``             in    0 QPSK (fourth power), 1 16QAM (blind phase search)
+``cfg_cpr_window``       in    half window ``W``, 0 to 15
+``cfg_lock_thresh``      in    lock ratio, 16-bit unsigned with 14 fractional bits
+``seq_restart``          in    level, clears the unwrap and lock state
+``out_*``                out   derotated symbols, ``D`` vectors later
+``cpr_lock``             out   phase estimate locked
+======================== ===== =========================================================
+
+Verification
+------------
+
+The unit generator writes QPSK and 16QAM streams with Wiener phase noise of 500 kHz per laser
+(two lasers), additive noise and a different constant phase on each polarization, together with
+the expected output from a NumPy model of this document. The testbench (``make unit-cpr``)
+checks the output bit for bit from the first unwrapped vector on.
+
+=================== =====================================================================
+Test                Check
+=================== =====================================================================
+``ref``             ``W = 10``, 14 dB, 45 degrees between the polarizations: bit-exact,
+                    no symbol errors after the best quarter turn, lock held
+``wide``            ``W = 15``, 12 dB, a residual frequency of 2e-4 Rs
+``narrow``          ``W = 3``, 18 dB
+``restart``         ``seq_restart`` in mid-stream, unwrap restarted from zero
+``qam``             16QAM, blind phase search, ``W = 12``, 20 dB
+``bubbles``         the ``ref`` stream with 30% bubbles gives identical outputs
+``noise``           Gaussian noise never locks, in both modes
+=================== =====================================================================
+
+The bound checker asserts the unwrap step bound on every vector, the valid delay, the freeze on
+bubbles, flagging while unlocked and that ``seq_restart`` clears the lock.
+
+Every test passes at ``NS = 8`` with seeds 1 and 2. At ``NS = 128`` the QPSK tests passed before
+the blind phase search was added. Since then the unit has only been elaborated at that size,
+because its simulation model takes far longer to build than the test budget allows.

@@ -1,0 +1,338 @@
+tg_foe
+======
+
+tg_foe removes the carrier frequency offset left between the signal and local oscillator
+lasers. A numerically controlled oscillator (NCO) rotates every symbol of a vector by
+``exp(-j(phi0 + k*F))``. Its frequency word ``F`` is the sum of a coarse term, taken from the
+spectrum power ratio that tg_cdc measures, and a fine term, which a first-order loop drives from
+the differential fourth power of the rotated symbols. The coarse estimator keeps running while
+the fine loop tracks, and tg_seq is told when the two no longer agree.
+
+The algorithms follow *Processamento de sinais para redes ópticas coerentes digitais de alta
+velocidade* (Signal processing for high-speed coherent optical networks), section 6.1: the
+power-ratio wide-range estimator of equation (51) for the coarse term and the consecutive phase
+difference estimator of equation (44) for the fine term.
+
+Notation
+--------
+
+All arithmetic is on two's complement integers. ``rnd_s(x)`` is ``floor((x + 2^(s-1)) / 2^s)``
+for ``s >= 1`` (round half up) and ``x`` for ``s = 0``. ``sat_w(x)`` clamps ``x`` to the signed
+``w``-bit range ``[-2^(w-1), 2^(w-1)-1]``. ``>>>`` is an arithmetic shift right (floor). A
+symbol is ``y = a + jb`` with 12-bit ``a`` (I, low half of the lane) and ``b`` (Q, high half).
+Lane ``k`` runs from 0 to ``NSYM-1 = NS/2-1`` and lane 0 is the oldest symbol.
+
+Frequency and phase formats
+---------------------------
+
+The NCO works with 24-bit phases, so a full turn is ``2^24``. The frequency word is in turns per
+symbol on the same scale, which puts one LSB at ``Rs / 2^24`` (2.03 kHz at 34.13 GBd).
+
+============ ======= ========================= =============================================
+Register     Width   Range                     Meaning
+============ ======= ========================= =============================================
+``F_c``      24 s    ``[-2^22, 2^22-1]``       coarse term (up to +-Rs/4)
+``F_f``      24 s    ``[-2^21, 2^21]``         fine term (up to +-Rs/8)
+``F``        24 s    ``F_c + F_f``             NCO frequency, never overflows
+``phi0``     24 u    modulo ``2^24``           phase of lane 0 of the next input vector
+``E``        24 s    see fine lock             smoothed fine-loop error
+============ ======= ========================= =============================================
+
+``foe_freq`` reports ``{F_c[23:8], F_f[23:8]}``, that is both terms in 16-bit phase units per
+symbol (one LSB is ``Rs / 65536``, 521 kHz).
+
+Shared arithmetic
+-----------------
+
+tg_foe and tg_cpr share the sine table (``tg_sincos``), the derotation rounding and the CORDIC
+angle unit (``tg_atan2``) described here.
+
+Sine table
+~~~~~~~~~~
+
+The table holds ``T[i] = round(8191 sin(2 pi i / 4096))`` for ``i = 0..1024``, a quarter wave
+of a 4096-point circle. There are no ties, so the rounding direction never matters. For a 16-bit
+phase ``p`` (full turn = 65536) the index is ``n = ((p + 8) >> 4) mod 4096``, that is the phase
+rounded to 12 bits, with quadrant ``q = n >> 10`` and remainder ``r = n mod 1024``.
+
+==== ============== ==============
+q    sin            cos
+==== ============== ==============
+0    ``T[r]``       ``T[1024-r]``
+1    ``T[1024-r]``  ``-T[r]``
+2    ``-T[r]``      ``-T[1024-r]``
+3    ``-T[1024-r]`` ``T[r]``
+==== ============== ==============
+
+Both outputs are 14-bit signed in ``[-8191, 8191]``.
+
+Derotation
+~~~~~~~~~~
+
+A symbol ``y = a + jb`` is multiplied by ``exp(-j p)`` as
+
+.. code-block:: text
+
+   re = sat12(rnd13(a*cos + b*sin))
+   im = sat12(rnd13(b*cos - a*sin))
+
+The four products are 12 x 14 bits and the sums 27 bits. Against an exact rotation the error of
+either component is below ``0.5 + |y| (pi/4096 + 1/8192) + (|a| + |b|) / 16384`` LSB, which is
+1.2 LSB for a QPSK point at ``|y| = 724``.
+
+CORDIC angle
+~~~~~~~~~~~~
+
+``tg_atan2`` takes a vector ``(x, y)`` of ``IN_W``-bit signed integers and works in
+``IN_W + 2`` bits, which holds the CORDIC gain of 1.647 on any input. The angle accumulator
+``z`` has 20 bits (full turn = ``2^20``).
+
+.. code-block:: text
+
+   stage 0:  if x < 0:  x0 = -x, y0 = -y, z0 = 2^19   else x0 = x, y0 = y, z0 = 0
+   stage i+1 (i = 0..ITER-1):
+             if y_i >= 0:  x = x_i + (y_i >>> i), y = y_i - (x_i >>> i), z = z_i + A[i]
+             else:         x = x_i - (y_i >>> i), y = y_i + (x_i >>> i), z = z_i - A[i]
+   angle = ((z_ITER + 8) >> 4) mod 65536
+   mag   = x_ITER
+
+``ITER = 12`` and ``A[i] = round(2^20 atan(2^-i) / (2 pi))``, which gives 131072, 77376, 40884,
+20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81. ``z`` wraps modulo ``2^20``. The residual
+angle error is at most about 6 units of the 16-bit angle (0.03 degrees). A zero input
+``(0, 0)`` returns angle 0 (its magnitude is 0 anyway). Each stage is one register, so the unit
+has ``ITER + 1 = 13`` register stages.
+
+NCO and rotator
+---------------
+
+Let ``n`` count valid input vectors. For input vector ``n`` the rotator uses the frequency
+``F(n)`` and phase ``phi0(n)`` held in the registers when the vector arrives, and then
+advances the phase:
+
+.. code-block:: text
+
+   theta_k(n) = (phi0(n) + k*F(n)) mod 2^24
+   p_k(n)     = theta_k(n) >> 8                      (truncated to 16 bits)
+   out_k(n)   = derotate(in_k(n), p_k(n))            for both polarizations
+   phi0(n+1)  = (phi0(n) + NSYM*F(n)) mod 2^24
+
+``phi0`` is cleared by reset only. The rotator is five register stages deep, so output vector
+``n`` is input vector ``n - 4`` after rotation.
+
+Coarse estimator
+----------------
+
+tg_cdc delivers two 32-bit unsigned sums per CD block, ``P+`` on ``spec_pos`` and ``P-`` on
+``spec_neg``, with a one-cycle ``spec_valid``. Pulses must be at least two cycles apart (a block
+takes six vectors). This part runs on the free-running clock, because the sums arrive
+independently of the symbol stream.
+
+While ``seq_coarse_run`` is low the averages, the block count and ``coarse_done`` are cleared.
+While it is high every block updates two moving sums of the last ``N = 2^M`` blocks, with
+``M = min(cfg_coarse_avg_log2, 6)``:
+
+.. code-block:: text
+
+   S+ = S+ + P+(j) - P+(j-N)        (the subtracted term is 0 until N blocks have arrived)
+   S- = S- + P-(j) - P-(j-N)
+
+Both sums are 38-bit unsigned and cannot overflow. The last 64 blocks are kept in a 64-entry ring
+buffer. ``M`` must only change while ``seq_coarse_run`` is low.
+
+Once ``N`` blocks have arrived, every block produces an estimate. The log of a sum ``S`` is a
+16-bit unsigned value with 10 fractional bits:
+
+.. code-block:: text
+
+   e = floor(log2 S)                     (leading one, 0..37)
+   f = floor(S * 2^(8-e)) - 256          (the 8 bits below the leading one, zero filled)
+   L(S) = 1024*e + TL[f]                 L(0) = 0
+   TL[f] = round(1024 * log2(1 + (f + 0.5)/256)),  f = 0..255
+
+The estimate is then
+
+.. code-block:: text
+
+   D     = L(S+) - L(S-)                              17-bit signed
+   F_est = clamp(rnd3(cfg_kappa * D), -2^22, 2^22-1)  24-bit signed
+
+``cfg_kappa`` is a 16-bit signed value equal to ``(kappa / Rs) log10(2) 2^17``, where
+``kappa`` is the constant of equation (51), ``Delta f = kappa log10(P+/P-)``. It carries both
+the change from log2 to log10 and the scale from the power ratio to the frequency word. For
+example ``kappa = 14.5 GHz`` at 34.13 GBd gives ``cfg_kappa = 16763``. The largest setting
+covers ``kappa`` up to 0.83 Rs. A positive offset moves the spectrum up, raises ``P+`` and gives a
+positive ``F_est``. The mantissa truncation keeps the error of ``D`` within 7 LSB, or
+``0.9 cfg_kappa`` frequency LSB (about 30 MHz in the example).
+
+``F_est`` and ``coarse_done`` change in the eighth cycle after the ``spec_valid`` cycle (a pulse
+in cycle 0 shows in cycle 8). ``coarse_done`` rises with the first estimate and stays high while
+``seq_coarse_run`` is high.
+
+Loading the coarse term
+~~~~~~~~~~~~~~~~~~~~~~~
+
+On the first valid input vector on which ``coarse_done`` is high, the coarse term has not been
+loaded in this run and ``seq_freq_hold`` is low, ``F_c`` takes ``F_est``, ``F_f`` is cleared
+and ``E`` is preset (see below). The load applies from the next input vector on. The load flag
+is cleared while ``seq_coarse_run`` is low, so each run loads once. After the load the estimator
+keeps updating ``F_est`` for the disagreement check only. The load flag sits on ``clk``, so a
+run that drops and rises again between two vectors still loads once more.
+
+Fine estimator and loop
+-----------------------
+
+The fine estimator works on the rotator's output, so it measures the residual frequency. For
+each polarization and lane, the symbol is paired with the one before it in time (lane ``k-1``,
+or for lane 0 the last lane of the previous output vector):
+
+.. code-block:: text
+
+   z  = o_k * conj(o_{k-1})       zr = a_k a_{k-1} + b_k b_{k-1},  zi = b_k a_{k-1} - a_k b_{k-1}
+   z1 = sat12(rnd11(zr)), sat12(rnd11(zi))
+   z2 = sat12(rnd9(z1r^2 - z1i^2)), sat12(rnd9(2 z1r z1i))
+   z4 = sat16(rnd7(z2r^2 - z2i^2)), sat16(rnd7(2 z2r z2i))
+
+A QPSK pair gives ``|z1| = 256``, ``|z2| = 128`` and ``|z4| = 128``, and a pair of 16QAM outer
+points gives ``|z4| = 1345``. Saturation starts once the geometric mean of the two magnitudes
+passes 1448, well above the outer 16QAM ring at 971.
+
+A pair is used when both of its symbols are QPSK-like. In QPSK (``cfg_mode = 0``) every symbol is.
+In 16QAM (``cfg_mode = 1``) a symbol is QPSK-like when ``|o|^2 = a^2 + b^2`` is below 314660
+(inner ring, nominal 104882) or at least 734190 (outer ring, nominal 943938), or when
+``pilot_valid`` is high and its lane equals ``pilot_lane_x`` (X) or ``pilot_lane_y`` (Y). The
+middle ring (nominal 524442) is never used. The used ``z4`` of both polarizations and all lanes
+are summed into ``Z``, which has ``16 + log2(NS)`` bits and cannot overflow. The sum is an adder
+tree with two levels per register stage.
+
+The error is ``alpha = atan2(Zi, Zr)`` from the CORDIC, a 16-bit angle that is four times the
+phase step per symbol. A vector without any used pair has ``Z = 0`` and so ``alpha = 0``. It spans +-Rs/8. The loop is
+
+.. code-block:: text
+
+   step    = rnd_s(64 * alpha)               s = cfg_fine_shift, alpha signed
+   F_f     = clamp(F_f + step, -2^21, 2^21)
+   E       = E + alpha - (E >>> 8)
+
+so ``2^-s`` of the measured error is corrected per vector. ``F_f`` and ``E`` move on a valid input
+vector when ``seq_fine_en`` is high, ``seq_freq_hold`` is low and at least 32 valid vectors have
+passed since reset. ``seq_freq_hold`` freezes ``F_c``, ``F_f`` and ``E``.
+
+Loop delay
+~~~~~~~~~~
+
+The error applied on input vector ``n`` was measured on the output vector that was rotated
+with ``F(n - D_L)``:
+
+.. code-block:: text
+
+   F_f(n+1) = F_f(n) + step(alpha(n - D_L))
+   D_L = 12 + ceil(log2(NS) / 2) + ITER
+
+which is 26 vectors at ``NS = 8`` and 28 at ``NS = 128``. With this delay the loop is well
+damped for ``cfg_fine_shift >= 7``, which pulls in within about ``2^s * 4`` vectors.
+
+Fine lock
+~~~~~~~~~
+
+``E`` holds 256 times the smoothed signed error, averaged over about 256 vectors. It is preset to
+``2^20`` (a mean error of 4096) on the vector where ``seq_fine_en`` is first seen high (unless ``seq_freq_hold`` is
+high on it) and when the coarse term loads, so lock is only reached after the loop has settled. On each valid input vector the lock logic looks at ``|E|`` as it was
+before that vector's update:
+
+* ``|E| >= 2^19`` (mean error 2048) clears ``fine_lock``.
+* ``|E| < 2^18`` (mean error below 1024, a residual of about 0.4% of Rs or 134 MHz) counts towards
+  lock, and the 64th such vector in a row sets ``fine_lock``.
+* Anything between keeps the lock state and, while unlocked, restarts the count.
+
+The run of 64 vectors keeps ``E`` from claiming lock while it swings through zero during a
+pull-in from the side opposite the preset. ``fine_lock`` and its count are cleared while
+``seq_fine_en`` is low, on the vector where it rises and on a coarse load. ``seq_freq_hold``
+freezes them.
+
+Disagreement
+------------
+
+``disagree`` is registered on the free-running clock:
+
+.. code-block:: text
+
+   disagree = coarse_done & loaded & |F_est - (F_c + F_f)| > 256 * cfg_disagree_bound
+
+``cfg_disagree_bound`` is unsigned, in 16-bit phase units per symbol (521 kHz per LSB at
+34.13 GBd). Because the fine loop follows slow laser drift and the coarse estimate moves with it,
+the total frequency stays close to the estimate and no disagreement is raised. A wrong coarse
+estimate that left the fine loop locked to an alias a quarter of ``Rs`` away shows up as a
+difference of ``Rs/4``.
+
+Suspect flag and valid
+----------------------
+
+``out_valid`` is ``in_valid`` delayed by one cycle on the free-running clock. ``out_suspect`` is
+the input suspect flag of the same vector (four vectors back) OR ``seq_fine_en`` and not
+``fine_lock``.
+
+Clocking and reset
+------------------
+
+The rotator, the fine estimator and the loop registers sit on a clock gated by ``in_valid``, so
+the output sequence and the loop do not depend on where bubbles fall. The control registers use a
+second gate whose enable also includes reset and the three sequencer commands, and they only
+advance on a valid vector. The coarse estimator and ``disagree`` run on ``clk``. ``rst_n``
+clears ``phi0``, ``F_c``, ``F_f``, ``E``, the lock and load flags, the vector count and the
+coarse state. Datapath registers are not reset, and the 32-vector count keeps their initial
+contents out of the loop.
+
+Ports
+-----
+
+======================== ===== =========================================================
+Port                     Dir   Description
+======================== ===== =========================================================
+``in_*``                 in    symbols from tg_mimo, ``NSYM`` lanes per polarization
+``spec_valid``           in    one pulse per CD block
+``spec_pos``, ``spec_neg`` in  spectrum power sums above and below the carrier
+``cfg_mode``             in    0 QPSK, 1 16QAM
+``cfg_kappa``            in    signed 16-bit ``kappa`` scale
+``cfg_coarse_avg_log2``  in    ``M``, clamped to 6
+``cfg_fine_shift``       in    loop shift ``s``
+``cfg_disagree_bound``   in    bound in 16-bit phase units per symbol
+``pilot_valid``          in    pilot lanes known (from tg_frm)
+``pilot_lane_x/y``       in    pilot lane of each polarization
+``seq_coarse_run``       in    level, runs the coarse estimator
+``seq_fine_en``          in    level, runs the fine loop
+``seq_freq_hold``        in    level, freezes both terms
+``out_*``                out   rotated symbols, four vectors later
+``coarse_done``          out   ``F_est`` valid in this run
+``fine_lock``            out   fine loop settled
+``disagree``             out   estimate and NCO frequency differ
+``foe_freq``             out   ``{F_c[23:8], F_f[23:8]}``
+======================== ===== =========================================================
+
+Verification
+------------
+
+The unit testbench (``make unit-foe``) drives QPSK and 16QAM streams from its generator, with
+frequency offset, laser phase noise of 500 kHz per laser and additive noise, and synthetic
+spectrum sums.
+
+=================== =====================================================================
+Test                Check
+=================== =====================================================================
+``rotator``         output against a double-precision rotation within the derotation bound
+``coarse``          ``F_est`` bit-true against a model of this document and within the
+                    table bound of the power-ratio formula, ``coarse_done`` timing
+``fine``            pull-in and tracking at 0, +-0.03, +-0.06, +-0.10 and +-0.118 Rs and
+                    on a ramp, residual below 0.002 Rs and no lock drop once locked
+``qam``             the same in 16QAM with ring selection, with and without pilots
+``disagree``        raised within the average's length for a 0.02 Rs step of the
+                    estimate, never during a drift from 0.04 to 0.07 Rs
+``bubbles``         outputs, ``foe_freq`` and flags identical with 30% bubbles
+=================== =====================================================================
+
+The bound checker asserts the valid delay, the freeze on bubbles, flagging while unlocked,
+the hold, the fine range and the coarse status rules.
+
+Every test passes at ``NS = 8`` and at ``NS = 128`` with seed 1. With seed 2 at ``NS = 8``, the
+16QAM stream without pilots at -0.11 Rs claims lock once during the pull-in and drops it again,
+because at that size a vector holds only about two usable pairs and the smoothed error stays near
+zero while the loop is still far off. This case stays in the suite as a known issue.
