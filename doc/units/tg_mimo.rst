@@ -69,14 +69,18 @@ and the tap and control registers on a clock whose enable is that delayed valid,
 active command. The ``seq_*`` and ``cfg_*`` inputs are registered together with ``in_valid``, so a
 command or setting present in the cycle of a valid input applies to that vector.
 
-``mucma_corr`` is different. It is read on the datapath clock edge itself, in the cycle after
-``in_valid``, because it is a register of tg_srcmon that moves on the same edges. Registering it
-with ``in_valid`` would make its delay depend on bubbles. A testbench that drives it directly
-presents the value meant for vector ``i`` in the cycle after that vector's ``in_valid`` and holds
-it until the cycle after the next one. Every pipeline stage below moves
-by exactly one step per valid vector, so the output sequence and every loop delay are counted in
-vectors and do not depend on where bubbles fall. ``out_valid`` is a register on the free-running
-clock and follows every valid input two cycles later.
+``mucma_corr`` is different. It is not registered with ``in_valid`` but read on the datapath
+clock edge itself, so the value used for vector ``i`` is the one present in the cycle after that
+vector's ``in_valid``. We do this because it is a register of tg_srcmon that moves on the same
+edges. Registered with ``in_valid``, it would pick up tg_srcmon's result for vector ``i - 1``
+after a bubble but the one for ``i - 2`` without a bubble. A testbench that drives
+``mucma_corr`` directly must change it only in the cycle after a valid input, as tg_srcmon does.
+If it is driven together with ``in_valid`` like a ``cfg_*`` input instead, vector ``i`` reads the
+value meant for ``i + 1`` when that vector follows without a bubble.
+
+Every pipeline stage below moves by exactly one step per valid vector, so the output sequence and
+every loop delay are counted in vectors and do not depend on where bubbles fall. ``out_valid`` is
+a register on the free-running clock and follows every valid input two cycles later.
 
 The description below numbers valid input vectors ``i = 0, 1, 2, ...`` from the last restart. A
 restart is a reset, a cycle with ``seq_taps_reset`` high, or a centering shift. Vector 0 is the
@@ -205,8 +209,9 @@ With ``seq_mucma_en`` high, the Y outputs' ``z`` is replaced by ``z' = clip_12(z
 respect to the Y filters, since ``c(d) = E{x[n] y*[n-d]}`` depends on the conjugate Y taps
 through ``y*[n-d]``. With tg_srcmon's scaling (``c = 16384`` for identical QPSK outputs),
 ``gamma_code = 64`` is the reference document's gamma of 0.5. The term for block ``u`` uses
-``mucma_corr`` and ``cfg_mucma_gamma`` as read with input vector ``u + 4``, and ``seq_mucma_en``
-with vector ``u + 11``.
+``cfg_mucma_gamma`` as presented with input vector ``u + 4``, ``mucma_corr`` as it stands in the
+cycle after that vector's ``in_valid`` (see the vector timing above), and ``seq_mucma_en`` as
+presented with vector ``u + 11``.
 
 Gradient pipeline
 ~~~~~~~~~~~~~~~~~

@@ -117,6 +117,8 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
     dut.seq_center_en = in.center_en;
     dut.seq_y_restart = in.y_restart;
     dut.seq_mucma_en = in.mucma_en;
+  };
+  auto drive_corr = [&]() {
     tgm::Bits corr(tgm::kLags * 32);
     for (int d = 0; d < tgm::kLags; ++d) {
       corr.set(32 * d, 16, static_cast<uint64_t>(in.mucma_corr[d].i) & 0xFFFF);
@@ -128,6 +130,7 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
   dut.in_valid = 0;
   dut.in_suspect = 0;
   drive_config();
+  drive_corr();
   bench.reset();
 
   tgm::MimoModel model(ns);
@@ -189,6 +192,7 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
     }
     dut.in_valid = fire;
     bench.tick();
+    if (fire) drive_corr();
 
     // Outputs two cycles after each valid vector
     auto it = expected.find(c);
