@@ -20,7 +20,8 @@ module tg_ram_1r1w #(
   localparam MACRO_A = 5;
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_W = (ROWS > 1) ? ADDR_W - MACRO_A : 1;
+  localparam DATA_PAD = COLS * MACRO_W - WIDTH;
 
   generate
     if (WIDTH * DEPTH <= 4096) begin : g_flops
@@ -39,25 +40,32 @@ module tg_ram_1r1w #(
       assign rd_data = rd_data_reg;
     end else begin : g_macros
       wire [COLS*MACRO_W-1:0] wr_data_wide;
-      wire [COLS*MACRO_W-1:0] rd_rows     [0:ROWS-1];
+      wire [COLS*MACRO_W-1:0] rd_rows      [0:ROWS-1];
       wire [       ROW_W-1:0] wr_row;
       wire [       ROW_W-1:0] rd_row;
       reg  [       ROW_W-1:0] rd_row_reg;
       wire [     MACRO_A-1:0] wr_word;
       wire [     MACRO_A-1:0] rd_word;
 
-      assign wr_data_wide = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wr_data};
-
-      wire [ADDR_W+MACRO_A-1:0] wr_addr_ext = {{MACRO_A{1'b0}}, wr_addr};
-      wire [ADDR_W+MACRO_A-1:0] rd_addr_ext = {{MACRO_A{1'b0}}, rd_addr};
-
-      assign wr_word = wr_addr_ext[MACRO_A-1:0];
-      assign rd_word = rd_addr_ext[MACRO_A-1:0];
+      if (DATA_PAD > 0) begin : g_data_pad
+        assign wr_data_wide = {{DATA_PAD{1'b0}}, wr_data};
+      end else begin : g_data_exact
+        assign wr_data_wide = wr_data;
+      end
 
       if (ROWS > 1) begin : g_rows
-        assign wr_row = wr_addr_ext[MACRO_A+ROW_W-1:MACRO_A];
-        assign rd_row = rd_addr_ext[MACRO_A+ROW_W-1:MACRO_A];
+        assign wr_word = wr_addr[MACRO_A-1:0];
+        assign rd_word = rd_addr[MACRO_A-1:0];
+        assign wr_row  = wr_addr[ADDR_W-1:MACRO_A];
+        assign rd_row  = rd_addr[ADDR_W-1:MACRO_A];
       end else begin : g_one_row
+        if (ADDR_W < MACRO_A) begin : g_addr_pad
+          assign wr_word = {{(MACRO_A - ADDR_W) {1'b0}}, wr_addr};
+          assign rd_word = {{(MACRO_A - ADDR_W) {1'b0}}, rd_addr};
+        end else begin : g_addr_exact
+          assign wr_word = wr_addr;
+          assign rd_word = rd_addr;
+        end
         assign wr_row = 1'b0;
         assign rd_row = 1'b0;
       end

@@ -19,7 +19,8 @@ module tg_ram_sp #(
   localparam MACRO_A = 8;
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_W = (ROWS > 1) ? ADDR_W - MACRO_A : 1;
+  localparam DATA_PAD = COLS * MACRO_W - WIDTH;
 
   generate
     if (WIDTH * DEPTH <= 4096) begin : g_flops
@@ -39,18 +40,26 @@ module tg_ram_sp #(
       assign rd_data = rd_data_reg;
     end else begin : g_macros
       wire [COLS*MACRO_W-1:0] wr_data_wide;
-      wire [COLS*MACRO_W-1:0] rd_rows     [0:ROWS-1];
+      wire [COLS*MACRO_W-1:0] rd_rows      [0:ROWS-1];
       wire [       ROW_W-1:0] row_sel;
       reg  [       ROW_W-1:0] row_sel_reg;
       wire [     MACRO_A-1:0] word;
-      wire [ADDR_W+MACRO_A-1:0] addr_ext = {{MACRO_A{1'b0}}, addr};
 
-      assign wr_data_wide = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wr_data};
-      assign word = addr_ext[MACRO_A-1:0];
+      if (DATA_PAD > 0) begin : g_data_pad
+        assign wr_data_wide = {{DATA_PAD{1'b0}}, wr_data};
+      end else begin : g_data_exact
+        assign wr_data_wide = wr_data;
+      end
 
       if (ROWS > 1) begin : g_rows
-        assign row_sel = addr_ext[MACRO_A+ROW_W-1:MACRO_A];
+        assign word    = addr[MACRO_A-1:0];
+        assign row_sel = addr[ADDR_W-1:MACRO_A];
       end else begin : g_one_row
+        if (ADDR_W < MACRO_A) begin : g_addr_pad
+          assign word = {{(MACRO_A - ADDR_W) {1'b0}}, addr};
+        end else begin : g_addr_exact
+          assign word = addr;
+        end
         assign row_sel = 1'b0;
       end
 
