@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test there."""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+
+
+def read_rows(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.rstrip("\n").split("\t") for line in handle if line.strip() and not line.startswith("#")]
+
+
+def run_one(row, timeout):
+    ident, unit, path, number, _kind, old_text, new_text, test = row
+    work = os.path.join(ROOT, "build", "mutants", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old_text:
+        return ident, "line gone"
+    lines[index] = lines[index].replace(old_text, new_text, 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+
+    build = subprocess.run(["make", "--no-print-directory", "-C", work, f"build-{test}", "NS=8"],
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return ident, "does not build"
+    try:
+        result = subprocess.run(["make", "--no-print-directory", "-C", work, test, "NS=8", "SEED=1"],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "survived (wall-clock time-out, no kill)"
+    return ident, "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    rows = read_rows(TABLE)
+    if args.units:
+        rows = [row for row in rows if row[1] in args.units.split()]
+    if not rows:
+        print("no mutants selected")
+        return 1
+    waived = {row[0]: row[1] for row in read_rows(WAIVERS)}
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+
+    killed = survived = 0
+    for ident, status in results:
+        if status == "killed":
+            killed += 1
+        elif ident in waived:
+            status += f" (waived: {waived[ident]})"
+        else:
+            survived += 1
+        print(f"{ident}  {status}")
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
