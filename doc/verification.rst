@@ -190,3 +190,108 @@ Limitations
   run with many timing slips in one direction can walk its equalizer off the taps.
 * 16QAM, the frequency-offset edge, the DGD collapse, source loss, slips and loss of signal have
   no top-level test yet.
+
+Formal proofs
+-------------
+
+Three properties are proven with SymbiYosys at small sizes, each in its own folder under
+``dv/formal/``, and ``make formal`` runs them all. A proof that ends undecided or runs past ten
+minutes fails like one that finds a counterexample. Each folder holds a formal wrapper that drives
+the module under proof from free inputs and states the environment's rules as assumptions, and
+the properties as immediate assertions. The same properties are written as concurrent assertions
+in the unit's bound checker, so every simulation checks them as well.
+
+============ ============================== ================= ======================= ======== ======
+Proof        Module and size                Engine            Depth                   Result   Time
+============ ============================== ================= ======================= ======== ======
+bank swap    tg_cdc_coef at NS = 8          smtbmc, yices     k-induction, depth 8    proven   1 s
+progress     tg_seq                         smtbmc, bitwuzla  k-induction, depth 4    proven   32 s
+conservation tg_tr_repack at NS = 8         smtbmc, bitwuzla  k-induction, depth 4    proven   30 s
+============ ============================== ================= ======================= ======== ======
+
+Times are wall-clock on the shared build machine, about a minute for the three. Because every proof closes by induction, each
+result holds for all time and not only for the depth given.
+
+Bank swap
+~~~~~~~~~
+
+We prove the swap on the coefficient store alone. Its wrapper models the block sequencer of
+tg_cdc, in which a block reads for four consecutive cycles and the next block starts no earlier
+than after the fourth. Gaps between blocks, coefficient addresses, data, swap requests and both
+resets are free. The one rule taken from the register block is that no coefficient write arrives
+while a swap is pending. Both polarizations multiply by the same store output, so a bank that is
+proven for the store holds for both of them on the same block.
+
+============================ ===============================================================
+Property                     Statement
+============================ ===============================================================
+a_one_bank_per_block         cycles 1 to 3 of a block read the bank that cycle 0 took
+a_boundary_takes_swap        a block takes the active bank, or the other one if a swap is pending
+a_bank_moves_at_boundary     the active bank changes only at a boundary with a swap pending
+a_pending_clears_at_boundary a pending swap clears only at a boundary
+a_request_sets_pending       a request is pending from the next cycle
+a_write_misses_active        a write goes to the bank that is not active
+a_write_misses_block         a write never goes to the bank of a block in flight
+a_active_entry_stable        an arbitrary entry of the active bank keeps its value while the
+                             bank stays active
+============================ ===============================================================
+
+A block cut by the register reset is not followed, because the datapath drops it. The last
+property is proven only, because the parity tests flip stored bits of the active bank on purpose.
+
+Sequencer progress
+~~~~~~~~~~~~~~~~~~
+
+The lock inputs are free, the configuration is free and held after reset, and the proof covers
+every timeout value and every fallback limit L from 0 to 15. The earlier properties still hold:
+the state code is legal, no state other than IDLE and TRACK outlasts its timeout (at most
+64 max(T, 1) cycles for a timeout field T), and no fallback counter passes its limit (L + 1 for
+the source row). We add a progress bound. The number of states entered between two visits to
+TRACK, COLD or IDLE is at most 45 L + 17 (a_progress_hops), so TRACK or COLD is reached within
+(45 L + 18) times the longest state timeout, with IDLE left for COLD in the next enabled cycle.
+
+The bound comes from a measure that every state change lowers (a_progress_measure). Each state
+has a rank along the acquisition order, from 1 for SETTLE and LOS_HOLD up to 8 for HUNT and
+REHUNT. Every move that is not a fallback goes to a higher rank, and every fallback spends one
+use of its row. With 9 per remaining use plus 9 minus the rank, a fallback lowers the measure by
+at least one even though it lowers the rank, and the measure starts from 45 L + 18.
+
+Re-packer conservation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The proof runs on tg_tr_repack at NS = 8 (four pairs per vector, a depth of 18 pairs). Each
+written pair carries its write sequence number modulo 256 in place of data, and the slots beyond
+the write count are free. The re-packer moves pairs without looking at them, so a pair lost,
+repeated or moved out of order shows up on these words just as it would on samples. Writes bring
+3 to 5 pairs, none arrives during a clear, and the rate stays within the supported range. We
+state that range as a bound on the surplus: in any window of cycles, the pairs written exceed
+4 per cycle by at most 2. At +200 ppm with one idle cycle in 1,024 the surplus is at most
+0.82 pairs plus one pair of NCO rounding.
+
+================= ====================================================================
+Property          Statement
+================= ====================================================================
+a_in_order        an emitted vector holds the next four sequence numbers
+a_held_in_order   the held pairs are the next sequence numbers to be taken, oldest first
+a_count           the fill equals the pairs written less the pairs taken
+a_emitted         every read is emitted in the next cycle
+a_fill_bound      the fill stays at or below 9, which is 2 NSYM + ceil(0.2046 NSYM)
+a_fill_rate       the fill stays at or below 2 NSYM - 1 plus the current surplus
+a_read_rule       a read happens exactly when the fill is at least NSYM
+a_no_overflow     no pair is dropped
+================= ====================================================================
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The checkers of tg_cdc, tg_seq and tg_tr carry these properties for simulation. The tg_cdc
+checker already held the bank rules, and a_write_misses_block is added. The tg_seq checker adds
+a_progress_proven, the bound of 45 L + 17 states. The tg_tr checker adds a_fill_bound at
+2 NSYM + ceil(0.2046 NSYM), which is 142 at NS = 128 and is switched off with the rest of the
+overflow checks by ``+tr_overflow_expected``, and a_read_rule. Order through the re-packer is
+checked in simulation by the unit testbench, which compares every pair against the model. The
+measure of the sequencer proof reads internal counters and stays in the proof.
+
+The unit testbenches of tg_cdc, tg_frm, tg_demap, tg_csr, tg_seq and tg_tr also build and run
+under the team's simulator with the same options and with every bound checker, by
+``make poppy-test`` (see tools/).

@@ -102,6 +102,12 @@ module tg_cdc_checker #(
   a_spec_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) spec_valid |=> !spec_valid);
 
+  // proven on the coefficient store
+  // Stability of an active entry is proven only, because the parity tests flip stored bits.
+  a_write_misses_block :
+  assert property (@(posedge clk) disable iff (!csr_rst_n)
+      coef_wr_en && read_valid |-> active_bank == read_bank);
+
   c_swap_taken :
   cover property (@(posedge clk) disable iff (!csr_rst_n) boundary && swap_pending);
 

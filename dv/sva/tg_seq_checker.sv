@@ -83,6 +83,11 @@ module tg_seq_checker (
   a_progress_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) hops_reg <= hop_bound);
 
+  // proven bound of 45 L + 17 states between anchors, fallback counters included
+  a_progress_proven :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hops_reg <= HOP_W'(45 * cfg_fallback_limit + 17));
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) state < `TG_SEQ_STATES);
 

@@ -76,6 +76,15 @@ module tg_tr_checker #(
   a_clear_quiet :
   assert property (@(posedge clk) clear |=> !out_valid);
 
+  // proven on the re-packer at NS = 8, with the rate held within the supported range
+  localparam FILL_BOUND = 2 * NSYM + (2046 * NSYM + 9999) / 10000;
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (clear || overflow_expected) fill <= FILL_BOUND);
+
+  a_read_rule :
+  assert property (@(posedge clk) disable iff (clear) read == (fill >= NSYM));
+
 endmodule
 
 bind tg_tr tg_tr_checker #(
