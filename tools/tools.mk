@@ -3,7 +3,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 ELAB_NS := 8 128
-ELAB_BOXES := --blackbox tg_clock_gate --blackbox fakeregfile_32x46 --blackbox fakeram7_256x32
+ELAB_BOXES := --ours syn/asap7_cells.v --empty-blackboxes --blackbox fakeregfile_32x46 --blackbox fakeram7_256x32
 
 .PHONY: elab
 
@@ -38,3 +38,5 @@ synth:
 		--same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
 		-G NS=$(SYNTH_NS) -f $(RTL_F) -o $(SYNTH_DIR)/tg_top.v 2>&1 | tee $(SYNTH_DIR)/synth.log
 	grep -q "FLOW-040" $(SYNTH_DIR)/synth.log
+include tools/pnr.mk
+include tools/poppy.mk
