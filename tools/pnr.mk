@@ -1,0 +1,95 @@
+# Commands of the team's synthesis, layout and equivalence tools, one unit at a time
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+DESIGN ?= tg_seq
+IMPL_THREADS ?= 4
+IMPL := $(BUILD)/impl
+UNIT_DIR = $(IMPL)/$(DESIGN)_ns$(NS)
+UNIT_NS = $(if $(shell grep -ls 'parameter NS' rtl/*/$(DESIGN).v),$(NS))
+UNIT_TOPS := $(addprefix tg_,$(UNITS))
+
+.PHONY: synth-unit synth-units pnr pnr-flow pnr-report eqcheck-unit
+
+# Unit synthesis at the slow corner
+synth-unit:
+	rm -rf $(UNIT_DIR)/synth
+	mkdir -p $(UNIT_DIR)/synth
+	$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
+		syn/constraints.sdc $(RTL_F) $(SYNTH_LIBS) > $(UNIT_DIR)/synth/synth.log 2>&1 \
+		|| (tail -20 $(UNIT_DIR)/synth/synth.log; exit 1)
+	grep "FLOW-040\|FLOW-042\|FLOW-046" $(UNIT_DIR)/synth/synth.log
+
+# Every unit in turn, going on past a unit that fails
+synth-units:
+	@mkdir -p $(IMPL)
+	@for top in $(UNIT_TOPS); do \
+		echo "== $$top NS=$(NS)"; \
+		$(MAKE) --no-print-directory synth-unit DESIGN=$$top NS=$(NS) || echo "$$top: synthesis failed"; \
+	done
+
+# Layout under the stock flow with the router as its OpenROAD, from the unit's own netlist.
+# The flow's synthesis step then only copies that netlist, but it still starts Yosys to do so.
+FLOW_DIR = $(abspath $(UNIT_DIR))/flow
+FLOW_RESULTS = $(FLOW_DIR)/results/asap7/$(DESIGN)_ns$(NS)/base
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN=$(DESIGN) NS=$(NS) \
+	WORK_HOME=$(FLOW_DIR) NUM_CORES=$(IMPL_THREADS) \
+	OPENROAD_EXE=$(shell command -v $(LAYPNR)) YOSYS_EXE=$(shell command -v yosys) \
+	SYNTH_NETLIST_FILES=$(abspath $(UNIT_DIR)/synth/$(DESIGN).v)
+
+pnr: synth-unit
+	$(MAKE) --no-print-directory pnr-flow pnr-report eqcheck-unit DESIGN=$(DESIGN) NS=$(NS)
+
+pnr-flow:
+	rm -rf $(FLOW_DIR)
+	mkdir -p $(FLOW_DIR)
+	cd $(FLOW_DIR) && /usr/bin/time -f "flow wall %e s, peak %M KB" $(MAKE) $(FLOW_ARGS) > flow.log 2>&1 \
+		|| (tail -30 flow.log; exit 1)
+	tail -1 $(FLOW_DIR)/flow.log
+
+# Open nets, router violations, and setup and hold at both corners
+pnr-report:
+	cd $(FLOW_DIR) && $(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
+		RUN_LOG_NAME_STEM=corners > corners.log 2>&1 || (tail -30 corners.log; exit 1)
+	grep "^signal nets\|^corner" $(FLOW_DIR)/corners.log
+	grep -h "Total number of violations\|DRT-0199" $(FLOW_DIR)/logs/asap7/$(DESIGN)_ns$(NS)/base/5_2_route.log | tail -1
+	echo "violations in the router's report: $$(grep -c 'violation type' $(FLOW_DIR)/reports/asap7/$(DESIGN)_ns$(NS)/base/5_route_drc.rpt)"
+
+# Equivalence of the routed netlist to the RTL. The checker refuses inputs in its own folder,
+# so they sit one folder below it.
+EQ_DIR = $(UNIT_DIR)/eqcheck
+EQ_WALL ?= 1800
+empty :=
+space := $(empty) $(empty)
+comma := ,
+EQ_GOLDEN_X = $(if $(shell grep -sE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found),dont_care,free)
+EQ_LIB_LIST = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
+
+eqcheck-unit:
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	test -f $(UNIT_DIR)/synth/ref.v || $(GATESYN) ref --top $(DESIGN) $(addprefix --lib ,$(SYNTH_LIBS)) \
+		$(if $(UNIT_NS),-G NS=$(NS)) -f $(RTL_F) -o $(UNIT_DIR)/synth/ref.v \
+		--findings $(UNIT_DIR)/synth/ref.found > $(EQ_DIR)/ref.log 2>&1
+	cp $(UNIT_DIR)/synth/ref.v $(UNIT_DIR)/synth/ref.v.boxes $(EQ_DIR)/in/
+	cp $(FLOW_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(UNIT_DIR)/synth/stages $(EQ_DIR)/in/stages
+	printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/ref.v', 'in/ref.v.boxes']" \
+		"  - ['in/net.v', 'in/ref.v.boxes']" \
+		"verilog_design1_top: '$(DESIGN)'" \
+		"verilog_design2_top: '$(DESIGN)'" \
+		"liberty_files: [$(EQ_LIB_LIST)]" \
+		"mode: replace" \
+		"golden_x: $(EQ_GOLDEN_X)" \
+		"coarse_cells: true" \
+		"clock: ['clk']" \
+		"hints: ['in/stages']" \
+		"ignored_cells: ['TAPCELL_ASAP7_75t_R', 'FILLER_ASAP7_75t_R', 'FILLERxp5_ASAP7_75t_R', 'DECAPx1_ASAP7_75t_R', 'DECAPx2_ASAP7_75t_R', 'DECAPx4_ASAP7_75t_R', 'DECAPx6_ASAP7_75t_R', 'DECAPx10_ASAP7_75t_R']" \
+		"threads: $(IMPL_THREADS)" \
+		"budget_wall_s: $(EQ_WALL)" \
+		"report_json: report.json" \
+		"log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && /usr/bin/time -f "eqcheck wall %e s" $(EQCHECK) --config job.yaml > run.log 2>&1; \
+		status=$$?; tail -5 run.log; echo "eqcheck exit $$status"; exit $$status
