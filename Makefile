@@ -49,6 +49,7 @@ mutants:
 # An optional dv/units/<unit>/gen.py writes stimulus and references into the build folder first.
 define unit_rule
 $(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/units/$(1)/*.cpp dv/units/$(1)/*.h dv/model/*.h dv/model/*.cpp dv/tb/*.h)
+	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS) $$(if $$(filter seq,$(1)),,-GNS=$$(NS)) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
 		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \
 		$$(wildcard dv/units/$(1)/*.sv) dv/units/$(1)/tb.cpp $$(wildcard dv/model/*.cpp) > $$(@D).log 2>&1 \
@@ -65,6 +66,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 # Model checks: dv/mcheck/<unit>.cpp runs tg_<unit> beside its bit-true model from dv/model/
 define mcheck_rule
 $(BUILD)/mcheck_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/mcheck/$(1).cpp dv/mcheck/*.h dv/model/*.h dv/model/*.cpp)
+	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS) -GNS=$$(NS) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
 		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \
 		dv/mcheck/$(1).cpp $$(wildcard dv/model/*.cpp) > $$(@D).log 2>&1 \
