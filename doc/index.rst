@@ -24,4 +24,5 @@ external FEC over AXI4-Stream. Software controls it over APB4 and sees one inter
    units/tg_seq
    units/tg_csr
    verification
+   implementation
    design_review
