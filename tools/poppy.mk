@@ -3,9 +3,9 @@
 POPPY_UNITS ?= cdc frm demap csr seq tr
 POPPY_DIR := $(BUILD)/formal/poppy_ns$(NS)
 
-.PHONY: poppy-test
+.PHONY: alt-sim-test
 
-poppy-test:
+alt-sim-test:
 	@mkdir -p $(POPPY_DIR); failed=""; \
 	for unit in $(POPPY_UNITS); do \
 		dir=$(POPPY_DIR)/unit_$$unit; \
@@ -27,4 +27,4 @@ poppy-test:
 			echo "poppy $$unit: FAIL (run, see $$dir.run.log)"; failed="$$failed $$unit"; \
 		fi; \
 	done; \
-	[ -z "$$failed" ] || { echo "poppy-test failed:$$failed"; exit 1; }
+	[ -z "$$failed" ] || { echo "alt-sim-test failed:$$failed"; exit 1; }
