@@ -110,10 +110,11 @@ Assertion              Rule
 a_reset_*              from the second cycle of ``rst_n`` low, tvalid, irq and pready are low
 a_axis_*               a beat presented with tready low stays, with every field unchanged
 a_flag_lock_down       a new beat is flagged if ``lock_down`` was high in any cycle since the last
-                       beat was first presented (the tuser rule of tg_demap)
+                       beat was first presented in which tg_demap was in RUN or held a beat (the
+                       tuser rule of tg_demap)
 a_flag_out_enable      the same for ``out_enable`` low
-a_apb_*                master phases and stable address and data, zero wait states, prdata 0 on
-                       writes and refused transfers
+a_apb_*                master phases and stable address and data, zero wait states (one for a
+                       transfer set up during reset), prdata 0 on writes and refused transfers
 ====================== ================================================================================
 
 Cover points: a stalled beat, a closing beat (tlast with tuser), a clean tlast, a lock drop
@@ -143,6 +144,10 @@ backpressure_out    20 dB, tready low 24 of every 256    drops counted and flagg
                     cycles after lock                    closed with tlast and tuser
 =================== ==================================== ===============================================
 
+Checking ends with the stimulus, because ``s_adc_valid`` then stays low against the ADC contract
+and the locks drop. The backpressure tests read ``CNT_DROP`` and ``STICKY`` right at the end of
+the stimulus.
+
 The BER margin of the operating tests is the BER of a Q-factor 0.5 dB below the model's (from its
 BER), plus three standard deviations and three errors, over the bits the design delivered
 unflagged. At NS = 8 the overlap of tg_cdc is only 16 samples, which covers about 700 ps/nm with
@@ -150,8 +155,11 @@ this pulse, so the operating tests use 200 ps/nm there. At NS = 128 they use 10,
 
 The resets test locks, waits 2,000 cycles and then takes three steps, each followed by a new lock:
 
-#. ``rst_n`` low for 4 cycles in mid-traffic, released with an APB read of ``ID`` whose access
-   phase is the first cycle after reset and a valid ADC vector on that cycle. ``CTRL`` must read 0.
+#. ``rst_n`` low for 4 cycles in mid-traffic, released with an APB read of ``ID`` whose setup
+   phase falls in reset and which must take exactly one wait state, then low for 4 cycles again
+   and released with a read of ``ID`` whose setup phase is the first cycle after reset and which
+   must take none. A valid ADC vector arrives in the first cycle after each release. ``CTRL`` must
+   read 0.
 #. ``SOFT_RST`` set for 64 cycles in mid-traffic and cleared, then ``CTRL`` and ``MODE`` read back
    unchanged in the next access, with a valid ADC vector as the reset ends.
 #. ``SOFT_RST`` set while a beat is presented with tready low. The beat must stay unchanged for
@@ -294,4 +302,4 @@ measure of the sequencer proof reads internal counters and stays in the proof.
 
 The unit testbenches of tg_cdc, tg_frm, tg_demap, tg_csr, tg_seq and tg_tr also build and run
 under the team's simulator with the same options and with every bound checker, by
-``make poppy-test`` (see tools/).
+``make alt-sim-test`` (see tools/).

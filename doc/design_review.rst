@@ -1,0 +1,146 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who had only the
+requirements and the plan, and a second time later by reading the plan against the requirements.
+Each finding below is a concrete failing case worked through the plan. The table gives its
+severity, the fix now in the design (or the reason for none) and the test or run that covers it.
+Where no test covers a case yet, the table says so.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At +200 ppm each valid vector brings 64.013 symbol pairs. A re-packer frozen with the rest
+       of tg_tr cannot emit on the ADC's idle cycle, gains about 13 pairs per 1,024 cycles and
+       overflows after a few thousand cycles.
+     - high
+     - The re-packer's read side runs every cycle and drains on the idle cycle. The fill bound is
+       stated in the tg_tr specification.
+     - tg_tr testbench ``ppm`` (22,000 cycles at +200 and -200 ppm with the idle cycle, exact conservation, no overflow); formal proof ``formal-tr`` (order, no loss, fill bound)
+   * - R2
+     - Half-symbol DGD at 45 degrees cancels the summed Gardner S-curve in any polarization basis,
+       so timing loss, holdover timeout and cold acquisition repeat and no beat ever leaves.
+     - high
+     - Once tg_mimo is locked its tap-centroid offset is added to the timing error, which holds
+       tracking through the collapse. For a cold start, see S2.
+     - tg_tr testbench ``centroid_term`` (the centroid moves the sampling point). The collapse sweep while tracking is not covered yet
+   * - R3
+     - A Y restart that reconverges onto the X source, or a coarse estimate with a repeated bias,
+       succeeds locally and repeats forever with no timeout firing.
+     - high
+     - Each fallback row counts its consecutive uses and escalates after a programmable limit.
+     - tg_seq testbench ``source`` and ``carrier`` (escalation of each fallback row); formal proof ``formal-seq``
+   * - R4
+     - A tap-centering shift of one symbol under frame lock at the lane wrap puts two block ends
+       in one vector or none, so a block is lost or repeated.
+     - high
+     - Taps are shifted only during equalizer acquisition. In tracking the centroid steers tg_tr
+       and the re-packer absorbs the symbol count.
+     - tg_mimo testbench ``centering`` (no shift while centering is disabled) and the tg_mimo checker; tg_frm checker (63 data blocks between headers). The drifting-delay top-level test is not covered yet
+   * - R5
+     - The two equalizer outputs keep their own constant phases. A joint fourth-power estimate
+       splits the difference (30 degrees apart gives 15 degrees of error each) or cancels at 45.
+     - high
+     - tg_cpr estimates each polarization separately.
+     - tg_cpr testbench (45 degrees between the polarizations, both derotated). The top-level test at 45 degrees is not covered yet
+   * - R6
+     - A soft reset while a beat is presented with tready low drops tvalid without a handshake,
+       and an output FIFO overflow drops beats in the middle of a superframe.
+     - high
+     - A presented beat is held until accepted. A superframe cut short is closed by a beat with
+       tlast and suspect from a reserved FIFO entry.
+     - tg_demap testbench ``soft_reset_tready_low``, ``overflow_long_stall`` and ``out_enable_cut`` with the AXI4-Stream checker; top-level tests ``resets`` and ``backpressure_out``
+   * - R7
+     - The block sends 0.984 beats per cycle, so an 8-beat FIFO drops beats under any tready duty
+       below 98.4%.
+     - medium
+     - The interface specification states the FEC's tready contract and the FIFO holds at least
+       12 beats (see S3 for the window form of the contract).
+     - tg_demap testbench ``contract_8_1_8``, ``contract_bursts``, ``contract_random`` and ``overflow_duty``; top-level tests ``backpressure_in`` and ``backpressure_out``
+   * - R8
+     - A cubic point at m+mu needs x[m-1] to x[m+2], so the last symbols of a vector need samples
+       that have not arrived.
+     - medium
+     - The NCO lays symbols out in a window that ends a few samples before the newest sample.
+     - tg_tr testbench ``interpolation`` (every fractional position and both vector edges)
+   * - R9
+     - The block before a header has no closing pilot, so a quarter-turn step in its data leaves
+       up to 43 symbols in the wrong quadrant with no suspect flag.
+     - medium
+     - The header's first symbol closes that block.
+     - tg_frm testbench (quarter-turn steps in an ordinary block, in the last block before a header and in the header)
+   * - R10
+     - tg_srcmon outside the freeze makes the MUCMA loop delay depend on where bubbles fall.
+     - medium
+     - tg_srcmon advances on tg_mimo's input valid and reads tg_mimo's output registers.
+     - tg_mimo testbench ``bubble_independent`` (MUCMA on); model check ``mcheck-mimo``
+   * - R11
+     - The 256-sample overlap assumed zero roll-off. With a roll-off of 0.1 the overlap needed is
+       260 samples at 5 GHz.
+     - medium
+     - The pulse is fixed at a roll-off of 0.1. The full band is covered up to 4.6 GHz of offset
+       and beyond that only the outer roll-off edge wraps. A smaller roll-off would weaken the
+       Gardner detector.
+     - Not covered yet: the accuracy tests at +-5 GHz need the full size (NS = 128)
+   * - R12
+     - Full-size acceptance runs total about 4.5 million cycles, beyond a 30-minute CI.
+     - high
+     - The simulation rate is measured. CI runs a fixed subset of each acceptance set and the
+       full sets run before a release.
+     - Not covered yet: the simulation rate at NS = 128 has not been measured, because the full-size build did not finish
+   * - R13
+     - A coefficient write accepted on the swap's block boundary lands in the bank that just
+       became active.
+     - medium
+     - Coefficient writes return PSLVERR while a swap is pending.
+     - tg_csr testbench ``coef`` (writes refused while a swap is pending); formal proof ``formal-cdc``
+   * - S1
+     - A one-symbol DGD along the X/Y axes leaves both centre taps at tap 7, so Y leaves the
+       equalizer one symbol after X. One lane offset for both polarizations either never locks
+       or takes every Y pilot from the wrong place.
+     - high
+     - tg_frm hunts the header on each polarization separately, with its own lane rotator and
+       whole-vector delay, and passes both pilot lanes to tg_foe.
+     - tg_frm testbench (X and Y one symbol apart, in either order and across the lane wrap)
+   * - S2
+     - After a loss of signal at half-symbol DGD the warm restart starts with timing acquisition,
+       where the summed S-curve is zero, and every cold attempt times out the same way.
+     - high
+     - After a timing timeout the sequencer retries with the Gardner detector on one projection
+       at a time (X, X+Y, X+jY). At least one keeps 58% of the S-curve.
+     - tg_tr testbench ``modes`` (each projection locks) and tg_seq testbench ``timing`` (the select steps after a timeout). The top-level loss of signal at half-symbol DGD is not covered yet
+   * - S3
+     - A FEC that keeps "63 of any 64 cycles, gaps of at most 8" can hold tready low 8, high 1,
+       low 8, which needs 16 FIFO entries, and a 12-beat FIFO overflows.
+     - high
+     - The contract is stated over a window: tready is low for at most 8 cycles in any 512
+       consecutive cycles, which the FIFO covers.
+     - tg_demap testbench ``contract_8_1_8`` (low 8, high 1, low 8 with no loss)
+   * - S4
+     - Registers on a clock gated by valid never see a synchronous reset or a one-cycle sequencer
+       command that falls on a bubble, and leave reset with stale vectors.
+     - high
+     - The gate enable includes the reset and every active sequencer command, and commands are
+       held levels.
+     - unit testbenches ``reset_mid_traffic`` of tg_tr and tg_mimo, tg_cpr ``restart``; top-level test ``resets``
+   * - S5
+     - tuser can change while a beat stalls, if the suspect flag is the OR of in-band flags and
+       the current lock state.
+     - medium
+     - tuser is fixed when the beat is first presented, and a lock lost during the stall flags
+       every later beat.
+     - tg_demap testbench ``lock_down_stall`` and the AXI4-Stream checker (payload and sideband stable while stalled)
+   * - S6
+     - Laser drift followed correctly by the fine loop exceeds the disagreement bound measured
+       against the coarse value from acquisition, and interrupts a healthy link.
+     - medium
+     - The coarse estimator keeps running in tracking, and a disagreement is its current estimate
+       against the total NCO frequency.
+     - tg_foe testbench ``disagree`` (raised for a coarse step, never during a drift that the fine loop follows)
