@@ -698,7 +698,7 @@ are stored and read back all the same.
      -
      - 12:8
      - ``tr_cfg_ki_shift``
-     - 14
+     - 3 + floor(log2(NS/8)/2) (3 at NS = 8, 5 at NS = 128)
    * -
      -
      - 23:16
@@ -708,12 +708,12 @@ are stored and read back all the same.
      - ``TR_LOCK``
      - 15:0
      - ``tr_cfg_lock_on``
-     - 0x0800
+     - 0x1000
    * -
      -
      - 31:16
      - ``tr_cfg_lock_off``
-     - 0x0400
+     - 0x0800
    * - 0x130
      - ``MIMO_STEP``
      - 4:0
@@ -758,7 +758,7 @@ are stored and read back all the same.
      -
      - 31:16
      - ``mimo_cfg_lock_thresh``
-     - 0x0400
+     - 0x0C00
    * - 0x150
      - ``SRC_CFG``
      - 3:0
@@ -783,7 +783,7 @@ are stored and read back all the same.
      - ``FOE_CFG``
      - 3:0
      - ``foe_cfg_coarse_avg_log2``
-     - 4
+     - 6
    * -
      -
      - 12:8

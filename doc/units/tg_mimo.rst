@@ -282,7 +282,10 @@ vector.
 
 For QPSK, ``m`` is about 4096 times the mean of ``(2 - |y|^2)^2`` in normalized units. On the
 testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed and settles near
-400, and the testbench uses a threshold of 1000.
+400, and the testbench uses a threshold of 1000. At NS = 8 a block has a single gradient lane per
+polarization, so ``M`` of a converged equalizer at 20 dB wanders between about 450 and 1000 in the
+top-level runs. The register default of 3072 (released at 3840) leaves room for that swing and for
+the higher floor at 12 dB, and it stays below the 5000 or more of unconverged taps.
 
 Implementation
 --------------

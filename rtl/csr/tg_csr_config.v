@@ -87,6 +87,10 @@ module tg_csr_config #(
   localparam [31:0] SPEC_RESET = ((3 * NS / 2) << 16) | (NS / 2);
   localparam [31:0] HUNT_RESET = (NSYM - 1) - (NSYM - 1) / 8;
 
+  // Timing loop integrator gain, 3 at NS = 8 and one step weaker per factor of 4 in NS
+  localparam [31:0] KI_RESET = 3 + $clog2(NS / 8) / 2;
+  localparam [31:0] TR_LOOP_RESET = 32'h0010_0006 | (KI_RESET << 8);
+
   function [15:0] shadow_addr;
     input integer index;
     begin
@@ -168,16 +172,16 @@ module tg_csr_config #(
         SH_ING_CFG:      shadow_reset = 32'h0000_041A;
         SH_ING_LOS:      shadow_reset = 32'h0010_1000;
         SH_CD_SPEC:      shadow_reset = SPEC_RESET;
-        SH_TR_LOOP:      shadow_reset = 32'h0010_0E06;
-        SH_TR_LOCK:      shadow_reset = 32'h0400_0800;
+        SH_TR_LOOP:      shadow_reset = TR_LOOP_RESET;
+        SH_TR_LOCK:      shadow_reset = 32'h0800_1000;
         SH_MIMO_STEP:    shadow_reset = 32'h000C_020C;
         SH_MIMO_CMA:     shadow_reset = 32'h0000_8000;
         SH_MIMO_RDE01:   shadow_reset = 32'h8008_199B;
         SH_MIMO_RDE2:    shadow_reset = 32'h0000_E674;
-        SH_MIMO_CTRL:    shadow_reset = 32'h0400_4018;
+        SH_MIMO_CTRL:    shadow_reset = 32'h0C00_4018;
         SH_SRC_CFG:      shadow_reset = 32'h0004_8008;
         SH_FOE_KAPPA:    shadow_reset = 32'h0000_417B;
-        SH_FOE_CFG:      shadow_reset = 32'h0000_0804;
+        SH_FOE_CFG:      shadow_reset = 32'h0000_0806;
         SH_FOE_DISAGREE: shadow_reset = 32'h0000_1000;
         SH_CPR_CFG:      shadow_reset = 32'h34B3_0008;
         SH_FRM_CFG:      shadow_reset = 32'h0000_4300 | HUNT_RESET;

@@ -212,6 +212,8 @@ std::vector<Register> register_table() {
   uint32_t nsym = ns / 2;
   uint32_t hunt = (nsym - 1) - (nsym - 1) / 8;
   uint32_t spec = ((3 * ns / 2) << 16) | (ns / 2);
+  uint32_t ki = 3;
+  for (int ratio = ns / 8; ratio >= 4; ratio /= 4) ki++;
   uint32_t spec_mask = (cidx_mask() << 16) | cidx_mask();
   return {
       {TG_ID, "ID", 'R', 0x54470100u | static_cast<uint32_t>(ns), 0},
@@ -237,16 +239,16 @@ std::vector<Register> register_table() {
       {TG_ING_LOS, "ING_LOS", 'W', 0x00101000, 0x001FFFFF},
       {TG_CD_SPEC, "CD_SPEC", 'W', spec, spec_mask},
       {TG_CD_SWAP, "CD_SWAP", 'P', 0, 0},
-      {TG_TR_LOOP, "TR_LOOP", 'W', 0x00100E06, 0x00FF1F1F},
-      {TG_TR_LOCK, "TR_LOCK", 'W', 0x04000800, 0xFFFFFFFF},
+      {TG_TR_LOOP, "TR_LOOP", 'W', 0x00100006u | (ki << 8), 0x00FF1F1F},
+      {TG_TR_LOCK, "TR_LOCK", 'W', 0x08001000, 0xFFFFFFFF},
       {TG_MIMO_STEP, "MIMO_STEP", 'W', 0x000C020C, 0x001F1F1F},
       {TG_MIMO_CMA, "MIMO_CMA", 'W', 0x8000, 0xFFFF},
       {TG_MIMO_RDE01, "MIMO_RDE01", 'W', 0x8008199B, 0xFFFFFFFF},
       {TG_MIMO_RDE2, "MIMO_RDE2", 'W', 0xE674, 0xFFFF},
-      {TG_MIMO_CTRL, "MIMO_CTRL", 'W', 0x04004018, 0xFFFFFFFF},
+      {TG_MIMO_CTRL, "MIMO_CTRL", 'W', 0x0C004018, 0xFFFFFFFF},
       {TG_SRC_CFG, "SRC_CFG", 'W', 0x00048008, 0x000FFF0F},
       {TG_FOE_KAPPA, "FOE_KAPPA", 'W', 16763, 0xFFFF},
-      {TG_FOE_CFG, "FOE_CFG", 'W', 0x0804, 0x1F0F},
+      {TG_FOE_CFG, "FOE_CFG", 'W', 0x0806, 0x1F0F},
       {TG_FOE_DISAGREE, "FOE_DISAGREE", 'W', 4096, 0xFFFF},
       {TG_CPR_CFG, "CPR_CFG", 'W', 0x34B30008, 0xFFFF000F},
       {TG_FRM_CFG, "FRM_CFG", 'W', 0x4300 | hunt, 0xFFFF},
@@ -866,7 +868,7 @@ void test_reset_access() {
   dut->s_apb_penable = 0;
   dut->eval();
   check(rd(TG_IRQ_EN) == 0xFFFF, "straddling write lost: 0x%x", rd(TG_IRQ_EN));
-  check(rd(TG_TR_LOCK) == 0x04000800, "reset value not restored");
+  check(rd(TG_TR_LOCK) == 0x08001000, "reset value not restored");
 
   // A write and a read whose setup phases are the first cycles after the reset
   wr(TG_MIMO_CMA, 0x1111);
