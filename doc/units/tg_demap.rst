@@ -199,8 +199,12 @@ Suspect flag
 ``tuser`` is fixed when a beat is first presented. It is the OR of the beat's in-band flag (the
 block's ``in_suspect``, or 1 for a closing beat) and of ``lock_down`` in any cycle from the cycle
 after the previous read was issued up to and including the cycle in which this beat's read is
-issued (the cycle before it is first presented). A lock that drops while a beat stalls therefore
-cannot change that beat but marks the next one, and every later one while it stays down.
+issued (the cycle before it is first presented). Only cycles in which the write side is in RUN
+or the FIFO holds a beat count, at the state and fill before that cycle's edge, and ``soft_rst``
+clears what was seen. A lock that drops while a beat stalls therefore cannot change that beat
+but marks the next one, and every later one while it stays down. The locks that were down before
+a superframe started are not charged to its first beat, because its header needed
+``out_enable`` high and its blocks carry their own in-band flags.
 
 Resets
 ------

@@ -208,10 +208,16 @@ DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
     sum_p_ = sum_e_ = sum_y_ = sum_v_ = sum_v2_ = 0;
     monitor_events_.clear();
     reopen_close_ = !last_port_tlast_;
+    lock_seen_ = false;
     if (port_valid_ && in.tready) port_valid_ = false;
   } else {
-    // Read side, on the FIFO as it stands before this edge
-    lock_seen_ = lock_seen_ || in.lock_down;
+    // Read side, on the FIFO as it stands before this edge. A lock_down counts only while the
+    // write side is in RUN or a beat waits.
+    if (state_ == State::run || !fifo_.empty()) {
+      lock_seen_ = lock_seen_ || in.lock_down;
+    } else {
+      lock_seen_ = false;
+    }
     bool accept = port_valid_ && in.tready;
     bool read = !fifo_.empty() && (!port_valid_ || in.tready);
     Entry head;

@@ -241,6 +241,7 @@ module tg_demap #(
   wire [ENTRY_W-1:0] entry = any_close ? {cfg_mode, 1'b1, 1'b1, {TDATA_W{1'b0}}} :
       {mode_pipe_reg[2], suspect_pipe_reg[2], block_last, llr_beat};
 
+  wire write_run = state_reg == STATE_RUN;
   wire port_valid;
   wire [ENTRY_W-1:0] port_data;
   wire port_suspect;
@@ -253,6 +254,7 @@ module tg_demap #(
       .rst_n       (rst_n),
       .soft_rst    (soft_rst),
       .lock_down   (lock_down),
+      .write_run   (write_run),
       .wr_en       (fifo_write),
       .wr_data     (entry),
       .used        (used),

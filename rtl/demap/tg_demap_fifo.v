@@ -3,7 +3,8 @@
 // Output FIFO for the FEC stream. The beat on the port is the RAM's registered read data, so
 // it stays stable until the FEC takes it, and a read is issued whenever the port is free or
 // being emptied. tuser is fixed at the read: the stored in-band flag OR any lock_down seen since
-// the previous read. The soft reset empties the RAM but leaves the port alone.
+// the previous read while the write side was in RUN or a beat waited. The soft reset empties the
+// RAM but leaves the port alone.
 module tg_demap_fifo #(
     parameter WIDTH = 99,
     parameter DEPTH = 16
@@ -12,6 +13,7 @@ module tg_demap_fifo #(
     input  wire                   rst_n,
     input  wire                   soft_rst,
     input  wire                   lock_down,
+    input  wire                   write_run,
     input  wire                   wr_en,
     input  wire [      WIDTH-1:0] wr_data,
     output wire [$clog2(DEPTH):0] used,
@@ -85,11 +87,14 @@ module tg_demap_fifo #(
       if (loaded_reg) begin
         open_reg <= !rd_data[LAST_BIT];
       end
+      // Lock losses before the superframe starts are not charged to its first beat
       if (rd_en) begin
         extra_reg <= seen_reg || lock_down;
         seen_reg  <= 1'b0;
-      end else begin
+      end else if (write_run || (used_reg != {(ADDR_W + 1) {1'b0}})) begin
         seen_reg <= seen_reg || lock_down;
+      end else begin
+        seen_reg <= 1'b0;
       end
     end
   end
