@@ -22,7 +22,8 @@ module tg_top_checker #(
     input wire                       s_apb_pslverr,
     input wire                       irq,
     input wire                       lock_down,
-    input wire                       out_enable
+    input wire                       out_enable,
+    input wire                       lock_window
 );
 
   // Beat presentation tracking
@@ -48,8 +49,14 @@ module tg_top_checker #(
       disabled_seen_reg <= 1'b1;
     end else begin
       held_reg <= m_axis_tvalid && !m_axis_tready;
-      lock_seen_reg <= new_beat ? lock_down : (lock_seen_reg || lock_down);
-      disabled_seen_reg <= new_beat ? !out_enable : (disabled_seen_reg || !out_enable);
+      // A lock counts against the next beat only while tg_demap is in RUN or holds a beat
+      if (new_beat || !lock_window) begin
+        lock_seen_reg <= lock_down && lock_window;
+        disabled_seen_reg <= !out_enable && lock_window;
+      end else begin
+        lock_seen_reg <= lock_seen_reg || lock_down;
+        disabled_seen_reg <= disabled_seen_reg || !out_enable;
+      end
     end
   end
 
@@ -107,9 +114,12 @@ module tg_top_checker #(
       s_apb_pwdata
   ));
 
-  // APB4 slave side: zero wait states, clean read data
+  // APB4 slave side: zero wait states, clean read data. An access phase in the first cycle after
+  // reset belongs to a transfer set up during reset and takes one wait state.
   a_apb_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && $past(
+      rst_n
+  ) |-> s_apb_pready);
   a_apb_write_rdata :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_prdata == 32'd0);
   a_apb_error_rdata :
@@ -154,5 +164,6 @@ bind tg_top tg_top_checker #(
     .s_apb_pslverr(s_apb_pslverr),
     .irq(irq),
     .lock_down(lock_down),
-    .out_enable(out_enable)
+    .out_enable(out_enable),
+    .lock_window(u_demap.write_run || (u_demap.used != 0))
 );

@@ -33,6 +33,7 @@ constexpr uint32_t kCtrlSoftReset = TG_CTRL_SOFT_RST;
 constexpr uint32_t kStatusStateMask = TG_STATUS_SEQ_STATE_MASK;
 constexpr uint32_t kStatusSwapPending = TG_STATUS_SWAP_PENDING;
 constexpr uint32_t kStatusLockDown = TG_STATUS_LOCK_DOWN;
+constexpr uint32_t kStatusSrcOk = TG_STATUS_SRC_OK;
 constexpr uint32_t kStickyDrop = TG_STICKY_DROP;
 constexpr uint32_t kSwapPending = TG_CD_SWAP_PENDING;
 constexpr uint32_t kSwapActiveBank = TG_CD_SWAP_ACTIVE_BANK;
@@ -46,7 +47,8 @@ inline int log2_int(int value) {
 inline std::vector<RegisterSpec> register_map(int ns) {
   int nsym = ns / 2;
   uint32_t bin_mask = (1u << log2_int(8 * ns)) - 1;
-  uint32_t hunt = static_cast<uint32_t>(3 * nsym / 4 > 255 ? 255 : 3 * nsym / 4);
+  uint32_t ki = static_cast<uint32_t>(3 + log2_int(ns / 8) / 2);
+  uint32_t hunt = static_cast<uint32_t>((nsym - 1) - (nsym - 1) / 8);
   return {
       {"ID", 0x000, Access::ro, 0x54470100u | static_cast<uint32_t>(ns & 0xFF), 0},
       {"CTRL", 0x004, Access::rw, 0, 0x3},
@@ -60,7 +62,7 @@ inline std::vector<RegisterSpec> register_map(int ns) {
       {"SEQ_CFG", 0x024, Access::rw, 3, 0xF},
       {"SEQ_TIMEOUT0", 0x040, Access::rw, (1u << 16) | 1u, 0xFFFFFFFF},
       {"SEQ_TIMEOUT1", 0x044, Access::rw, (256u << 16) | 256u, 0xFFFFFFFF},
-      {"SEQ_TIMEOUT2", 0x048, Access::rw, (64u << 16) | 512u, 0xFFFFFFFF},
+      {"SEQ_TIMEOUT2", 0x048, Access::rw, (32u << 16) | 512u, 0xFFFFFFFF},
       {"SEQ_TIMEOUT3", 0x04C, Access::rw, (256u << 16) | 64u, 0xFFFFFFFF},
       {"SEQ_TIMEOUT4", 0x050, Access::rw, (64u << 16) | 64u, 0xFFFFFFFF},
       {"SEQ_TIMEOUT5", 0x054, Access::rw, (32u << 16) | 256u, 0xFFFFFFFF},
@@ -72,20 +74,20 @@ inline std::vector<RegisterSpec> register_map(int ns) {
       {"CD_SPEC", 0x110, Access::rw, static_cast<uint32_t>(ns / 2) | (static_cast<uint32_t>(3 * ns / 2) << 16),
        bin_mask | (bin_mask << 16)},
       {"CD_SWAP", 0x114, Access::wp, 0, 0x1},
-      {"TR_LOOP", 0x120, Access::rw, 6u | (14u << 8) | (16u << 16), 0xFF1F1F},
-      {"TR_LOCK", 0x124, Access::rw, 0x0800u | (0x0400u << 16), 0xFFFFFFFF},
+      {"TR_LOOP", 0x120, Access::rw, 6u | (ki << 8) | (16u << 16), 0xFF1F1F},
+      {"TR_LOCK", 0x124, Access::rw, 0x1000u | (0x0800u << 16), 0xFFFFFFFF},
       {"MIMO_STEP", 0x130, Access::rw, 12u | (2u << 8) | (12u << 16), 0x1F1F1F},
-      {"MIMO_CMA", 0x134, Access::rw, 0x2000, 0xFFFF},
-      {"MIMO_RDE01", 0x138, Access::rw, 0x0A000200, 0xFFFFFFFF},
-      {"MIMO_RDE2", 0x13C, Access::rw, 0x1200, 0xFFFF},
-      {"MIMO_CTRL", 0x140, Access::rw, 32u | (16u << 8) | (0x0400u << 16), 0xFFFFFFFF},
+      {"MIMO_CMA", 0x134, Access::rw, 0x8000, 0xFFFF},
+      {"MIMO_RDE01", 0x138, Access::rw, 0x8008199Bu, 0xFFFFFFFF},
+      {"MIMO_RDE2", 0x13C, Access::rw, 0xE674, 0xFFFF},
+      {"MIMO_CTRL", 0x140, Access::rw, 24u | (64u << 8) | (0x0C00u << 16), 0xFFFFFFFF},
       {"SRC_CFG", 0x150, Access::rw, 8u | (128u << 8) | (4u << 16), 0xFFF0F},
       {"FOE_KAPPA", 0x160, Access::rw, 16763, 0xFFFF},
-      {"FOE_CFG", 0x164, Access::rw, 4u | (8u << 8), 0x1F0F},
+      {"FOE_CFG", 0x164, Access::rw, 6u | (8u << 8), 0x1F0F},
       {"FOE_DISAGREE", 0x168, Access::rw, 4096, 0xFFFF},
-      {"CPR_CFG", 0x170, Access::rw, 8u | (0x4000u << 16), 0xFFFF000F},
-      {"FRM_CFG", 0x180, Access::rw, hunt | (2u << 8) | (4u << 12), 0xFFFF},
-      {"DEMAP_CFG", 0x190, Access::rw, 32u | (12u << 8), 0x1FFF},
+      {"CPR_CFG", 0x170, Access::rw, 8u | (13491u << 16), 0xFFFF000F},
+      {"FRM_CFG", 0x180, Access::rw, hunt | (3u << 8) | (4u << 12), 0xFFFF},
+      {"DEMAP_CFG", 0x190, Access::rw, 32u | (8u << 8), 0x1FFF},
       {"CNT_CLIP", 0x200, Access::ro, 0, 0},
       {"CNT_DROP", 0x204, Access::ro, 0, 0},
       {"CNT_SLIP", 0x208, Access::ro, 0, 0},

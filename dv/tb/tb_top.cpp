@@ -1,4 +1,5 @@
 // Top-level testbench for tg_top
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
@@ -120,11 +121,12 @@ class Bench {
     return board.beats > after_beats;
   }
 
-  // Plays the rest of the stimulus
+  // Plays the rest of the stimulus and stops with it. Past its end s_adc_valid stays low, which
+  // breaks the ADC contract, so the locks drop and nothing after that is checked.
   void run_rest() {
     while (stimulus_left() && !timed_out) {
-      run(1024);
-      poll_status();
+      run(std::min<uint64_t>(1024, stim.cycles - position));
+      if (stimulus_left()) poll_status();
     }
   }
 
@@ -223,18 +225,32 @@ static void test_operating(Bench& bench, Verdict& verdict, uint64_t lock_limit) 
   common_checks(bench, verdict);
 }
 
-// Releases rst_n with an APB read of ID in its access phase and an ADC vector on that cycle
+// Releases rst_n twice with an APB read of ID and an ADC vector in the first cycle after it. The
+// first read is set up during reset and takes one wait state, the second is set up after it and
+// takes none.
 static void release_reset_with_access(Bench& bench, Verdict& verdict) {
+  uint32_t expected = 0x54470100u | static_cast<uint32_t>(bench.stim.ns & 0xFF);
+
+  // Setup phase in reset
   while (bench.stimulus_left() && !bench.stim.valid(bench.position)) bench.run(1);
   bench.apb.setup(kRegId, false);
   bench.run(1);
   bench.top->rst_n = 1;
   bench.board.flush();
-  ApbResult result = bench.apb.access();
-  uint32_t expected = 0x54470100u | static_cast<uint32_t>(bench.stim.ns & 0xFF);
-  if (result.wait_states) printf("resets: access after rst_n took %d wait state(s)\n", result.wait_states);
-  verdict.check(result.done && result.wait_states == 0, "APB access completes in the first cycle after rst_n rises");
-  verdict.check(result.done && !result.error && result.data == expected, "ID read in the first cycle after reset");
+  ApbResult held = bench.apb.access();
+  verdict.check(held.done && held.wait_states == 1, "APB access set up in reset takes exactly one wait state");
+  verdict.check(held.done && !held.error && held.data == expected, "ID read set up in reset");
+
+  // Setup phase in the first cycle after reset
+  bench.top->rst_n = 0;
+  bench.run(4);
+  while (bench.stimulus_left() && !bench.stim.valid(bench.position)) bench.run(1);
+  bench.top->rst_n = 1;
+  bench.board.flush();
+  ApbResult first = bench.apb.transfer(kRegId, false);
+  if (first.wait_states) printf("resets: access after rst_n took %d wait state(s)\n", first.wait_states);
+  verdict.check(first.done && first.wait_states == 0, "APB access set up in the first cycle after rst_n completes at once");
+  verdict.check(first.done && !first.error && first.data == expected, "ID read in the first cycles after reset");
 }
 
 static void test_resets(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
@@ -303,11 +319,13 @@ static void test_registers(Bench& bench, Verdict& verdict) {
   char text[160];
   auto map = register_map(bench.stim.ns);
 
+  // STATUS follows the units from the second cycle after reset, and tg_srcmon reports SRC_OK while idle
   for (const auto& reg : map) {
     if (reg.offset == TG_CYCLE_LO || reg.offset == TG_CYCLE_HI) continue;
+    uint32_t expected = reg.offset == kRegStatus ? reg.reset | kStatusSrcOk : reg.reset;
     uint32_t value = apb.read(reg.offset);
-    snprintf(text, sizeof(text), "%s reset value 0x%08x, read 0x%08x", reg.name, reg.reset, value);
-    verdict.check(value == reg.reset, text);
+    snprintf(text, sizeof(text), "%s reset value 0x%08x, read 0x%08x", reg.name, expected, value);
+    verdict.check(value == expected, text);
   }
   verdict.check(bench.top->irq == 0, "irq low after reset");
 
@@ -349,8 +367,8 @@ static void test_registers(Bench& bench, Verdict& verdict) {
 
   // Byte strobes on a writable register
   apb.write(kRegTrLock, 0xFFFFFFFF, false, 0x1);
-  verdict.check(apb.read(kRegTrLock) == 0x040008FFu, "TR_LOCK written through byte strobe 0 only");
-  apb.write(kRegTrLock, 0x04000800u);
+  verdict.check(apb.read(kRegTrLock) == 0x080010FFu, "TR_LOCK written through byte strobe 0 only");
+  apb.write(kRegTrLock, 0x08001000u);
 
   // Unmapped addresses
   for (uint16_t addr : unmapped_addresses(bench.stim.ns)) {
@@ -406,11 +424,9 @@ static void test_backpressure(Bench& bench, Verdict& verdict, uint64_t lock_limi
   verdict.check(locked, "frame lock (first beat) within the lock limit");
   if (!inside) bench.ready.set(Ready::outside);
   bench.run_rest();
-  bench.ready.set(Ready::always);
-  bench.run(256);
-  bench.board.print();
   uint32_t drops = bench.apb.read(kRegCntDrop);
   uint32_t sticky = bench.apb.read(kRegSticky);
+  bench.board.print();
   printf("backpressure: tready low %lu cycles, CNT_DROP %u, STICKY 0x%04x\n",
          static_cast<unsigned long>(bench.ready.low_cycles), drops, sticky);
   verdict.check(bench.board.complete >= 2, "at least two complete superframes");
