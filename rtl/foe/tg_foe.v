@@ -175,6 +175,9 @@ module tg_foe #(
       end else if (!seq_freq_hold) begin
         if (fine_rise) begin
           error_avg_reg <= E_PRESET;
+          if (warm) begin
+            fine_reg <= fine_next;
+          end
         end else if (seq_fine_en && warm) begin
           fine_reg      <= fine_next;
           error_avg_reg <= error_next;
