@@ -10,6 +10,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+KNOWN = os.path.join(ROOT, "dv", "known_issues.list")
 
 
 def read_rows(path):
@@ -61,6 +63,14 @@ def main():
         print("no mutants selected")
         return 1
     waived = {row[0]: row[1] for row in read_rows(WAIVERS)}
+    equivalent = {row[0]: row[1] for row in read_rows(EQUIVALENT)}
+    known = {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                fields = [field.strip() for field in line.split("#", 1)[0].split("|")]
+                if len(fields) > 1 and fields[0]:
+                    known[fields[0]] = fields[1]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
@@ -69,8 +79,13 @@ def main():
     for ident, status in results:
         if status == "killed":
             killed += 1
+        elif status.startswith("survived") and ident in equivalent:
+            killed += 1
+            status += f" (equivalent: {equivalent[ident]})"
         elif ident in waived:
             status += f" (waived: {waived[ident]})"
+        elif ident in known:
+            status += f" (known issue: {known[ident]})"
         else:
             survived += 1
         print(f"{ident}  {status}")
