@@ -33,7 +33,7 @@ lint:
 	@for ns in $(LINT_NS); do \
 		echo "lint NS=$$ns"; \
 		$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(MACROS) --top-module tg_top -GNS=$$ns || exit 1; \
-		slang --quiet -Weverything -Wno-unused-but-set-variable --error-limit=0 -f $(RTL_F) $(MACROS) --top tg_top -G NS=$$ns || exit 1; \
+		slang --quiet -Wextra -Werror --error-limit=0 -f $(RTL_F) $(MACROS) --top tg_top -G NS=$$ns || exit 1; \
 	done
 
 test:

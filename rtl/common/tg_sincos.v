@@ -17,13 +17,13 @@ module tg_sincos (
 
   // Table entry i for i = 0..1024, entry 1024 being full scale
   function [AMP_W-2:0] quarter_sin;
-    input [QTR_W:0] index;
+    input [QTR_W:0] entry;
     reg [AMP_W-2:0] quarter;
     begin
-      if (index[QTR_W]) begin
+      if (entry[QTR_W]) begin
         quarter = 13'd8191;
       end else begin
-        case (index[QTR_W-1:0])
+        case (entry[QTR_W-1:0])
           10'd0: quarter = 13'd0;
           10'd1: quarter = 13'd13;
           10'd2: quarter = 13'd25;

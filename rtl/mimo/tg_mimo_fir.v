@@ -22,6 +22,7 @@ module tg_mimo_fir #(
   localparam NTERM = 2 * NTAP * 2;
   localparam AW = 32;
   localparam OUT_MAX = 2047;
+  localparam [11:0] OUT_MAX_NEG = 12'h801;
 
   // Inverted products of the real sums each lack a +1
   localparam [AW-1:0] ROUND_RE = 2048 + 2 * NTAP;
@@ -130,7 +131,7 @@ module tg_mimo_fir #(
       if (scaled > OUT_MAX) begin
         round_clip = OUT_MAX;
       end else if (scaled < -OUT_MAX) begin
-        round_clip = -OUT_MAX;
+        round_clip = OUT_MAX_NEG;
       end else begin
         round_clip = scaled[DW-1:0];
       end

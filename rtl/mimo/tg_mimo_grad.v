@@ -41,6 +41,8 @@ module tg_mimo_grad #(
   localparam GTERM = 2 * LANES;
   localparam CLIP12 = 2047;
   localparam CLIP14 = 8191;
+  localparam [11:0] CLIP12_NEG = 12'h801;
+  localparam [13:0] CLIP14_NEG = 14'h2001;
 
   function [DW-1:0] clip12;
     input signed [AW-1:0] value;
@@ -48,7 +50,7 @@ module tg_mimo_grad #(
       if (value > CLIP12) begin
         clip12 = CLIP12;
       end else if (value < -CLIP12) begin
-        clip12 = -CLIP12;
+        clip12 = CLIP12_NEG;
       end else begin
         clip12 = value[DW-1:0];
       end
@@ -101,7 +103,7 @@ module tg_mimo_grad #(
       if ((weight_sum >>> 9) > CLIP14) begin
         weight_next[l*GW+:GW] = CLIP14;
       end else if ((weight_sum >>> 9) < -CLIP14) begin
-        weight_next[l*GW+:GW] = -CLIP14;
+        weight_next[l*GW+:GW] = CLIP14_NEG;
       end else begin
         weight_next[l*GW+:GW] = weight_sum[9+:GW];
       end
