@@ -209,6 +209,9 @@ Test                Check
 ``restart``         ``seq_restart`` in mid-stream, unwrap restarted from zero
 ``qam``             16QAM, blind phase search, ``W = 12``, 20 dB
 ``bubbles``         the ``ref`` stream with 30% bubbles gives identical outputs
+``lock``            ``W = 0`` with zero and nonzero vectors: runs of 7 good vectors never
+                    lock, lock spans of exactly 8 and 24 vectors for 8 good then 8 bad and
+                    for 8 good, two runs of 7 bad, then 8 bad
 ``noise``           Gaussian noise never locks, in both modes
 =================== =====================================================================
 

@@ -318,6 +318,8 @@ spectrum sums.
 =================== =====================================================================
 Test                Check
 =================== =====================================================================
+``reset``           ``fine_lock``, ``foe_freq`` and ``disagree`` low after reset through
+                    idle cycles with ``seq_fine_en`` high
 ``rotator``         output against a double-precision rotation within the derotation bound
 ``coarse``          ``F_est`` bit-true against a model of this document and within the
                     table bound of the power-ratio formula, ``coarse_done`` timing

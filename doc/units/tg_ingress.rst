@@ -319,6 +319,9 @@ asserts the valid latency, the quiet reset and the sticky GSOP state.
      - 10 and -7 degree hybrid errors with I/Q gains of 0.8 and 1.15 and DC offsets: output level
        within 2% of 512, correlation below 0.02, and RMS distance to a double-precision GSOP below
        3% of the level
+   * - gsop_quiet_q
+     - Q lanes at zero for five windows: every result is not good, so the fixed scaling stays,
+       the output matches the model and ``gsop_settled`` stays low
    * - clip_count
      - random clipped samples on all lanes
    * - loss_of_signal

@@ -326,6 +326,8 @@ Test                  Check                                                     
 ``cma``               QPSK channel at 20 dB SNR, mean CMA error over the last      pass
                       quarter within 30% of the reference, settling time within
                       30%, lock reached, no saturation
+``cma_lock_release``  after ``cma``, ``cfg_lock_thresh = 0`` releases the lock     pass
+                      and every later block is flagged
 ``step``              as ``cma`` with per-tap steps between exponents 3 and 8      pass
 ``rde``               16QAM channel at 25 dB SNR, CMA then RDE from the midpoint,  pass
                       final RDE error between 0.7 and 1.4 times the reference

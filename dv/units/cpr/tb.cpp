@@ -323,6 +323,45 @@ void test_bubbles() {
   test_case("ref", 0.3);
 }
 
+void test_lock_runs() {
+  // With W = 0 a vector is good exactly when its lane-0 symbols are nonzero, so the run lengths
+  // below are exact. Runs of 7 good never lock, 8 good lock, and 8 bad release.
+  Bench bench;
+  bench.reset(0, 13491, 0);
+  std::vector<Symbol> zero(g_nsym, Symbol{0, 0});
+  std::vector<Symbol> point(g_nsym, Symbol{512, 512});
+  std::vector<int> pattern(48, 0);
+  auto add = [&](int value, int count) { pattern.insert(pattern.end(), count, value); };
+  for (int i = 0; i < 3; ++i) {
+    add(1, 7);
+    add(0, 1);
+  }
+  add(1, 8);
+  add(0, 8);
+  add(1, 8);
+  for (int i = 0; i < 2; ++i) {
+    add(0, 7);
+    add(1, 1);
+  }
+  add(0, 8);
+  add(0, 48);
+  for (int good : pattern) bench.push(good ? point : zero, good ? point : zero, false);
+
+  std::vector<int> spans;
+  int run = 0;
+  for (const auto& o : bench.outputs) {
+    if (o.lock) {
+      ++run;
+    } else if (run > 0) {
+      spans.push_back(run);
+      run = 0;
+    }
+  }
+  std::string detail = "lock spans";
+  for (int span : spans) detail += " " + std::to_string(span);
+  report("lock run lengths", run == 0 && spans == std::vector<int>{8, 24}, detail + ", expected 8 24");
+}
+
 void test_noise_unlocked(int mode) {
   // Gaussian noise carries no phase, so lock must stay low and every vector flagged
   Bench bench;
@@ -369,6 +408,7 @@ int main(int argc, char** argv) {
     test_noise_unlocked(0);
     test_noise_unlocked(1);
   }
+  if (test == "all" || test == "lock") test_lock_runs();
 
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;

@@ -254,6 +254,26 @@ int32_t load_coarse(Bench& bench, const Config& cfg, uint32_t pos, uint32_t neg)
   return estimate;
 }
 
+void test_reset_state() {
+  // fine_lock only moves on valid vectors, so it must stay low through idle cycles with the loop enabled
+  Bench bench;
+  Config cfg;
+  bench.reset(cfg);
+  bench.top()->seq_fine_en = 1;
+  int lock = 0;
+  int freq = 0;
+  int disagree = 0;
+  for (int i = 0; i < 8; ++i) {
+    lock += bench.top()->fine_lock;
+    freq += bench.top()->foe_freq != 0;
+    disagree += bench.top()->disagree;
+    bench.idle();
+  }
+  report("reset state", lock == 0 && freq == 0 && disagree == 0,
+         std::to_string(lock) + " cycles locked, " + std::to_string(freq) + " with a frequency, " +
+             std::to_string(disagree) + " disagreeing");
+}
+
 void test_rotator() {
   for (double ratio : {1.3, 0.71}) {
     Bench bench;
@@ -532,6 +552,7 @@ int main(int argc, char** argv) {
   }
   if (test == "all" || test == "disagree") test_disagree();
   if (test == "all" || test == "bubbles") test_bubbles();
+  if (test == "all" || test == "reset") test_reset_state();
 
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;

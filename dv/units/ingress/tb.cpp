@@ -570,6 +570,28 @@ void test_gsop(Vtg_ingress* dut, uint32_t seed) {
          summary(r) + text);
 }
 
+void test_gsop_quiet_q(Vtg_ingress* dut, uint32_t seed) {
+  // Q lanes held at zero give SQQ = 0 in every window, so no result is good and the fixed scaling stays
+  Harness h(dut);
+  Config cfg;
+  cfg.gsop_en = true;
+  h.apply(cfg);
+  h.reset(4);
+  Model model(g_ns);
+  model.cfg = cfg;
+  std::mt19937 rng(seed);
+  std::uniform_int_distribution<int> value(-100, 100);
+  auto source = [&](long, std::vector<int> adc[4]) {
+    for (int lane = 0; lane < 4; lane++) {
+      adc[lane].resize(g_ns);
+      for (int n = 0; n < g_ns; n++) adc[lane][n] = (lane % 2) ? 0 : value(rng);
+    }
+  };
+  RunResult r = run_stream(h, model, 1400, 0.0, seed, source);
+  bool settled = h.dut->gsop_settled;
+  report("gsop_quiet_q", clean(r, 1400) && !settled, summary(r) + (settled ? ", settled" : ", not settled"));
+}
+
 void test_clip(Vtg_ingress* dut, uint32_t seed) {
   Harness h(dut);
   Config cfg;
@@ -713,7 +735,10 @@ int main(int argc, char** argv) {
     test_dc(dut, seed, 6, 4000);
     test_dc(dut, seed, 11, 24000);
   }
-  if (want("gsop")) test_gsop(dut, seed);
+  if (want("gsop")) {
+    test_gsop(dut, seed);
+    test_gsop_quiet_q(dut, seed);
+  }
   if (want("clip")) test_clip(dut, seed);
   if (want("los")) test_los(dut, seed);
   if (want("reset")) test_reset(dut, seed);

@@ -587,6 +587,23 @@ int main(int argc, char** argv) {
     report(tag + "_lock", locked && bench.saturations() == 0,
            format("lock %d, suspect %d, %d saturations", int(!outs.empty() && outs.back().lock),
                   int(!outs.empty() && outs.back().suspect), bench.saturations()));
+
+    // a zero threshold makes the release level zero, so the lock must drop and every block be flagged
+    if (!stepped) {
+      bench.top()->cfg_lock_thresh = 0;
+      size_t first = outs.size();
+      for (int i = stim_vectors - 64; i < stim_vectors; i++) bench.drive(stimulus_vector(stim, i, ns));
+      bench.idle(4);
+      int held = 0;
+      int checked = 0;
+      for (size_t m = first + 16; m < outs.size(); m++) {
+        checked++;
+        held += outs[m].lock || !outs[m].suspect;
+      }
+      report("cma_lock_release", held == 0 && checked > 32,
+             format("%d of %d blocks locked or unflagged after the threshold drop", held, checked));
+      bench.top()->cfg_lock_thresh = 1000;
+    }
       bench.top()->cfg_step_min = 0;
     bench.top()->cfg_step_max = 0;
   }
