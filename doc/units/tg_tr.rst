@@ -59,7 +59,7 @@ Ports
    * - cfg_lock_on, cfg_lock_off
      - in
      - 16
-     - lock thresholds of the quality ratio, 1.0 = 65536
+     - lock thresholds of the tone coherence, 1.0 = 65536
    * - mimo_centroid
      - in
      - 8
@@ -257,11 +257,14 @@ state (below) as it is when vector v arrives:
 .. code-block:: text
 
    prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
-   t_v     = tr_lock ? 0 : (fd_{v-22} >>> 12)
+   d_v     = fd_{v-22} >>> 12
+   out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
+   t_v     = (tr_lock || out_v) ? 0 : d_v
    f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
 
 Here ``tr_lock`` is the lock state when vector v arrives and ``fd`` is the acquisition frequency
-detector below (``fd_w = 0`` for w < 0).
+detector below (``fd_w = 0`` for w < 0). The detector may move ``f`` outward only while
+``|f|`` is below 8,192 (250 ppm), which is explained with the detector.
 
 ``prop`` is a phase step of at most 1/16 sample per vector, applied to ``pos`` as shown in the
 NCO equations. The error of vector v therefore moves the position of vector v + 21 first. The
@@ -276,7 +279,9 @@ of a timing error per vector. ``cfg_kp_shift = 6`` (g near 1/56, ``g * D`` near 
 ``cfg_ki_shift = 3`` at NS = 8 gives a damping near 1, and ``cfg_ki_shift = 5`` at NS = 128 a
 damping near 0.55, which the tests use. A larger
 ``cfg_kp_shift`` lowers the jitter from the detector's pattern noise, which is large at a roll-off
-of 0.1.
+of 0.1. In noise the NS = 8 gains are on the edge. At 12 dB SNR per symbol they give 0.12 to 0.17
+sample RMS and slip cycles on some seeds of the unit test, while ``cfg_kp_shift = 7`` with
+``cfg_ki_shift = 5`` gives about 0.08 and passes every seed tried.
 
 Acquisition frequency detector
 ------------------------------
@@ -295,19 +300,36 @@ product of two consecutive vectors measures how fast:
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
 the tone by a quarter cycle within the 20-vector loop delay, and at that phase lag the Gardner
 loop alone pulls the integrator the wrong way, out to its limit. At NS = 8 the same offset moves
-the tone 16 times slower, and the detector only speeds up the pull-in. The
-error of vector w enters ``fd`` when vector w + 18 arrives, the products take two more vectors,
-and ``fd_w`` reaches the integrator when vector w + 22 arrives.
+the tone 16 times slower, and the detector only speeds up the pull-in. The error of vector w
+enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
+reaches the integrator when vector w + 22 arrives.
+
+In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
+w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
+until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
+the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
+with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
+rest.
 
 Lock detector
 -------------
 
-The quality metric compares the L1 amplitude at the symbol instants with that at the midpoints,
-always on X and Y whatever ``seq_ted_select`` is. Constant-modulus symbol samples have a larger
-mean ``|I| + |Q|`` than the midpoints, so the ratio is positive and large when we sample on time,
-near zero while the clock slips, and negative half a symbol off. A projection of two independent
-polarizations is not constant-modulus, so the metric does not follow the detector's selection.
-Per vector:
+The lock detector measures how steady the clock tone is rather than how large it is. The tone's
+cosine is the L1 contrast between the symbol instants and the midpoints, always taken on X and Y
+whatever ``seq_ted_select`` is. Constant-modulus symbol samples have a larger mean
+``|I| + |Q|`` than the midpoints, so the contrast is positive when we sample on time and changes
+sign every half symbol while the clock slips. We compare its smoothed mean with the smoothed
+magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1 when the
+tone stands still and near 0 when it turns. Noise and a polarization rotation shrink the contrast
+and widen its spread, but they barely move this ratio once a block holds 64 slots.
+
+Note that the contrast must not be divided by the total L1 amplitude instead. That ratio is 0.117
+for a clean signal on time, but at 12 dB SNR behind a polarization rotation it falls to about
+0.025, because noise lifts the midpoints and adds to the normalizer, and it can no longer be told
+from a slipping clock.
+
+Per vector, with blocks of ``B = 2^K`` vectors, ``K = max(6 - L, 0)`` (16 vectors at NS = 8,
+one at NS = 128):
 
 .. code-block:: text
 
@@ -317,25 +339,43 @@ Per vector:
    P_v  = sum over i < count_v of (a_i + am_i)
    Qs  += Q_v - (Qs >>> 6)                          29-bit signed, reset 0
    Ps  += P_v - (Ps >> 6)                           29-bit unsigned, reset 0
-   qm   = Qs >>> 12,  pm = Ps >> 12
+   if v mod B == 0:
+     Ds += |Qb| - (Ds >> (6 - K))                   29-bit unsigned, reset 0
+     Qb  = Q_v                                      24-bit signed, reset 0
+   else:
+     Qb += Q_v
+   qm   = Qs >>> 6,  dm = Ds >> 6,  pm = Ps >> 12
 
-The smoothing time constant is 64 vectors. ``P_v`` stays below 2^22 (65 slots at NS = 128), so
-``Qs`` and ``Ps`` stay below 2^28 and need no saturation. ``qm`` (signed) and ``pm`` are 17 bits. A lock decision
-is made when vector n arrives, for every n >= 22, from ``Qs`` and ``Ps`` as they were after vector
-n - 22 was added (the sums are complete 18 vectors after a vector arrives, and the comparison takes
-four more). With ``warm`` the number of decisions since reset, restart or the last loss
-(saturating at 256, and counted after the decision):
+The smoothing time constant is 64 vectors for ``Qs`` and ``Ps`` and ``2^(6 - K)`` blocks, also
+64 vectors, for ``Ds``, so at steady state ``qm/dm`` is the mean of the block contrast over its
+mean magnitude. ``P_v`` stays below 2^22 (65 slots at NS = 128), and so does ``|Qb|``, which
+keeps every sum below 2^28 without saturation. ``qm`` (signed) and ``dm`` are 23 bits and ``pm``
+is 17 bits. ``Ps`` only checks that there is a signal. The contrast keeps six more bits than the
+power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is often below 5, and
+the ratio of two such numbers drops the lock at random.
+
+A lock decision is made when vector n arrives, for every n >= 22, from ``Qs``, ``Ps`` and ``Ds``
+as they were after vector n - 22 was added (the sums are complete 18 vectors after a vector
+arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
+restart or the last loss (saturating at 256, and counted after the decision):
 
 .. code-block:: text
 
-   fall = tr_lock && qm * 65536 < pm * cfg_lock_off
-   rise = !tr_lock && warm >= 256 && pm >= 16 && qm * 65536 >= pm * cfg_lock_on
+   rise = !tr_lock && warm >= 256 && pm >= 16 && qm * 65536 >= dm * cfg_lock_on
+   fall = tr_lock && (pm < 16 || qm * 65536 < dm * cfg_lock_off)
 
 A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
-``hold``. ``cfg_lock_off`` must be below ``cfg_lock_on``. For raised-cosine QPSK with a roll-off
-of 0.1 at the nominal level the ratio ``qm/pm`` is about 0.117 on time, 0.04 at a fifth of a
-symbol off, and near zero while the clock slips, so ``cfg_lock_on = 4096`` (1/16) and
-``cfg_lock_off = 2048`` are reasonable. The earliest lock is at vector 278 after a reset.
+``hold``. The ``pm`` term of the fall drops the lock on a dead input, where both ``qm`` and
+``dm`` decay to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
+
+The recommended thresholds are ``cfg_lock_on = 32768`` (0.5) and ``cfg_lock_off = 16384``
+(0.25). For raised-cosine QPSK with a roll-off of 0.1 the ratio is about 0.98 in a locked loop
+at 12 dB SNR per symbol behind a random polarization rotation, and close to 1 without noise.
+While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128 before the
+frequency detector has pulled in, it stays near zero. At NS = 8 the tone turns slowly enough
+that the ratio reaches the lock-on level while the clock is still within a quarter symbol of
+the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is at vector
+278 after a reset.
 
 Holdover
 --------
@@ -406,7 +446,8 @@ Verification
 
 The unit testbench runs the RTL beside a per-vector model written from this document and
 compares every pair that leaves the re-packer, in order, and every output suspect flag. It uses
-raised-cosine QPSK (roll-off 0.1, two samples per symbol) from ``gen.py`` and runs at NS = 8
+raised-cosine QPSK (roll-off 0.1, two samples per symbol) from ``gen.py``, noiseless except for
+one noisy record, and runs at NS = 8
 (``make unit-tr NS=8``). The same suite passes at NS = 128, where the generator alone takes about
 four minutes. The bound checker asserts pair conservation through the re-packer, the fill limit,
 no overflow, and that the loop only moves on a valid vector.
@@ -423,6 +464,10 @@ no overflow, and that the loop only moves on a valid vector.
      - 22,000 cycles each at +-200 ppm with the ADC idle cycle: exact pair conservation and
        order, no overflow or underflow, fill within the bound, lock, and a timing error below
        0.15 sample RMS against the true symbol instants
+   * - noise_12db
+     - 22,000 cycles at +200 ppm behind a random polarization rotation with white Gaussian
+       noise at 12 dB SNR per symbol: lock, still locked at the end, ``|f|`` below 16,000
+       throughout, and a timing error below 0.2 sample RMS
    * - bubble_independence
      - one input with the idle cycle alone and with 1% random bubbles added gives the same
        pairs and flags

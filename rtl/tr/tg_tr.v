@@ -63,7 +63,16 @@ module tg_tr #(
   localparam TONE_MAX = (1 << (TONE_W - 1)) - 1;
   localparam FD_W = 2 * TONE_W + 1;
   localparam FD_SHIFT = 12;
+  localparam signed [F_W-1:0] TONE_REACH = 8192;
   localparam MIN_POWER = 16;
+  // The coherence reference sums the contrast over blocks of about 64 slots at any NS
+  localparam BLOCK_LOG = (LOG_NSYM < 6) ? 6 - LOG_NSYM : 0;
+  localparam BLOCK_W = (BLOCK_LOG > 0) ? BLOCK_LOG : 1;
+  localparam COHERENCE_SHIFT = 6 - BLOCK_LOG;
+  localparam BLOCK_Q_W = 24;
+  // The contrast is a few percent of the power, so it keeps more bits than the power check
+  localparam METRIC_SHIFT = 6;
+  localparam METRIC_W = QS_W - METRIC_SHIFT;
 
   genvar i;
 
@@ -110,7 +119,11 @@ module tg_tr #(
   wire signed [ERR_W-1:0] freq_step = gain_freq_reg;
   wire signed [FD_W-1:0] tone_fd;
   wire signed [FD_W-1:0] tone_shifted = tone_fd >>> FD_SHIFT;
-  wire signed [FD_W-1:0] tone_step = lock_reg ? {FD_W{1'b0}} : tone_shifted;
+  // The frequency detector may only push the integrator out to +-250 ppm. A bias from noise would
+  // otherwise run it into the limit, where Gardner cannot pull it back.
+  wire tone_outward = (tone_shifted[FD_W-1] && (freq_reg >= TONE_REACH)) ||
+      (!tone_shifted[FD_W-1] && (freq_reg <= -TONE_REACH));
+  wire signed [FD_W-1:0] tone_step = (lock_reg || tone_outward) ? {FD_W{1'b0}} : tone_shifted;
   wire signed [FD_W+1:0] freq_sum = {{(FD_W + 2 - F_W) {freq_reg[F_W-1]}}, freq_reg} -
       {{(FD_W + 2 - ERR_W) {freq_step[ERR_W-1]}}, freq_step} - {{2{tone_step[FD_W-1]}}, tone_step};
   wire signed [F_W-1:0]    freq_next = freewheel ? freq_reg :
@@ -384,40 +397,65 @@ module tg_tr #(
 
   reg signed [QS_W-1:0] quality_smooth_reg;
   reg [QS_W-1:0] power_smooth_reg;
+  reg [QS_W-1:0] coherence_smooth_reg;
+  reg signed [BLOCK_Q_W-1:0] block_quality_reg;
+  reg [BLOCK_W-1:0] block_index_reg;
   reg [8:0] warm_reg;
   reg [3:0] metric_live_reg;
-  reg signed [16:0] qm19_reg;
+  reg signed [METRIC_W-1:0] qm19_reg;
   reg [16:0] pm19_reg;
-  reg signed [34:0] q_scaled20_reg;
-  reg [32:0] on20_reg;
-  reg [32:0] off20_reg;
+  reg [METRIC_W-1:0] dm19_reg;
+  reg signed [METRIC_W+17:0] q_scaled20_reg;
+  reg [METRIC_W+15:0] on20_reg;
+  reg [METRIC_W+15:0] off20_reg;
   reg power_ok20_reg;
-  reg signed [34:0] q_scaled21_reg;
-  reg [32:0] on21_reg;
-  reg [32:0] off21_reg;
+  reg signed [METRIC_W+17:0] q_scaled21_reg;
+  reg [METRIC_W+15:0] on21_reg;
+  reg [METRIC_W+15:0] off21_reg;
   reg power_ok21_reg;
 
   wire lock_rise = !lock_reg && metric_live_reg[3] && (warm_reg >= WARM) && power_ok21_reg &&
       (q_scaled21_reg >= $signed(
       {2'b00, on21_reg}
   ));
-  wire lock_fall = lock_reg && metric_live_reg[3] && (q_scaled21_reg < $signed({2'b00, off21_reg}));
+  wire lock_fall = lock_reg && metric_live_reg[3] && (!power_ok21_reg || (q_scaled21_reg < $signed(
+      {2'b00, off21_reg}
+  )));
 
-  wire signed [16:0] qm_full = quality_smooth_reg[QS_W-1:12];
+  wire signed [METRIC_W-1:0] qm_full = quality_smooth_reg[QS_W-1:METRIC_SHIFT];
   wire signed [QS_W-1:0] quality_leak = quality_smooth_reg >>> 6;
   wire signed [QS_W-1:0] quality_add = {{(QS_W - 23) {quality_sum[22]}}, quality_sum};
   wire [16:0] pm_full = power_smooth_reg[QS_W-1:12];
+  wire [METRIC_W-1:0] dm_full = coherence_smooth_reg[QS_W-1:METRIC_SHIFT];
+
+  // Block contrast magnitude
+  wire block_start = (BLOCK_LOG == 0) || (block_index_reg == {BLOCK_W{1'b0}});
+  wire [BLOCK_Q_W-1:0] block_magnitude = block_quality_reg[BLOCK_Q_W-1] ? -block_quality_reg : block_quality_reg;
+  wire signed [BLOCK_Q_W-1:0] block_add = {{(BLOCK_Q_W - 23) {quality_sum[22]}}, quality_sum};
 
   always @(posedge clk) begin
     if (clear) begin
       quality_smooth_reg <= {QS_W{1'b0}};
       power_smooth_reg <= {QS_W{1'b0}};
+      coherence_smooth_reg <= {QS_W{1'b0}};
+      block_quality_reg <= {BLOCK_Q_W{1'b0}};
+      block_index_reg <= {BLOCK_W{1'b0}};
       metric_live_reg <= 4'd0;
     end else if (advance) begin
       metric_live_reg <= {metric_live_reg[2:0], ted_live};
       if (ted_live) begin
         quality_smooth_reg <= quality_smooth_reg - quality_leak + quality_add;
         power_smooth_reg <= power_smooth_reg - (power_smooth_reg >> 6) + {{(QS_W - 23) {1'b0}}, power_sum};
+        if (BLOCK_LOG > 0) begin
+          block_index_reg <= block_index_reg + 1'b1;
+        end
+        if (block_start) begin
+          coherence_smooth_reg <= coherence_smooth_reg - (coherence_smooth_reg >> COHERENCE_SHIFT) +
+              {{(QS_W - BLOCK_Q_W) {1'b0}}, block_magnitude};
+          block_quality_reg <= block_add;
+        end else begin
+          block_quality_reg <= block_quality_reg + block_add;
+        end
       end
     end
   end
@@ -426,9 +464,10 @@ module tg_tr #(
     if (advance) begin
       qm19_reg <= qm_full;
       pm19_reg <= pm_full;
-      q_scaled20_reg <= {{2{qm19_reg[16]}}, qm19_reg, 16'd0};
-      on20_reg <= pm19_reg * cfg_lock_on;
-      off20_reg <= pm19_reg * cfg_lock_off;
+      dm19_reg <= dm_full;
+      q_scaled20_reg <= {{2{qm19_reg[METRIC_W-1]}}, qm19_reg, 16'd0};
+      on20_reg <= dm19_reg * cfg_lock_on;
+      off20_reg <= dm19_reg * cfg_lock_off;
       power_ok20_reg <= pm19_reg >= MIN_POWER;
       q_scaled21_reg <= q_scaled20_reg;
       on21_reg <= on20_reg;

@@ -28,14 +28,28 @@ def sample_qpsk(symbols, times, beta=0.1, span=24):
     return wave
 
 
-def stream(rng, nsamples, ppm, delay):
-    """Two polarizations; sample k is taken at k/2 (1 + ppm 1e-6) + delay symbols."""
+def stream(rng, nsamples, ppm, delay, snr_db=None):
+    """Two polarizations; sample k is taken at k/2 (1 + ppm 1e-6) + delay symbols.
+
+    With snr_db the two polarizations go through a random unitary Jones matrix and get white
+    Gaussian noise at that SNR per symbol (noise power per sample 2 Ps / (Es/N0) at two samples
+    per symbol).
+    """
     times = np.arange(nsamples) / 2.0 * (1.0 + ppm * 1e-6) + delay + 40.0
     nsym = int(times[-1]) + 80
     pols = []
     for _ in range(2):
         symbols = (rng.choice([-1.0, 1.0], nsym) + 1j * rng.choice([-1.0, 1.0], nsym))
         pols.append(sample_qpsk(symbols, times))
+    if snr_db is not None:
+        theta = rng.uniform(0.0, np.pi / 2.0)
+        phi = rng.uniform(-np.pi, np.pi, 2)
+        jones = np.array([[np.cos(theta) * np.exp(1j * phi[0]), -np.sin(theta) * np.exp(-1j * phi[1])],
+                          [np.sin(theta) * np.exp(1j * phi[1]), np.cos(theta) * np.exp(-1j * phi[0])]])
+        pols = list(jones @ np.vstack(pols))
+        power = np.mean(np.abs(np.concatenate(pols)) ** 2)
+        sigma = np.sqrt(power / 10.0 ** (snr_db / 10.0))
+        pols = [p + sigma * (rng.standard_normal(nsamples) + 1j * rng.standard_normal(nsamples)) for p in pols]
     scale = RMS_LEVEL / np.sqrt(np.mean(np.concatenate([p.real ** 2 for p in pols])))
     out = np.zeros((nsamples, 2, 2), dtype=np.int16)
     for index, wave in enumerate(pols):
@@ -55,8 +69,10 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     # Vectors per record: a run covers 20,000 cycles and more at any NS
     nvec = 24000
-    for name, ppm, delay in (("plus", 200.0, 0.37), ("minus", -200.0, 0.81), ("zero", 0.0, 0.5)):
-        data = stream(rng, nvec * ns, ppm, delay)
+    cases = (("plus", 200.0, 0.37, None), ("minus", -200.0, 0.81, None), ("zero", 0.0, 0.5, None),
+             ("noisy", 200.0, 0.23, 12.0))
+    for name, ppm, delay, snr_db in cases:
+        data = stream(rng, nvec * ns, ppm, delay, snr_db)
         # Layout: vector, polarization, sample, component
         data.reshape(nvec, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
     with open(os.path.join(args.out, "tr_params.txt"), "w") as handle:

@@ -19,6 +19,8 @@ namespace {
 int g_ns = 8;
 int g_kp = 6;
 int g_ki = -1;
+int g_lock_on = 32768;
+int g_lock_off = 16384;
 int g_passed = 0;
 int g_failed = 0;
 
@@ -100,8 +102,8 @@ struct Controls {
   int kp = g_kp;
   int ki = default_ki();
   int weight = 0;
-  int lock_on = 4096;
-  int lock_off = 2048;
+  int lock_on = g_lock_on;
+  int lock_off = g_lock_off;
   int centroid = 0;
   bool mimo_lock = false;
   bool freewheel = false;
@@ -120,8 +122,8 @@ struct Model {
   bool have_prev = false;
   Cplx last_a[2], last_am[2];
   bool last_valid = false;
-  int64_t qs = 0, ps = 0;
-  std::vector<int64_t> qs_hist, ps_hist;
+  int64_t qs = 0, ps = 0, ds = 0, qb = 0;
+  std::vector<int64_t> qs_hist, ps_hist, ds_hist;
   std::vector<int64_t> tone_fd;
   int64_t tone_sin_prev = 0, tone_cos_prev = 0;
   static constexpr int kToneLag = 22;
@@ -198,11 +200,12 @@ struct Model {
     // Lock decision from the metric of vector n - 22
     if (n >= kLockLag) {
       long w = n - kLockLag;
-      int64_t qm = qs_hist[w] >> 12;
+      int64_t qm = qs_hist[w] >> 6;
       int64_t pm = ps_hist[w] >> 12;
+      int64_t dm = ds_hist[w] >> 6;
       bool power_ok = pm >= 16;
-      bool rise = !lock && warm >= 256 && power_ok && (qm << 16) >= pm * ctl.lock_on;
-      bool fall = lock && (qm << 16) < pm * ctl.lock_off;
+      bool rise = !lock && warm >= 256 && power_ok && (qm << 16) >= dm * ctl.lock_on;
+      bool fall = lock && (!power_ok || (qm << 16) < dm * ctl.lock_off);
       if (fall) {
         lock = false;
         hold = true;
@@ -220,7 +223,9 @@ struct Model {
     int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
     int64_t prop = fw ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
     int64_t fd = n >= kToneLag ? tone_fd[n - kToneLag] : 0;
-    int64_t tone_step = lock_before ? 0 : (fd >> 12);
+    int64_t tone_step = fd >> 12;
+    bool outward = (tone_step < 0 && freq >= 8192) || (tone_step > 0 && freq <= -8192);
+    if (lock_before || outward) tone_step = 0;
     int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - tone_step, -16384, 16383);
 
     // Slots of vector n
@@ -318,7 +323,16 @@ struct Model {
     tone_cos_prev = tone_cos;
     qs = qs - (qs >> 6) + q_sum;
     ps = ps - (ps >> 6) + p_sum;
+    // Blocks of 64 / NSYM vectors (one at NSYM >= 64)
+    int block_log = log_nsym < 6 ? 6 - log_nsym : 0;
+    if ((n & ((1L << block_log) - 1)) == 0) {
+      ds = ds - (ds >> (6 - block_log)) + std::llabs(qb);
+      qb = q_sum;
+    } else {
+      qb += q_sum;
+    }
     qs_hist.push_back(qs);
+    ds_hist.push_back(ds);
     ps_hist.push_back(ps);
     produced.push_back(pend);
 
@@ -637,6 +651,36 @@ void test_ppm(Vtg_tr* dut, const std::vector<Vec>& rec, const char* name, double
   report(std::string("ppm_") + name, ok, stats_text(st, h, model) + text);
 }
 
+// +200 ppm behind a random polarization rotation with AWGN at 12 dB SNR per symbol. The loop must
+// lock, keep the integrator off its limits and track within 0.2 sample RMS.
+void test_noise(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  int32_t freq_worst = 0;
+  long worst_vector = 0;
+  auto hook = [&](long, long v, Controls&) {
+    int32_t freq = int32_t(h.dut->tr_freq);
+    if (std::abs(freq) > std::abs(freq_worst)) {
+      freq_worst = freq;
+      worst_vector = v;
+    }
+  };
+  RunStats st = run(h, model, rec, 22000, ctl, 0.0, 51, hook);
+  double jitter = timing_error(model, 200.0, 0.23);
+  int32_t freq = int32_t(dut->tr_freq);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && dut->tr_lock &&
+            std::abs(freq_worst) < 16000 && jitter < 0.2;
+  char text[240];
+  std::snprintf(text, sizeof text,
+                ", lock at cycle %ld, locked at the end %d, freq %d, largest |freq| %d at vector %ld, "
+                "timing error %.3f sample RMS",
+                st.lock_cycle, int(dut->tr_lock), freq, std::abs(freq_worst), worst_vector, jitter);
+  report("noise_12db", ok, stats_text(st, h, model) + text);
+}
+
 void test_bubbles(Vtg_tr* dut, const std::vector<Vec>& rec) {
   std::vector<Pair> first;
   std::vector<bool> first_suspect;
@@ -777,12 +821,15 @@ int main(int argc, char** argv) {
     if (arg.rfind("+ns=", 0) == 0) g_ns = std::stoi(arg.substr(4));
     if (arg.rfind("+kp=", 0) == 0) g_kp = std::stoi(arg.substr(4));
     if (arg.rfind("+ki=", 0) == 0) g_ki = std::stoi(arg.substr(4));
+    if (arg.rfind("+lock_on=", 0) == 0) g_lock_on = std::stoi(arg.substr(9));
+    if (arg.rfind("+lock_off=", 0) == 0) g_lock_off = std::stoi(arg.substr(10));
   }
   long nvec = 0;
   std::vector<Vec> plus = load_record("plus", nvec);
   std::vector<Vec> minus = load_record("minus", nvec);
   std::vector<Vec> zero = load_record("zero", nvec);
-  if (plus.empty() || minus.empty() || zero.empty()) {
+  std::vector<Vec> noisy = load_record("noisy", nvec);
+  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty()) {
     std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
     return 1;
   }
@@ -797,6 +844,7 @@ int main(int argc, char** argv) {
     test_ppm(dut, plus, "plus200", 0.0, 200.0, 0.37);
     test_ppm(dut, minus, "minus200", 0.0, -200.0, 0.81);
   }
+  if (want("noise")) test_noise(dut, noisy);
   if (want("bubbles")) test_bubbles(dut, zero);
   if (want("modes")) test_modes(dut, plus);
   if (want("lock")) test_lock_loss_freewheel(dut, plus);
