@@ -708,12 +708,12 @@ are stored and read back all the same.
      - ``TR_LOCK``
      - 15:0
      - ``tr_cfg_lock_on``
-     - 0x1000
+     - 0x8000
    * -
      -
      - 31:16
      - ``tr_cfg_lock_off``
-     - 0x0800
+     - 0x4000
    * - 0x130
      - ``MIMO_STEP``
      - 4:0

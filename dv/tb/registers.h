@@ -75,7 +75,7 @@ inline std::vector<RegisterSpec> register_map(int ns) {
        bin_mask | (bin_mask << 16)},
       {"CD_SWAP", 0x114, Access::wp, 0, 0x1},
       {"TR_LOOP", 0x120, Access::rw, 6u | (ki << 8) | (16u << 16), 0xFF1F1F},
-      {"TR_LOCK", 0x124, Access::rw, 0x1000u | (0x0800u << 16), 0xFFFFFFFF},
+      {"TR_LOCK", 0x124, Access::rw, 0x8000u | (0x4000u << 16), 0xFFFFFFFF},
       {"MIMO_STEP", 0x130, Access::rw, 12u | (2u << 8) | (12u << 16), 0x1F1F1F},
       {"MIMO_CMA", 0x134, Access::rw, 0x8000, 0xFFFF},
       {"MIMO_RDE01", 0x138, Access::rw, 0x8008199Bu, 0xFFFFFFFF},

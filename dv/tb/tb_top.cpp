@@ -367,8 +367,8 @@ static void test_registers(Bench& bench, Verdict& verdict) {
 
   // Byte strobes on a writable register
   apb.write(kRegTrLock, 0xFFFFFFFF, false, 0x1);
-  verdict.check(apb.read(kRegTrLock) == 0x080010FFu, "TR_LOCK written through byte strobe 0 only");
-  apb.write(kRegTrLock, 0x08001000u);
+  verdict.check(apb.read(kRegTrLock) == 0x400080FFu, "TR_LOCK written through byte strobe 0 only");
+  apb.write(kRegTrLock, 0x40008000u);
 
   // Unmapped addresses
   for (uint16_t addr : unmapped_addresses(bench.stim.ns)) {

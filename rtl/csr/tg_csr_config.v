@@ -173,7 +173,7 @@ module tg_csr_config #(
         SH_ING_LOS:      shadow_reset = 32'h0010_1000;
         SH_CD_SPEC:      shadow_reset = SPEC_RESET;
         SH_TR_LOOP:      shadow_reset = TR_LOOP_RESET;
-        SH_TR_LOCK:      shadow_reset = 32'h0800_1000;
+        SH_TR_LOCK:      shadow_reset = 32'h4000_8000;
         SH_MIMO_STEP:    shadow_reset = 32'h000C_020C;
         SH_MIMO_CMA:     shadow_reset = 32'h0000_8000;
         SH_MIMO_RDE01:   shadow_reset = 32'h8008_199B;

@@ -240,7 +240,7 @@ std::vector<Register> register_table() {
       {TG_CD_SPEC, "CD_SPEC", 'W', spec, spec_mask},
       {TG_CD_SWAP, "CD_SWAP", 'P', 0, 0},
       {TG_TR_LOOP, "TR_LOOP", 'W', 0x00100006u | (ki << 8), 0x00FF1F1F},
-      {TG_TR_LOCK, "TR_LOCK", 'W', 0x08001000, 0xFFFFFFFF},
+      {TG_TR_LOCK, "TR_LOCK", 'W', 0x40008000, 0xFFFFFFFF},
       {TG_MIMO_STEP, "MIMO_STEP", 'W', 0x000C020C, 0x001F1F1F},
       {TG_MIMO_CMA, "MIMO_CMA", 'W', 0x8000, 0xFFFF},
       {TG_MIMO_RDE01, "MIMO_RDE01", 'W', 0x8008199B, 0xFFFFFFFF},
@@ -868,7 +868,7 @@ void test_reset_access() {
   dut->s_apb_penable = 0;
   dut->eval();
   check(rd(TG_IRQ_EN) == 0xFFFF, "straddling write lost: 0x%x", rd(TG_IRQ_EN));
-  check(rd(TG_TR_LOCK) == 0x08001000, "reset value not restored");
+  check(rd(TG_TR_LOCK) == 0x40008000, "reset value not restored");
 
   // A write and a read whose setup phases are the first cycles after the reset
   wr(TG_MIMO_CMA, 0x1111);
