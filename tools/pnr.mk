@@ -12,7 +12,7 @@ UNIT_TOPS := $(addprefix tg_,$(UNITS))
 .PHONY: synth-unit synth-units pnr pnr-flow pnr-report eqcheck-unit
 
 # Unit synthesis at the slow corner
-synth-unit:
+synth-unit: flow-home
 	rm -rf $(UNIT_DIR)/synth
 	mkdir -p $(UNIT_DIR)/synth
 	$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
@@ -21,7 +21,7 @@ synth-unit:
 	grep "FLOW-040\|FLOW-042\|FLOW-046" $(UNIT_DIR)/synth/synth.log
 
 # Every unit in turn, going on past a unit that fails
-synth-units:
+synth-units: flow-home
 	@mkdir -p $(IMPL)
 	@for top in $(UNIT_TOPS); do \
 		echo "== $$top NS=$(NS)"; \
@@ -40,7 +40,7 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk D
 pnr: synth-unit
 	$(MAKE) --no-print-directory pnr-flow pnr-report eqcheck-unit DESIGN=$(DESIGN) NS=$(NS)
 
-pnr-flow:
+pnr-flow: flow-home
 	rm -rf $(FLOW_DIR)
 	mkdir -p $(FLOW_DIR)
 	cd $(FLOW_DIR) && /usr/bin/time -f "flow wall %e s, peak %M KB" $(MAKE) $(FLOW_ARGS) > flow.log 2>&1 \

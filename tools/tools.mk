@@ -17,7 +17,12 @@ elab:
 	done
 
 # Full-size synthesis and timing at the slow corner
-FLOW_HOME ?= /opt/orfs/flow
+# FLOW_HOME comes from the environment: the install folder of OpenROAD-flow-scripts
+.PHONY: flow-home
+
+flow-home:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_NS ?= 128
 SYNTH_DIR := $(BUILD)/synth_ns$(SYNTH_NS)
@@ -32,7 +37,7 @@ SYNTH_LIBS := \
 
 .PHONY: synth
 
-synth:
+synth: flow-home
 	mkdir -p $(SYNTH_DIR)
 	$(GATESYN) --top tg_top $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc \
 		--same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
