@@ -60,6 +60,7 @@ restart) are specified at NS = 128 and have not been measured yet: see the known
 |---|---|---|
 | clean DP-QPSK channel (AWGN 20 dB), first beat | cycle 11,142 | `make top-test NS=8 TEST=clean SEED=1` |
 | clean channel, payload | 340,200 bits, 0 errors, 0 suspect beats after lock | `make top-test NS=8 TEST=clean SEED=1` |
+| operating channel at -200 ppm (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm), payload | 315,012 bits, BER 9.0e-4 against 8.4e-4 for the double-precision model on the same stimulus | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside the tready contract | 576,072 bits, 0 errors, 0 dropped beats | `make top-test NS=8 TEST=backpressure_in SEED=1` |
 | backpressure outside the contract | 4,510 beats dropped and counted, 137 superframes cut, each closed by a flagged tlast beat | `make top-test NS=8 TEST=backpressure_out SEED=1` |
 | formal proofs (bank swap, sequencer progress, re-packer conservation) | 3 of 3 proved by k-induction | `make formal` |
@@ -100,11 +101,12 @@ router violation, and the routed netlist is proved equal to the RTL in every run
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads. Each line below gives one issue and its reason.
 
-- The operating-channel tests (`top_operating_pos`, `top_operating_neg`: 12 dB, +-1.5 GHz, 500 kHz
-  per laser, random polarization, +-200 ppm) fail with no beat out. Timing recovery now locks on a
-  12 dB channel in its own testbench (`noise_12db`), but at the top level its lock keeps dropping
-  after the sequencer has moved on to the equalizer, so the equalizer never acquires. The cause is not
-  found yet.
+- `top_operating_pos` (12 dB, +1.5 GHz, 500 kHz per laser, random polarization, +200 ppm) fails with
+  no beat out. Timing recovery locks on a 12 dB channel in its own testbench (`noise_12db`), but here
+  its lock keeps dropping after the sequencer has moved on to the equalizer, so the equalizer never
+  acquires. The cause is not found yet. The same channel at -200 ppm passes, though the sequencer
+  falls back to a new coarse estimate several times after the first lock (62 suspect beats, 4 cut
+  superframes).
 - The system targets at NS = 128 are not measured: Q-factor against the double-precision model for
   DP-16QAM at 17 dB and DP-QPSK at 12 dB, cold acquisition on 16 seeds, the 40-case singularity sweep,
   200 phase steps, and the warm restart after a loss of signal. The full-size testbench build did not
