@@ -81,7 +81,11 @@ bit when the lane means are kept.
 Testbench
 ---------
 
-``dv/tb/tb_top.cpp`` holds the clock loop and the tests. ``apb.h`` is an APB4 master that checks
+``dv/tb/bench.h`` holds the clock loop and the port models, and ``dv/tb/tb_top.cpp`` the start-up,
+register, reset and backpressure tests. The detection and recovery tests are in
+``tests_recovery.h``, and the format, frequency and impairment tests in ``tests_link.h``. Each
+test runs its own channel case ``dv/tests/cases/<test>.json``, which may name the testbench test
+(``bench``) and ask for the double-precision model (``model``). ``apb.h`` is an APB4 master that checks
 ``pslverr`` on every transfer, ``axis.h`` the tready patterns and a monitor that checks a
 presented beat stays unchanged until it transfers, ``scoreboard.h`` the superframe and payload
 checks, ``stimulus.h`` the run folder and ``registers.h`` the register map as the interface

@@ -8,13 +8,12 @@ TOP_TIMEOUT ?= 3600
 # Tests that CI runs, at NS=8
 TOP_TESTS := clean operating_pos operating_neg resets registers backpressure_in backpressure_out
 
-# Channel case and testbench test of each name
-top_case = $(strip $(if $(filter backpressure_%,$(1)),backpressure,$(1)))
-top_bench = $(strip $(if $(filter operating_%,$(1)),operating,$(1)))
-top_model = $(filter operating_%,$(1))
+# Each test runs its own case file, which may name the testbench test and ask for the model
+case_field = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1])).get(sys.argv[2], sys.argv[3]))'
 
 TEST ?= clean
 TOP_RUN := $(TOP_DIR)/$(TEST)_s$(SEED)
+TOP_CASE := dv/tests/cases/$(TEST).json
 
 .PHONY: top-build top-test top-tests top-rate model-check
 
@@ -30,10 +29,10 @@ top-build: $(TOP_BIN)
 
 top-test: $(TOP_BIN)
 	@mkdir -p $(TOP_RUN)
-	$(PYTHON) dv/py/channel.py --case dv/tests/cases/$(call top_case,$(TEST)).json --ns $(NS) --seed $(SEED) --out $(TOP_RUN)
-	$(if $(call top_model,$(TEST)),$(PYTHON) dv/py/refchain.py $(TOP_RUN))
+	$(PYTHON) dv/py/channel.py --case $(TOP_CASE) --ns $(NS) --seed $(SEED) --out $(TOP_RUN)
+	@if [ "$$($(case_field) $(TOP_CASE) model False)" = True ]; then $(PYTHON) dv/py/refchain.py $(TOP_RUN); fi
 	cd $(TOP_RUN) && timeout $(TOP_TIMEOUT) $(CURDIR)/$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+50 \
-		+test=$(call top_bench,$(TEST)) +stim=. +seed=$(SEED) $(ARGS)
+		+test=$$($(case_field) $(CURDIR)/$(TOP_CASE) bench $(TEST)) +stim=. +seed=$(SEED) $(ARGS)
 
 # Every CI test in turn, a failure does not stop the others
 top-tests: $(TOP_BIN)

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-# Writes the channel descriptions of the top-level tests
+# Writes the channel descriptions of the top-level tests. Besides the channel, a case may name the
+# testbench test that runs it ("bench", the case name by default) and ask for the double-precision
+# model ("model").
 import json
 import os
 
@@ -17,11 +19,12 @@ OPERATING = {
 
 CASES = {
     "clean": dict(QUIET, cycles=40000, ns128={"cycles": 70000}),
-    "operating_pos": dict(OPERATING, ppm=200.0),
-    "operating_neg": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9),
+    "operating_pos": dict(OPERATING, ppm=200.0, bench="operating", model=True),
+    "operating_neg": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="operating", model=True),
     "resets": dict(QUIET, cycles=250000),
     "registers": dict(QUIET, cycles=8192),
-    "backpressure": dict(QUIET, cycles=60000),
+    "backpressure_in": dict(QUIET, cycles=60000),
+    "backpressure_out": dict(QUIET, cycles=60000),
     "smoke": dict(QUIET, cycles=8192, ns128={"cycles": 8192}),
 }
 

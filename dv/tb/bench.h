@@ -1,0 +1,181 @@
+// Top-level bench: tg_top with its port models, scoreboard and checks shared by every test
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <string>
+
+#include "Vtg_top.h"
+#include "apb.h"
+#include "axis.h"
+#include "registers.h"
+#include "scoreboard.h"
+#include "stimulus.h"
+#include "verilated.h"
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const Stimulus& stim, uint32_t seed, uint64_t watchdog)
+      : context_(context),
+        top(new Vtg_top(context, "tg_top")),
+        stim(stim),
+        ready(seed),
+        axis(top.get(), stim.ns),
+        board(stim),
+        apb(top.get(), [this] { step(); }),
+        watchdog(watchdog) {
+    top->clk = 0;
+    top->rst_n = 0;
+    top->s_adc_valid = 0;
+    top->m_axis_tready = 1;
+    top->eval();
+  }
+
+  ~Bench() { top->final(); }
+
+  // One clock cycle: drive inputs, sample the ports before the edge, then the edge
+  void step() {
+    if (stream_on && position < stim.cycles) {
+      top->s_adc_valid = stim.valid(position);
+      put_bytes(top->s_adc_xi_data, stim.lane(position, 0), stim.ns);
+      put_bytes(top->s_adc_xq_data, stim.lane(position, 1), stim.ns);
+      put_bytes(top->s_adc_yi_data, stim.lane(position, 2), stim.ns);
+      put_bytes(top->s_adc_yq_data, stim.lane(position, 3), stim.ns);
+      position++;
+    } else {
+      top->s_adc_valid = 0;
+    }
+    top->m_axis_tready = ready.next();
+    top->clk = 0;
+    top->eval();
+    context_->timeInc(1);
+
+    apb.sample();
+    Beat beat;
+    if (axis.sample(cycle, beat)) {
+      board.on_beat(beat);
+      last_beat = beat;
+    }
+
+    top->clk = 1;
+    top->eval();
+    context_->timeInc(1);
+    cycle++;
+    if (cycle >= watchdog && !timed_out) {
+      timed_out = true;
+      fprintf(stderr, "watchdog: %lu cycles\n", static_cast<unsigned long>(cycle));
+    }
+    if (context_->gotFinish()) timed_out = true;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !timed_out; i++) step();
+  }
+
+  bool stimulus_left() const { return position < stim.cycles; }
+
+  void hard_reset(int cycles = 8) {
+    top->rst_n = 0;
+    run(cycles);
+    top->rst_n = 1;
+    board.flush();
+  }
+
+  // Mode, coefficients into the inactive bank, swap, enable
+  bool program() {
+    apb.write(kRegMode, static_cast<uint32_t>(stim.mode));
+    apb.write(kRegCommit, 1);
+    for (int k = 0; k < 8 * stim.ns; k++) apb.write(kRegCoef + 4 * k, stim.coef_word(k));
+    apb.write(kRegCdSwap, 1);
+    bool taken = false;
+    for (int poll = 0; poll < 400 && !timed_out; poll++) {
+      if (!(apb.read(kRegStatus) & kStatusSwapPending)) {
+        taken = true;
+        break;
+      }
+      run(8);
+    }
+    if (!taken) fprintf(stderr, "program: CD bank swap still pending\n");
+    apb.write(kRegCtrl, kCtrlEnable);
+    return taken;
+  }
+
+  // Logs a change of the sequencer state seen in STATUS
+  void poll_status() {
+    uint32_t status = apb.read(kRegStatus);
+    if ((status & kStatusStateMask) != last_state_) {
+      last_state_ = status & kStatusStateMask;
+      printf("status: cycle %lu state %u status 0x%08x\n", static_cast<unsigned long>(cycle), last_state_, status);
+    }
+  }
+
+  // Runs until the first beat after the given count
+  bool wait_beat(uint64_t limit, uint64_t after_beats) {
+    uint64_t start = cycle;
+    while (!timed_out && stimulus_left() && cycle - start < limit && board.beats <= after_beats) {
+      run(256);
+      if (((cycle - start) & 0x3FF) < 256) poll_status();
+    }
+    return board.beats > after_beats;
+  }
+
+  // Plays the rest of the stimulus and stops with it. Past its end s_adc_valid stays low, which
+  // breaks the ADC contract, so the locks drop and nothing after that is checked.
+  void run_rest() {
+    while (stimulus_left() && !timed_out) {
+      run(std::min<uint64_t>(1024, stim.cycles - position));
+      if (stimulus_left()) poll_status();
+    }
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vtg_top> top;
+  const Stimulus& stim;
+  ReadyPattern ready;
+  AxisMonitor axis;
+  Scoreboard board;
+  Apb apb;
+  uint64_t watchdog;
+  uint64_t cycle = 0;
+  size_t position = 0;
+  bool stream_on = true;
+  bool timed_out = false;
+  Beat last_beat;
+
+ private:
+  uint32_t last_state_ = 0xFF;
+};
+
+struct Verdict {
+  int failures = 0;
+  void check(bool ok, const char* what) {
+    if (!ok) {
+      failures++;
+      fprintf(stderr, "FAIL: %s\n", what);
+    }
+  }
+};
+
+inline uint64_t plusarg(VerilatedContext* context, const char* name, uint64_t fallback) {
+  std::string prefix = std::string(name) + "=";
+  const char* value = context->commandArgsPlusMatch(prefix.c_str());
+  if (value && *value) return std::strtoull(value + prefix.size() + 1, nullptr, 0);
+  return fallback;
+}
+
+inline std::string plusarg_text(VerilatedContext* context, const char* name, const char* fallback) {
+  std::string prefix = std::string(name) + "=";
+  const char* value = context->commandArgsPlusMatch(prefix.c_str());
+  if (value && *value) return std::string(value + prefix.size() + 1);
+  return fallback;
+}
+
+inline void common_checks(Bench& bench, Verdict& verdict) {
+  verdict.check(bench.apb.failures == 0, "APB responses");
+  verdict.check(bench.axis.failures == 0, "AXI4-Stream handshake");
+  verdict.check(bench.board.structure_errors == 0, "superframe structure (tlast every 63 beats, cut ones flagged)");
+  verdict.check(bench.board.keep_errors == 0, "tkeep pattern and unkept bytes");
+}
