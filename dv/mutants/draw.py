@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Draw mutant lines from the RTL with shuf and pick each one's fault from a fixed operator list.
 
-Rows are only ever added: an existing table is kept and new rows get the next numbers.
+Rows are only ever added: an existing table is kept and new rows get the next numbers. With
+--relocate, rows whose line moved are given its new number, and rows whose line is gone from the
+RTL leave the table, which is the one way a row leaves it besides not building.
 """
 import argparse
 import os
@@ -76,17 +78,54 @@ def mutate(text, rng):
     return None
 
 
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is applied to a copy of the tree, never to the product.\n")
+        handle.write("# id\tunit\tfile\tline\tkind\told text\tnew text\ttest\n")
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+
+
+def relocate(rows):
+    """Follows each row's old text to its line now. A line that is gone, or no longer unique near
+    its old place, drops the row."""
+    kept = []
+    for row in rows:
+        path = os.path.join(ROOT, row[2])
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        number = int(row[3])
+        if number <= len(lines) and lines[number - 1].strip() == row[5]:
+            kept.append(row)
+            continue
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row[5]]
+        if not matches:
+            print(f"{row[0]}: line gone from {row[2]}, row leaves the table")
+            continue
+        nearest = min(matches, key=lambda candidate: abs(candidate - number))
+        print(f"{row[0]}: {row[2]} line {number} moved to {nearest}")
+        kept.append(row[:3] + [str(nearest)] + row[4:])
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--units", default=" ".join(UNITS))
+    parser.add_argument("--relocate", action="store_true")
     args = parser.parse_args()
 
-    existing = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+    existing = read_table()
+    if args.relocate:
+        write_table(relocate(existing))
+        return 0
     taken = {(row[2], row[3]) for row in existing}
 
     pool_control, pool_data = [], []
@@ -101,17 +140,15 @@ def main():
     chosen = shuf(pool_control, args.seed)[:half] + shuf(pool_data, args.seed + 1)[:args.count - half]
 
     rows = list(existing)
+    next_id = max([int(row[0][1:]) for row in existing] + [0])
     for unit, path, number, text in chosen:
+        next_id += 1
         new_text = mutate(text, rng)
         kind = "control" if is_control(unit, text) else "data"
-        rows.append([f"M{len(rows) + 1:02d}", unit, path, str(number), kind, text.strip(),
+        rows.append([f"M{next_id:02d}", unit, path, str(number), kind, text.strip(),
                      new_text.strip(), f"unit-{unit}"])
 
-    with open(TABLE, "w") as handle:
-        handle.write("# Deliberate test bugs: each row is applied to a copy of the tree, never to the product.\n")
-        handle.write("# id\tunit\tfile\tline\tkind\told text\tnew text\ttest\n")
-        for row in rows:
-            handle.write("\t".join(row) + "\n")
+    write_table(rows)
     print(f"{len(rows) - len(existing)} rows added, {len(rows)} in the table")
     return 0
 
