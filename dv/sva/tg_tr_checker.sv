@@ -1,4 +1,4 @@
-// Freeze, re-packer fill and pair conservation rules of tg_tr
+// Freeze, slot placement, re-packer fill and pair conservation rules of tg_tr
 `include "tg_defs.vh"
 
 module tg_tr_checker #(
@@ -11,6 +11,7 @@ module tg_tr_checker #(
     input wire                             repack_overflow,
     input wire signed [              27:0] pos,
     input wire signed [              15:0] freq,
+    input wire signed [              15:0] freq_layout,
     input wire                             live0,
     input wire                             wr_en,
     input wire        [$clog2(NS/2+2)-1:0] wr_count,
@@ -70,6 +71,21 @@ module tg_tr_checker #(
   a_clear_loop :
   assert property (@(posedge clk) clear |=> (pos == 0 && freq == 0 && !live0));
 
+  // Slot i sits at pos + i*f past sample 2i of the window, and its taps come from a window that
+  // covers an integer part of -1 to 2. The offset is linear in i, so the first and last slots
+  // bound it.
+  localparam signed [31:0] ONE_SAMPLE = 32'sd1 <<< 24;
+  wire signed [31:0] offset_first = {{4{pos[27]}}, pos};
+  wire signed [31:0] offset_last = offset_first + NSYM * {{16{freq_layout[15]}}, freq_layout};
+
+  a_pos_range :
+  assert property (@(posedge clk) disable iff (clear)
+      offset_first >= -(ONE_SAMPLE >>> 4) && offset_first < 2 * ONE_SAMPLE + (ONE_SAMPLE >>> 3));
+  a_slot_offset :
+  assert property (@(posedge clk) disable iff (clear)
+      offset_first >= -ONE_SAMPLE && offset_first < 3 * ONE_SAMPLE &&
+      offset_last >= -ONE_SAMPLE && offset_last < 3 * ONE_SAMPLE);
+
   // a read always emits a full vector in the next cycle, and nothing leaves around a clear
   a_read_emits :
   assert property (@(posedge clk) disable iff (clear) read |=> out_valid);
@@ -97,6 +113,7 @@ bind tg_tr tg_tr_checker #(
     .repack_overflow(repack_overflow),
     .pos            (pos_reg),
     .freq           (freq_reg),
+    .freq_layout    (freq_lay_reg),
     .live0          (live0_reg),
     .wr_en          (u_repack.wr_en),
     .wr_count       (u_repack.wr_count),

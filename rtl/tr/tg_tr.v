@@ -38,14 +38,15 @@ module tg_tr #(
 
   localparam NSYM = NS / 2;
   localparam SLOTS = NSYM + 1;
-  localparam LOG_NS = $clog2(NS);
   localparam LOG_NSYM = $clog2(NSYM);
   localparam CNT_W = $clog2(NSYM + 2);
   localparam CW = `TG_CW;
   localparam PAIR_W = 4 * CW;
   localparam FRAC = 24;
   localparam POS_W = 28;
-  localparam P_W = FRAC + LOG_NS + 3;
+  localparam OFFSET_W = FRAC + 2;
+  localparam WINDOW = 8;
+  localparam [OFFSET_W-1:0] START_ONE = 1 << FRAC;
   localparam F_W = 16;
   localparam IFP_W = F_W + 8;
   localparam ERR_W = 24;
@@ -57,6 +58,8 @@ module tg_tr #(
   localparam F_MIN = -(1 << (F_W - 2));
   localparam TED_SHIFT = LOG_NSYM + 6;
   localparam WIN_BASE = NS - 6;
+  localparam TAIL = NS - WIN_BASE;
+  localparam SPAN_W = (NS + TAIL) * CW;
   localparam QS_W = 29;
   localparam WARM = 256;
   localparam TONE_W = 16;
@@ -155,8 +158,8 @@ module tg_tr #(
   // Stage 0: input vector and NCO
   reg [NS*CW-1:0] cur_x_reg;
   reg [NS*CW-1:0] cur_y_reg;
-  reg [NS*CW-1:0] prev_x_reg;
-  reg [NS*CW-1:0] prev_y_reg;
+  reg [TAIL*CW-1:0] prev_x_reg;
+  reg [TAIL*CW-1:0] prev_y_reg;
   reg cur_susp_reg;
   reg prev_susp_reg;
 
@@ -182,8 +185,8 @@ module tg_tr #(
       move_mid_reg <= step_mid - prop_wide28;
       move_more_reg <= step_more - prop_wide28;
     end
-    prev_x_reg <= cur_x_reg;
-    prev_y_reg <= cur_y_reg;
+    prev_x_reg <= cur_x_reg[NS*CW-1:WIN_BASE*CW];
+    prev_y_reg <= cur_y_reg[NS*CW-1:WIN_BASE*CW];
     prev_susp_reg <= cur_susp_reg;
   end
 
@@ -201,18 +204,18 @@ module tg_tr #(
   end
 
   // Stages 1 to 3: slot positions
-  reg        [2*NS*CW-1:0] buf1_x_reg;
-  reg        [2*NS*CW-1:0] buf1_y_reg;
-  reg        [2*NS*CW-1:0] buf2_x_reg;
-  reg        [2*NS*CW-1:0] buf2_y_reg;
-  reg        [2*NS*CW-1:0] buf3_x_reg;
-  reg        [2*NS*CW-1:0] buf3_y_reg;
-  reg signed [  POS_W-1:0] pos1_reg;
-  reg signed [  POS_W-1:0] pos2_reg;
-  reg signed [    F_W-1:0] freq1_reg;
-  reg        [  CNT_W-1:0] count_reg  [1:11];
-  reg                      susp_reg   [1:11];
-  reg        [       11:1] live_reg;
+  reg        [  SPAN_W-1:0] buf1_x_reg;
+  reg        [  SPAN_W-1:0] buf1_y_reg;
+  reg        [  SPAN_W-1:0] buf2_x_reg;
+  reg        [  SPAN_W-1:0] buf2_y_reg;
+  reg        [  SPAN_W-1:0] buf3_x_reg;
+  reg        [  SPAN_W-1:0] buf3_y_reg;
+  reg        [OFFSET_W-1:0] pos1_reg;
+  reg        [OFFSET_W-1:0] pos2_reg;
+  reg signed [     F_W-1:0] freq1_reg;
+  reg        [   CNT_W-1:0] count_reg  [1:11];
+  reg                       susp_reg   [1:11];
+  reg        [        11:1] live_reg;
 
   always @(posedge gclk) begin
     buf1_x_reg <= {cur_x_reg, prev_x_reg};
@@ -221,7 +224,7 @@ module tg_tr #(
     buf2_y_reg <= buf1_y_reg;
     buf3_x_reg <= buf2_x_reg;
     buf3_y_reg <= buf2_y_reg;
-    pos1_reg <= pos_reg;
+    pos1_reg <= pos_reg[OFFSET_W-1:0];
     pos2_reg <= pos1_reg;
     freq1_reg <= freq_lay_reg;
     count_reg[1] <= count_now;
@@ -244,41 +247,31 @@ module tg_tr #(
     end
   end
 
-  // Slot products i*f, then positions p_i = pos + i*s
+  // Slot offsets from 2i: the product i*f, then pos + i*f. The integer part of the offset is -1
+  // to 2 at any frequency the loop can reach, so a slot takes its taps from a window of eight
+  // samples that starts at buffer index NS - 6 + 2i. The window of the last slot runs two samples
+  // past the buffer, which are zero.
   wire [PAIR_W*SLOTS-1:0] pairs11;
+  wire [SPAN_W+2*CW-1:0] window3_x = {{(2 * CW) {1'b0}}, buf3_x_reg};
+  wire [SPAN_W+2*CW-1:0] window3_y = {{(2 * CW) {1'b0}}, buf3_y_reg};
+  wire [OFFSET_W-1:0] pos2_offset = pos2_reg + START_ONE;
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
       localparam signed [7:0] SLOT = i;
       reg signed [IFP_W-1:0] ifp2_reg;
-      // Position bits below mu only serve the NCO sum
+      reg [1:0] start3_reg;
+      reg [9:0] mu3_reg;
+
+      // Offset bits below mu only serve the carry
       /* verilator lint_off UNUSEDSIGNAL */
-      reg signed [  P_W-1:0] p3_reg;
+      wire signed [OFFSET_W-1:0] offset = pos2_offset + {{(OFFSET_W - IFP_W) {ifp2_reg[IFP_W-1]}}, ifp2_reg};
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge gclk) begin
         ifp2_reg <= freq1_reg * SLOT;
-        p3_reg <= {{(P_W - POS_W) {pos2_reg[POS_W-1]}}, pos2_reg} + ($signed(
-            {{(P_W - 1) {1'b0}}, 1'b1}
-        ) <<< 25) * i + {{(P_W - IFP_W) {ifp2_reg[IFP_W-1]}}, ifp2_reg};
-      end
-
-      // Tap selection: window base NS - 4, taps b - 1 .. b + 3
-      // A symbol slot has an integer position from -1 to NS - 1, so LOG_NS + 1 bits of it select
-      wire    [LOG_NS:0] whole = p3_reg[FRAC+LOG_NS:FRAC];
-      wire               valid_slot = i < count_reg[3];
-      wire    [LOG_NS:0] select = valid_slot ? whole + 1'b1 : {(LOG_NS + 1) {1'b0}};
-      wire    [    31:0] select_wide = {{(31 - LOG_NS) {1'b0}}, select};
-      wire    [     9:0] mu = p3_reg[FRAC-1:FRAC-10];
-
-      reg     [5*CW-1:0] taps_x;
-      reg     [5*CW-1:0] taps_y;
-      integer            t;
-      always @(*) begin
-        for (t = 0; t < 5; t = t + 1) begin
-          taps_x[t*CW+:CW] = buf3_x_reg[(WIN_BASE+select_wide+t)*CW+:CW];
-          taps_y[t*CW+:CW] = buf3_y_reg[(WIN_BASE+select_wide+t)*CW+:CW];
-        end
+        start3_reg <= offset[FRAC+1:FRAC];
+        mu3_reg <= offset[FRAC-1:FRAC-10];
       end
 
       wire [CW-1:0] sym_x;
@@ -287,14 +280,15 @@ module tg_tr #(
       wire [CW-1:0] mid_y;
 
       tg_tr_farrow u_farrow (
-          .gclk  (gclk),
-          .mu    (mu),
-          .taps_x(taps_x),
-          .taps_y(taps_y),
-          .sym_x (sym_x),
-          .mid_x (mid_x),
-          .sym_y (sym_y),
-          .mid_y (mid_y)
+          .gclk    (gclk),
+          .start   (start3_reg),
+          .mu      (mu3_reg),
+          .window_x(window3_x[2*i*CW+:WINDOW*CW]),
+          .window_y(window3_y[2*i*CW+:WINDOW*CW]),
+          .sym_x   (sym_x),
+          .mid_x   (mid_x),
+          .sym_y   (sym_y),
+          .mid_y   (mid_y)
       );
 
       assign pairs11[i*PAIR_W+:PAIR_W] = {mid_y, sym_y, mid_x, sym_x};

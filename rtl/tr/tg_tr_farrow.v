@@ -1,14 +1,17 @@
 `include "tg_defs.vh"
 
-// Cubic Lagrange interpolator for one symbol slot in Farrow form. The four taps are polynomials in
-// mu with fixed coefficients (the Lagrange matrix times 6), evaluated once and shared by the
-// symbol and the midpoint of both polarizations. Every register advances with the gated clock, so
-// the eight stages from the tap registers to the outputs are eight vectors.
+// Cubic Lagrange interpolator for one symbol slot in Farrow form. The slot gets a window of eight
+// samples around its nominal place and picks its five taps from it by the start index, which the
+// NCO bounds to 0 to 3. The four taps are polynomials in mu with fixed coefficients (the Lagrange
+// matrix times 6), evaluated once and shared by the symbol and the midpoint of both polarizations.
+// Every register advances with the gated clock, so the eight stages to the outputs are eight
+// vectors.
 module tg_tr_farrow (
     input  wire                gclk,
+    input  wire [         1:0] start,
     input  wire [         9:0] mu,
-    input  wire [5*`TG_CW-1:0] taps_x,
-    input  wire [5*`TG_CW-1:0] taps_y,
+    input  wire [8*`TG_CW-1:0] window_x,
+    input  wire [8*`TG_CW-1:0] window_y,
     output wire [  `TG_CW-1:0] sym_x,
     output wire [  `TG_CW-1:0] mid_x,
     output wire [  `TG_CW-1:0] sym_y,
@@ -16,34 +19,44 @@ module tg_tr_farrow (
 );
 
   localparam DW = `TG_DW;
+  localparam CW = `TG_CW;
+  localparam TAPS = 5;
   localparam MU_W = 10;
   localparam POLY_W = 21;
   localparam N_W = 24;
-  localparam signed [17:0] K_SIXTH = 18'sd43691;
-  localparam NPROD_W = N_W + 17;
+  localparam NPART_W = N_W + 9;
+  localparam NPROD_W = N_W + 18;
+  localparam signed [8:0] K_SIXTH_HIGH = 9'sd170;
+  localparam signed [8:0] K_SIXTH_LOW = 9'sd171;
   localparam H_W = 16;
-  localparam XH_W = DW + H_W;
-  localparam ACC_W = XH_W + 2;
+  localparam H_HALF = 8;
+  localparam XH_HIGH_W = DW + H_HALF;
+  localparam XH_LOW_W = DW + H_HALF + 1;
+  localparam ACC_W = DW + H_W + 2;
   localparam ONE = 1 << 20;
 
-  // Real components in order: x sym/mid taps share five samples, so keep 5 complex per pol
-  localparam REALS = 20;
+  // Real components in order: XI, XQ, YI, YQ of each tap
+  localparam REALS = 4 * TAPS;
 
   genvar k;
   genvar r;
 
-  // Stage 4: taps, mu and mu^2
+  // Stage 4: tap selection, mu and mu^2
   reg  [    MU_W-1:0] mu4_reg;
   reg  [  2*MU_W-1:0] mu_sq4_reg;
   reg  [REALS*DW-1:0] taps4_reg;
 
   wire [REALS*DW-1:0] taps_in;
   generate
-    for (k = 0; k < 5; k = k + 1) begin : g_split
-      assign taps_in[(4*k+0)*DW+:DW] = taps_x[k*`TG_CW+:DW];
-      assign taps_in[(4*k+1)*DW+:DW] = taps_x[k*`TG_CW+DW+:DW];
-      assign taps_in[(4*k+2)*DW+:DW] = taps_y[k*`TG_CW+:DW];
-      assign taps_in[(4*k+3)*DW+:DW] = taps_y[k*`TG_CW+DW+:DW];
+    for (k = 0; k < TAPS; k = k + 1) begin : g_select
+      localparam [2:0] FIRST = k;
+      wire [2:0] index = {1'b0, start} + FIRST;
+      wire [CW-1:0] tap_x = window_x[index*CW+:CW];
+      wire [CW-1:0] tap_y = window_y[index*CW+:CW];
+      assign taps_in[(4*k+0)*DW+:DW] = tap_x[DW-1:0];
+      assign taps_in[(4*k+1)*DW+:DW] = tap_x[CW-1:DW];
+      assign taps_in[(4*k+2)*DW+:DW] = tap_y[DW-1:0];
+      assign taps_in[(4*k+3)*DW+:DW] = tap_y[CW-1:DW];
     end
   endgenerate
 
@@ -84,9 +97,11 @@ module tg_tr_farrow (
     taps6_reg <= taps5_reg;
   end
 
-  // Stages 7 and 8: division by 6 as a constant product, then rounding to Q1.14
-  reg signed [ NPROD_W-1:0] np7_reg   [0:3];
-  reg signed [     H_W-1:0] h8_reg    [0:3];
+  // Stages 7 and 8: division by 6 as the constant product 43691 = 170 * 256 + 171, split in two
+  // halves so that each stage holds one short product or one sum, then rounding to Q1.14
+  reg signed [ NPART_W-1:0] np_high7_reg[0:3];
+  reg signed [ NPART_W-1:0] np_low7_reg [0:3];
+  reg signed [     H_W-1:0] h8_reg      [0:3];
   reg        [REALS*DW-1:0] taps7_reg;
   reg        [REALS*DW-1:0] taps8_reg;
 
@@ -94,11 +109,15 @@ module tg_tr_farrow (
     for (k = 0; k < 4; k = k + 1) begin : g_taps
       // The rounding drops the low 24 bits, and a tap never exceeds 16 bits
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [NPROD_W-1:0] rounded = np7_reg[k] + (41'sd1 <<< 23);
+      wire signed [NPROD_W-1:0] rounded = ($signed(
+          {{(NPROD_W - NPART_W) {np_high7_reg[k][NPART_W-1]}}, np_high7_reg[k]}
+      ) <<< 8) + {{(NPROD_W - NPART_W) {np_low7_reg[k][NPART_W-1]}}, np_low7_reg[k]} +
+          (42'sd1 <<< 23);
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge gclk) begin
-        np7_reg[k] <= n6_reg[k] * K_SIXTH;
-        h8_reg[k]  <= rounded[24+H_W-1:24];
+        np_high7_reg[k] <= n6_reg[k] * K_SIXTH_HIGH;
+        np_low7_reg[k]  <= n6_reg[k] * K_SIXTH_LOW;
+        h8_reg[k]       <= rounded[24+H_W-1:24];
       end
     end
   endgenerate
@@ -108,23 +127,47 @@ module tg_tr_farrow (
     taps8_reg <= taps7_reg;
   end
 
-  // Stages 9 to 11: tap products in two stages, then the sums
+  // Stages 9 to 11: each tap product as two 12x8 halves, the sum of the eight halves with the
+  // rounding constant, then saturation
+  reg signed [H_HALF-1:0] h_high[0:3];
+  reg signed [H_HALF:0] h_low[0:3];
+  integer t;
+  always @(*) begin
+    for (t = 0; t < 4; t = t + 1) begin
+      h_high[t] = h8_reg[t][H_W-1:H_HALF];
+      h_low[t]  = {1'b0, h8_reg[t][H_HALF-1:0]};
+    end
+  end
 
   generate
     for (r = 0; r < 4; r = r + 1) begin : g_real
       for (k = 0; k < 2; k = k + 1) begin : g_point
+        reg signed [XH_HIGH_W-1:0] high9_reg[0:3];
+        reg signed [XH_LOW_W-1:0] low9_reg[0:3];
+        reg signed [ACC_W-1:0] sum10_reg;
         reg [DW-1:0] y11_reg;
-        reg signed [XH_W-1:0] p9_reg[0:3];
-        reg signed [XH_W-1:0] p10_reg[0:3];
-        wire signed [ACC_W-1:0] total = {{2{p10_reg[0][XH_W-1]}}, p10_reg[0]} + {{2{p10_reg[1][XH_W-1]}}, p10_reg[1]} +
-            {{2{p10_reg[2][XH_W-1]}}, p10_reg[2]} + {{2{p10_reg[3][XH_W-1]}}, p10_reg[3]} + (30'sd1 <<< 13);
-        wire signed [ACC_W-1:0] scaled = total >>> 14;
-        integer t;
+
+        wire signed [ACC_W-1:0] total = ($signed(
+            {{(ACC_W - XH_HIGH_W) {high9_reg[0][XH_HIGH_W-1]}}, high9_reg[0]}
+        ) <<< H_HALF) + ($signed(
+            {{(ACC_W - XH_HIGH_W) {high9_reg[1][XH_HIGH_W-1]}}, high9_reg[1]}
+        ) <<< H_HALF) + ($signed(
+            {{(ACC_W - XH_HIGH_W) {high9_reg[2][XH_HIGH_W-1]}}, high9_reg[2]}
+        ) <<< H_HALF) + ($signed(
+            {{(ACC_W - XH_HIGH_W) {high9_reg[3][XH_HIGH_W-1]}}, high9_reg[3]}
+        ) <<< H_HALF) + {{(ACC_W - XH_LOW_W) {low9_reg[0][XH_LOW_W-1]}}, low9_reg[0]} +
+            {{(ACC_W - XH_LOW_W) {low9_reg[1][XH_LOW_W-1]}}, low9_reg[1]} +
+            {{(ACC_W - XH_LOW_W) {low9_reg[2][XH_LOW_W-1]}}, low9_reg[2]} +
+            {{(ACC_W - XH_LOW_W) {low9_reg[3][XH_LOW_W-1]}}, low9_reg[3]} + (30'sd1 <<< 13);
+        wire signed [ACC_W-1:0] scaled = sum10_reg >>> 14;
+        integer j;
+
         always @(posedge gclk) begin
-          for (t = 0; t < 4; t = t + 1) begin
-            p9_reg[t]  <= $signed(taps8_reg[(4*(t+k)+r)*DW+:DW]) * h8_reg[t];
-            p10_reg[t] <= p9_reg[t];
+          for (j = 0; j < 4; j = j + 1) begin
+            high9_reg[j] <= $signed(taps8_reg[(4*(j+k)+r)*DW+:DW]) * h_high[j];
+            low9_reg[j]  <= $signed(taps8_reg[(4*(j+k)+r)*DW+:DW]) * h_low[j];
           end
+          sum10_reg <= total;
           y11_reg <= (scaled > 30'sd2047) ? 12'sd2047 : (scaled < -30'sd2048) ? -12'sd2048 : scaled[DW-1:0];
         end
       end

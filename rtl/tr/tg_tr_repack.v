@@ -1,9 +1,11 @@
 `include "tg_defs.vh"
 
 // Elastic re-packer between the timing loop and the symbol-rate units. The write side appends the
-// NSYM - 1 to NSYM + 1 pairs of a loop vector; the read side runs every cycle on the free clock and
-// takes the NSYM oldest pairs whenever that many are held. The buffer is kept packed from entry 0,
-// so a read is a fixed shift and only the write needs a variable position.
+// NSYM - 1 to NSYM + 1 pairs of a loop vector, and the read side runs every cycle on the free clock
+// and takes the NSYM oldest pairs whenever that many are held. The buffer is kept packed from
+// entry 0, so a read is a fixed shift. Only the write needs a variable position, and we get it by
+// rotating the incoming pairs across NS lanes by the write position, after which entry k always
+// takes lane k mod NS.
 module tg_tr_repack #(
     parameter NS = 128
 ) (
@@ -24,6 +26,8 @@ module tg_tr_repack #(
 
   localparam NSYM = NS / 2;
   localparam SLOTS = NSYM + 1;
+  localparam LANES = NS;
+  localparam LOG_LANES = $clog2(LANES);
   localparam CNT_W = $clog2(NSYM + 2);
   localparam CW = `TG_CW;
   localparam PAIR_W = 4 * CW;
@@ -33,22 +37,38 @@ module tg_tr_repack #(
   localparam MIN_PER_WINDOW = 1000;
 
   genvar k;
+  genvar s;
 
   reg [ENTRY_W-1:0] entry_reg[0:DEPTH-1];
   reg [ FILL_W-1:0] fill_reg;
 
   localparam [FILL_W-1:0] NSYM_FILL = NSYM[FILL_W-1:0];
   localparam [FILL_W:0] DEPTH_WIDE = DEPTH[FILL_W:0];
-  localparam [FILL_W:0] SLOTS_WIDE = SLOTS[FILL_W:0];
 
   // The read decision and the write position for the next cycle are registered with the fill
-  reg               read_reg;
-  reg  [FILL_W-1:0] base_reg;
-  wire              read = read_reg;
+  reg read_reg;
+  reg [FILL_W-1:0] base_reg;
+  wire read = read_reg;
   wire [FILL_W-1:0] base = base_reg;
-  wire [  FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
-  wire [  FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
-  wire              too_many = wanted > DEPTH_WIDE;
+  wire [FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
+  wire [FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
+  wire too_many = wanted > DEPTH_WIDE;
+
+  // Rotation by the write position, one level per bit
+  wire [LANES*PAIR_W-1:0] level[0:LOG_LANES];
+  assign level[0] = {{((LANES - SLOTS) * PAIR_W) {1'b0}}, wr_pairs};
+
+  generate
+    for (s = 0; s < LOG_LANES; s = s + 1) begin : g_rotate
+      localparam SHIFT_W = (1 << s) * PAIR_W;
+      wire [LANES*PAIR_W-1:0] turned = {
+        level[s][LANES*PAIR_W-SHIFT_W-1:0], level[s][LANES*PAIR_W-1:LANES*PAIR_W-SHIFT_W]
+      };
+      assign level[s+1] = base[s] ? turned : level[s];
+    end
+  endgenerate
+
+  wire [LANES*PAIR_W-1:0] rotated = level[LOG_LANES];
 
   // Buffer update: shift out a read, append the write behind what stays
   generate
@@ -58,8 +78,7 @@ module tg_tr_repack #(
       wire keep = INDEX < {1'b0, base};
       wire append = wr_en && !keep && (offset < count_wide);
       wire [ENTRY_W-1:0] shifted = (read && (k + NSYM < DEPTH)) ? entry_reg[(k+NSYM<DEPTH)?k+NSYM:0] : entry_reg[k];
-      wire [FILL_W:0] slot = (offset < SLOTS_WIDE) ? offset : {(FILL_W + 1) {1'b0}};
-      wire [PAIR_W-1:0] incoming = wr_pairs[slot*PAIR_W+:PAIR_W];
+      wire [PAIR_W-1:0] incoming = rotated[(k%LANES)*PAIR_W+:PAIR_W];
 
       always @(posedge clk) begin
         if (keep) begin
