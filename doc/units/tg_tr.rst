@@ -177,11 +177,36 @@ component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index 
    symbol   y_i  = sat((sum over k = -1..2 of x(b_i + k)*h_k + 2^13) >>> 14, -2048, 2047)
    midpoint ym_i = sat((sum over k = -1..2 of x(b_i + 1 + k)*h_k + 2^13) >>> 14, -2048, 2047)
 
-Each ``x * h`` product is 12 x 16 bits and takes two pipeline stages. The sum of the four
-products is 30 bits and cannot overflow. At ``mu = 0`` the taps are exactly (0, 16384, 0, 0),
+Each ``x * h`` product is 12 x 16 bits. It is formed as two 12 x 8 halves, on the signed high
+byte and the unsigned low byte of ``h_k``, and the next stage adds the eight halves of a point
+together with the rounding constant. The division by 6 is split the same way
+(``43691 = 170 * 256 + 171``). The sum is 30 bits and cannot overflow. At ``mu = 0`` the taps are exactly (0, 16384, 0, 0),
 so the interpolator returns the input sample. Against a double-precision cubic Lagrange
 interpolator at the same ``mu`` the error is within 1 LSB, and the truncation of ``mu`` adds at
 most 2^-10 sample of position error.
+
+Tap selection
+~~~~~~~~~~~~~
+
+A slot does not need the whole buffer. Slot i sits ``pos + i*f`` past sample 2i of the window, so
+its base index is ``b_i = NS - 4 + 2i + d_i`` with ``d_i = (pos + i*f) >>> 24``. With ``pos`` in
+[-1/16, 2 + 1/8) and ``|f|`` at most 2^14, the offset ``pos + i*f`` lies in
+[-1/16 - NSYM/1024, 2 + 1/8 + NSYM/1024) samples, which is [-1/8, 2 + 3/16) at NS = 128 and stays
+inside [-1, 3) for any NS up to 1,024. ``d_i`` is therefore -1, 0, 1 or 2.
+
+Every slot gets a window of eight buffer samples that starts at index ``NS - 6 + 2i`` and takes
+its five taps (``b_i - 1`` to ``b_i + 3``) from position ``d_i + 1`` of it, which is a 4:1
+selection per tap. For example, at NS = 8 slot 3 with ``d_3 = 1`` has the window 8 to 15 and
+takes samples 11 to 15. The window of slot NSYM runs two samples past the buffer, and those two
+read as zero. They can only be selected when ``d_NSYM`` is at least 1, and the slot is then not
+a symbol. Samples 0 to NS - 7 of the buffer are never read, so only the last six samples of the
+previous vector are kept.
+
+In hardware the slot adds ``pos + i*f + 2^24`` modulo 2^26 and keeps bits 25:24 as the window
+position ``d_i + 1`` and bits 23:14 as ``mu``. Every slot is the same interpolator module with
+the same parameters. The bound checker asserts that ``pos`` stays in [-1/16, 2 + 1/8)
+(a_pos_range) and that the offsets of slot 0 and slot NSYM stay in [-1, 3) samples
+(a_slot_offset). The offset is linear in i, so these two bound every slot.
 
 Gardner detector
 ----------------
@@ -399,7 +424,7 @@ The read side runs every cycle:
 
    rd        = fill >= NSYM                          fill at the start of the cycle
    fill_next = fill - NSYM*rd + count*wr
-   output    = the NSYM oldest pairs when rd, in the next cycle; a bubble otherwise
+   output    = the NSYM oldest pairs when rd, two cycles later; a bubble otherwise
 
 The depth is ``5 NSYM / 2 + 8`` pairs (18 at NS = 8, 168 at NS = 128). At +200 ppm each vector
 brings ``NSYM (1 + 2e-4)`` pairs on average, 1,023 vectors arrive in 1,024 cycles, and the idle
@@ -411,6 +436,20 @@ fit and pulses ``repack_overflow``. ``repack_underflow`` pulses when a window of
 vectors, which means a clock or an upstream rate well outside the supported range. Both errors
 drop the timing lock. At NS = 8 the surplus of +200 ppm is under one pair per 1,024 cycles and
 the fill stays at or below 8, which the tests observe.
+
+The append is a rotation. The write's ``NSYM + 1`` slot pairs sit in lanes 0 to NSYM of a vector
+of NS lanes, and a rotator of ``log2(NS)`` levels (7 at NS = 128, each a 2:1 selection per lane)
+turns them by the write position modulo NS. Entry k then always takes lane ``k mod NS``, whenever
+it lies at or past the write position and before the write position plus ``count``. A write
+brings at most ``NSYM + 1`` pairs, fewer than NS, so its lanes never wrap onto each other
+(a_write_count in the bound checker).
+
+To keep the per-entry compares and the rotator out of one cycle, the fill, the read decision and
+the write position are computed as above, but the storage lags them by one cycle. The read and
+write of a cycle are decoded into a move flag (take the entry NSYM places up) and an append flag
+per entry, and registered together with the incoming pairs and the rotation amount. The next cycle rotates the pairs and updates the
+storage. This adds one cycle of latency, so the vector taken by a read decided in cycle t is
+on the output in cycle t + 2.
 
 Every pair is emitted exactly once and in the order written. Output lane 2m is the symbol of pair
 m and lane 2m + 1 its midpoint, each as 12-bit I in [11:0] and Q in [23:12]. ``repack_fill`` is
@@ -427,7 +466,7 @@ Latency
 -------
 
 A vector's pairs are written to the re-packer twelve valid vectors after the vector arrives and
-leave at least one cycle later. The loop delay is ``D = 20`` vectors, and a lock decision uses the
+leave at least two cycles later. The loop delay is ``D = 20`` vectors, and a lock decision uses the
 metric of the vector that arrived 22 vectors earlier. Bubbles only stretch these delays in
 cycles.
 
@@ -450,6 +489,7 @@ raised-cosine QPSK (roll-off 0.1, two samples per symbol) from ``gen.py``, noise
 one noisy record, and runs at NS = 8
 (``make unit-tr NS=8``). The same suite passes at NS = 128, where the generator alone takes about
 four minutes. The bound checker asserts pair conservation through the re-packer, the fill limit,
+the slot offset range,
 no overflow, and that the loop only moves on a valid vector.
 
 .. list-table::

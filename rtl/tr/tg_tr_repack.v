@@ -46,17 +46,56 @@ module tg_tr_repack #(
   localparam [FILL_W:0] DEPTH_WIDE = DEPTH[FILL_W:0];
 
   // The read decision and the write position for the next cycle are registered with the fill
-  reg read_reg;
-  reg [FILL_W-1:0] base_reg;
-  wire read = read_reg;
-  wire [FILL_W-1:0] base = base_reg;
-  wire [FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
-  wire [FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
-  wire too_many = wanted > DEPTH_WIDE;
+  reg                     read_reg;
+  reg  [      FILL_W-1:0] base_reg;
+  wire                    read = read_reg;
+  wire [      FILL_W-1:0] base = base_reg;
+  wire [        FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
+  wire [        FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
+  wire                    too_many = wanted > DEPTH_WIDE;
+
+  // Operation stage: the read and write of a cycle are decoded per entry and registered with the
+  // incoming pairs, and the storage applies them one cycle later. The entry compares and the
+  // rotator then each get a cycle of their own, and the read reaches each entry as its own move
+  // flag rather than through one shared select.
+  reg                     shift_reg;
+  reg  [       DEPTH-1:0] move_reg;
+  reg  [       DEPTH-1:0] append_reg;
+  reg  [   LOG_LANES-1:0] turn_reg;
+  reg  [SLOTS*PAIR_W-1:0] pairs_reg;
+  reg                     suspect_reg;
+
+  wire [       DEPTH-1:0] move;
+  wire [       DEPTH-1:0] append;
+
+  generate
+    for (k = 0; k < DEPTH; k = k + 1) begin : g_decode
+      localparam [FILL_W:0] INDEX = k;
+      wire [FILL_W:0] offset = INDEX - {1'b0, base};
+      wire keep = INDEX < {1'b0, base};
+      assign move[k]   = read && keep && (k + NSYM < DEPTH);
+      assign append[k] = wr_en && !keep && (offset < count_wide);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (clear) begin
+      shift_reg  <= 1'b0;
+      move_reg   <= {DEPTH{1'b0}};
+      append_reg <= {DEPTH{1'b0}};
+    end else begin
+      shift_reg  <= read;
+      move_reg   <= move;
+      append_reg <= append;
+    end
+    turn_reg <= base[LOG_LANES-1:0];
+    pairs_reg <= wr_pairs;
+    suspect_reg <= wr_suspect;
+  end
 
   // Rotation by the write position, one level per bit
   wire [LANES*PAIR_W-1:0] level[0:LOG_LANES];
-  assign level[0] = {{((LANES - SLOTS) * PAIR_W) {1'b0}}, wr_pairs};
+  assign level[0] = {{((LANES - SLOTS) * PAIR_W) {1'b0}}, pairs_reg};
 
   generate
     for (s = 0; s < LOG_LANES; s = s + 1) begin : g_rotate
@@ -64,27 +103,23 @@ module tg_tr_repack #(
       wire [LANES*PAIR_W-1:0] turned = {
         level[s][LANES*PAIR_W-SHIFT_W-1:0], level[s][LANES*PAIR_W-1:LANES*PAIR_W-SHIFT_W]
       };
-      assign level[s+1] = base[s] ? turned : level[s];
+      assign level[s+1] = turn_reg[s] ? turned : level[s];
     end
   endgenerate
 
   wire [LANES*PAIR_W-1:0] rotated = level[LOG_LANES];
 
-  // Buffer update: shift out a read, append the write behind what stays
+  // Storage update: shift out a read, append the write behind what stays
   generate
     for (k = 0; k < DEPTH; k = k + 1) begin : g_entry
-      localparam [FILL_W:0] INDEX = k;
-      wire [FILL_W:0] offset = INDEX - {1'b0, base};
-      wire keep = INDEX < {1'b0, base};
-      wire append = wr_en && !keep && (offset < count_wide);
-      wire [ENTRY_W-1:0] shifted = (read && (k + NSYM < DEPTH)) ? entry_reg[(k+NSYM<DEPTH)?k+NSYM:0] : entry_reg[k];
-      wire [PAIR_W-1:0] incoming = rotated[(k%LANES)*PAIR_W+:PAIR_W];
+      wire [ENTRY_W-1:0] older = entry_reg[(k+NSYM<DEPTH)?k+NSYM : k];
+      wire [ PAIR_W-1:0] incoming = rotated[(k%LANES)*PAIR_W+:PAIR_W];
 
       always @(posedge clk) begin
-        if (keep) begin
-          entry_reg[k] <= shifted;
-        end else if (append) begin
-          entry_reg[k] <= {wr_suspect, incoming};
+        if (move_reg[k]) begin
+          entry_reg[k] <= older;
+        end else if (append_reg[k]) begin
+          entry_reg[k] <= {suspect_reg, incoming};
         end
       end
     end
@@ -123,8 +158,8 @@ module tg_tr_repack #(
       out_valid   <= 1'b0;
       out_suspect <= 1'b0;
     end else begin
-      out_valid   <= read;
-      out_suspect <= read && any_suspect;
+      out_valid   <= shift_reg;
+      out_suspect <= shift_reg && any_suspect;
     end
     for (m = 0; m < NSYM; m = m + 1) begin
       out_reg[m*PAIR_W+:PAIR_W] <= entry_reg[m][PAIR_W-1:0];

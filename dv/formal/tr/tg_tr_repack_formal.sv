@@ -89,6 +89,36 @@ module tg_tr_repack_formal (
   );
 
   wire read = u_repack.read_reg;
+  wire shift = u_repack.shift_reg;
+
+  // The storage holds the state of the cycle before, so it is checked against the counts of that
+  // cycle, and the registered operation against the inputs of that cycle
+  reg [TAG_W-1:0] written_before_reg;
+  reg [TAG_W-1:0] taken_before_reg;
+  reg [8:0] fill_before_reg;
+  reg [8:0] base_before_reg;
+  reg read_before_reg;
+  reg wr_en_before_reg;
+  reg [$clog2(NSYM+2)-1:0] count_before_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      written_before_reg <= {TAG_W{1'b0}};
+      taken_before_reg <= {TAG_W{1'b0}};
+      fill_before_reg <= 9'd0;
+      base_before_reg <= 9'd0;
+      read_before_reg <= 1'b0;
+      wr_en_before_reg <= 1'b0;
+    end else begin
+      written_before_reg <= written_reg;
+      taken_before_reg <= taken_reg;
+      fill_before_reg <= fill;
+      base_before_reg <= u_repack.base_reg;
+      read_before_reg <= read;
+      wr_en_before_reg <= wr_en;
+    end
+    count_before_reg <= wr_count;
+  end
 
   always @(posedge clk) begin
     if (clear) begin
@@ -99,6 +129,29 @@ module tg_tr_repack_formal (
       if (wr_en) written_reg <= written_reg + wr_count;
       if (read) taken_reg <= taken_reg + NSYM;
       if (out_valid) emitted_reg <= emitted_reg + NSYM;
+    end
+  end
+
+  // Registered operation
+  integer position;
+  integer lane_in;
+  reg stage_ok;
+
+  always @(*) begin
+    stage_ok = (shift == read_before_reg) &&
+        (!wr_en_before_reg || u_repack.turn_reg == base_before_reg[$clog2(NS)-1:0]);
+    for (position = 0; position < DEPTH; position = position + 1) begin
+      if (u_repack.move_reg[position] != (read_before_reg && position < base_before_reg))
+        stage_ok = 1'b0;
+      if (u_repack.append_reg[position] != (wr_en_before_reg && position >= base_before_reg &&
+                                            position < base_before_reg + count_before_reg))
+        stage_ok = 1'b0;
+    end
+    for (lane_in = 0; lane_in < SLOTS; lane_in = lane_in + 1) begin
+      if (wr_en_before_reg && lane_in < count_before_reg &&
+          u_repack.pairs_reg[lane_in*PAIR_W+:PAIR_W] !=
+          PAIR_W'(TAG_W'(written_before_reg + lane_in)))
+        stage_ok = 1'b0;
     end
   end
 
@@ -116,14 +169,15 @@ module tg_tr_repack_formal (
     end
   end
 
-  // Held pairs, oldest at entry 0
+  // Held pairs of the cycle before, oldest at entry 0
   integer index;
   reg held_ok;
 
   always @(*) begin
     held_ok = 1'b1;
     for (index = 0; index < DEPTH; index = index + 1) begin
-      if (index < fill && u_repack.entry_reg[index][PAIR_W-1:0] != PAIR_W'(TAG_W'(taken_reg + index)))
+      if (index < fill_before_reg && u_repack.entry_reg[index][PAIR_W-1:0] !=
+          PAIR_W'(TAG_W'(taken_before_reg + index)))
         held_ok = 1'b0;
     end
   end
@@ -133,7 +187,8 @@ module tg_tr_repack_formal (
       a_in_order : assert (!out_valid || order_ok);
       a_held_in_order : assert (held_ok);
       a_count : assert (fill == TAG_W'(written_reg - taken_reg));
-      a_emitted : assert (taken_reg == TAG_W'(emitted_reg + (out_valid ? NSYM : 0)));
+      a_emitted : assert (taken_reg == TAG_W'(emitted_reg + (out_valid ? NSYM : 0) + (shift ? NSYM : 0)));
+      a_stage : assert (stage_ok);
       a_fill_bound : assert (fill <= FILL_BOUND);
       a_fill_rate : assert (fill <= 2 * NSYM - 1 + bucket_reg);
       a_read_rule : assert (read == (fill >= NSYM));

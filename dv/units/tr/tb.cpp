@@ -442,6 +442,8 @@ std::vector<Vec> load_record(const std::string& name, long& nvec) {
 }
 
 // Runs a record through RTL and model with the ADC idle cycle and optional random bubbles
+constexpr int kDrainCycles = 8;
+
 struct RunStats {
   long cycles = 0;
   long vectors = 0;
@@ -475,6 +477,12 @@ RunStats run(Harness& h, Model& model, const std::vector<Vec>& rec, long ncycles
     st.cycles++;
   }
   st.vectors = v;
+  // Idle cycles let the re-packer emit every full vector it holds, so only the last partial
+  // vector stays behind
+  for (int c = 0; c < kDrainCycles; c++) {
+    h.drive(false, nullptr);
+    h.tick();
+  }
   // Output pairs in order against the model's written pairs
   size_t n = std::min(h.out_pairs.size(), model.written.size());
   for (size_t k = 0; k < n; k++) {
@@ -636,13 +644,15 @@ void test_ppm(Vtg_tr* dut, const std::vector<Vec>& rec, const char* name, double
   h.reset();
   Model model(g_ns);
   RunStats st = run(h, model, rec, 22000, ctl, bubble_rate, 11, no_hook);
-  // Conservation: every written pair comes out once, in order, apart from those still buffered
+  // Conservation: every written pair comes out once, in order, apart from the fewer than NSYM
+  // still held after the drain
   long nsym = g_ns / 2;
   long held = long(model.written.size()) - long(h.out_pairs.size());
+  long fill_end = h.dut->repack_fill;
   int bound = g_ns == 8 ? 9 : 2 * int(nsym) + int(std::ceil(0.2046 * nsym));
   double jitter = timing_error(model, ppm, delay);
   // Tolerance: 0.15 sample RMS timing error once locked, at the recommended gains
-  bool ok = st.cycles >= 20000 && st.pair_errors == 0 && st.suspect_errors == 0 && held >= 0 && held < 2 * nsym &&
+  bool ok = st.cycles >= 20000 && st.pair_errors == 0 && st.suspect_errors == 0 && held == fill_end && held < nsym &&
             h.overflow == 0 && h.underflow == 0 && h.max_fill <= bound && st.lock_cycle >= 0 && jitter < 0.15;
   char text[160];
   std::snprintf(text, sizeof text,
