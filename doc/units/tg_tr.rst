@@ -180,10 +180,10 @@ component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index 
 Each ``x * h`` product is 12 x 16 bits. It is formed as two 12 x 8 halves, on the signed high
 byte and the unsigned low byte of ``h_k``, and the next stage adds the eight halves of a point
 together with the rounding constant. The division by 6 is split the same way
-(``43691 = 170 * 256 + 171``). The sum is 30 bits and cannot overflow. At ``mu = 0`` the taps are exactly (0, 16384, 0, 0),
-so the interpolator returns the input sample. Against a double-precision cubic Lagrange
-interpolator at the same ``mu`` the error is within 1 LSB, and the truncation of ``mu`` adds at
-most 2^-10 sample of position error.
+(``43691 = 170 * 256 + 171``). The sum is 30 bits and cannot overflow. At ``mu = 0`` the taps
+are exactly (0, 16384, 0, 0), so the interpolator returns the input sample. Against a
+double-precision cubic Lagrange interpolator at the same ``mu`` the error is within 1 LSB, and the
+truncation of ``mu`` adds at most 2^-10 sample of position error.
 
 Tap selection
 ~~~~~~~~~~~~~
@@ -424,7 +424,7 @@ The read side runs every cycle:
 
    rd        = fill >= NSYM                          fill at the start of the cycle
    fill_next = fill - NSYM*rd + count*wr
-   output    = the NSYM oldest pairs when rd, two cycles later; a bubble otherwise
+   output    = the NSYM oldest pairs when rd, in the next cycle; a bubble otherwise
 
 The depth is ``5 NSYM / 2 + 8`` pairs (18 at NS = 8, 168 at NS = 128). At +200 ppm each vector
 brings ``NSYM (1 + 2e-4)`` pairs on average, 1,023 vectors arrive in 1,024 cycles, and the idle
@@ -447,9 +447,11 @@ brings at most ``NSYM + 1`` pairs, fewer than NS, so its lanes never wrap onto e
 To keep the per-entry compares and the rotator out of one cycle, the fill, the read decision and
 the write position are computed as above, but the storage lags them by one cycle. The read and
 write of a cycle are decoded into a move flag (take the entry NSYM places up) and an append flag
-per entry, and registered together with the incoming pairs and the rotation amount. The next cycle rotates the pairs and updates the
-storage. This adds one cycle of latency, so the vector taken by a read decided in cycle t is
-on the output in cycle t + 2.
+per entry, and registered together with the incoming pairs and the rotation amount. The next
+cycle rotates the pairs and updates the storage. The output register takes the NSYM oldest
+entries from the inputs of the storage rather than from the storage itself, so the re-packer adds
+no latency and a read still leaves in the next cycle. Only the storage contents lag by a cycle,
+which the conservation proof accounts for.
 
 Every pair is emitted exactly once and in the order written. Output lane 2m is the symbol of pair
 m and lane 2m + 1 its midpoint, each as 12-bit I in [11:0] and Q in [23:12]. ``repack_fill`` is
@@ -466,7 +468,7 @@ Latency
 -------
 
 A vector's pairs are written to the re-packer twelve valid vectors after the vector arrives and
-leave at least two cycles later. The loop delay is ``D = 20`` vectors, and a lock decision uses the
+leave at least one cycle later. The loop delay is ``D = 20`` vectors, and a lock decision uses the
 metric of the vector that arrived 22 vectors earlier. Bubbles only stretch these delays in
 cycles.
 
@@ -487,10 +489,12 @@ The unit testbench runs the RTL beside a per-vector model written from this docu
 compares every pair that leaves the re-packer, in order, and every output suspect flag. It uses
 raised-cosine QPSK (roll-off 0.1, two samples per symbol) from ``gen.py``, noiseless except for
 one noisy record, and runs at NS = 8
-(``make unit-tr NS=8``). The same suite passes at NS = 128, where the generator alone takes about
-four minutes. The bound checker asserts pair conservation through the re-packer, the fill limit,
-the slot offset range,
-no overflow, and that the loop only moves on a valid vector.
+(``make unit-tr NS=8``), and it also passes at NS = 16. At NS = 128, where the generator alone
+takes about four minutes, the suite was last run before the tap selection and the re-packer took
+their present form. Every run ends with idle cycles that drain the re-packer,
+and the pairs left behind must equal the fill and be fewer than NSYM. The bound checker asserts
+pair conservation through the re-packer, the fill limit, the range of the slot offsets, no
+overflow, and that the loop only moves on a valid vector.
 
 .. list-table::
    :header-rows: 1

@@ -86,9 +86,9 @@ module tg_tr_checker #(
       offset_first >= -ONE_SAMPLE && offset_first < 3 * ONE_SAMPLE &&
       offset_last >= -ONE_SAMPLE && offset_last < 3 * ONE_SAMPLE);
 
-  // a read always emits a full vector two cycles later, and nothing leaves around a clear
+  // a read always emits a full vector in the next cycle, and nothing leaves around a clear
   a_read_emits :
-  assert property (@(posedge clk) disable iff (clear) read |=> ##1 out_valid);
+  assert property (@(posedge clk) disable iff (clear) read |=> out_valid);
   a_clear_quiet :
   assert property (@(posedge clk) clear |=> !out_valid);
 

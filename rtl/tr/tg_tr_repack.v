@@ -58,7 +58,6 @@ module tg_tr_repack #(
   // incoming pairs, and the storage applies them one cycle later. The entry compares and the
   // rotator then each get a cycle of their own, and the read reaches each entry as its own move
   // flag rather than through one shared select.
-  reg                     shift_reg;
   reg  [       DEPTH-1:0] move_reg;
   reg  [       DEPTH-1:0] append_reg;
   reg  [   LOG_LANES-1:0] turn_reg;
@@ -80,11 +79,9 @@ module tg_tr_repack #(
 
   always @(posedge clk) begin
     if (clear) begin
-      shift_reg  <= 1'b0;
       move_reg   <= {DEPTH{1'b0}};
       append_reg <= {DEPTH{1'b0}};
     end else begin
-      shift_reg  <= read;
       move_reg   <= move;
       append_reg <= append;
     end
@@ -110,17 +107,21 @@ module tg_tr_repack #(
   wire [LANES*PAIR_W-1:0] rotated = level[LOG_LANES];
 
   // Storage update: shift out a read, append the write behind what stays
+  wire [NSYM*ENTRY_W-1:0] head_next;
+
   generate
     for (k = 0; k < DEPTH; k = k + 1) begin : g_entry
       wire [ENTRY_W-1:0] older = entry_reg[(k+NSYM<DEPTH)?k+NSYM : k];
-      wire [ PAIR_W-1:0] incoming = rotated[(k%LANES)*PAIR_W+:PAIR_W];
+      wire [PAIR_W-1:0] incoming = rotated[(k%LANES)*PAIR_W+:PAIR_W];
+      wire [ENTRY_W-1:0] updated = move_reg[k] ? older :
+          append_reg[k] ? {suspect_reg, incoming} : entry_reg[k];
 
       always @(posedge clk) begin
-        if (move_reg[k]) begin
-          entry_reg[k] <= older;
-        end else if (append_reg[k]) begin
-          entry_reg[k] <= {suspect_reg, incoming};
-        end
+        entry_reg[k] <= updated;
+      end
+
+      if (k < NSYM) begin : g_head
+        assign head_next[k*ENTRY_W+:ENTRY_W] = updated;
       end
     end
   endgenerate
@@ -142,14 +143,15 @@ module tg_tr_repack #(
     end
   end
 
-  // Output vector
+  // Output vector. It takes the oldest entries as they are being stored, because the storage
+  // lags the read decision by the operation stage and a read must still leave in the next cycle.
   reg [PAIR_W*NSYM-1:0] out_reg;
   integer m;
   reg any_suspect;
   always @(*) begin
     any_suspect = 1'b0;
     for (m = 0; m < NSYM; m = m + 1) begin
-      any_suspect = any_suspect | entry_reg[m][PAIR_W];
+      any_suspect = any_suspect | head_next[m*ENTRY_W+PAIR_W];
     end
   end
 
@@ -158,11 +160,11 @@ module tg_tr_repack #(
       out_valid   <= 1'b0;
       out_suspect <= 1'b0;
     end else begin
-      out_valid   <= shift_reg;
-      out_suspect <= shift_reg && any_suspect;
+      out_valid   <= read;
+      out_suspect <= read && any_suspect;
     end
     for (m = 0; m < NSYM; m = m + 1) begin
-      out_reg[m*PAIR_W+:PAIR_W] <= entry_reg[m][PAIR_W-1:0];
+      out_reg[m*PAIR_W+:PAIR_W] <= head_next[m*ENTRY_W+:PAIR_W];
     end
   end
 

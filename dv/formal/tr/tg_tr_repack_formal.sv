@@ -89,7 +89,6 @@ module tg_tr_repack_formal (
   );
 
   wire read = u_repack.read_reg;
-  wire shift = u_repack.shift_reg;
 
   // The storage holds the state of the cycle before, so it is checked against the counts of that
   // cycle, and the registered operation against the inputs of that cycle
@@ -138,8 +137,7 @@ module tg_tr_repack_formal (
   reg stage_ok;
 
   always @(*) begin
-    stage_ok = (shift == read_before_reg) &&
-        (!wr_en_before_reg || u_repack.turn_reg == base_before_reg[$clog2(NS)-1:0]);
+    stage_ok = !wr_en_before_reg || u_repack.turn_reg == base_before_reg[$clog2(NS)-1:0];
     for (position = 0; position < DEPTH; position = position + 1) begin
       if (u_repack.move_reg[position] != (read_before_reg && position < base_before_reg))
         stage_ok = 1'b0;
@@ -187,7 +185,7 @@ module tg_tr_repack_formal (
       a_in_order : assert (!out_valid || order_ok);
       a_held_in_order : assert (held_ok);
       a_count : assert (fill == TAG_W'(written_reg - taken_reg));
-      a_emitted : assert (taken_reg == TAG_W'(emitted_reg + (out_valid ? NSYM : 0) + (shift ? NSYM : 0)));
+      a_emitted : assert (taken_reg == TAG_W'(emitted_reg + (out_valid ? NSYM : 0)));
       a_stage : assert (stage_ok);
       a_fill_bound : assert (fill <= FILL_BOUND);
       a_fill_rate : assert (fill <= 2 * NSYM - 1 + bucket_reg);
