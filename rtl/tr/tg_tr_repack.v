@@ -1,9 +1,11 @@
 `include "tg_defs.vh"
 
 // Elastic re-packer between the timing loop and the symbol-rate units. The write side appends the
-// NSYM - 1 to NSYM + 1 pairs of a loop vector; the read side runs every cycle on the free clock and
-// takes the NSYM oldest pairs whenever that many are held. The buffer is kept packed from entry 0,
-// so a read is a fixed shift and only the write needs a variable position.
+// NSYM - 1 to NSYM + 1 pairs of a loop vector, and the read side runs every cycle on the free clock
+// and takes the NSYM oldest pairs whenever that many are held. The buffer is kept packed from
+// entry 0, so a read is a fixed shift. Only the write needs a variable position, and we get it by
+// rotating the incoming pairs across NS lanes by the write position, after which entry k always
+// takes lane k mod NS.
 module tg_tr_repack #(
     parameter NS = 128
 ) (
@@ -24,6 +26,8 @@ module tg_tr_repack #(
 
   localparam NSYM = NS / 2;
   localparam SLOTS = NSYM + 1;
+  localparam LANES = NS;
+  localparam LOG_LANES = $clog2(LANES);
   localparam CNT_W = $clog2(NSYM + 2);
   localparam CW = `TG_CW;
   localparam PAIR_W = 4 * CW;
@@ -33,40 +37,91 @@ module tg_tr_repack #(
   localparam MIN_PER_WINDOW = 1000;
 
   genvar k;
+  genvar s;
 
   reg [ENTRY_W-1:0] entry_reg[0:DEPTH-1];
   reg [ FILL_W-1:0] fill_reg;
 
   localparam [FILL_W-1:0] NSYM_FILL = NSYM[FILL_W-1:0];
   localparam [FILL_W:0] DEPTH_WIDE = DEPTH[FILL_W:0];
-  localparam [FILL_W:0] SLOTS_WIDE = SLOTS[FILL_W:0];
 
   // The read decision and the write position for the next cycle are registered with the fill
-  reg               read_reg;
-  reg  [FILL_W-1:0] base_reg;
-  wire              read = read_reg;
-  wire [FILL_W-1:0] base = base_reg;
-  wire [  FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
-  wire [  FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
-  wire              too_many = wanted > DEPTH_WIDE;
+  reg                     read_reg;
+  reg  [      FILL_W-1:0] base_reg;
+  wire                    read = read_reg;
+  wire [      FILL_W-1:0] base = base_reg;
+  wire [        FILL_W:0] count_wide = {{(FILL_W + 1 - CNT_W) {1'b0}}, wr_count};
+  wire [        FILL_W:0] wanted = {1'b0, base} + (wr_en ? count_wide : {(FILL_W + 1) {1'b0}});
+  wire                    too_many = wanted > DEPTH_WIDE;
 
-  // Buffer update: shift out a read, append the write behind what stays
+  // Operation stage: the read and write of a cycle are decoded per entry and registered with the
+  // incoming pairs, and the storage applies them one cycle later. The entry compares and the
+  // rotator then each get a cycle of their own, and the read reaches each entry as its own move
+  // flag rather than through one shared select.
+  reg  [       DEPTH-1:0] move_reg;
+  reg  [       DEPTH-1:0] append_reg;
+  reg  [   LOG_LANES-1:0] turn_reg;
+  reg  [SLOTS*PAIR_W-1:0] pairs_reg;
+  reg                     suspect_reg;
+
+  wire [       DEPTH-1:0] move;
+  wire [       DEPTH-1:0] append;
+
   generate
-    for (k = 0; k < DEPTH; k = k + 1) begin : g_entry
+    for (k = 0; k < DEPTH; k = k + 1) begin : g_decode
       localparam [FILL_W:0] INDEX = k;
       wire [FILL_W:0] offset = INDEX - {1'b0, base};
       wire keep = INDEX < {1'b0, base};
-      wire append = wr_en && !keep && (offset < count_wide);
-      wire [ENTRY_W-1:0] shifted = (read && (k + NSYM < DEPTH)) ? entry_reg[(k+NSYM<DEPTH)?k+NSYM:0] : entry_reg[k];
-      wire [FILL_W:0] slot = (offset < SLOTS_WIDE) ? offset : {(FILL_W + 1) {1'b0}};
-      wire [PAIR_W-1:0] incoming = wr_pairs[slot*PAIR_W+:PAIR_W];
+      assign move[k]   = read && keep && (k + NSYM < DEPTH);
+      assign append[k] = wr_en && !keep && (offset < count_wide);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (clear) begin
+      move_reg   <= {DEPTH{1'b0}};
+      append_reg <= {DEPTH{1'b0}};
+    end else begin
+      move_reg   <= move;
+      append_reg <= append;
+    end
+    turn_reg <= base[LOG_LANES-1:0];
+    pairs_reg <= wr_pairs;
+    suspect_reg <= wr_suspect;
+  end
+
+  // Rotation by the write position, one level per bit
+  wire [LANES*PAIR_W-1:0] level[0:LOG_LANES];
+  assign level[0] = {{((LANES - SLOTS) * PAIR_W) {1'b0}}, pairs_reg};
+
+  generate
+    for (s = 0; s < LOG_LANES; s = s + 1) begin : g_rotate
+      localparam SHIFT_W = (1 << s) * PAIR_W;
+      wire [LANES*PAIR_W-1:0] turned = {
+        level[s][LANES*PAIR_W-SHIFT_W-1:0], level[s][LANES*PAIR_W-1:LANES*PAIR_W-SHIFT_W]
+      };
+      assign level[s+1] = turn_reg[s] ? turned : level[s];
+    end
+  endgenerate
+
+  wire [LANES*PAIR_W-1:0] rotated = level[LOG_LANES];
+
+  // Storage update: shift out a read, append the write behind what stays
+  wire [NSYM*ENTRY_W-1:0] head_next;
+
+  generate
+    for (k = 0; k < DEPTH; k = k + 1) begin : g_entry
+      wire [ENTRY_W-1:0] older = entry_reg[(k+NSYM<DEPTH)?k+NSYM : k];
+      wire [PAIR_W-1:0] incoming = rotated[(k%LANES)*PAIR_W+:PAIR_W];
+      wire [ENTRY_W-1:0] updated = move_reg[k] ? older :
+          append_reg[k] ? {suspect_reg, incoming} : entry_reg[k];
 
       always @(posedge clk) begin
-        if (keep) begin
-          entry_reg[k] <= shifted;
-        end else if (append) begin
-          entry_reg[k] <= {wr_suspect, incoming};
-        end
+        entry_reg[k] <= updated;
+      end
+
+      if (k < NSYM) begin : g_head
+        assign head_next[k*ENTRY_W+:ENTRY_W] = updated;
       end
     end
   endgenerate
@@ -88,14 +143,15 @@ module tg_tr_repack #(
     end
   end
 
-  // Output vector
+  // Output vector. It takes the oldest entries as they are being stored, because the storage
+  // lags the read decision by the operation stage and a read must still leave in the next cycle.
   reg [PAIR_W*NSYM-1:0] out_reg;
   integer m;
   reg any_suspect;
   always @(*) begin
     any_suspect = 1'b0;
     for (m = 0; m < NSYM; m = m + 1) begin
-      any_suspect = any_suspect | entry_reg[m][PAIR_W];
+      any_suspect = any_suspect | head_next[m*ENTRY_W+PAIR_W];
     end
   end
 
@@ -108,7 +164,7 @@ module tg_tr_repack #(
       out_suspect <= read && any_suspect;
     end
     for (m = 0; m < NSYM; m = m + 1) begin
-      out_reg[m*PAIR_W+:PAIR_W] <= entry_reg[m][PAIR_W-1:0];
+      out_reg[m*PAIR_W+:PAIR_W] <= head_next[m*ENTRY_W+:PAIR_W];
     end
   end
 
