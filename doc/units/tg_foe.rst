@@ -36,6 +36,7 @@ Register     Width   Range                     Meaning
 ``F``        24 s    ``F_c + F_f``             NCO frequency, never overflows
 ``phi0``     24 u    modulo ``2^24``           phase of lane 0 of the next input vector
 ``E``        24 s    see fine lock             smoothed fine-loop error
+``A``        24 u    ``[0, 2^23]``             smoothed fine-loop error magnitude
 ============ ======= ========================= =============================================
 
 ``foe_freq`` reports ``{F_c[23:8], F_f[23:8]}``, that is both terms in 16-bit phase units per
@@ -234,20 +235,45 @@ damped for ``cfg_fine_shift >= 7``, which pulls in within about ``2^s * 4`` vect
 Fine lock
 ~~~~~~~~~
 
-``E`` holds 256 times the smoothed signed error, averaged over about 256 vectors. It is preset to
-``2^20`` (a mean error of 4096) on the vector where ``seq_fine_en`` is first seen high (unless ``seq_freq_hold`` is
-high on it) and when the coarse term loads, so lock is only reached after the loop has settled. On each valid input vector the lock logic looks at ``|E|`` as it was
-before that vector's update:
+Lock looks at two smoothed quantities, both averaged over about 256 vectors and both updated
+with the same ``alpha(n - D_L)`` as the loop:
 
-* ``|E| >= 2^19`` (mean error 2048) clears ``fine_lock``.
-* ``|E| < 2^18`` (mean error below 1024, a residual of about 0.4% of Rs or 134 MHz) counts towards
-  lock, and the 64th such vector in a row sets ``fine_lock``.
+.. code-block:: text
+
+   E = E + alpha - (E >>> 8)
+   A = A + |alpha| - (A >> 8)        only if output vector n - D_L used a pair
+
+``E`` (24-bit signed) holds 256 times the mean signed error and says how far the loop is from
+the offset. ``A`` (24-bit unsigned, at most ``2^23``) holds 256 times the mean error magnitude
+and says whether that mean can be trusted. ``A`` moves on the same vectors as ``E`` (see above),
+except that a measured vector in which no pair was used leaves it unchanged, so a vector without
+usable pairs (``alpha = 0`` by definition) never makes the estimate look steadier than it is.
+``|alpha|`` of -32768 is taken as 32768.
+
+We need ``A`` because ``E`` alone can claim a false lock. With few usable pairs per vector, as
+in 16QAM without pilots at ``NS = 8`` where a vector holds about two, the measured angle near
+the +-Rs/8 edge wraps from one side to the other, and a pull-in from the side opposite the preset
+passes ``E`` slowly through zero. ``E`` then sits inside the lock window for more than 64 vectors
+while the loop is still several percent of ``Rs`` away. ``A`` stays near half a turn in that case,
+whatever the sign of the samples.
+
+``E`` is preset to ``2^20`` (a mean error of 4096) and ``A`` to ``2^22`` (a mean magnitude of
+16384, that of a random angle) on the vector where ``seq_fine_en`` is first seen high (unless
+``seq_freq_hold`` is high on it) and when the coarse term loads. On each valid input vector the
+lock logic looks at ``|E|`` and ``A`` as they were before that vector's update:
+
+* ``|E| >= 2^19`` (mean error 2048) or ``A >= 3 * 2^20`` (mean magnitude 12288, 67.5 degrees)
+  clears ``fine_lock``.
+* ``|E| < 2^18`` (mean error below 1024, a residual of about 0.4% of Rs or 134 MHz) together
+  with ``A < 2^21`` (mean magnitude below 8192, 45 degrees) counts towards lock, and the 64th such
+  vector in a row sets ``fine_lock``.
 * Anything between keeps the lock state and, while unlocked, restarts the count.
 
-The run of 64 vectors keeps ``E`` from claiming lock while it swings through zero during a
-pull-in from the side opposite the preset. ``fine_lock`` and its count are cleared while
+A settled loop reads ``A`` at about 1,600 (QPSK at 15 dB SNR) and 5,700 at most (16QAM at 17 dB
+without pilots), both at ``NS = 8`` in ``make unit-foe``. Larger vectors use more pairs and read
+lower. The run of 64 vectors remains as a dwell. ``fine_lock`` and its count are cleared while
 ``seq_fine_en`` is low, on the vector where it rises and on a coarse load. ``seq_freq_hold``
-freezes them.
+freezes ``E``, ``A``, the lock and the count.
 
 Disagreement
 ------------
@@ -278,7 +304,7 @@ The rotator, the fine estimator and the loop registers sit on a clock gated by `
 the output sequence and the loop do not depend on where bubbles fall. The control registers use a
 second gate whose enable also includes reset and the three sequencer commands, and they only
 advance on a valid vector. The coarse estimator and ``disagree`` run on ``clk``. ``rst_n``
-clears ``phi0``, ``F_c``, ``F_f``, ``E``, the lock and load flags, the vector count and the
+clears ``phi0``, ``F_c``, ``F_f``, ``E``, ``A``, the lock and load flags, the vector count and the
 coarse state. Datapath registers are not reset, and the 32-vector count keeps their initial
 contents out of the loop.
 
@@ -334,7 +360,5 @@ Test                Check
 The bound checker asserts the valid delay, the freeze on bubbles, flagging while unlocked,
 the hold, the fine range and the coarse status rules.
 
-Every test passes at ``NS = 8`` and at ``NS = 128`` with seed 1. With seed 2 at ``NS = 8``, the
-16QAM stream without pilots at -0.11 Rs claims lock once during the pull-in and drops it again,
-because at that size a vector holds only about two usable pairs and the smoothed error stays near
-zero while the loop is still far off. This case stays in the suite as a known issue.
+Every test passes at ``NS = 8`` and at ``NS = 128`` with seed 1. The 16QAM stream without pilots
+at -0.11 Rs with seed 2 at ``NS = 8`` is the case that the magnitude average ``A`` was added for.
