@@ -15,7 +15,8 @@ module tg_foe_checker #(
     input logic               coarse_done,
     input logic               fine_lock,
     input logic               disagree,
-    input logic [       31:0] foe_freq
+    input logic [       31:0] foe_freq,
+    input logic [       23:0] spread_avg
 );
 
   logic signed [15:0] fine_term;
@@ -55,6 +56,10 @@ module tg_foe_checker #(
       rst_n
   ) |-> fine_term >= -16'sd8192 && fine_term <= 16'sd8192);
 
+  // mean error magnitude never passes 2^23
+  a_spread_range :
+  assert property (@(posedge clk) rst_n |-> spread_avg <= 24'd8388608);
+
   // coarse status
   a_done_needs_run :
   assert property (@(posedge clk) rst_n && !seq_coarse_run |=> !coarse_done);
@@ -86,5 +91,6 @@ bind tg_foe tg_foe_checker #(
     .coarse_done   (coarse_done),
     .fine_lock     (fine_lock),
     .disagree      (disagree),
-    .foe_freq      (foe_freq)
+    .foe_freq      (foe_freq),
+    .spread_avg    (spread_avg_reg)
 );

@@ -50,6 +50,9 @@ module tg_foe #(
   localparam signed [E_W-1:0] E_PRESET = 1 <<< 20;
   localparam [E_W-1:0] LOCK_ENTER = 1 << 18;
   localparam [E_W-1:0] LOCK_LEAVE = 1 << 19;
+  localparam [E_W-1:0] SPREAD_PRESET = 1 << 22;
+  localparam [E_W-1:0] SPREAD_ENTER = 1 << 21;
+  localparam [E_W-1:0] SPREAD_LEAVE = 3 << 20;
   localparam LOCK_RUN = 63;
   localparam RUN_W = 6;
 
@@ -94,6 +97,7 @@ module tg_foe #(
   reg signed  [    F_W-1:0] fine_reg;
   reg         [    F_W-1:0] phase_reg;
   reg signed  [    E_W-1:0] error_avg_reg;
+  reg         [    E_W-1:0] spread_avg_reg;
   reg                       lock_reg;
   reg         [  RUN_W-1:0] lock_run_reg;
   reg                       loaded_reg;
@@ -117,18 +121,20 @@ module tg_foe #(
 
   // fine detector on the rotated symbols
   wire signed [15:0] error_angle;
+  wire               error_measured;
 
   tg_foe_fine #(
       .NS(NS)
   ) u_fine (
-      .clk         (data_clk),
-      .cfg_mode    (cfg_mode),
-      .pilot_valid (pilot_valid),
-      .pilot_lane_x(pilot_lane_x),
-      .pilot_lane_y(pilot_lane_y),
-      .in_x_data   (out_x_data),
-      .in_y_data   (out_y_data),
-      .error_angle (error_angle)
+      .clk           (data_clk),
+      .cfg_mode      (cfg_mode),
+      .pilot_valid   (pilot_valid),
+      .pilot_lane_x  (pilot_lane_x),
+      .pilot_lane_y  (pilot_lane_y),
+      .in_x_data     (out_x_data),
+      .in_y_data     (out_y_data),
+      .error_angle   (error_angle),
+      .error_measured(error_measured)
   );
 
   // loop arithmetic
@@ -147,6 +153,14 @@ module tg_foe #(
   wire signed [E_W-1:0] error_next = error_avg_reg + error_ext - error_decay;
   wire [E_W-1:0] error_abs = error_avg_reg[E_W-1] ? -error_avg_reg : error_avg_reg;
 
+  // Mean error magnitude. A sign-only average passes slowly through zero on a pull-in from
+  // the far side of the preset, so lock also asks for a small mean magnitude.
+  wire [15:0] angle_abs = error_angle[15] ? -error_angle : error_angle;
+  wire [E_W-1:0] spread_next = spread_avg_reg + {{(E_W - 16) {1'b0}}, angle_abs} -
+      (spread_avg_reg >> 8);
+  wire lock_near = (error_abs < LOCK_ENTER) && (spread_avg_reg < SPREAD_ENTER);
+  wire lock_far = (error_abs >= LOCK_LEAVE) || (spread_avg_reg >= SPREAD_LEAVE);
+
   wire warm = (warmup_reg == WARMUP[COUNT_W-1:0]);
   wire load_coarse = seq_coarse_run && coarse_ready && !loaded_reg && !seq_freq_hold;
   wire fine_rise = seq_fine_en && !fine_en_seen_reg;
@@ -157,6 +171,7 @@ module tg_foe #(
       fine_reg         <= {F_W{1'b0}};
       phase_reg        <= {F_W{1'b0}};
       error_avg_reg    <= {E_W{1'b0}};
+      spread_avg_reg   <= {E_W{1'b0}};
       lock_reg         <= 1'b0;
       lock_run_reg     <= {RUN_W{1'b0}};
       fine_en_seen_reg <= 1'b0;
@@ -169,18 +184,23 @@ module tg_foe #(
       end
 
       if (load_coarse) begin
-        coarse_reg    <= coarse_estimate;
-        fine_reg      <= {F_W{1'b0}};
-        error_avg_reg <= E_PRESET;
+        coarse_reg     <= coarse_estimate;
+        fine_reg       <= {F_W{1'b0}};
+        error_avg_reg  <= E_PRESET;
+        spread_avg_reg <= SPREAD_PRESET;
       end else if (!seq_freq_hold) begin
         if (fine_rise) begin
-          error_avg_reg <= E_PRESET;
+          error_avg_reg  <= E_PRESET;
+          spread_avg_reg <= SPREAD_PRESET;
           if (warm) begin
             fine_reg <= fine_next;
           end
         end else if (seq_fine_en && warm) begin
           fine_reg      <= fine_next;
           error_avg_reg <= error_next;
+          if (error_measured) begin
+            spread_avg_reg <= spread_next;
+          end
         end
       end
 
@@ -189,10 +209,10 @@ module tg_foe #(
         lock_reg <= 1'b0;
         lock_run_reg <= {RUN_W{1'b0}};
       end else if (!seq_freq_hold) begin
-        if (error_abs >= LOCK_LEAVE) begin
+        if (lock_far) begin
           lock_reg <= 1'b0;
           lock_run_reg <= {RUN_W{1'b0}};
-        end else if (!lock_reg && (error_abs < LOCK_ENTER)) begin
+        end else if (!lock_reg && lock_near) begin
           if (lock_run_reg == LOCK_RUN[RUN_W-1:0]) begin
             lock_reg <= 1'b1;
             lock_run_reg <= {RUN_W{1'b0}};

@@ -14,7 +14,8 @@ module tg_foe_fine #(
     input  wire [     `TG_LANE_W(NS)-1:0] pilot_lane_y,
     input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_x_data,
     input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_y_data,
-    output wire [                   15:0] error_angle
+    output wire [                   15:0] error_angle,
+    output wire                           error_measured
 );
 
   localparam NSYM = `TG_NSYM(NS);
@@ -27,45 +28,13 @@ module tg_foe_fine #(
   localparam Z4_W = 16;
   localparam SUM_W = Z4_W + LOG_TERM;
   localparam EXT_W = PROD_W + 2;
+  localparam TREE_STAGES = (LOG_TERM + 1) / 2;
+  localparam ANGLE_STAGES = 13;
+  localparam USED_DELAY = TREE_STAGES + ANGLE_STAGES;
 
   // ring windows for 16QAM, |y|^2 at the equalizer scale
   localparam [PROD_W:0] INNER_MAX = 25'd314660;
   localparam [PROD_W:0] OUTER_MIN = 25'd734190;
-
-  // Round half up by 2^shift, then saturate to the data or the fourth-power width
-  function signed [EXT_W-1:0] round_shift;
-    input signed [EXT_W-1:0] value;
-    input integer shift;
-    begin
-      round_shift = (value + (1 <<< (shift - 1))) >>> shift;
-    end
-  endfunction
-
-  function signed [DW-1:0] sat_data;
-    input signed [EXT_W-1:0] value;
-    begin
-      if (value > 2047) begin
-        sat_data = 12'sd2047;
-      end else if (value < -2048) begin
-        sat_data = -12'sd2048;
-      end else begin
-        sat_data = value[DW-1:0];
-      end
-    end
-  endfunction
-
-  function signed [Z4_W-1:0] sat_wide;
-    input signed [EXT_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat_wide = 16'sd32767;
-      end else if (value < -32768) begin
-        sat_wide = -16'sd32768;
-      end else begin
-        sat_wide = value[Z4_W-1:0];
-      end
-    end
-  endfunction
 
   // term t is polarization t / NSYM, lane t % NSYM
   wire [NTERM*CW-1:0] symbols = {in_y_data, in_x_data};
@@ -150,9 +119,30 @@ module tg_foe_fine #(
       wire signed [EXT_W-1:0] z_im = {{2{ba_reg[t][PROD_W-1]}}, ba_reg[t]} -
           {{2{ab_reg[t][PROD_W-1]}}, ab_reg[t]};
 
+      wire signed [DW-1:0] z1_re;
+      wire signed [DW-1:0] z1_im;
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(11),
+          .OUT_W(DW)
+      ) u_round_z1_re (
+          .in_value (z_re),
+          .out_value(z1_re)
+      );
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(11),
+          .OUT_W(DW)
+      ) u_round_z1_im (
+          .in_value (z_im),
+          .out_value(z1_im)
+      );
+
       always @(posedge clk) begin
-        z1_re_reg[t] <= sat_data(round_shift(z_re, 11));
-        z1_im_reg[t] <= sat_data(round_shift(z_im, 11));
+        z1_re_reg[t] <= z1_re;
+        z1_im_reg[t] <= z1_im;
         qpsk_like_reg[t] <= (cfg_mode == `TG_MODE_QPSK) || (energy < INNER_MAX) ||
             (energy >= OUTER_MIN) || pilot_here;
       end
@@ -169,9 +159,31 @@ module tg_foe_fine #(
           {{2{z1_ii_reg[t][PROD_W-1]}}, z1_ii_reg[t]};
       wire signed [EXT_W-1:0] z1_cross = {{2{z1_ri_reg[t][PROD_W-1]}}, z1_ri_reg[t]};
 
+      wire signed [DW-1:0] z2_re;
+      wire signed [DW-1:0] z2_im;
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(9),
+          .OUT_W(DW)
+      ) u_round_z2_re (
+          .in_value (z1_diff),
+          .out_value(z2_re)
+      );
+
+      // 2 z1r z1i rounded by 2^9 is z1r z1i rounded by 2^8
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(8),
+          .OUT_W(DW)
+      ) u_round_z2_im (
+          .in_value (z1_cross),
+          .out_value(z2_im)
+      );
+
       always @(posedge clk) begin
-        z2_re_reg[t] <= sat_data(round_shift(z1_diff, 9));
-        z2_im_reg[t] <= sat_data(round_shift(z1_cross, 8));
+        z2_re_reg[t] <= z2_re;
+        z2_im_reg[t] <= z2_im;
         pair_stage4_reg[t] <= pair_stage3_reg[t];
       end
 
@@ -187,10 +199,31 @@ module tg_foe_fine #(
           {{2{z2_ii_reg[t][PROD_W-1]}}, z2_ii_reg[t]};
       wire signed [EXT_W-1:0] z2_cross = {{2{z2_ri_reg[t][PROD_W-1]}}, z2_ri_reg[t]};
 
+      wire signed [Z4_W-1:0] z4_re;
+      wire signed [Z4_W-1:0] z4_im;
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(7),
+          .OUT_W(Z4_W)
+      ) u_round_z4_re (
+          .in_value (z2_diff),
+          .out_value(z4_re)
+      );
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(6),
+          .OUT_W(Z4_W)
+      ) u_round_z4_im (
+          .in_value (z2_cross),
+          .out_value(z4_im)
+      );
+
       always @(posedge clk) begin
         if (pair_stage5_reg[t]) begin
-          z4_re_reg[t] <= sat_wide(round_shift(z2_diff, 7));
-          z4_im_reg[t] <= sat_wide(round_shift(z2_cross, 6));
+          z4_re_reg[t] <= z4_re;
+          z4_im_reg[t] <= z4_im;
         end else begin
           z4_re_reg[t] <= {Z4_W{1'b0}};
           z4_im_reg[t] <= {Z4_W{1'b0}};
@@ -198,6 +231,15 @@ module tg_foe_fine #(
       end
     end
   endgenerate
+
+  // pair-used flag, delayed to meet the angle
+  reg [USED_DELAY:0] used_pipe_reg;
+
+  always @(posedge clk) begin
+    used_pipe_reg <= {used_pipe_reg[USED_DELAY-1:0], |pair_stage5_reg};
+  end
+
+  assign error_measured = used_pipe_reg[USED_DELAY];
 
   // Adder tree over all terms, registered after every second level and after the last
   wire [NTERM*SUM_W-1:0] level_re[0:LOG_TERM];
