@@ -102,6 +102,10 @@ and takes all ones when the sum reaches or passes 0xFFFFFFFF. A clear replaces t
 in the same sum, so an increment on the clearing edge is kept. The 32-bit add with its saturation
 mux fits one cycle (about 1.1 ns for the add at the slow corner).
 
+The counter read multiplexer is indexed by address bits 5:2 and has 16 inputs, the nine counters
+followed by zeros. The address decode already limits a counter read to the nine counters, so the
+zeros are never returned.
+
 Event log
 ---------
 

@@ -238,7 +238,8 @@ Implementation
 ======================= ==============================================================
 Module                  Job
 ======================= ==============================================================
-tg_frm                  slot counter, lane rotators, swap and conjugation
+tg_frm                  slot counter, swap and conjugation
+tg_frm_align            lane rotator of one polarization
 tg_frm_lfsr             known header and pilot symbols of one seed (constants)
 tg_frm_hunt             differential counts and hit masks of one polarization
 tg_frm_table            hunt table of one polarization
@@ -250,6 +251,23 @@ The hunter splits the ``NSYM`` comparisons of each count into two halves, regist
 partial sums and adds them with the threshold compare in the next stage, so no stage has more
 than a 32-input population count at ``NS = 128``. The tables are flops (64 x 13 bits per
 polarization at ``NS = 128``).
+
+Each lane rotator moves the block start from lane ``o_P`` of its two-vector window to lane 0 in
+``log2(NSYM)`` stages of 2:1 lane multiplexers, stage ``s`` shifting by ``2^s`` lanes when bit
+``s`` of the offset is set. That is 6 multiplexer levels and ``2 NSYM x 24 x log2(NSYM)`` bits of
+multiplexer at ``NS = 128``, with no register inside, followed by the swap and the saturating
+negation of the conjugation in the same cycle. The first hit of the hunt table is a tree of
+``log2(2 NSYM)`` levels of 2:1 picks that prefers the lower pair. Both polarizations use the same
+rotator module with the same parameters.
+
+The hunter's comparisons grow as ``NSYM^2``: ``4 NSYM^2`` two-bit compares per polarization and
+vector (16,384 at ``NS = 128``), because every lane offset and hypothesis is tested on every
+vector. This is the cost of finding a header at any offset within one superframe, and it is
+kept. A hunt that tests a share of the offsets per superframe would cut it by that share and
+lengthen the hunt by as many superframes.
+
+Every variable index stays inside its vector. The known lane-0 symbol of block ``j`` is read
+from a 64-entry table (the header symbol, then the 63 pilots) with the 6-bit block index.
 
 Verification
 ------------

@@ -111,6 +111,10 @@ Each lane keeps its last 15 input samples from earlier valid vectors. For a dela
 into those samples (into the two previous vectors at NS = 8). After reset they are undefined, and
 the first vectors out are marked suspect anyway because GSOP has not settled.
 
+Each output sample is a 16:1 multiplexer over the 16 input samples it can take, selected by
+``15 - d``, so the deskew grows as ``16 NS`` multiplexer inputs per lane and never reads outside
+the current vector and the kept samples.
+
 DC removal
 ----------
 
@@ -249,6 +253,10 @@ Clip count
 ``clip_samples`` is the number of input samples of the ADC vector (all four lanes, before
 deskew) equal to -128 or +127. It is reported with the vector that left the output and held over
 bubbles.
+
+The count is a tree that sums groups of eight per register stage (three stages for the 512 flags
+at NS = 128, two at NS = 8) and is then delayed to the output, so no stage adds more than eight
+values of at most 10 bits.
 
 Loss of signal
 --------------

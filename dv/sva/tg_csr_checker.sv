@@ -20,7 +20,9 @@ module tg_csr_checker (
     input wire [15:0] sticky,
     input wire [15:0] sticky_set,
     input wire [15:0] irq_en,
-    input wire [ 5:0] event_level
+    input wire [ 5:0] event_level,
+    input wire        counter_read,
+    input wire [ 3:0] counter_index
 );
 
   localparam EVENT_DEPTH = 32;
@@ -100,26 +102,32 @@ module tg_csr_checker (
   a_event_level :
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= EVENT_DEPTH);
 
+  // a decoded counter address names one of the nine counters
+  a_counter_index :
+  assert property (@(posedge clk) counter_read |-> counter_index < 4'd9);
+
 endmodule
 
 bind tg_csr tg_csr_checker u_tg_csr_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .psel        (s_apb_psel),
-    .penable     (s_apb_penable),
-    .pwrite      (s_apb_pwrite),
-    .paddr       (s_apb_paddr),
-    .pwdata      (s_apb_pwdata),
-    .pstrb       (s_apb_pstrb),
-    .pready      (s_apb_pready),
-    .pslverr     (s_apb_pslverr),
-    .prdata      (s_apb_prdata),
-    .irq         (irq),
-    .coef_wr_en  (cdc_coef_wr_en),
-    .swap_req    (cdc_swap_req),
-    .swap_pending(cdc_swap_pending),
-    .sticky      (sticky_reg),
-    .sticky_set  (sticky_set),
-    .irq_en      (irq_en_reg),
-    .event_level (ev_level)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (s_apb_psel),
+    .penable      (s_apb_penable),
+    .pwrite       (s_apb_pwrite),
+    .paddr        (s_apb_paddr),
+    .pwdata       (s_apb_pwdata),
+    .pstrb        (s_apb_pstrb),
+    .pready       (s_apb_pready),
+    .pslverr      (s_apb_pslverr),
+    .prdata       (s_apb_prdata),
+    .irq          (irq),
+    .coef_wr_en   (cdc_coef_wr_en),
+    .swap_req     (cdc_swap_req),
+    .swap_pending (cdc_swap_pending),
+    .sticky       (sticky_reg),
+    .sticky_set   (sticky_set),
+    .irq_en       (irq_en_reg),
+    .event_level  (ev_level),
+    .counter_read (addr >= ADDR_COUNTERS && addr < ADDR_COUNTER_END),
+    .counter_index(counter_index)
 );

@@ -14,7 +14,14 @@ module tg_frm_checker #(
     input logic [             1:0] frm_hypothesis,
     input logic                    pilot_valid,
     input logic [$clog2(NS/2)-1:0] pilot_lane_x,
-    input logic [$clog2(NS/2)-1:0] pilot_lane_y
+    input logic [$clog2(NS/2)-1:0] pilot_lane_y,
+    input logic [       NS*24-1:0] window_x,
+    input logic [       NS*24-1:0] window_y,
+    input logic [     NS/2*24-1:0] aligned_x,
+    input logic [     NS/2*24-1:0] aligned_y,
+    input logic [        NS*2-1:0] table_hits_x,
+    input logic                    table_any_x,
+    input logic [  $clog2(NS)-1:0] table_first_x
 );
 
   // Block index since the last header, and whether the sequence was broken by a loss
@@ -78,6 +85,31 @@ module tg_frm_checker #(
       pilot_lane_y
   ));
 
+  // the lane rotators match a plain shift of the window by the pilot lane
+  logic [NS*24-1:0] shifted_x;
+  logic [NS*24-1:0] shifted_y;
+  assign shifted_x = window_x >> (pilot_lane_x * 24);
+  assign shifted_y = window_y >> (pilot_lane_y * 24);
+
+  a_align_x :
+  assert property (@(posedge clk) aligned_x == shifted_x[NS/2*24-1:0]);
+
+  a_align_y :
+  assert property (@(posedge clk) aligned_y == shifted_y[NS/2*24-1:0]);
+
+  // the hunt table takes the lowest offset-and-seed pair with a hit
+  logic [NS-1:0] pair_hit_x;
+  always_comb begin
+    for (int pair = 0; pair < NS; pair++) begin
+      pair_hit_x[pair] = table_hits_x[2*pair+:2] != 2'd0;
+    end
+  end
+
+  a_first_hit :
+  assert property (@(posedge clk) table_any_x == (pair_hit_x != '0) &&
+      (!table_any_x || (pair_hit_x[table_first_x] &&
+      (pair_hit_x & ((NS'(1) << table_first_x) - NS'(1))) == '0)));
+
   c_slip :
   cover property (@(posedge clk) slip);
 
@@ -101,5 +133,12 @@ bind tg_frm tg_frm_checker #(
     .frm_hypothesis(frm_hypothesis),
     .pilot_valid   (pilot_valid),
     .pilot_lane_x  (pilot_lane_x),
-    .pilot_lane_y  (pilot_lane_y)
+    .pilot_lane_y  (pilot_lane_y),
+    .window_x      (window_x),
+    .window_y      (window_y),
+    .aligned_x     (aligned_x),
+    .aligned_y     (aligned_y),
+    .table_hits_x  (u_lock.u_table_x.hits),
+    .table_any_x   (u_lock.u_table_x.first_any),
+    .table_first_x (u_lock.u_table_x.first_pair)
 );

@@ -9,7 +9,11 @@ module tg_ingress_checker #(
     input wire                      s_adc_valid,
     input wire                      out_valid,
     input wire                      applied,
-    input wire [$clog2(4*NS+1)-1:0] clip_samples
+    input wire [$clog2(4*NS+1)-1:0] clip_samples,
+    input wire [              15:0] deskew,
+    input wire [          NS*8-1:0] raw_xi,
+    input wire [          15*8-1:0] hist_xi,
+    input wire [          NS*8-1:0] skew_xi
 );
   localparam LATENCY = 8;
 
@@ -42,6 +46,19 @@ module tg_ingress_checker #(
   a_applied_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) applied |=> applied);
 
+  // every deskewed XI sample is the one 0 to 15 samples back that the delay names
+  logic [(NS+15)*8-1:0] extended_xi;
+  logic [     NS*8-1:0] expected_xi;
+  assign extended_xi = {raw_xi, hist_xi};
+  always_comb begin
+    for (int n = 0; n < NS; n++) begin
+      expected_xi[n*8+:8] = extended_xi[(15+n-int'(deskew[3:0]))*8+:8];
+    end
+  end
+
+  a_deskew_xi :
+  assert property (@(posedge clk) $past(rst_n) |-> skew_xi == $past(expected_xi));
+
   a_clip_range :
   assert property (@(posedge clk) clip_samples <= 4 * NS);
 
@@ -55,5 +72,9 @@ bind tg_ingress tg_ingress_checker #(
     .s_adc_valid (s_adc_valid),
     .out_valid   (out_valid),
     .applied     (applied_reg),
-    .clip_samples(clip_samples)
+    .clip_samples(clip_samples),
+    .deskew      (cfg_deskew),
+    .raw_xi      (raw0_reg[0]),
+    .hist_xi     (hist_reg[0]),
+    .skew_xi     (skew1_reg[0])
 );

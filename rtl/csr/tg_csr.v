@@ -682,6 +682,10 @@ module tg_csr #(
   localparam [15:0] ADDR_COUNTER_END = ADDR_COUNTERS + 16'd4 * COUNTERS[15:0];
 
   wire [3:0] counter_index = addr[5:2];
+
+  // Counter read mux, padded to the 16 slots that the index can reach
+  localparam COUNTER_SLOTS = 16;
+  wire [COUNTER_SLOTS*32-1:0] counts_padded = {{(COUNTER_SLOTS - COUNTERS) * 32{1'b0}}, counts};
   always @(*) begin
     read_value = 32'd0;
     mapped     = 1'b1;
@@ -730,7 +734,7 @@ module tg_csr #(
           mapped = 1'b0;
           if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTER_END) begin
             mapped     = 1'b1;
-            read_value = counts[{counter_index, 5'd0}+:32];
+            read_value = counts_padded[{counter_index, 5'd0}+:32];
           end
           if (config_hit) begin
             mapped     = 1'b1;

@@ -141,13 +141,24 @@ module tg_frm #(
   // Lane rotators
   wire [2*DATA_W-1:0] window_x = extra_x ? {prev_x_reg, prev2_x_reg} : {in_x_data, prev_x_reg};
   wire [2*DATA_W-1:0] window_y = extra_y ? {prev_y_reg, prev2_y_reg} : {in_y_data, prev_y_reg};
-  // The upper half of each shifted window is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*DATA_W-1:0] shifted_x = window_x >> (offset_x * `TG_CW);
-  wire [2*DATA_W-1:0] shifted_y = window_y >> (offset_y * `TG_CW);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [DATA_W-1:0] aligned_x = shifted_x[DATA_W-1:0];
-  wire [DATA_W-1:0] aligned_y = shifted_y[DATA_W-1:0];
+  wire [  DATA_W-1:0] aligned_x;
+  wire [  DATA_W-1:0] aligned_y;
+
+  tg_frm_align #(
+      .NS(NS)
+  ) u_align_x (
+      .window (window_x),
+      .offset (offset_x),
+      .aligned(aligned_x)
+  );
+
+  tg_frm_align #(
+      .NS(NS)
+  ) u_align_y (
+      .window (window_y),
+      .offset (offset_y),
+      .aligned(aligned_y)
+  );
 
   // Swap and conjugation
   wire [DATA_W-1:0] seed_x_data = swap ? aligned_y : aligned_x;

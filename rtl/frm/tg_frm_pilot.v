@@ -98,8 +98,11 @@ module tg_frm_pilot #(
   endfunction
 
   // Known lane-0 symbol and quadrant offset of the arriving block
-  wire [1:0] al_ref_x = (al_index == 6'd0) ? header_x[1:0] : pilots_x[(al_index-6'd1)*2+:2];
-  wire [1:0] al_ref_y = (al_index == 6'd0) ? header_y[1:0] : pilots_y[(al_index-6'd1)*2+:2];
+  // Lane-0 symbols of all 64 blocks, the header first, so every 6-bit index is in range
+  wire [`TG_BLOCKS*2-1:0] lane0_x = {pilots_x, header_x[1:0]};
+  wire [`TG_BLOCKS*2-1:0] lane0_y = {pilots_y, header_y[1:0]};
+  wire [1:0] al_ref_x = lane0_x[{al_index, 1'b0}+:2];
+  wire [1:0] al_ref_y = lane0_y[{al_index, 1'b0}+:2];
   wire [1:0] al_turns_x = quadrant(al_x_data[`TG_CW-1:0]) - known_quadrant(al_ref_x);
   wire [1:0] al_turns_y = quadrant(al_y_data[`TG_CW-1:0]) - known_quadrant(al_ref_y);
 

@@ -42,21 +42,35 @@ module tg_frm_table #(
   wire [1:0] entry_keep = entry_hits & entry_mask;
   wire entry_repeats = (entry_count != 4'd0) && (entry_keep != 2'd0);
 
-  // First hit in offset-then-seed order
-  reg first_any;
-  reg [LANE_W:0] first_pair;
-  integer pair;
+  // First hit in offset-then-seed order, a tree of 2:1 picks that prefers the lower half
+  localparam LOG_PAIRS = LANE_W + 1;
 
-  always @* begin
-    first_any  = 1'b0;
-    first_pair = {(LANE_W + 1) {1'b0}};
-    for (pair = PAIRS - 1; pair >= 0; pair = pair - 1) begin
-      if (hits[2*pair+:2] != 2'd0) begin
-        first_any  = 1'b1;
-        first_pair = pair[LANE_W:0];
+  genvar level;
+  genvar node;
+  generate
+    for (level = 0; level <= LOG_PAIRS; level = level + 1) begin : g_pick
+      localparam NODES = PAIRS >> level;
+      wire [          NODES-1:0] found;
+      wire [NODES*LOG_PAIRS-1:0] pick;
+      for (node = 0; node < NODES; node = node + 1) begin : g_node
+        if (level == 0) begin : g_leaf
+          localparam [LOG_PAIRS-1:0] PAIR = node;
+          assign found[node] = hits[2*node+:2] != 2'd0;
+          assign pick[node*LOG_PAIRS+:LOG_PAIRS] = PAIR;
+        end else begin : g_merge
+          wire left = g_pick[level-1].found[2*node];
+          wire right = g_pick[level-1].found[2*node+1];
+          assign found[node] = left | right;
+          assign pick[node*LOG_PAIRS+:LOG_PAIRS] = left ?
+              g_pick[level-1].pick[(2*node)*LOG_PAIRS+:LOG_PAIRS] :
+              g_pick[level-1].pick[(2*node+1)*LOG_PAIRS+:LOG_PAIRS];
+        end
       end
     end
-  end
+  endgenerate
+
+  wire first_any = g_pick[LOG_PAIRS].found[0];
+  wire [LANE_W:0] first_pair = g_pick[LOG_PAIRS].pick;
 
   wire [1:0] first_mask = hits[{first_pair, 1'b0}+:2];
 

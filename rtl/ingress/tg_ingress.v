@@ -40,6 +40,7 @@ module tg_ingress #(
   localparam NDEC = NS / 8;
   localparam LOG_NDEC = $clog2(NDEC);
   localparam HIST = 15;
+  localparam DELAY_W = 4;
   localparam SUM_W = AW + LOG_NS;
   localparam DC_FRAC = 24;
   localparam DC_W = DC_FRAC + 8;
@@ -80,31 +81,39 @@ module tg_ingress #(
     raw0_reg[LANE_YQ] <= s_adc_yq_data;
   end
 
-  // Clip count
-  reg [CLIP_W-1:0] clip_count;
-  integer clip_index;
-  integer clip_lane;
-  always @(*) begin
-    clip_count = {CLIP_W{1'b0}};
-    for (clip_lane = 0; clip_lane < LANES; clip_lane = clip_lane + 1) begin
-      for (clip_index = 0; clip_index < NS; clip_index = clip_index + 1) begin
-        if (raw0_reg[clip_lane][clip_index*AW+:AW] == 8'h80 ||
-            raw0_reg[clip_lane][clip_index*AW+:AW] == 8'h7F) begin
-          clip_count = clip_count + 1'b1;
-        end
+  // Clip count, six stages to meet the output
+  localparam CLIP_STAGES = 6;
+  wire [LANES*NS-1:0] clip_flags;
+  wire [  CLIP_W-1:0] clip6_count;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_clip
+      for (n = 0; n < NS; n = n + 1) begin : g_sample
+        wire [AW-1:0] sample = raw0_reg[lane][n*AW+:AW];
+        assign clip_flags[lane*NS+n] = (sample == 8'h80) || (sample == 8'h7F);
       end
     end
-  end
+  endgenerate
+
+  tg_ingress_count #(
+      .IN_N  (LANES * NS),
+      .OUT_W (CLIP_W),
+      .STAGES(CLIP_STAGES)
+  ) u_clip_count (
+      .clk  (clk),
+      .flags(clip_flags),
+      .count(clip6_count)
+  );
 
   // Deskew
   reg               valid1_reg;
-  reg [ CLIP_W-1:0] clip1_reg;
   reg [HIST*AW-1:0] hist_reg   [0:LANES-1];
   reg [  NS*AW-1:0] skew1_reg  [0:LANES-1];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_deskew
-      wire [31:0] delay = {28'd0, cfg_deskew[lane*4+:4]};
+      wire [DELAY_W-1:0] delay = cfg_deskew[lane*DELAY_W+:DELAY_W];
+      wire [DELAY_W-1:0] pick = HIST[DELAY_W-1:0] - delay;
       wire [(NS+HIST)*AW-1:0] extended = {raw0_reg[lane], hist_reg[lane]};
 
       always @(posedge clk) begin
@@ -114,8 +123,11 @@ module tg_ingress #(
       end
 
       for (n = 0; n < NS; n = n + 1) begin : g_sample
+        // the 16 samples that sample n can take, oldest first
+        wire [(HIST+1)*AW-1:0] taps = extended[n*AW+:(HIST+1)*AW];
+
         always @(posedge clk) begin
-          skew1_reg[lane][n*AW+:AW] <= extended[(HIST+n-delay)*AW+:AW];
+          skew1_reg[lane][n*AW+:AW] <= taps[pick*AW+:AW];
         end
       end
     end
@@ -127,14 +139,12 @@ module tg_ingress #(
     end else begin
       valid1_reg <= valid0_reg;
     end
-    clip1_reg <= clip_count;
   end
 
   // Lane sums for the DC estimate
-  reg                     valid2_reg;
-  reg        [CLIP_W-1:0] clip2_reg;
-  reg        [ NS*AW-1:0] vec2_reg   [0:LANES-1];
-  reg signed [ SUM_W-1:0] sum2_reg   [0:LANES-1];
+  reg                    valid2_reg;
+  reg        [NS*AW-1:0] vec2_reg   [0:LANES-1];
+  reg signed [SUM_W-1:0] sum2_reg   [0:LANES-1];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_sum
@@ -161,14 +171,12 @@ module tg_ingress #(
     end else begin
       valid2_reg <= valid1_reg;
     end
-    clip2_reg <= clip1_reg;
   end
 
   // DC removal
-  reg                     valid3_reg;
-  reg        [CLIP_W-1:0] clip3_reg;
-  reg        [ NS*DW-1:0] vec3_reg   [0:LANES-1];
-  reg signed [  DC_W-1:0] dc_reg     [0:LANES-1];
+  reg                    valid3_reg;
+  reg        [NS*DW-1:0] vec3_reg   [0:LANES-1];
+  reg signed [ DC_W-1:0] dc_reg     [0:LANES-1];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_dc
@@ -207,7 +215,6 @@ module tg_ingress #(
     end else begin
       valid3_reg <= valid2_reg;
     end
-    clip3_reg <= clip2_reg;
   end
 
   // Window count and coefficient load
@@ -267,8 +274,6 @@ module tg_ingress #(
   reg                      last5_reg;
   reg                      start_susp4_reg;
   reg                      start_susp5_reg;
-  reg         [CLIP_W-1:0] clip4_reg;
-  reg         [CLIP_W-1:0] clip5_reg;
 
   wire signed [COEF_W-1:0] use_m11         [0:1];
   wire signed [COEF_W-1:0] use_m21         [0:1];
@@ -281,10 +286,9 @@ module tg_ingress #(
   assign use_m21[1] = cfg_gsop_en ? m21_reg[1] : 16'sd0;
   assign use_m22[1] = cfg_gsop_en ? m22_reg[1] : FIXED_GAIN;
 
-  reg              valid6_reg;
-  reg              susp6_reg;
-  reg [CLIP_W-1:0] clip6_reg;
-  reg [ NS*DW-1:0] out6_reg   [0:LANES-1];
+  reg             valid6_reg;
+  reg             susp6_reg;
+  reg [NS*DW-1:0] out6_reg   [0:LANES-1];
 
   genvar pol;
   generate
@@ -385,9 +389,6 @@ module tg_ingress #(
     last5_reg <= last4_reg;
     start_susp4_reg <= cfg_gsop_en && !applied_reg;
     start_susp5_reg <= start_susp4_reg;
-    clip4_reg <= clip3_reg;
-    clip5_reg <= clip4_reg;
-    clip6_reg <= clip5_reg;
   end
 
   // Window accumulation
@@ -536,7 +537,7 @@ module tg_ingress #(
       valid7_reg <= valid6_reg;
       if (valid6_reg) begin
         susp7_reg <= susp6_reg;
-        clip7_reg <= clip6_reg;
+        clip7_reg <= clip6_count;
       end
     end
   end
