@@ -311,6 +311,64 @@ at its buffer limit of about a fifth of the cells, and tg_csr keeps a few paths 
 feeds back to itself, such as ``u_events.entry_mem[5][53]``, that miss hold by up to 4 ps at the
 fast corner. This is a constraint question rather than an RTL one, and it is left open here.
 
+Structures that grow with NS
+----------------------------
+
+A selector, sum or compare whose size grows as ``NS^2`` is the first thing to break at full size,
+so each unit's RTL was read for one. Lane rotators and shifters are built as ``log2`` stages of
+2:1 multiplexers, and sums as trees with at most one carry-propagate add per register stage.
+The table lists what was read and found in each unit.
+
+.. list-table:: Structures that grow with NS
+   :header-rows: 1
+
+   * - Unit
+     - Read
+     - Found
+     - Action
+   * - tg_ingress
+     - lane deskew, clip count, DC lane sums, statistics sums
+     - The deskew is a 16:1 multiplexer per sample (``16 NS`` inputs per lane), but its index was
+       computed in 32 bits and could point past the vector in the synthesis view. The clip count
+       added ``4 NS`` flags in a chain within one cycle. The DC lane sums and the statistics sums
+       are linear in ``NS`` and one cycle deep.
+     - Deskew rebuilt as a window of 16 samples with a 4-bit select, clip count rebuilt as a
+       pipelined tree of 8-input sums over the stages it already crossed, same behaviour. The DC
+       and statistics sums are left as they are
+   * - tg_cdc
+     - block capture, output slot select, coefficient lanes, parity pick, spectrum sums
+     - Block capture is fixed wiring from the history registers, the output select is 6:1 per
+       sample, the parity pick and the spectrum sums are trees. Nothing grows as ``NS^2``.
+     - none
+   * - tg_foe
+     - rotator lane phases, fine estimator pairs and adder tree, pilot lane compare
+     - Lane phases are a constant multiple of the frequency per lane, the adder tree has a
+       register after every second level, and the pilot compare is ``log2(NSYM)`` bits per lane.
+       Nothing grows as ``NS^2``.
+     - none
+   * - tg_frm
+     - lane rotators, hunt, hunt table, pilot quadrants
+     - The rotators shifted the window by ``offset x 24`` bits, a generic shifter over
+       ``2 NSYM x 24`` bits. The table's first hit was a priority chain of ``2 NSYM`` pairs. The
+       hunt makes ``4 NSYM^2`` two-bit compares per polarization and vector. The pilot symbol of
+       block 0 was read past the end of the pilot vector.
+     - Rotators rebuilt as ``log2(NSYM)`` lane stages in their own module, first hit rebuilt as a
+       tree of 2:1 picks, pilot read from a 64-entry table, all with the same behaviour. The hunt
+       is kept (see the tg_frm specification).
+   * - tg_demap
+     - pilot strip, beat packing, error counts, monitor sums
+     - tg_frm delivers lane 0 as the pilot, so the strip and the packing are fixed wiring. The
+       error counts and monitor sums are linear in ``NS``.
+     - none
+   * - tg_csr
+     - register and counter read multiplexers
+     - No part depends on ``NS``. The counter read indexed 9 counters with a 4-bit index.
+     - Counter read padded to 16 entries, same behaviour
+
+The tg_frm hunt at ``NS = 128`` is the one ``NS^2`` structure left in these units. At
+``NS = 8``, ``make synth-unit DESIGN=tg_frm NS=8`` gives 11,184 cells and +23 ps of slack after the
+rebuild, against 11,252 cells and +21 ps before it.
+
 What was not run
 ----------------
 

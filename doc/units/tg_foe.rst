@@ -251,7 +251,7 @@ usable pairs (``alpha = 0`` by definition) never makes the estimate look steadie
 ``|alpha|`` of -32768 is taken as 32768.
 
 We need ``A`` because ``E`` alone can claim a false lock. With few usable pairs per vector, as
-in 16QAM without pilots at ``NS = 8`` where a vector holds about two, the measured angle near
+in 16QAM without pilots at ``NS = 8`` where a vector holds about two, the measured angle close to
 the +-Rs/8 edge wraps from one side to the other, and a pull-in from the side opposite the preset
 passes ``E`` slowly through zero. ``E`` then sits inside the lock window for more than 64 vectors
 while the loop is still several percent of ``Rs`` away. ``A`` stays near half a turn in that case,
@@ -269,9 +269,9 @@ lock logic looks at ``|E|`` and ``A`` as they were before that vector's update:
   vector in a row sets ``fine_lock``.
 * Anything between keeps the lock state and, while unlocked, restarts the count.
 
-A settled loop reads ``A`` at about 1,600 (QPSK at 15 dB SNR) and 5,700 at most (16QAM at 17 dB
-without pilots), both at ``NS = 8`` in ``make unit-foe``. Larger vectors use more pairs and read
-lower. The run of 64 vectors remains as a dwell. ``fine_lock`` and its count are cleared while
+On the unit testbench's streams (``make unit-foe NS=8``, seeds 1 and 2) a settled loop shows a
+mean magnitude ``A / 256`` of about 1,600 in QPSK at 15 dB SNR and at most 5,700 in 16QAM at
+17 dB without pilots. Larger vectors use more pairs and show less. The run of 64 vectors remains as a dwell. ``fine_lock`` and its count are cleared while
 ``seq_fine_en`` is low, on the vector where it rises and on a coarse load. ``seq_freq_hold``
 freezes ``E``, ``A``, the lock and the count.
 
@@ -362,3 +362,8 @@ the hold, the fine range and the coarse status rules.
 
 Every test passes at ``NS = 8`` and at ``NS = 128`` with seed 1. The 16QAM stream without pilots
 at -0.11 Rs with seed 2 at ``NS = 8`` is the case that the magnitude average ``A`` was added for.
+Seeds 1 to 8 were run at ``NS = 8`` (``make unit-foe NS=8 SEED=n``), and six pass. With seeds 4
+and 5 one 16QAM stream without pilots (``qam_plus5`` and ``qam_minus11`` respectively) ends with
+a residual of 0.0040 and -0.0035 Rs, over the 0.002 Rs limit. The loop and not the lock detector
+sets the residual, and the design before the magnitude average gives the same residuals on
+those streams. Neither seed is in the regression.
