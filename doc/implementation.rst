@@ -365,9 +365,36 @@ The table lists what was read and found in each unit.
      - No part depends on ``NS``. The counter read indexed 9 counters with a 4-bit index.
      - Counter read padded to 16 entries, same behaviour
 
-The tg_frm hunt at ``NS = 128`` is the one ``NS^2`` structure left in these units. At
-``NS = 8``, ``make synth-unit DESIGN=tg_frm NS=8`` gives 11,184 cells and +23 ps of slack after the
-rebuild, against 11,252 cells and +21 ps before it.
+The tg_frm hunt is the one ``NS^2`` structure left in these units. The units that changed were
+synthesized again at ``NS = 8`` (``make synth-unit DESIGN=<unit> NS=8``), with the figures of the
+table in Synthesis of the units as the earlier state.
+
+.. list-table:: Units at NS = 8 after the changes above
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst slack (ps)
+     - Before
+   * - tg_ingress
+     - 38,646
+     - 6,439
+     - +15
+     - 38,515 cells, +10 ps
+   * - tg_foe
+     - 69,866
+     - 10,067
+     - +74
+     - 69,313 cells, +17 ps
+   * - tg_frm
+     - 11,184
+     - 2,323
+     - +23
+     - 11,252 cells, +21 ps
+
+tg_foe grew by the magnitude average of its lock detector, and its latest path is now inside the
+rotator's derotation. None of the three was laid out again.
 
 What was not run
 ----------------
