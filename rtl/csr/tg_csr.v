@@ -686,6 +686,7 @@ module tg_csr #(
   // Counter read mux, padded to the 16 slots that the index can reach
   localparam COUNTER_SLOTS = 16;
   wire [COUNTER_SLOTS*32-1:0] counts_padded = {{(COUNTER_SLOTS - COUNTERS) * 32{1'b0}}, counts};
+
   always @(*) begin
     read_value = 32'd0;
     mapped     = 1'b1;

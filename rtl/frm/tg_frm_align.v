@@ -14,8 +14,7 @@ module tg_frm_align #(
   localparam LANE_W = `TG_LANE_W(NS);
   localparam CW = `TG_CW;
 
-  // Stage s shifts by 2^s lanes when offset bit s is set. Each stage keeps only the lanes
-  // that a later stage can still reach.
+  // stage s shifts by 2^s lanes
   wire [2*NSYM*CW-1:0] stage_data[0:LANE_W];
 
   assign stage_data[0] = window;

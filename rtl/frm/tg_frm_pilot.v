@@ -97,8 +97,8 @@ module tg_frm_pilot #(
     end
   endfunction
 
-  // Known lane-0 symbol and quadrant offset of the arriving block
-  // Lane-0 symbols of all 64 blocks, the header first, so every 6-bit index is in range
+  // Known lane-0 symbol and quadrant offset of the arriving block. The table holds all 64
+  // blocks, the header first, so that every 6-bit index is in range.
   wire [`TG_BLOCKS*2-1:0] lane0_x = {pilots_x, header_x[1:0]};
   wire [`TG_BLOCKS*2-1:0] lane0_y = {pilots_y, header_y[1:0]};
   wire [1:0] al_ref_x = lane0_x[{al_index, 1'b0}+:2];
