@@ -8,6 +8,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import events  # noqa: E402
 import framing  # noqa: E402
 
 CLOCK_HZ = 533.333333e6
@@ -179,6 +180,8 @@ def generate(channel, out_dir):
         stream = np.concatenate([frame.assemble(pol, row) for row in data])
         start = first_symbol - superframe_first * frame.length
         symbols[pol] = stream[start:start + tx_symbols] / np.sqrt(framing.mean_energy(mode))
+    timeline = events.Timeline(channel, valid, first_symbol, frame, SAMPLE_RATE)
+    symbols = timeline.symbols(symbols, GUARD_SYMBOLS)
 
     # Pulse shaping at two samples per symbol with unit energy per symbol
     length = 2 * tx_symbols
@@ -208,8 +211,8 @@ def generate(channel, out_dir):
     received = [np.fft.ifft(dispersion * (rotation_out[row, 0] * mixed[0] + rotation_out[row, 1] * mixed[1])) for row in range(2)]
 
     # ADC sampling with the clock offset
-    positions = 2 * GUARD_SYMBOLS + phase + np.arange(adc_samples) * ratio
-    sampled = [resample(component, positions) for component in received]
+    positions = timeline.positions(2 * GUARD_SYMBOLS + phase + np.arange(adc_samples) * ratio)
+    sampled = timeline.sampled([resample(component, positions) for component in received])
 
     # Local oscillator, noise and hybrid
     time = np.arange(adc_samples) / SAMPLE_RATE
@@ -227,6 +230,7 @@ def generate(channel, out_dir):
     rms = np.sqrt(np.mean(np.concatenate(lanes) ** 2))
     scale = float(channel["loading_rms"]) / rms
     codes = [np.clip(np.round(lane * scale), -128, 127).astype(np.int8) for lane in lanes]
+    codes = timeline.codes(codes, scale * np.sqrt(noise_var / 2))
 
     # Stimulus: per cycle one valid byte, then XI, XQ, YI, YQ with sample 0 first
     record = np.zeros((cycles, 1 + 4 * ns), dtype=np.uint8)
@@ -238,6 +242,7 @@ def generate(channel, out_dir):
     record[idle_rows, 1:] = rng.integers(0, 256, size=(len(idle_rows), 4 * ns), dtype=np.uint8)
     os.makedirs(out_dir, exist_ok=True)
     record.tofile(os.path.join(out_dir, "stimulus.bin"))
+    timeline.write(os.path.join(out_dir, "events.txt"))
 
     # Payload: per superframe, data symbol and polarization, the bits as one byte (b0 in bit 0)
     weights = (1 << np.arange(bps)).astype(np.uint8)

@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -58,6 +59,7 @@ class Bench {
     if (axis.sample(cycle, beat)) {
       board.on_beat(beat);
       last_beat = beat;
+      if (beat_hook) beat_hook(beat);
     }
 
     top->clk = 1;
@@ -144,6 +146,7 @@ class Bench {
   bool stream_on = true;
   bool timed_out = false;
   Beat last_beat;
+  std::function<void(const Beat&)> beat_hook;
 
  private:
   uint32_t last_state_ = 0xFF;

@@ -28,6 +28,48 @@ CASES = {
     "smoke": dict(QUIET, cycles=8192, ns128={"cycles": 8192}),
 }
 
+# Recovery cases: the event starts at cycle 20,000, well after the clean channel reaches TRACK.
+# Event lengths are in transmit symbols, so they cover the same signal at any NS (a 5,333-cycle
+# loss of signal at NS = 128 is 341,312 symbols, or 85,328 cycles at NS = 8).
+EVENT_AT = 20000
+HALF_SYMBOL_DGD_PS = 14.65
+
+
+def recovery(cycles, *events, bench=None, **channel):
+    case = dict(QUIET, cycles=cycles, events=[dict(event, at=event.get("at", EVENT_AT)) for event in events], **channel)
+    if bench:
+        case["bench"] = bench
+    return case
+
+
+def slip(place, pol):
+    return recovery(26000, {"type": "phase_step", "pol": pol, "place": place}, bench="slip")
+
+
+CASES.update({
+    "slip_data": slip("data", "x"),
+    "slip_last_block": slip("last_block", "y"),
+    "slip_header": slip("header", "x"),
+    "frame_loss": recovery(30000, {"type": "frame_corrupt", "superframes": 6}),
+    "frame_loss_header": recovery(30000, {"type": "frame_corrupt", "superframes": 6, "pilots": False}),
+    "frame_loss_drop": recovery(30000, {"type": "symbol_drop"}, bench="frame_loss"),
+    "disagree": recovery(34000, {"type": "freq_step", "hz": 3e9}),
+    "drift": recovery(86000, {"type": "freq_ramp", "hz": 3e9, "symbols": 240000}),
+    "source_loss": recovery(34000, {"type": "pol_transient", "symbols": 800, "edge_symbols": 64}),
+    "escalation": recovery(60000, {"type": "pol_transient", "symbols": 32000, "edge_symbols": 64}),
+    "timing_loss": recovery(125000, {"type": "clock_step", "ppm": -5000.0, "symbols": 262144}),
+    "los_warm": recovery(120000, {"type": "los", "symbols": 341312}),
+    "los_cold": recovery(135000, {"type": "los", "symbols": 341312},
+                         {"type": "dgd_change", "at": 30000, "dgd_ps": HALF_SYMBOL_DGD_PS, "angle_deg": 45.0}),
+    "los_dgd": recovery(165000, {"type": "los", "at": 45000, "symbols": 341312}, rotation="angle", rotation_deg=45.0,
+                        dgd_ps=HALF_SYMBOL_DGD_PS),
+    "timeout_rehunt": recovery(40000, {"type": "frame_corrupt", "superframes": 40, "pilots": False}),
+    "timeout_los_hold": recovery(44000, {"type": "los", "symbols": 16000}),
+    "timeout_coarse": recovery(34000, {"type": "freq_step", "hz": 3e9}),
+    "timeout_timing": dict(QUIET, cycles=24000, ppm=5000.0),
+    "timeouts": dict(QUIET, cycles=100000, freq_offset_hz=1.5e9),
+})
+
 if __name__ == "__main__":
     folder = os.path.dirname(os.path.abspath(__file__))
     for name, case in CASES.items():
