@@ -270,12 +270,9 @@ class Link {
   // Payload errors counted by the scoreboard on superframes that end after the first tlast after a cycle
   void open_error_window(uint64_t cycle) { window_start_ = cycle; }
 
-  uint64_t errors_in_window() const {
-    if (!window_start_) return bench.board.bit_errors;
-    for (const auto& point : errors_at_last_)
-      if (point.first >= window_start_) return bench.board.bit_errors - point.second;
-    return 0;
-  }
+  uint64_t errors_in_window() const { return in_window(bench.board.bit_errors, &Tally::errors); }
+  uint64_t unaligned_in_window() const { return in_window(bench.board.unaligned, &Tally::unaligned); }
+  uint64_t suspect_in_window() const { return in_window(bench.board.suspect_beats, &Tally::suspect); }
 
   // Bits of one polarization on every complete superframe after a cycle, flagged beats included
   uint64_t polarization_errors(int pol, uint64_t after, uint64_t* superframes) const {
@@ -372,13 +369,27 @@ class Link {
     if (keep_data) record.data = beat.data;
     beats.push_back(std::move(record));
     index_ = beat.last ? 0 : index_ + 1;
-    if (beat.last) errors_at_last_.push_back({beat.cycle, bench.board.bit_errors});
+    if (beat.last) tallies_.push_back({beat.cycle, bench.board.bit_errors, bench.board.unaligned, bench.board.suspect_beats});
+  }
+
+  struct Tally {
+    uint64_t cycle;
+    uint64_t errors;
+    uint64_t unaligned;
+    uint64_t suspect;
+  };
+
+  uint64_t in_window(uint64_t now, uint64_t Tally::*field) const {
+    if (!window_start_) return now;
+    for (const Tally& tally : tallies_)
+      if (tally.cycle >= window_start_) return now - tally.*field;
+    return 0;
   }
 
   int64_t offset_ = 0;
   int index_ = 0;
   uint64_t window_start_ = 0;
-  std::vector<std::pair<uint64_t, uint64_t>> errors_at_last_;
+  std::vector<Tally> tallies_;
 };
 
 // Event placement written by the channel generator
@@ -428,6 +439,7 @@ inline uint64_t check_path(Link& link, uint64_t event, const Expect& expect) {
   link.verdict.check(cold == expect.cold, (text + (expect.cold ? ", no cold start" : ", unexpected cold start")).c_str());
   uint64_t track = link.track_after(link.mark_cycle);
   link.verdict.check(track != 0, "back in TRACK after the event");
+  link.verdict.check(!track || link.visits_after(track).empty(), "TRACK held after the recovery");
   if (track && expect.recover_limit) {
     char line[120];
     snprintf(line, sizeof(line), "back in TRACK %lu cycles after the event, limit %lu",
@@ -445,8 +457,11 @@ inline void check_payload(Link& link, bool whole_run) {
     link.verdict.check(bench.board.bit_errors == 0, "every unflagged payload bit recovered");
     link.verdict.check(bench.board.unaligned == 0, "every superframe matches the transmitted one");
   } else {
-    printf("link: %lu bit errors on unflagged beats after recovery\n", static_cast<unsigned long>(link.errors_in_window()));
+    printf("link: after recovery %lu bit errors on unflagged beats, %lu unaligned superframes, %lu suspect beats\n",
+           static_cast<unsigned long>(link.errors_in_window()), static_cast<unsigned long>(link.unaligned_in_window()),
+           static_cast<unsigned long>(link.suspect_in_window()));
     link.verdict.check(link.errors_in_window() == 0, "every unflagged payload bit recovered after recovery");
+    link.verdict.check(link.unaligned_in_window() == 0, "every superframe after recovery matches the transmitted one");
   }
   common_checks(bench, link.verdict);
 }

@@ -30,7 +30,9 @@ CASES = {
 
 # Recovery cases: the event starts at cycle 20,000, well after the clean channel reaches TRACK.
 # Event lengths are in transmit symbols, so they cover the same signal at any NS (a 5,333-cycle
-# loss of signal at NS = 128 is 341,312 symbols, or 85,328 cycles at NS = 8).
+# loss of signal at NS = 128 is 341,312 symbols, or 85,328 cycles at NS = 8). The frequency step
+# goes from -1.25 to +1.25 GHz, which crosses the disagreement bound of 2.13 GHz and stays inside
+# the offsets that the operating tests acquire.
 EVENT_AT = 20000
 HALF_SYMBOL_DGD_PS = 14.65
 
@@ -53,7 +55,7 @@ CASES.update({
     "frame_loss": recovery(30000, {"type": "frame_corrupt", "superframes": 6}),
     "frame_loss_header": recovery(30000, {"type": "frame_corrupt", "superframes": 6, "pilots": False}),
     "frame_loss_drop": recovery(30000, {"type": "symbol_drop"}, bench="frame_loss"),
-    "disagree": recovery(34000, {"type": "freq_step", "hz": 3e9}),
+    "disagree": recovery(34000, {"type": "freq_step", "hz": 2.5e9}, freq_offset_hz=-1.25e9),
     "drift": recovery(86000, {"type": "freq_ramp", "hz": 3e9, "symbols": 240000}),
     "source_loss": recovery(34000, {"type": "pol_transient", "symbols": 800, "edge_symbols": 64}),
     "escalation": recovery(60000, {"type": "pol_transient", "symbols": 32000, "edge_symbols": 64}),
@@ -65,7 +67,7 @@ CASES.update({
                         dgd_ps=HALF_SYMBOL_DGD_PS),
     "timeout_rehunt": recovery(40000, {"type": "frame_corrupt", "superframes": 40, "pilots": False}),
     "timeout_los_hold": recovery(44000, {"type": "los", "symbols": 16000}),
-    "timeout_coarse": recovery(34000, {"type": "freq_step", "hz": 3e9}),
+    "timeout_coarse": recovery(40000, {"type": "freq_step", "hz": 2.5e9}, freq_offset_hz=-1.25e9),
     "timeout_timing": dict(QUIET, cycles=24000, ppm=5000.0),
     "timeouts": dict(QUIET, cycles=100000, freq_offset_hz=1.5e9),
 })
