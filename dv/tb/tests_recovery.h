@@ -398,6 +398,13 @@ struct Placement {
   explicit Placement(const char* path = "events.txt") : values(read_key_values(path)) {}
   bool has(const std::string& key) const { return values.count(key) != 0; }
   uint64_t at(int index = 0) const { return get("at", index); }
+
+  // The first event with an end, a loss of signal for example
+  int lasting() const {
+    for (int index = 0; has("at" + std::to_string(index)); index++)
+      if (has("end" + std::to_string(index))) return index;
+    return 0;
+  }
   uint64_t end(int index = 0) const { return get("end", index); }
   uint64_t get(const std::string& key, int index) const {
     auto it = values.find(key + std::to_string(index));
@@ -742,8 +749,8 @@ inline void test_timing_loss(Bench& bench, Verdict& verdict, uint64_t lock_limit
 inline void test_los(Bench& bench, Verdict& verdict, uint64_t lock_limit, bool expect_cold, bool projections) {
   Link link(bench, verdict);
   Placement place;
-  uint64_t event = place.at();
-  uint64_t back = place.end();
+  uint64_t event = place.at(place.lasting());
+  uint64_t back = place.end(place.lasting());
   std::set<int> centroids;
   start(link, lock_limit, [&] {
     link.set_timeout(TG_SEQ_LOS_HOLD, 4096);
@@ -791,14 +798,21 @@ inline void test_los(Bench& bench, Verdict& verdict, uint64_t lock_limit, bool e
 }
 
 // A state entered by a fallback and held past its programmed time leaves to COLD
-inline void test_fallback_timeout(Bench& bench, Verdict& verdict, uint64_t lock_limit, unsigned state, uint32_t units) {
+inline void test_fallback_timeout(Bench& bench, Verdict& verdict, uint64_t lock_limit, unsigned state, uint32_t units,
+                                  const std::function<void(Link&)>& setup = nullptr,
+                                  const std::function<void(Link&)>& during = nullptr) {
   Link link(bench, verdict);
   Placement place;
   uint64_t event = place.at();
-  start(link, lock_limit, [&] { link.set_timeout(state, units); });
+  start(link, lock_limit, [&] {
+    link.set_timeout(state, units);
+    if (setup) setup(link);
+  });
   link.run_to(event - 256);
   link.mark();
+  if (during) link.watch = [&] { during(link); };
   link.run_to(end_of(bench));
+  link.watch = nullptr;
   link.finish();
 
   std::vector<Visit> visits = link.visits_after(link.mark_cycle);
@@ -964,6 +978,19 @@ inline bool run_recovery_test(const std::string& test, Bench& bench, Verdict& ve
     test_fallback_timeout(bench, verdict, lock_limit, TG_SEQ_LOS_HOLD, 16);
   } else if (test == "timeout_coarse") {
     test_fallback_timeout(bench, verdict, lock_limit, TG_SEQ_COARSE, 4);
+  } else if (test == "timeout_y_restart") {
+    // tg_mimo's lock threshold goes to 0 as the Y restart starts, so the restart cannot finish
+    bool blocked = false;
+    bool restored = false;
+    test_fallback_timeout(bench, verdict, lock_limit, TG_SEQ_Y_RESTART, 16, source_setup, [&](Link& link) {
+      if (!blocked && link.state() == TG_SEQ_Y_RESTART) {
+        blocked = true;
+        link.configure(TG_MIMO_CTRL, kMimoCtrlReset & 0xFFFFu);
+      } else if (blocked && !restored && link.state() == TG_SEQ_COLD) {
+        restored = true;
+        link.configure(TG_MIMO_CTRL, kMimoCtrlReset);
+      }
+    });
   } else if (test == "timeout_timing") {
     test_timing_timeout(bench, verdict);
   } else if (test == "timeouts") {

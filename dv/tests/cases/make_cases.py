@@ -44,6 +44,11 @@ def recovery(cycles, *events, bench=None, **channel):
     return case
 
 
+# Half-symbol DGD at 45 degrees reached in eight steps while the link tracks
+DGD_STEPS = [{"type": "dgd_change", "at": EVENT_AT + 1500 * step, "dgd_ps": HALF_SYMBOL_DGD_PS / 8, "angle_deg": 45.0}
+             for step in range(8)]
+
+
 def slip(place, pol):
     return recovery(26000, {"type": "phase_step", "pol": pol, "place": place}, bench="slip")
 
@@ -63,12 +68,12 @@ CASES.update({
     "los_warm": recovery(120000, {"type": "los", "symbols": 341312}),
     "los_cold": recovery(135000, {"type": "los", "symbols": 341312},
                          {"type": "dgd_change", "at": 30000, "dgd_ps": HALF_SYMBOL_DGD_PS, "angle_deg": 45.0}),
-    "los_dgd": recovery(165000, {"type": "los", "at": 45000, "symbols": 341312}, rotation="angle", rotation_deg=45.0,
-                        dgd_ps=HALF_SYMBOL_DGD_PS),
+    "los_dgd": recovery(150000, *DGD_STEPS, {"type": "los", "at": 34000, "symbols": 341312}),
     "timeout_rehunt": recovery(40000, {"type": "frame_corrupt", "superframes": 40, "pilots": False}),
     "timeout_los_hold": recovery(44000, {"type": "los", "symbols": 16000}),
     "timeout_coarse": recovery(40000, {"type": "freq_step", "hz": 2.5e9}, freq_offset_hz=-1.25e9),
     "timeout_timing": dict(QUIET, cycles=24000, ppm=5000.0),
+    "timeout_y_restart": recovery(40000, {"type": "pol_transient", "symbols": 800, "edge_symbols": 64}),
     "timeouts": dict(QUIET, cycles=100000, freq_offset_hz=1.5e9),
 })
 
