@@ -177,6 +177,180 @@ read 0, that byte strobes are honoured, and then checks the coefficient window: 
 bits 31:28 ignored, a partial-strobe write refused, a write refused while ``SWAP_PENDING`` is
 set, ``ACTIVE_BANK`` after the swap and a write accepted afterwards.
 
+Detection and recovery tests
+----------------------------
+
+Each of these tests brings up the clean channel (20 dB SNR, DP-QPSK, no other impairment unless
+the table says so), waits for TRACK and then meets one event that the channel generator places on
+top of the channel. ``dv/py/events.py`` holds the events, and the case file lists them with a start
+cycle and a length in transmit symbols. Because the length is in symbols, an event covers the same
+stretch of signal at NS = 8 as at NS = 128 and lasts 16 times as many cycles at NS = 8. For
+example the 5,333-cycle loss of signal of the acceptance target is 341,312 symbols, which is
+85,328 cycles at NS = 8. Corrupted headers are counted in superframes instead, because tg_frm
+counts hits and misses per superframe and a superframe lasts 64 cycles at any NS. The events
+start at cycle 20,000, where the clean channel of seed 1 has been in TRACK for about 9,000
+cycles (the loss of signal of los_dgd starts at 34,000, after the DGD steps).
+
+========================= ==================================================================
+Event                     Model
+========================= ==================================================================
+``phase_step``            one polarization multiplied by j from a chosen symbol of a data
+                          block, of block 63 or of the header (lane NSYM/2) on
+``frame_corrupt``         header symbols, and optionally pilots, of both polarizations
+                          replaced by random QPSK symbols for a number of superframes
+``symbol_drop``           one transmit symbol removed from both polarizations
+``freq_step``,            extra local-oscillator frequency, as a step or a linear ramp
+``freq_ramp``
+``pol_transient``         the Y input replaced by the X input, with raised-cosine edges, so
+                          both equalizer outputs see the X source
+``clock_step``            ADC clock offset changed by a number of ppm for a while, then back
+``dgd_change``            DGD at an angle switched on from a cycle, as a fractional delay
+``los``                   ADC codes replaced by the receiver noise alone (the channel's AWGN at
+                          the same ADC scale)
+========================= ==================================================================
+
+The testbench looks at the block only through its ports and registers. It alternates reads of
+``STATUS`` with reads of the event FIFO, so ``STATUS`` is sampled at least every six cycles and
+the log is drained as it fills. The sequencer path and the time spent in each state are taken
+from the ``STATUS`` samples, because a flood of slip events can push other entries out of the
+FIFO. A measured state length is therefore good to one sampling gap at each end, and a state
+passes when it leaves within its timeout plus 16 cycles. A read shows the unit outputs of the
+cycle before its setup phase, and a beat that leaves in a cycle for which ``STATUS`` shows
+``LOCK_DOWN`` must carry ``tuser``. A beat between two samples is checked
+as well when both samples show the same state other than TRACK with ``LOCK_DOWN`` set.
+
+At the event the counters are read and ``STICKY`` is cleared, and both are read again shortly
+before the stimulus ends. Payload bits are checked by the scoreboard on unflagged beats. Where
+the event itself corrupts unflagged data by design (random pilots that happen to agree, or the
+Y output carrying X before the source loss is declared), bits are counted from the first
+superframe that ends after the sequencer is back in TRACK, and every superframe from there on
+must match a transmitted one. On the clean channel the model's BER is zero, so the allowed error
+count is zero.
+
+The register map has no tap read-back. Where a test asks for held taps it reads the centroid in
+``MON_TR``, which tg_mimo computes from a snapshot of all four filters every 16 vectors, and
+requires one value while the hold lasts. In the source-loss test the X polarization of every
+complete superframe, flagged beats included, must match a transmitted superframe, which shows
+that the X filters kept their taps.
+
+Some tests set registers first. The source-loss and escalation tests shorten the tg_srcmon window
+to 32 vectors (``SRC_CFG``), so that a loss is declared within about 160 cycles, and raise the
+frame loss count to 15 misses, so that the source row and not the frame row answers the event.
+The loss-of-signal tests raise the ``LOS_HOLD`` timeout to 4,096 units because 85,328 cycles
+exceed its reset value of 65,536, and shorten the ``TIMING`` timeout to 64 units (4,096 cycles)
+so that the detector modes are stepped through quickly. The timing-loss test raises
+tg_mimo's lock threshold to 0xFFFF from the event until the first cold start. On a sliding clock
+tg_mimo's metric, averaged over 16 blocks, crosses its threshold well before tg_tr's detector,
+smoothed over 64 vectors, drops the timing lock, and the equalizer row would go cold at once.
+
+Every case below runs at NS = 8 in DP-QPSK on seed 1. The path is the list of sequencer states
+entered after the event up to the next TRACK.
+
+===================== ========================================= ===========================================
+Test                  Event                                     Checked
+===================== ========================================= ===========================================
+slip_data             quarter turn on X inside data block 21    no state change, exactly one suspect beat
+                                                                (block 21), one slip counted, ``SLIP`` set,
+                                                                no frame loss, every bit
+slip_last_block       quarter turn on Y inside block 63         as above, the suspect beat is the tlast beat
+slip_header           quarter turn on X at header lane NSYM/2   no state change, no suspect beat and no slip
+                                                                (a header block holds no data and is not
+                                                                checked), every bit
+frame_loss            header and pilots random for 6            path REHUNT TRACK within 4,096 cycles,
+                      superframes                               ``MIMO_LOCK`` never low, one centroid value
+                                                                in REHUNT, ``FRAME_LOSS`` and
+                                                                ``FRAME_LOCK`` set, no cold start or
+                                                                timeout, bits after recovery
+frame_loss_header     headers random for 6 superframes          as above, and every bit of the run
+frame_loss_drop       one symbol dropped                        as frame_loss
+disagree              -1.25 GHz to +1.25 GHz step               first move PHASE, COARSE or REHUNT, COARSE
+                                                                visited, carrier states only, no cold
+                                                                start, ``DISAGREE`` or a fine-lock loss
+drift                 0 to 3 GHz ramp over 240,000 symbols      no state change, no disagreement, no
+                                                                suspect beat, every bit
+source_loss           Y input taken by X for 800 symbols        first move Y_RESTART and only one, warm
+                                                                states only, ``SRC_LOSS`` set, X bits right
+                                                                on every beat, flagged ones included
+escalation            Y input taken by X for 32,000 symbols,    four Y restarts (limit 3 plus the MUCMA
+                      SOURCE time 512 cycles                    run) with no TRACK between them, then COLD
+                                                                without a timeout, TRACK again
+timing_loss           ADC clock -5,000 ppm for 262,144 symbols  HOLDOVER with no cold start before it,
+                                                                HOLDOVER leaves to COLD after its 2,048
+                                                                cycles, timeout logged, ``TIMING_LOSS`` and
+                                                                ``TIMEOUT`` set, TRACK again
+los_warm              loss of signal for 341,312 symbols        LOS_HOLD first, then TIMING, one centroid
+                                                                value in LOS_HOLD, no cold start, TRACK
+                                                                within 10,000 cycles of the signal's return,
+                                                                ``LOS`` set, both LOS events
+los_cold              as los_warm, with half-symbol DGD at 45   LOS_HOLD, then TIMING, then a cold start,
+                      degrees switched on during the loss       TRACK again
+los_dgd               DGD raised to half a symbol at 45         LOS_HOLD, then TIMING, TRACK again after
+                      degrees in eight steps while tracking,    the detector mode retries
+                      then the loss of signal
+timeouts              one register setting per stage (below),   SETTLE, EQUALIZE, FINE, PHASE and HUNT each
+                      1.5 GHz offset                            leave to COLD after exactly 1,024 cycles,
+                                                                timeout logged with its state and counted
+timeout_timing        ADC clock +5,000 ppm                      every TIMING attempt leaves to COLD after
+                                                                1,024 cycles, no beat
+timeout_coarse        step as in disagree, COARSE time 256      COARSE entered by the fallback leaves to
+                      cycles                                    COLD after 256 cycles, TRACK again
+timeout_rehunt        headers random for 40 superframes,        REHUNT leaves to COLD after 1,024 cycles,
+                      REHUNT time 1,024 cycles                  TRACK again
+timeout_los_hold      loss of signal for 16,000 symbols,        LOS_HOLD leaves to COLD after 1,024 cycles,
+                      LOS_HOLD time 1,024 cycles                TRACK again
+timeout_y_restart     as source_loss, Y_RESTART time 1,024      Y_RESTART leaves to COLD after 1,024
+                      cycles, tg_mimo threshold 0 once it       cycles, TRACK again
+                      starts
+===================== ========================================= ===========================================
+
+Every test also checks that each state it passes leaves within its timeout, that no beat leaves
+unflagged while a lock is down, and the stream rules of the other top-level tests.
+
+The timeouts test stops the sequencer (``ENABLE`` low), sets one register, commits and restarts
+for each stage in turn: ``ING_LOS`` threshold 0xFFFF keeps ``los`` high in SETTLE, a tg_mimo lock
+threshold of 0 keeps EQUALIZE unlocked, ``FOE_KAPPA`` 0 with a fine loop shift of 31 leaves the
+1.5 GHz offset to a frozen fine loop in FINE, a tg_cpr threshold of 0xFFFF asks for a ratio above
+2.4 in PHASE, and a hunt threshold of 255 keeps HUNT from a hit. TIMING and COARSE need their own
+cases. A timing lock threshold of 0xFFFF does not stop the timing lock at 20 dB, so timeout_timing
+uses a clock far outside the loop's range. The coarse estimate of a cold start is ready long
+before COARSE (the estimator starts in TIMING and averages at most 64 blocks), so timeout_coarse
+enters COARSE through a fallback, where the estimate restarts and needs 64 + 384 cycles.
+
+Results on the shared build machine under heavy load (NS = 8, seed 1, wall time including the
+channel generator):
+
+===================== ======= ======== ===================================================================
+Test                  Result  Time     Failure
+===================== ======= ======== ===================================================================
+slip_data             pass    17 s
+slip_last_block       pass    17 s
+slip_header           pass    20 s
+frame_loss            pass    25 s
+frame_loss_header     pass    22 s
+frame_loss_drop       fail    21 s     relock at a new lane offset, then every pilot check fails
+disagree              pass    23 s
+drift                 fail    66 s     disagreement at about 1.6 GHz, unflagged beat in COARSE
+source_loss           pass    32 s
+escalation            fail    33 s     beat without tuser in the cycle SRC_OK falls
+timing_loss           fail    96 s     reacquired link slips on every block
+los_warm              fail    75 s     timing lock drops in EQUALIZE, escalation to COLD
+los_cold              fail    94 s     no cold start acquires at half-symbol DGD
+los_dgd               fail    83 s     tracking lost near 12.8 ps DGD, before the loss
+timeouts              pass    47 s
+timeout_timing        pass    15 s
+timeout_coarse        pass    29 s
+timeout_rehunt        pass    25 s
+timeout_los_hold      fail    26 s     first reacquisition tracks with wrong superframes
+timeout_y_restart     pass    27 s
+===================== ======= ======== ===================================================================
+
+The drift, timing-loss and loss-of-signal tests run 86,000 to 150,000 cycles each and stay out of
+CI. They are listed as comments in the regression list and run with ``make top-test``.
+
+Not covered yet: the acceptance set of 200 quarter-turn steps and its 95% target, the DGD sweep
+through the collapse point as a tracking test of its own, NS = 128 runs of these cases and
+16QAM.
+
 Running
 -------
 
