@@ -140,6 +140,7 @@ class Link {
     timeouts_counted = apb.read(TG_CNT_TIMEOUT);
     lost = apb.read(TG_CNT_EV_LOST);
     apb.write(TG_STICKY, TG_STICKY_ALL);
+    hypothesis_ = (status() >> TG_STATUS_FRM_HYPOTHESIS_SHIFT) & TG_STATUS_FRM_HYPOTHESIS_MASK;
     char text[120];
     snprintf(text, sizeof(text), "link in TRACK with every lock up when the event starts (STATUS 0x%08x)", status());
     verdict.check(state() == TG_SEQ_TRACK && !down(status()), text);
@@ -154,6 +155,8 @@ class Link {
     lost = apb.read(TG_CNT_EV_LOST) - lost;
     printf("link: since the event STICKY 0x%04x, slips %u, cold starts %u, timeouts %u, events lost %u\n", sticky, slips,
            colds, timeouts_counted, lost);
+    printf("link: frame hypothesis %u at the event, %u at the end\n", hypothesis_,
+           (status() >> TG_STATUS_FRM_HYPOTHESIS_SHIFT) & TG_STATUS_FRM_HYPOTHESIS_MASK);
     print_path(mark_cycle);
     print_log(mark_cycle);
   }
@@ -194,10 +197,11 @@ class Link {
     printf("\n");
   }
 
+  // Log entries after a cycle, slips left out
   void print_log(uint64_t after, int limit = 48) const {
     int shown = 0;
     for (const LogEntry& entry : log) {
-      if (entry.cycle <= after) continue;
+      if (entry.cycle <= after || entry.code == kEvSlip) continue;
       if (shown++ == limit) break;
       if (entry.code == kEvState)
         printf("log: %lu state %s -> %s\n", static_cast<unsigned long>(entry.cycle), kStateNames[(entry.arg >> 4) & 0xF],
@@ -387,6 +391,7 @@ class Link {
   }
 
   int64_t offset_ = 0;
+  uint32_t hypothesis_ = 0;
   int index_ = 0;
   uint64_t window_start_ = 0;
   std::vector<Tally> tallies_;
