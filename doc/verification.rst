@@ -458,7 +458,10 @@ state that range as a bound on the surplus: in any window of cycles, the pairs w
 Property          Statement
 ================= ====================================================================
 a_in_order        an emitted vector holds the next four sequence numbers
-a_held_in_order   the held pairs are the next sequence numbers to be taken, oldest first
+a_held_in_order   the pairs held in the cycle before are the next sequence numbers to be
+                  taken, oldest first
+a_stage           the registered operation of each entry matches the read, write position,
+                  count and pairs of the cycle before
 a_count           the fill equals the pairs written less the pairs taken
 a_emitted         every read is emitted in the next cycle
 a_fill_bound      the fill stays at or below 9, which is 2 NSYM + ceil(0.2046 NSYM)
@@ -474,7 +477,9 @@ The checkers of tg_cdc, tg_seq and tg_tr carry these properties for simulation. 
 checker already held the bank rules, and a_write_misses_block is added. The tg_seq checker adds
 a_progress_proven, the bound of 45 L + 17 states. The tg_tr checker adds a_fill_bound at
 2 NSYM + ceil(0.2046 NSYM), which is 142 at NS = 128 and is switched off with the rest of the
-overflow checks by ``+tr_overflow_expected``, and a_read_rule. Order through the re-packer is
+overflow checks by ``+tr_overflow_expected``, and a_read_rule. It also holds the Farrow
+layout in range: a_pos_range keeps the NCO position in [-1/16, 2 + 1/8) samples and a_slot_offset
+keeps the first and last slot within [-1, 3) samples of the start of their tap window. Order through the re-packer is
 checked in simulation by the unit testbench, which compares every pair against the model. The
 measure of the sequencer proof reads internal counters and stays in the proof.
 
