@@ -41,7 +41,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "regress.list"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.list"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) * 3 // 4))
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="")
     args = parser.parse_args()
@@ -54,18 +54,36 @@ def main():
         print("no tests selected")
         return 1
 
-    # Tests that share a build folder run one after another
+    # Unit tests that share a build folder run one after another. Top-level tests run side by side
+    # in folders of their own, once their shared testbench is built.
     groups = {}
+    top_sizes = set()
     for name, target in tests:
-        key = " ".join(word for word in target.split() if not word.startswith(("SEED=", "ARGS=", "TEST=", "+")))
+        words = target.split()
+        if words[0] == "top-test":
+            key = name
+            top_sizes.update(word for word in words if word.startswith("NS="))
+        else:
+            key = " ".join(word for word in words if not word.startswith(("SEED=", "ARGS=", "TEST=", "+")))
         groups.setdefault(key, []).append((name, target))
 
     log_dir = os.path.join(ROOT, "build", "regress")
     os.makedirs(log_dir, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for group_results in pool.map(lambda group: run_group(group, log_dir, args.timeout), groups.values()):
+        builds = [pool.submit(run_group, [("top_build_" + size.lower(), "top-build " + size)], log_dir, args.timeout)
+                  for size in sorted(top_sizes)]
+
+        def run_after_builds(group):
+            if group[0][1].startswith("top-test"):
+                for build in builds:
+                    build.result()
+            return run_group(group, log_dir, args.timeout)
+
+        for group_results in pool.map(run_after_builds, list(groups.values())):
             results.extend(group_results)
+        for build in builds:
+            results.extend(build.result())
 
     passed = failed = known_failed = 0
     for name, status, seconds, log_path in sorted(results):
