@@ -45,8 +45,30 @@ Number the symbols of one polarization ``g = n*NSYM + k`` for input vector ``n``
    I_g = sum over d = -W..W of m_{g+d}           21-bit unsigned, lane 0 only
 
 The window reaches ``V = ceil(15 / NSYM)`` vectors to either side of the centre vector (4 at
-``NS = 8``, 1 at ``NS = 128``), so estimation waits for ``V`` vectors after the one it serves. A
-sum of up to 31 terms is built as a five-level adder tree, in three register stages.
+``NS = 8``, 1 at ``NS = 128``), so estimation waits for ``V`` vectors after the one it serves.
+
+Every window sum of the unit, the fourth-power sums here and the distance sums of the blind
+phase search below, is built the same way, so that the cost grows with ``NSYM`` and not with
+``NSYM`` times the window. Each input stream ``x_g`` is turned into a running sum, and a window
+sum is the difference of two running sums:
+
+.. code-block:: text
+
+   R_g = (R_{g-1} + x_g) mod 2^B                 B = width of the window sum
+   sum_g = (R_{g+W} - R_{g-W-1}) mod 2^B
+
+Because the true window sum fits in ``B`` bits, the wrap of ``R`` never shows in the result,
+and the sums are exactly those written above. ``R`` itself is not visible and its start value
+does not matter (it is cleared by reset only). In hardware a vector's lane prefix sums are
+formed by a parallel prefix adder with one adder level per register stage (``L = log2(NSYM)``
+stages, 2 at ``NS = 8`` and 6 at ``NS = 128``), one more stage adds the running total of the
+earlier vectors, and the last stage selects ``R_{g+W}`` and ``R_{g-W-1}`` from the running sums
+of the ``2V + 1`` vectors around the centre with a logarithmic shifter on ``W`` and subtracts
+them. Every shifter row has its own registered copy of ``W``. A window sum therefore takes
+``L + 2`` stages after the newest vector of its window has entered.
+
+``cfg_cpr_window`` must only change while ``seq_restart`` is held. Window sums formed within
+``D`` vectors of a change may use either value.
 
 Phase estimate
 --------------
@@ -64,23 +86,67 @@ Blind phase search (16QAM)
 --------------------------
 
 Test phase ``t = 0..31`` is ``p_t = (t - 16) * 512``, from ``-pi/4`` up to ``pi/4 - pi/64``.
-Every symbol is derotated by every test phase with the sine table and rounding of the shared
-derotation, and each component of the result ``r`` is compared with the nearest 16QAM level:
+The search only has to rank the test phases, so it works on a reduced copy of the symbol. With
+``rs(x, s, w)`` for "round half up by ``2^s``, then saturate to ``w`` bits signed", each symbol
+``y = a + jb`` gives
 
 .. code-block:: text
 
-   e(x) = x - 687   if x >= 458
-          x - 229   if 0 <= x < 458
-          x + 229   if -458 <= x < 0
-          x + 687   if x < -458
-   dist_t = min((e(r_re)^2 + e(r_im)^2) >> 6, 65535)
+   a' = rs(a, 4, 8)                 b' = rs(b, 4, 8)
+   r_re(t) = rs(a' c_t + b' s_t, 6, 9)
+   r_im(t) = rs(b' c_t - a' s_t, 6, 9)
+   e(x)    = x - 42   if x >= 28
+             x - 14   if 0 <= x < 28
+             x + 14   if -28 <= x < 0
+             x + 42   if x < -28
+   dist_t  = rs(rs(e(r_re), 0, 5)^2 + rs(e(r_im), 0, 5)^2, 3, 6)        0 to 31
 
-The distances are summed over the same window as the fourth powers into 21-bit sums
-``B_t``, and the estimate is ``phi = p_t`` for the ``t`` with the smallest ``B_t`` (the lowest
-``t`` on a tie). It lies in ``[-8192, 7680]`` and goes through the same unwrap. The search has the
-same four-stage front end, look-ahead and window as the fourth-power path, then a compare tree of
-three stages, and its result is delayed to arrive together with the CORDIC output, so the latency
-does not depend on the mode.
+The coefficients are ``c_t = round(64 cos(p_t))`` and ``s_t = round(64 sin(p_t))`` with
+``p_t`` in radians (``pi (t - 16) / 64``). None of them lies near a rounding tie. For
+``t = 0..31`` they are
+
+.. code-block:: text
+
+   c_t: 45 47 49 51 53 55 56 58 59 60 61 62 63 63 64 64 64 64 64 63 63 62 61 60 59 58 56 55 53 51 49 47
+   s_t: -45 -43 -41 -38 -36 -33 -30 -27 -24 -22 -19 -16 -12 -9 -6 -3 0 3 6 9 12 16 19 22 24 27 30 33 36 38 41 43
+
+The levels 14 and 42 and the threshold 28 are the 16QAM levels 229 and 687 and the threshold 458
+in the reduced scale (229 / 16 rounded). The saturation of ``r`` is never active, because
+``|a' c_t + b' s_t|`` stays below ``128 * sqrt(2) * 64.3 = 11,636``, which rounds to at most
+182. The saturation of ``e`` to ``[-16, 15]`` is active only for a component more than 15 beyond
+the outer level, and that of ``dist`` only where ``e_re^2 + e_im^2`` reaches 252.
+
+The distances are summed over the same window as the fourth powers, with the running-sum
+structure above, into 10-bit unsigned sums ``B_t`` that cannot overflow (at most
+``31 * 31 = 961``). The estimate is ``phi = p_t`` for the ``t`` with the smallest ``B_t`` (the
+lowest ``t`` on a tie). It lies in ``[-8192, 7680]`` and goes through the same unwrap. The
+result is delayed to arrive together with the CORDIC output, so the latency does not depend on
+the mode.
+
+Precision
+~~~~~~~~~
+
+The widths above were chosen by simulation against a double-precision search with the same 32
+test phases and window, on 16QAM at 17 dB SNR with Wiener phase noise of 500 kHz per laser
+(two lasers). The Q-factor is taken from the means and deviations of the four levels of each
+component, after quarter-turn slips have been taken out against the true phase, because the
+pilots correct those downstream. ``python3 dv/units/cpr/bps_precision.py`` runs the comparison
+in about two minutes (``--sweep`` adds the other precisions that were tried). With its defaults
+(400,000 symbols, seed 1) it gives
+
+=========== ================== ================= ===========
+``W``       double precision   fixed point       penalty
+=========== ================== ================= ===========
+6           10.077 dB          10.037 dB         0.040 dB
+9           10.021 dB          9.994 dB          0.027 dB
+12          9.974 dB           9.953 dB          0.021 dB
+15          9.936 dB           9.918 dB          0.018 dB
+=========== ================== ================= ===========
+
+so the search costs at most 0.04 dB of Q-factor against the 0.5 dB that the
+requirements allow for the whole chain. A 4-bit distance or a 5-bit rotation coefficient costs
+about 0.05 to 0.06 dB, and a full-precision rotation (12-bit symbol, 14-bit coefficients) comes
+within 0.001 dB of double precision.
 
 Unwrap
 ------
@@ -109,8 +175,8 @@ differences are ``-16100 -> 284``, ``100``, ``8100``, ``8000`` and the unwrapped
 After reset or ``seq_restart`` both the previous ``phi`` and ``psi`` are zero. They stay zero
 until the pipeline holds real data again. The first input vector that is unwrapped from this
 zero state is the vector that reaches the first unwrap stage on the 33rd valid input vector
-after reset, or after ``seq_restart`` falls. That is input vector ``12 - V`` counted from 0 at
-the same point.
+after reset, or after ``seq_restart`` falls. That is input vector ``13 - V - L`` counted from 0
+at the same point (7 at ``NS = 8``, 6 at ``NS = 128``).
 
 Derotation
 ----------
@@ -162,15 +228,15 @@ Stage             Vectors   Note
 ================= ========= =========================================
 fourth power      4         test rotations and distances in 16QAM
 look-ahead        ``V``     4 at NS = 8, 1 at NS = 128
-window sum        3
+window sum        ``L + 2`` L = 2 at NS = 8, 6 at NS = 128
 CORDIC            13        compare tree and alignment in 16QAM
 unwrap            ``2 + P`` P = 1 at NS = 8, 3 at NS = 128
 derotation        3
 ================= ========= =========================================
 
-so ``D = 24 + V + P``, which is 29 vectors at ``NS = 8`` and 28 at ``NS = 128``. The lock
+so ``D = 23 + V + L + P``, which is 30 vectors at ``NS = 8`` and 33 at ``NS = 128``. The lock
 decision of centre vector ``c`` passes through four more stages (alignment and a two-stage
-multiply) and enters the counter on input vector ``c + V + 23``. The lock state that flags output
+multiply) and enters the counter on input vector ``c + V + L + 22``. The lock state that flags output
 vector ``n`` therefore includes the decisions of centre vectors up to ``n + 1 + P``.
 
 ``out_valid`` is ``in_valid`` delayed by one cycle. ``out_suspect`` is the input suspect flag of
@@ -216,7 +282,11 @@ Test                Check
 =================== =====================================================================
 
 The bound checker asserts the unwrap step bound on every vector, the valid delay, the freeze on
-bubbles, flagging while unlocked and that ``seq_restart`` clears the lock.
+bubbles, flagging while unlocked and that ``seq_restart`` clears the lock. For the bounds stated
+above it asserts that every window sum equals the plain sum of its ``2W + 1`` terms (so the wrap
+of the running sums never shows), that the distance sums stay at or below 961 and that the
+rounded test rotation stays within 182 (its saturation is never active). Cover points record
+the saturation of ``e`` and of ``dist``.
 
 Every test passes at ``NS = 8`` with seeds 1 and 2. At ``NS = 128`` the QPSK tests passed before
 the blind phase search was added. Since then the unit has only been elaborated at that size,
