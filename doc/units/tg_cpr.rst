@@ -144,8 +144,8 @@ in about two minutes (``--sweep`` adds the other precisions that were tried). Wi
 =========== ================== ================= ===========
 
 so the search costs at most 0.04 dB of Q-factor against the 0.5 dB that the
-requirements allow for the whole chain. A 4-bit distance or a 5-bit rotation coefficient costs
-about 0.05 to 0.06 dB, and a full-precision rotation (12-bit symbol, 14-bit coefficients) comes
+requirements allow for the whole chain. A 4-bit distance costs up to 0.05 dB and coefficients
+scaled by 32 instead of 64 up to 0.08 dB, and a full-precision rotation (12-bit symbol, 14-bit coefficients) comes
 within 0.001 dB of double precision.
 
 Unwrap
@@ -283,10 +283,11 @@ Test                Check
 
 The bound checker asserts the unwrap step bound on every vector, the valid delay, the freeze on
 bubbles, flagging while unlocked and that ``seq_restart`` clears the lock. For the bounds stated
-above it asserts that every window sum equals the plain sum of its ``2W + 1`` terms (so the wrap
-of the running sums never shows), that the distance sums stay at or below 961 and that the
-rounded test rotation stays within 182 (its saturation is never active). Cover points record
-the saturation of ``e`` and of ``dist``.
+above it asserts, in every window, that each window sum equals the plain sum of its ``2W + 1``
+terms and that this sum fits the window width, so the wrap of the running sums never shows
+(this holds the distance sums at or below 961). It also asserts that every test rotation stays
+within 11,636 before rounding, so that its saturation is never active. A cover point records a
+distance at its limit of 31.
 
 Every test passes at ``NS = 8`` with seeds 1 and 2. At ``NS = 128`` the QPSK tests passed before
 the blind phase search was added. Since then the unit has only been elaborated at that size,

@@ -95,3 +95,110 @@ bind tg_cpr tg_cpr_checker #(
     .unwrapped_valid_x(unwrapped_valid_x),
     .unwrapped_valid_y(unwrapped_valid_y)
 );
+
+// Every window sum equals the plain sum of its 2W+1 terms, and that sum fits the window width,
+// so the wrap of the running sums never shows. Terms are read as signed; a non-negative
+// stream may use the full width as unsigned.
+module tg_cpr_window_checker #(
+    parameter NS    = 128,
+    parameter WIDTH = 21
+) (
+    input logic                    clk,
+    input logic                    ctrl_clk,
+    input logic                    rst_n,
+    input logic                    in_valid,
+    input logic [             3:0] window,
+    input logic [NS/2*WIDTH-1:0] terms,
+    input logic [NS/2*WIDTH-1:0] sums
+);
+
+  localparam int NSYM = NS / 2;
+  localparam int WMAX = 15;
+  localparam int LOOK = (WMAX + NSYM - 1) / NSYM;
+  localparam int CENTER = LOOK * NSYM;
+  localparam int NEWEST = $clog2(NSYM) + 1;
+  localparam int OLDEST = NEWEST + 2 * LOOK;
+
+  // terms of the last valid vectors, [0] the latest
+  logic [OLDEST:0][NSYM*WIDTH-1:0] history;
+  int filled;
+
+  always @(posedge clk) begin
+    history <= {history[OLDEST-1:0], terms};
+  end
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n) begin
+      filled <= 0;
+    end else if (in_valid && filled <= OLDEST) begin
+      filled <= filled + 1;
+    end
+  end
+
+  function automatic logic sums_ok(input logic [OLDEST:0][NSYM*WIDTH-1:0] past,
+                                   input logic [NSYM*WIDTH-1:0] got, input logic [3:0] half);
+    longint total;
+    logic [WIDTH-1:0] term;
+    int position;
+    sums_ok = 1'b1;
+    for (int k = 0; k < NSYM; k++) begin
+      total = 0;
+      for (int d = -int'(half); d <= int'(half); d++) begin
+        position = CENTER + k + d;
+        term = past[OLDEST-position/NSYM][(position%NSYM)*WIDTH+:WIDTH];
+        total += longint'($signed(term));
+      end
+      if (total < -(longint'(1) << (WIDTH - 1)) || total >= (longint'(1) << WIDTH)) sums_ok = 1'b0;
+      if (total[WIDTH-1:0] != got[k*WIDTH+:WIDTH]) sums_ok = 1'b0;
+    end
+  endfunction
+
+  a_window_sum :
+  assert property (@(posedge clk) rst_n && filled > OLDEST |-> sums_ok(history, sums, window));
+
+endmodule
+
+// The test rotation stays within 11,636 before rounding, so its saturation is never active.
+module tg_cpr_bps_lane_checker (
+    input logic            clk,
+    input logic [32*2*16-1:0] turned,
+    input logic [  32*5-1:0] distance
+);
+
+  localparam int LIMIT = 11636;
+
+  function automatic logic turned_ok(input logic [32*2*16-1:0] values);
+    logic signed [15:0] value;
+    turned_ok = 1'b1;
+    for (int i = 0; i < 64; i++) begin
+      value = values[i*16+:16];
+      if (value > LIMIT || value < -LIMIT) turned_ok = 1'b0;
+    end
+  endfunction
+
+  a_rotation_bound :
+  assert property (@(posedge clk) !$isunknown(turned) |-> turned_ok(turned));
+
+  c_distance_limit :
+  cover property (@(posedge clk) distance[4:0] == 5'd31);
+
+endmodule
+
+bind tg_cpr_window tg_cpr_window_checker #(
+    .NS   (NS),
+    .WIDTH(WIDTH)
+) u_tg_cpr_window_checker (
+    .clk     (clk),
+    .ctrl_clk(ctrl_clk),
+    .rst_n   (rst_n),
+    .in_valid(in_valid),
+    .window  (window),
+    .terms   (terms),
+    .sums    (sums)
+);
+
+bind tg_cpr_bps_lane tg_cpr_bps_lane_checker u_tg_cpr_bps_lane_checker (
+    .clk     (clk),
+    .turned  (turned),
+    .distance(distance)
+);

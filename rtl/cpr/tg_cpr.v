@@ -29,7 +29,7 @@ module tg_cpr #(
   localparam PH_W = 16;
   localparam LOOK = (15 + NSYM - 1) / NSYM;
   localparam PREFIX_STAGES = ($clog2(NSYM) + 1) / 2;
-  localparam ESTIMATE_STAGES = 22 + LOOK + PREFIX_STAGES;
+  localparam ESTIMATE_STAGES = 21 + LOOK + $clog2(NSYM) + PREFIX_STAGES;
   localparam OUT_STAGES = ESTIMATE_STAGES + 3;
   localparam WARMUP = 32;
   localparam COUNT_W = 6;
@@ -37,6 +37,7 @@ module tg_cpr #(
   localparam RUN_W = 4;
   localparam MAG_W = 23;
   localparam INC_W = 21;
+  localparam SEARCH_W = 10;
   localparam PROD_W = INC_W + 16;
 
   // clock gates
@@ -85,6 +86,9 @@ module tg_cpr #(
       .NS(NS)
   ) u_vv_x (
       .clk             (data_clk),
+      .ctrl_clk        (ctrl_clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
       .window          (cfg_cpr_window),
       .in_data         (in_x_data),
       .phase           (phase_x),
@@ -96,6 +100,9 @@ module tg_cpr #(
       .NS(NS)
   ) u_vv_y (
       .clk             (data_clk),
+      .ctrl_clk        (ctrl_clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
       .window          (cfg_cpr_window),
       .in_data         (in_y_data),
       .phase           (phase_y),
@@ -106,15 +113,18 @@ module tg_cpr #(
   // blind phase search for 16QAM
   wire [NSYM*PH_W-1:0] search_x;
   wire [NSYM*PH_W-1:0] search_y;
-  wire [   INC_W-1:0] best_x;
-  wire [   INC_W-1:0] best_y;
-  wire [   INC_W-1:0] opposite_x;
-  wire [   INC_W-1:0] opposite_y;
+  wire [ SEARCH_W-1:0] best_x;
+  wire [ SEARCH_W-1:0] best_y;
+  wire [ SEARCH_W-1:0] opposite_x;
+  wire [ SEARCH_W-1:0] opposite_y;
 
   tg_cpr_bps #(
       .NS(NS)
   ) u_bps_x (
       .clk           (data_clk),
+      .ctrl_clk      (ctrl_clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
       .window        (cfg_cpr_window),
       .in_data       (in_x_data),
       .phase         (search_x),
@@ -126,6 +136,9 @@ module tg_cpr #(
       .NS(NS)
   ) u_bps_y (
       .clk           (data_clk),
+      .ctrl_clk      (ctrl_clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
       .window        (cfg_cpr_window),
       .in_data       (in_y_data),
       .phase         (search_y),
@@ -207,18 +220,18 @@ module tg_cpr #(
   // a fraction of the incoherent sum, 16QAM for a best distance sum below a fraction of the
   // sum a half test range away.
   wire              qam = (cfg_mode == `TG_MODE_16QAM);
-  wire [ MAG_W-1:0] left_x = qam ? {2'd0, best_x} : mag_x;
-  wire [ MAG_W-1:0] left_y = qam ? {2'd0, best_y} : mag_y;
-  wire [ INC_W-1:0] right_x = qam ? opposite_x : incoherent_x;
-  wire [ INC_W-1:0] right_y = qam ? opposite_y : incoherent_y;
+  wire [ MAG_W-1:0] left_x = qam ? {{(MAG_W - SEARCH_W) {1'b0}}, best_x} : mag_x;
+  wire [ MAG_W-1:0] left_y = qam ? {{(MAG_W - SEARCH_W) {1'b0}}, best_y} : mag_y;
+  wire [ INC_W-1:0] right_x = qam ? {{(INC_W - SEARCH_W) {1'b0}}, opposite_x} : incoherent_x;
+  wire [ INC_W-1:0] right_y = qam ? {{(INC_W - SEARCH_W) {1'b0}}, opposite_y} : incoherent_y;
 
-  reg  [ MAG_W-1:0] left_x_reg                                [0:2];
-  reg  [ MAG_W-1:0] left_y_reg                                [0:2];
+  reg  [ MAG_W-1:0] left_x_reg                                                               [0:2];
+  reg  [ MAG_W-1:0] left_y_reg                                                               [0:2];
   reg  [ INC_W-1:0] right_x_reg;
   reg  [ INC_W-1:0] right_y_reg;
   reg  [      15:0] thresh_reg;
-  reg  [PROD_W-1:0] limit_x_reg                               [0:1];
-  reg  [PROD_W-1:0] limit_y_reg                               [0:1];
+  reg  [PROD_W-1:0] limit_x_reg                                                              [0:1];
+  reg  [PROD_W-1:0] limit_y_reg                                                              [0:1];
   reg  [       2:0] qam_reg;
 
   always @(posedge data_clk) begin

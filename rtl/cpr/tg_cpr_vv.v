@@ -8,6 +8,9 @@ module tg_cpr_vv #(
     parameter NS = 128
 ) (
     input  wire                           clk,
+    input  wire                           ctrl_clk,
+    input  wire                           rst_n,
+    input  wire                           in_valid,
     input  wire [                    3:0] window,
     input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_data,
     output wire [    `TG_NSYM(NS)*16-1:0] phase,
@@ -21,65 +24,14 @@ module tg_cpr_vv #(
   localparam PROD_W = 2 * DW;
   localparam EXT_W = PROD_W + 2;
   localparam V_W = 16;
-  localparam WMAX = 15;
-  localparam LOOK = (WMAX + NSYM - 1) / NSYM;
-  localparam SPAN = (2 * LOOK + 1) * NSYM;
-  localparam CENTER = LOOK * NSYM;
-  localparam LEAVES = 32;
-  localparam LEVELS = 5;
-  localparam SUM_W = V_W + LEVELS;
+  localparam SUM_W = 21;
   localparam MAG_W = SUM_W + 2;
   localparam CORDIC_STAGES = 13;
 
-  function signed [EXT_W-1:0] round_shift;
-    input signed [EXT_W-1:0] value;
-    input integer shift;
-    begin
-      round_shift = (value + (1 <<< (shift - 1))) >>> shift;
-    end
-  endfunction
-
-  function signed [DW-1:0] sat_data;
-    input signed [EXT_W-1:0] value;
-    begin
-      if (value > 2047) begin
-        sat_data = 12'sd2047;
-      end else if (value < -2048) begin
-        sat_data = -12'sd2048;
-      end else begin
-        sat_data = value[DW-1:0];
-      end
-    end
-  endfunction
-
-  function signed [V_W-1:0] sat_power;
-    input signed [EXT_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat_power = 16'sd32767;
-      end else if (value < -32768) begin
-        sat_power = -16'sd32768;
-      end else begin
-        sat_power = value[V_W-1:0];
-      end
-    end
-  endfunction
-
-  function [V_W-1:0] sat_magnitude;
-    input signed [EXT_W-1:0] value;
-    begin
-      if (value > 65535) begin
-        sat_magnitude = 16'hffff;
-      end else begin
-        sat_magnitude = value[V_W-1:0];
-      end
-    end
-  endfunction
-
-  // fourth powers, history[0] is the newest vector
-  reg [NSYM*V_W-1:0] power_re_reg [0:2*LOOK];
-  reg [NSYM*V_W-1:0] power_im_reg [0:2*LOOK];
-  reg [NSYM*V_W-1:0] power_mag_reg[0:2*LOOK];
+  // fourth powers
+  wire [NSYM*SUM_W-1:0] terms_re;
+  wire [NSYM*SUM_W-1:0] terms_im;
+  wire [NSYM*SUM_W-1:0] terms_mag;
 
   genvar k;
   generate
@@ -89,11 +41,22 @@ module tg_cpr_vv #(
       reg signed [PROD_W-1:0] aa_reg;
       reg signed [PROD_W-1:0] bb_reg;
       reg signed [PROD_W-1:0] ab_reg;
+      wire signed [DW-1:0] u_re;
+      wire signed [DW-1:0] u_im;
       reg signed [DW-1:0] u_re_reg;
       reg signed [DW-1:0] u_im_reg;
       reg signed [PROD_W-1:0] rr_reg;
       reg signed [PROD_W-1:0] ii_reg;
       reg signed [PROD_W-1:0] ri_reg;
+      wire signed [V_W-1:0] v_re;
+      wire signed [V_W-1:0] v_im;
+      // The magnitude is never negative, so its sign bit drops out.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [V_W:0] v_mag;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg signed [V_W-1:0] v_re_reg;
+      reg signed [V_W-1:0] v_im_reg;
+      reg [V_W-1:0] v_mag_reg;
 
       // first squaring
       always @(posedge clk) begin
@@ -102,13 +65,27 @@ module tg_cpr_vv #(
         ab_reg <= re * im;
       end
 
-      wire signed [EXT_W-1:0] square_re = {{2{aa_reg[PROD_W-1]}}, aa_reg} -
-          {{2{bb_reg[PROD_W-1]}}, bb_reg};
-      wire signed [EXT_W-1:0] square_im = {{2{ab_reg[PROD_W-1]}}, ab_reg};
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(11),
+          .OUT_W(DW)
+      ) u_square_re (
+          .in_value ({{2{aa_reg[PROD_W-1]}}, aa_reg} - {{2{bb_reg[PROD_W-1]}}, bb_reg}),
+          .out_value(u_re)
+      );
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(10),
+          .OUT_W(DW)
+      ) u_square_im (
+          .in_value ({{2{ab_reg[PROD_W-1]}}, ab_reg}),
+          .out_value(u_im)
+      );
 
       always @(posedge clk) begin
-        u_re_reg <= sat_data(round_shift(square_re, 11));
-        u_im_reg <= sat_data(round_shift(square_im, 10));
+        u_re_reg <= u_re;
+        u_im_reg <= u_im;
       end
 
       // second squaring
@@ -118,120 +95,90 @@ module tg_cpr_vv #(
         ri_reg <= u_re_reg * u_im_reg;
       end
 
-      wire signed [EXT_W-1:0] fourth_re = {{2{rr_reg[PROD_W-1]}}, rr_reg} -
-          {{2{ii_reg[PROD_W-1]}}, ii_reg};
-      wire signed [EXT_W-1:0] fourth_im = {{2{ri_reg[PROD_W-1]}}, ri_reg};
-      wire signed [EXT_W-1:0] fourth_mag = {{2{rr_reg[PROD_W-1]}}, rr_reg} +
-          {{2{ii_reg[PROD_W-1]}}, ii_reg};
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(7),
+          .OUT_W(V_W)
+      ) u_fourth_re (
+          .in_value ({{2{rr_reg[PROD_W-1]}}, rr_reg} - {{2{ii_reg[PROD_W-1]}}, ii_reg}),
+          .out_value(v_re)
+      );
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(6),
+          .OUT_W(V_W)
+      ) u_fourth_im (
+          .in_value ({{2{ri_reg[PROD_W-1]}}, ri_reg}),
+          .out_value(v_im)
+      );
+
+      tg_round_sat #(
+          .IN_W (EXT_W),
+          .SHIFT(7),
+          .OUT_W(V_W + 1)
+      ) u_fourth_mag (
+          .in_value ({{2{rr_reg[PROD_W-1]}}, rr_reg} + {{2{ii_reg[PROD_W-1]}}, ii_reg}),
+          .out_value(v_mag)
+      );
 
       always @(posedge clk) begin
-        power_re_reg[0][k*V_W+:V_W]  <= sat_power(round_shift(fourth_re, 7));
-        power_im_reg[0][k*V_W+:V_W]  <= sat_power(round_shift(fourth_im, 6));
-        power_mag_reg[0][k*V_W+:V_W] <= sat_magnitude(round_shift(fourth_mag, 7));
+        v_re_reg  <= v_re;
+        v_im_reg  <= v_im;
+        v_mag_reg <= v_mag[V_W-1:0];
       end
-    end
-  endgenerate
 
-  // look-ahead history
-  genvar j;
-  genvar i;
-  generate
-    for (j = 1; j <= 2 * LOOK; j = j + 1) begin : g_history
-      always @(posedge clk) begin
-        power_re_reg[j]  <= power_re_reg[j-1];
-        power_im_reg[j]  <= power_im_reg[j-1];
-        power_mag_reg[j] <= power_mag_reg[j-1];
-      end
-    end
-  endgenerate
-
-  // Flat symbol order, oldest first. The outer symbols of the look-ahead vectors lie beyond the
-  // widest window and are left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SPAN*V_W-1:0] flat_re;
-  wire [SPAN*V_W-1:0] flat_im;
-  wire [SPAN*V_W-1:0] flat_mag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  generate
-    for (j = 0; j <= 2 * LOOK; j = j + 1) begin : g_flat
-      assign flat_re[(2*LOOK-j)*NSYM*V_W+:NSYM*V_W]  = power_re_reg[j];
-      assign flat_im[(2*LOOK-j)*NSYM*V_W+:NSYM*V_W]  = power_im_reg[j];
-      assign flat_mag[(2*LOOK-j)*NSYM*V_W+:NSYM*V_W] = power_mag_reg[j];
+      assign terms_re[k*SUM_W+:SUM_W]  = {{(SUM_W - V_W) {v_re_reg[V_W-1]}}, v_re_reg};
+      assign terms_im[k*SUM_W+:SUM_W]  = {{(SUM_W - V_W) {v_im_reg[V_W-1]}}, v_im_reg};
+      assign terms_mag[k*SUM_W+:SUM_W] = {{(SUM_W - V_W) {1'b0}}, v_mag_reg};
     end
   endgenerate
 
   // window sums
   wire [NSYM*SUM_W-1:0] window_re;
   wire [NSYM*SUM_W-1:0] window_im;
-  wire [     SUM_W-1:0] window_mag;
+  // Only lane 0 of the incoherent sums is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NSYM*SUM_W-1:0] window_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  generate
-    for (k = 0; k < NSYM; k = k + 1) begin : g_window
-      wire [LEAVES*SUM_W-1:0] leaf_re;
-      wire [LEAVES*SUM_W-1:0] leaf_im;
+  tg_cpr_window #(
+      .NS   (NS),
+      .WIDTH(SUM_W)
+  ) u_window_re (
+      .clk     (clk),
+      .ctrl_clk(ctrl_clk),
+      .rst_n   (rst_n),
+      .in_valid(in_valid),
+      .window  (window),
+      .terms   (terms_re),
+      .sums    (window_re)
+  );
 
-      for (i = 0; i < LEAVES; i = i + 1) begin : g_leaf
-        localparam DIST = (i > WMAX) ? i - WMAX : WMAX - i;
-        if (i < 2 * WMAX + 1) begin : g_used
-          localparam POS = CENTER + k + i - WMAX;
-          wire in_window = (DIST == 0) || ({1'b0, window} >= DIST[4:0]);
-          wire [V_W-1:0] term_re = flat_re[POS*V_W+:V_W];
-          wire [V_W-1:0] term_im = flat_im[POS*V_W+:V_W];
-          assign leaf_re[i*SUM_W+:SUM_W] = in_window ?
-              {{(SUM_W - V_W) {term_re[V_W-1]}}, term_re} : {SUM_W{1'b0}};
-          assign leaf_im[i*SUM_W+:SUM_W] = in_window ?
-              {{(SUM_W - V_W) {term_im[V_W-1]}}, term_im} : {SUM_W{1'b0}};
-        end else begin : g_pad
-          assign leaf_re[i*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-          assign leaf_im[i*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-        end
-      end
+  tg_cpr_window #(
+      .NS   (NS),
+      .WIDTH(SUM_W)
+  ) u_window_im (
+      .clk     (clk),
+      .ctrl_clk(ctrl_clk),
+      .rst_n   (rst_n),
+      .in_valid(in_valid),
+      .window  (window),
+      .terms   (terms_im),
+      .sums    (window_im)
+  );
 
-      tg_cpr_tree #(
-          .WIDTH (SUM_W),
-          .LEVELS(LEVELS)
-      ) u_tree_re (
-          .clk   (clk),
-          .leaves(leaf_re),
-          .sum   (window_re[k*SUM_W+:SUM_W])
-      );
-
-      tg_cpr_tree #(
-          .WIDTH (SUM_W),
-          .LEVELS(LEVELS)
-      ) u_tree_im (
-          .clk   (clk),
-          .leaves(leaf_im),
-          .sum   (window_im[k*SUM_W+:SUM_W])
-      );
-    end
-  endgenerate
-
-  // incoherent sum of lane 0
-  wire [LEAVES*SUM_W-1:0] leaf_mag;
-
-  generate
-    for (i = 0; i < LEAVES; i = i + 1) begin : g_mag_leaf
-      localparam DIST = (i > WMAX) ? i - WMAX : WMAX - i;
-      if (i < 2 * WMAX + 1) begin : g_used
-        localparam POS = CENTER + i - WMAX;
-        wire in_window = (DIST == 0) || ({1'b0, window} >= DIST[4:0]);
-        assign leaf_mag[i*SUM_W+:SUM_W] = in_window ?
-            {{(SUM_W - V_W) {1'b0}}, flat_mag[POS*V_W+:V_W]} : {SUM_W{1'b0}};
-      end else begin : g_pad
-        assign leaf_mag[i*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  tg_cpr_tree #(
-      .WIDTH (SUM_W),
-      .LEVELS(LEVELS)
-  ) u_tree_mag (
-      .clk   (clk),
-      .leaves(leaf_mag),
-      .sum   (window_mag)
+  tg_cpr_window #(
+      .NS   (NS),
+      .WIDTH(SUM_W)
+  ) u_window_mag (
+      .clk     (clk),
+      .ctrl_clk(ctrl_clk),
+      .rst_n   (rst_n),
+      .in_valid(in_valid),
+      .window  (window),
+      .terms   (terms_mag),
+      .sums    (window_mag)
   );
 
   // angles
@@ -264,9 +211,10 @@ module tg_cpr_vv #(
   reg [SUM_W-1:0] incoherent_reg[0:CORDIC_STAGES-1];
 
   always @(posedge clk) begin
-    incoherent_reg[0] <= window_mag;
+    incoherent_reg[0] <= window_mag[SUM_W-1:0];
   end
 
+  genvar j;
   generate
     for (j = 1; j < CORDIC_STAGES; j = j + 1) begin : g_align
       always @(posedge clk) begin

@@ -84,20 +84,24 @@ def estimate(a, b, window):
 
 
 def level_error(v):
-    return np.select([v >= 458, v >= 0, v >= -458], [v - 687, v - 229, v + 229], v + 687)
+    return np.select([v >= 28, v >= 0, v >= -28], [v - 42, v - 14, v + 14], v + 42)
 
 
 def search(a, b, window):
     """Blind phase search over 32 test phases, -8192 to 7680 in steps of 512."""
     n = len(a)
+    a_r = sat(rnd(a, 4), 8)
+    b_r = sat(rnd(b, 4), 8)
     sums = np.zeros((32, n), dtype=np.int64)
     for t in range(32):
-        cos, sin = sincos(np.full(n, ((t - 16) * 512) & 0xFFFF, dtype=np.int64))
-        re = sat((a * cos + b * sin + 4096) >> 13, 12)
-        im = sat((b * cos - a * sin + 4096) >> 13, 12)
-        e_re = level_error(re)
-        e_im = level_error(im)
-        dist = np.minimum((e_re * e_re + e_im * e_im) >> 6, 65535)
+        angle = math.pi * (t - 16) / 64
+        cos = round(64 * math.cos(angle))
+        sin = round(64 * math.sin(angle))
+        re = sat(rnd(a_r * cos + b_r * sin, 6), 9)
+        im = sat(rnd(b_r * cos - a_r * sin, 6), 9)
+        e_re = sat(level_error(re), 5)
+        e_im = sat(level_error(im), 5)
+        dist = sat(rnd(e_re * e_re + e_im * e_im, 3), 6)
         for d in range(-window, window + 1):
             sums[t] += np.roll(dist, -d)
     best = np.argmin(sums, axis=0)
@@ -160,6 +164,7 @@ def main():
 
     nsym = args.ns // 2
     look = -(-WMAX // nsym)
+    levels = (nsym - 1).bit_length()
     rng = np.random.default_rng(args.seed)
     vectors = 1500 if args.ns <= 16 else 200
 
@@ -176,11 +181,11 @@ def main():
         for off in (off_x, off_y):
             a, b, bits = make_channel(rng, vectors * nsym, snr, off, freq, qam=mode == 1)
             phi = search(a, b, window) if mode == 1 else estimate(a, b, window)
-            first = 12 - look if restart is None else restart + 12 - look
+            first = 13 - look - levels if restart is None else restart + 13 - look - levels
             psi = unwrap(phi, first * nsym)
             exp_re, exp_im = derotate(a, b, psi)
             pols.append((a, b, exp_re, exp_im, bits))
-        start = 12 - look if restart is None else restart + 12 - look
+        start = 13 - look - levels if restart is None else restart + 13 - look - levels
         # the reference cannot see past the end of the stream
         write_case(os.path.join(args.out, f"cpr_{name}.txt"), nsym, vectors - look - 1, pols,
                    start, window)
