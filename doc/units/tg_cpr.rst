@@ -289,6 +289,6 @@ terms and that this sum fits the window width, so the wrap of the running sums n
 within 11,636 before rounding, so that its saturation is never active. A cover point records a
 distance at its limit of 31.
 
-Every test passes at ``NS = 8`` with seeds 1 and 2. At ``NS = 128`` the QPSK tests passed before
-the blind phase search was added. Since then the unit has only been elaborated at that size,
-because its simulation model takes far longer to build than the test budget allows.
+Every test passes at ``NS = 8`` with seeds 1 and 2 and at ``NS = 16`` with seed 1. At ``NS = 128``
+the unit has been linted with both linters, but not simulated since the blind phase search was
+added, because its simulation model takes far longer to build than the test budget allows.
