@@ -175,8 +175,8 @@ differences are ``-16100 -> 284``, ``100``, ``8100``, ``8000`` and the unwrapped
 After reset or ``seq_restart`` both the previous ``phi`` and ``psi`` are zero. They stay zero
 until the pipeline holds real data again. The first input vector that is unwrapped from this
 zero state is the vector that reaches the first unwrap stage on the 33rd valid input vector
-after reset, or after ``seq_restart`` falls. That is input vector ``13 - V - L`` counted from 0
-at the same point (7 at ``NS = 8``, 6 at ``NS = 128``).
+after reset, or after ``seq_restart`` falls. That is input vector ``12 - V - L`` counted from 0
+at the same point (6 at ``NS = 8``, 5 at ``NS = 128``).
 
 Derotation
 ----------
@@ -226,6 +226,7 @@ the output one cycle later. Output vector ``n`` is input vector ``n - D`` derota
 ================= ========= =========================================
 Stage             Vectors   Note
 ================= ========= =========================================
+input register    1         also the first stage of the symbol delay line
 fourth power      4         test rotations and distances in 16QAM
 look-ahead        ``V``     4 at NS = 8, 1 at NS = 128
 window sum        ``L + 2`` L = 2 at NS = 8, 6 at NS = 128
@@ -234,10 +235,10 @@ unwrap            ``2 + P`` P = 1 at NS = 8, 3 at NS = 128
 derotation        3
 ================= ========= =========================================
 
-so ``D = 23 + V + L + P``, which is 30 vectors at ``NS = 8`` and 33 at ``NS = 128``. The lock
+so ``D = 24 + V + L + P``, which is 31 vectors at ``NS = 8`` and 34 at ``NS = 128``. The lock
 decision of centre vector ``c`` passes through four more stages (alignment and a two-stage
-multiply) and enters the counter on input vector ``c + V + L + 22``. The lock state that flags output
-vector ``n`` therefore includes the decisions of centre vectors up to ``n + 1 + P``.
+multiply) and enters the counter on input vector ``c + V + L + 23``. The lock state that flags
+output vector ``n`` therefore includes the decisions of centre vectors up to ``n + 1 + P``.
 
 ``out_valid`` is ``in_valid`` delayed by one cycle. ``out_suspect`` is the input suspect flag of
 the same vector OR not ``cpr_lock``.
