@@ -29,7 +29,7 @@ module tg_cpr #(
   localparam PH_W = 16;
   localparam LOOK = (15 + NSYM - 1) / NSYM;
   localparam PREFIX_STAGES = ($clog2(NSYM) + 1) / 2;
-  localparam ESTIMATE_STAGES = 21 + LOOK + $clog2(NSYM) + PREFIX_STAGES;
+  localparam ESTIMATE_STAGES = 22 + LOOK + $clog2(NSYM) + PREFIX_STAGES;
   localparam OUT_STAGES = ESTIMATE_STAGES + 3;
   localparam WARMUP = 32;
   localparam COUNT_W = 6;
@@ -70,6 +70,26 @@ module tg_cpr #(
     end
   end
 
+  // Symbol delay line, aligned with the unwrapped phases. Its first stage is also the input
+  // register of both estimators, so that no product is taken straight from the ports.
+  reg [NSYM*CW-1:0] delay_x_reg[0:ESTIMATE_STAGES-1];
+  reg [NSYM*CW-1:0] delay_y_reg[0:ESTIMATE_STAGES-1];
+
+  always @(posedge data_clk) begin
+    delay_x_reg[0] <= in_x_data;
+    delay_y_reg[0] <= in_y_data;
+  end
+
+  genvar j;
+  generate
+    for (j = 1; j < ESTIMATE_STAGES; j = j + 1) begin : g_delay
+      always @(posedge data_clk) begin
+        delay_x_reg[j] <= delay_x_reg[j-1];
+        delay_y_reg[j] <= delay_y_reg[j-1];
+      end
+    end
+  endgenerate
+
   // estimation and unwrap per polarization
   wire [NSYM*PH_W-1:0] phase_x;
   wire [NSYM*PH_W-1:0] phase_y;
@@ -90,7 +110,7 @@ module tg_cpr #(
       .rst_n           (rst_n),
       .in_valid        (in_valid),
       .window          (cfg_cpr_window),
-      .in_data         (in_x_data),
+      .in_data         (delay_x_reg[0]),
       .phase           (phase_x),
       .lane0_mag       (mag_x),
       .lane0_incoherent(incoherent_x)
@@ -104,7 +124,7 @@ module tg_cpr #(
       .rst_n           (rst_n),
       .in_valid        (in_valid),
       .window          (cfg_cpr_window),
-      .in_data         (in_y_data),
+      .in_data         (delay_y_reg[0]),
       .phase           (phase_y),
       .lane0_mag       (mag_y),
       .lane0_incoherent(incoherent_y)
@@ -126,7 +146,7 @@ module tg_cpr #(
       .rst_n         (rst_n),
       .in_valid      (in_valid),
       .window        (cfg_cpr_window),
-      .in_data       (in_x_data),
+      .in_data       (delay_x_reg[0]),
       .phase         (search_x),
       .lane0_best    (best_x),
       .lane0_opposite(opposite_x)
@@ -140,7 +160,7 @@ module tg_cpr #(
       .rst_n         (rst_n),
       .in_valid      (in_valid),
       .window        (cfg_cpr_window),
-      .in_data       (in_y_data),
+      .in_data       (delay_y_reg[0]),
       .phase         (search_y),
       .lane0_best    (best_y),
       .lane0_opposite(opposite_y)
@@ -176,25 +196,6 @@ module tg_cpr #(
       .unwrapped      (unwrapped_y),
       .unwrapped_valid(unwrapped_valid_y)
   );
-
-  // symbol delay line, aligned with the unwrapped phases
-  reg [NSYM*CW-1:0] delay_x_reg[0:ESTIMATE_STAGES-1];
-  reg [NSYM*CW-1:0] delay_y_reg[0:ESTIMATE_STAGES-1];
-
-  always @(posedge data_clk) begin
-    delay_x_reg[0] <= in_x_data;
-    delay_y_reg[0] <= in_y_data;
-  end
-
-  genvar j;
-  generate
-    for (j = 1; j < ESTIMATE_STAGES; j = j + 1) begin : g_delay
-      always @(posedge data_clk) begin
-        delay_x_reg[j] <= delay_x_reg[j-1];
-        delay_y_reg[j] <= delay_y_reg[j-1];
-      end
-    end
-  endgenerate
 
   // derotation
   genvar k;

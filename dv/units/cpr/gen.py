@@ -181,11 +181,11 @@ def main():
         for off in (off_x, off_y):
             a, b, bits = make_channel(rng, vectors * nsym, snr, off, freq, qam=mode == 1)
             phi = search(a, b, window) if mode == 1 else estimate(a, b, window)
-            first = 13 - look - levels if restart is None else restart + 13 - look - levels
+            first = 12 - look - levels if restart is None else restart + 12 - look - levels
             psi = unwrap(phi, first * nsym)
             exp_re, exp_im = derotate(a, b, psi)
             pols.append((a, b, exp_re, exp_im, bits))
-        start = 13 - look - levels if restart is None else restart + 13 - look - levels
+        start = 12 - look - levels if restart is None else restart + 12 - look - levels
         # the reference cannot see past the end of the stream
         write_case(os.path.join(args.out, f"cpr_{name}.txt"), nsym, vectors - look - 1, pols,
                    start, window)

@@ -183,7 +183,7 @@ int latency() {
   int look = (15 + g_nsym - 1) / g_nsym;
   int levels = 0;
   while ((1 << levels) < g_nsym) ++levels;
-  return 23 + look + levels + (levels + 1) / 2;
+  return 24 + look + levels + (levels + 1) / 2;
 }
 
 // Runs one case and returns the outputs, indexed by input vector
