@@ -86,20 +86,19 @@ Blind phase search (16QAM)
 --------------------------
 
 Test phase ``t = 0..31`` is ``p_t = (t - 16) * 512``, from ``-pi/4`` up to ``pi/4 - pi/64``.
-The search only has to rank the test phases, so it works on a reduced copy of the symbol. With
-``rs(x, s, w)`` for "round half up by ``2^s``, then saturate to ``w`` bits signed", each symbol
-``y = a + jb`` gives
+The search only has to rank the test phases, so it works on a reduced copy of the symbol. Each
+symbol ``y = a + jb`` gives, for every test phase,
 
 .. code-block:: text
 
-   a' = rs(a, 4, 8)                 b' = rs(b, 4, 8)
-   r_re(t) = rs(a' c_t + b' s_t, 6, 9)
-   r_im(t) = rs(b' c_t - a' s_t, 6, 9)
+   a' = sat8(rnd4(a))               b' = sat8(rnd4(b))
+   r_re(t) = sat9(rnd6(a' c_t + b' s_t))
+   r_im(t) = sat9(rnd6(b' c_t - a' s_t))
    e(x)    = x - 42   if x >= 28
              x - 14   if 0 <= x < 28
              x + 14   if -28 <= x < 0
              x + 42   if x < -28
-   dist_t  = rs(rs(e(r_re), 0, 5)^2 + rs(e(r_im), 0, 5)^2, 3, 6)        0 to 31
+   dist_t  = sat6(rnd3(sat5(e(r_re))^2 + sat5(e(r_im))^2))        0 to 31
 
 The coefficients are ``c_t = round(64 cos(p_t))`` and ``s_t = round(64 sin(p_t))`` with
 ``p_t`` in radians (``pi (t - 16) / 64``). None of them lies near a rounding tie. For
