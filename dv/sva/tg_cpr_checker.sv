@@ -1,4 +1,5 @@
-// Bound assertions for tg_cpr: valid and freeze protocol, flagging and the unwrap step bound
+// Bound assertions for tg_cpr: valid and freeze protocol, flagging, the unwrap step bound, and
+// the ranges of the window sums and test rotations
 module tg_cpr_checker #(
     parameter NS = 128
 ) (
