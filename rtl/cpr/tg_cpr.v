@@ -29,7 +29,7 @@ module tg_cpr #(
   localparam PH_W = 16;
   localparam LOOK = (15 + NSYM - 1) / NSYM;
   localparam PREFIX_STAGES = ($clog2(NSYM) + 1) / 2;
-  localparam ESTIMATE_STAGES = 22 + LOOK + PREFIX_STAGES;
+  localparam ESTIMATE_STAGES = 22 + LOOK + $clog2(NSYM) + PREFIX_STAGES;
   localparam OUT_STAGES = ESTIMATE_STAGES + 3;
   localparam WARMUP = 32;
   localparam COUNT_W = 6;
@@ -37,6 +37,7 @@ module tg_cpr #(
   localparam RUN_W = 4;
   localparam MAG_W = 23;
   localparam INC_W = 21;
+  localparam SEARCH_W = 10;
   localparam PROD_W = INC_W + 16;
 
   // clock gates
@@ -69,6 +70,26 @@ module tg_cpr #(
     end
   end
 
+  // Symbol delay line, aligned with the unwrapped phases. Its first stage is also the input
+  // register of both estimators, so that no product is taken straight from the ports.
+  reg [NSYM*CW-1:0] delay_x_reg[0:ESTIMATE_STAGES-1];
+  reg [NSYM*CW-1:0] delay_y_reg[0:ESTIMATE_STAGES-1];
+
+  always @(posedge data_clk) begin
+    delay_x_reg[0] <= in_x_data;
+    delay_y_reg[0] <= in_y_data;
+  end
+
+  genvar j;
+  generate
+    for (j = 1; j < ESTIMATE_STAGES; j = j + 1) begin : g_delay
+      always @(posedge data_clk) begin
+        delay_x_reg[j] <= delay_x_reg[j-1];
+        delay_y_reg[j] <= delay_y_reg[j-1];
+      end
+    end
+  endgenerate
+
   // estimation and unwrap per polarization
   wire [NSYM*PH_W-1:0] phase_x;
   wire [NSYM*PH_W-1:0] phase_y;
@@ -85,8 +106,11 @@ module tg_cpr #(
       .NS(NS)
   ) u_vv_x (
       .clk             (data_clk),
+      .ctrl_clk        (ctrl_clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
       .window          (cfg_cpr_window),
-      .in_data         (in_x_data),
+      .in_data         (delay_x_reg[0]),
       .phase           (phase_x),
       .lane0_mag       (mag_x),
       .lane0_incoherent(incoherent_x)
@@ -96,8 +120,11 @@ module tg_cpr #(
       .NS(NS)
   ) u_vv_y (
       .clk             (data_clk),
+      .ctrl_clk        (ctrl_clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
       .window          (cfg_cpr_window),
-      .in_data         (in_y_data),
+      .in_data         (delay_y_reg[0]),
       .phase           (phase_y),
       .lane0_mag       (mag_y),
       .lane0_incoherent(incoherent_y)
@@ -106,17 +133,20 @@ module tg_cpr #(
   // blind phase search for 16QAM
   wire [NSYM*PH_W-1:0] search_x;
   wire [NSYM*PH_W-1:0] search_y;
-  wire [   INC_W-1:0] best_x;
-  wire [   INC_W-1:0] best_y;
-  wire [   INC_W-1:0] opposite_x;
-  wire [   INC_W-1:0] opposite_y;
+  wire [ SEARCH_W-1:0] best_x;
+  wire [ SEARCH_W-1:0] best_y;
+  wire [ SEARCH_W-1:0] opposite_x;
+  wire [ SEARCH_W-1:0] opposite_y;
 
   tg_cpr_bps #(
       .NS(NS)
   ) u_bps_x (
       .clk           (data_clk),
+      .ctrl_clk      (ctrl_clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
       .window        (cfg_cpr_window),
-      .in_data       (in_x_data),
+      .in_data       (delay_x_reg[0]),
       .phase         (search_x),
       .lane0_best    (best_x),
       .lane0_opposite(opposite_x)
@@ -126,8 +156,11 @@ module tg_cpr #(
       .NS(NS)
   ) u_bps_y (
       .clk           (data_clk),
+      .ctrl_clk      (ctrl_clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
       .window        (cfg_cpr_window),
-      .in_data       (in_y_data),
+      .in_data       (delay_y_reg[0]),
       .phase         (search_y),
       .lane0_best    (best_y),
       .lane0_opposite(opposite_y)
@@ -164,25 +197,6 @@ module tg_cpr #(
       .unwrapped_valid(unwrapped_valid_y)
   );
 
-  // symbol delay line, aligned with the unwrapped phases
-  reg [NSYM*CW-1:0] delay_x_reg[0:ESTIMATE_STAGES-1];
-  reg [NSYM*CW-1:0] delay_y_reg[0:ESTIMATE_STAGES-1];
-
-  always @(posedge data_clk) begin
-    delay_x_reg[0] <= in_x_data;
-    delay_y_reg[0] <= in_y_data;
-  end
-
-  genvar j;
-  generate
-    for (j = 1; j < ESTIMATE_STAGES; j = j + 1) begin : g_delay
-      always @(posedge data_clk) begin
-        delay_x_reg[j] <= delay_x_reg[j-1];
-        delay_y_reg[j] <= delay_y_reg[j-1];
-      end
-    end
-  endgenerate
-
   // derotation
   genvar k;
   generate
@@ -207,18 +221,18 @@ module tg_cpr #(
   // a fraction of the incoherent sum, 16QAM for a best distance sum below a fraction of the
   // sum a half test range away.
   wire              qam = (cfg_mode == `TG_MODE_16QAM);
-  wire [ MAG_W-1:0] left_x = qam ? {2'd0, best_x} : mag_x;
-  wire [ MAG_W-1:0] left_y = qam ? {2'd0, best_y} : mag_y;
-  wire [ INC_W-1:0] right_x = qam ? opposite_x : incoherent_x;
-  wire [ INC_W-1:0] right_y = qam ? opposite_y : incoherent_y;
+  wire [ MAG_W-1:0] left_x = qam ? {{(MAG_W - SEARCH_W) {1'b0}}, best_x} : mag_x;
+  wire [ MAG_W-1:0] left_y = qam ? {{(MAG_W - SEARCH_W) {1'b0}}, best_y} : mag_y;
+  wire [ INC_W-1:0] right_x = qam ? {{(INC_W - SEARCH_W) {1'b0}}, opposite_x} : incoherent_x;
+  wire [ INC_W-1:0] right_y = qam ? {{(INC_W - SEARCH_W) {1'b0}}, opposite_y} : incoherent_y;
 
-  reg  [ MAG_W-1:0] left_x_reg                                [0:2];
-  reg  [ MAG_W-1:0] left_y_reg                                [0:2];
+  reg  [ MAG_W-1:0] left_x_reg                                                               [0:2];
+  reg  [ MAG_W-1:0] left_y_reg                                                               [0:2];
   reg  [ INC_W-1:0] right_x_reg;
   reg  [ INC_W-1:0] right_y_reg;
   reg  [      15:0] thresh_reg;
-  reg  [PROD_W-1:0] limit_x_reg                               [0:1];
-  reg  [PROD_W-1:0] limit_y_reg                               [0:1];
+  reg  [PROD_W-1:0] limit_x_reg                                                              [0:1];
+  reg  [PROD_W-1:0] limit_y_reg                                                              [0:1];
   reg  [       2:0] qam_reg;
 
   always @(posedge data_clk) begin
