@@ -34,8 +34,10 @@ int foe_log2(uint64_t s) {
 
 FoeModel::FoeModel(int ns) : ns_(ns), nsym_(ns / 2) { loop_delay_ = 12 + ceil_half_log2(ns) + 12; }
 
-int FoeModel::measure(const Rotated& now, const Rotated& before, bool have_before, const FoeCycleInput& in) const {
+FoeModel::Measured FoeModel::measure(const Rotated& now, const Rotated& before, bool have_before,
+                                     const FoeCycleInput& in) const {
   int64_t zr_sum = 0, zi_sum = 0;
+  bool used = false;
   for (int p = 0; p < 2; ++p) {
     const Vector& v = p ? now.y : now.x;
     const Vector& prev = p ? before.y : before.x;
@@ -67,10 +69,14 @@ int FoeModel::measure(const Rotated& now, const Rotated& before, bool have_befor
       int64_t z4i = saturate(round_shift(2 * z2r * z2i, 7), 16);
       zr_sum += z4r;
       zi_sum += z4i;
+      used = true;
     }
   }
   Cordic c = cordic_atan2(zr_sum, zi_sum);
-  return static_cast<int>(sign_extend(static_cast<uint64_t>(c.angle), 16));
+  Measured m;
+  m.alpha = static_cast<int>(sign_extend(static_cast<uint64_t>(c.angle), 16));
+  m.used = used;
+  return m;
 }
 
 FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
@@ -119,32 +125,38 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
       fine_seen_ = false;
     } else if (!in.freq_hold) {
       bool rising = !fine_seen_;
-      int64_t magnitude = std::llabs(error_);
+      int64_t distance = std::llabs(error_);
       if (rising) {
         lock_ = false;
         lock_run_ = 0;
-      } else if (magnitude >= (1 << 19)) {
+      } else if (distance >= (1 << 19) || magnitude_ >= 3 * (1 << 20)) {
         lock_ = false;
         lock_run_ = 0;
-      } else if (magnitude < (1 << 18)) {
+      } else if (distance < (1 << 18) && magnitude_ < (1 << 21)) {
         if (!lock_ && ++lock_run_ >= 64) lock_ = true;
       } else if (!lock_) {
         lock_run_ = 0;
       }
       if (n >= 32) {
         auto a = alpha_.find(n - loop_delay_);
-        int64_t alpha = a != alpha_.end() ? a->second : 0;
+        Measured measured = a != alpha_.end() ? a->second : Measured();
+        int64_t alpha = measured.alpha;
         int64_t step = round_shift(64 * alpha, cfg.fine_shift);
         f_fine_ = std::max<int64_t>(-(1 << 21), std::min<int64_t>(1 << 21, f_fine_ + step));
         error_ = error_ + alpha - (error_ >> 8);
+        if (measured.used) magnitude_ = magnitude_ + std::llabs(alpha) - (magnitude_ >> 8);
       }
-      if (rising) error_ = 1 << 20;
+      if (rising) {
+        error_ = 1 << 20;
+        magnitude_ = 1 << 22;
+      }
       fine_seen_ = true;
     }
     if (load) {
       f_coarse_ = f_est_;
       f_fine_ = 0;
       error_ = 1 << 20;
+      magnitude_ = 1 << 22;
       lock_ = false;
       lock_run_ = 0;
       loaded_ = true;

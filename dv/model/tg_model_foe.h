@@ -89,18 +89,23 @@ class FoeModel {
   int64_t f_coarse_ = 0;
   int64_t f_fine_ = 0;
   int64_t error_ = 0;
+  int64_t magnitude_ = 0;
   bool lock_ = false;
   int lock_run_ = 0;
   bool fine_seen_ = false;
   std::deque<Rotated> rotated_;
-  std::map<long, int> alpha_;
+  struct Measured {
+    int alpha = 0;
+    bool used = false;
+  };
+  std::map<long, Measured> alpha_;
   Rotated last_output_;
   bool have_last_ = false;
   bool disagree_ = false;
   long loads_ = 0;
   long estimates_ = 0;
 
-  int measure(const Rotated& now, const Rotated& before, bool have_before, const FoeCycleInput& in) const;
+  Measured measure(const Rotated& now, const Rotated& before, bool have_before, const FoeCycleInput& in) const;
 };
 
 }  // namespace tgm
