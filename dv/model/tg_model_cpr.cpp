@@ -14,19 +14,43 @@ int ceil_log2(int v) {
   return r;
 }
 
+// Search rotations, round(64 cos) and round(64 sin) of the test phases
+constexpr int kSearchCos[32] = {45, 47, 49, 51, 53, 55, 56, 58, 59, 60, 61, 62, 63, 63, 64, 64,
+                                64, 64, 64, 63, 63, 62, 61, 60, 59, 58, 56, 55, 53, 51, 49, 47};
+constexpr int kSearchSin[32] = {-45, -43, -41, -38, -36, -33, -30, -27, -24, -22, -19, -16, -12, -9, -6, -3,
+                                0,   3,   6,   9,   12,  16,  19,  22,  24,  27,  30,  33,  36,  38,  41,  43};
+
+int64_t round_saturate(int64_t x, int shift, int width) { return saturate(round_shift(x, shift), width); }
+
+// Distance to the nearest 16QAM level on the reduced scale
 int64_t level_error(int64_t x) {
-  if (x >= 458) return x - 687;
-  if (x >= 0) return x - 229;
-  if (x >= -458) return x + 229;
-  return x + 687;
+  if (x >= 28) return x - 42;
+  if (x >= 0) return x - 14;
+  if (x >= -28) return x + 14;
+  return x + 42;
+}
+
+std::array<int, 32> search_distances(const Sample& s) {
+  std::array<int, 32> dist{};
+  int64_t a = round_saturate(s.i, 4, 8);
+  int64_t b = round_saturate(s.q, 4, 8);
+  for (int t = 0; t < 32; ++t) {
+    int64_t re = round_saturate(a * kSearchCos[t] + b * kSearchSin[t], 6, 9);
+    int64_t im = round_saturate(b * kSearchCos[t] - a * kSearchSin[t], 6, 9);
+    int64_t er = saturate(level_error(re), 5);
+    int64_t ei = saturate(level_error(im), 5);
+    dist[t] = static_cast<int>(round_saturate(er * er + ei * ei, 3, 6));
+  }
+  return dist;
 }
 
 }  // namespace
 
 CprModel::CprModel(int ns, const CprConfig& config) : ns_(ns), nsym_(ns / 2), config_(config) {
   look_ahead_ = (15 + nsym_ - 1) / nsym_;
-  prefix_ = (ceil_log2(nsym_) + 1) / 2;
-  delay_ = 24 + look_ahead_ + prefix_;
+  levels_ = ceil_log2(nsym_);
+  prefix_ = (levels_ + 1) / 2;
+  delay_ = 23 + look_ahead_ + levels_ + prefix_;
 }
 
 CprModel::VectorData CprModel::front_end(const CprInput& in) const {
@@ -43,15 +67,7 @@ CprModel::VectorData CprModel::front_end(const CprInput& in) const {
       int64_t vi = saturate(round_shift(ur * ui, 6), 16);
       d.power[p].push_back(Sample{static_cast<int32_t>(vr), static_cast<int32_t>(vi)});
       d.magnitude[p].push_back(std::min<int64_t>(round_shift(ur * ur + ui * ui, 7), 65535));
-      std::array<int, 32> dist{};
-      if (config_.mode == Mode::qam16) {
-        for (int t = 0; t < 32; ++t) {
-          Sample r = derotate16(s, (t - 16) * 512);
-          int64_t er = level_error(r.i), ei = level_error(r.q);
-          dist[t] = static_cast<int>(std::min<int64_t>((er * er + ei * ei) >> 6, 65535));
-        }
-      }
-      d.distance[p].push_back(dist);
+      d.distance[p].push_back(config_.mode == Mode::qam16 ? search_distances(s) : std::array<int, 32>{});
     }
   }
   return d;
@@ -133,7 +149,7 @@ CprOutput CprModel::step(const CprInput& in) {
   if (c >= 0) estimates_[c] = estimate(c);
 
   // Lock counter
-  long decided = n - look_ahead_ - 23;
+  long decided = n - look_ahead_ - levels_ - 22;
   bool frozen = in.restart || n < restart_point_ + 32;
   if (!frozen && decided >= 0 && estimates_.count(decided)) {
     bool good = estimates_[decided].good;
@@ -148,7 +164,7 @@ CprOutput CprModel::step(const CprInput& in) {
   // Output vector n - D
   long leaving = n - delay_;
   out.vector = leaving;
-  long first = restart_point_ + 12 - look_ahead_;
+  long first = restart_point_ + 13 - look_ahead_ - levels_;
   if (!restarting_ && leaving >= first && estimates_.count(leaving)) {
     if (unwrapped_to_ < first) {
       prev_phi_[0] = prev_phi_[1] = 0;

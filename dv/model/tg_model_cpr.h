@@ -59,6 +59,7 @@ class CprModel {
   int nsym_;
   CprConfig config_;
   int look_ahead_;
+  int levels_;
   int prefix_;
   int delay_;
   long count_ = 0;
