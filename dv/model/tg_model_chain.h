@@ -7,6 +7,7 @@
 #include "tg_model.h"
 #include "tg_model_cpr.h"
 #include "tg_model_demap.h"
+#include "tg_model_foe.h"
 #include "tg_model_frm.h"
 #include "tg_model_mimo.h"
 
@@ -14,6 +15,7 @@ namespace tgm {
 
 struct ChainConfig {
   MimoConfig mimo;
+  FoeConfig foe;
   CprConfig cpr;
   FrmConfig frm;
   DemapConfig demap;
@@ -25,8 +27,16 @@ struct ChainInput {
   bool taps_reset = false;
   bool hold = false;
   bool center_en = false;
+  bool coarse_run = false;
+  bool fine_en = false;
+  bool freq_hold = false;
   bool cpr_restart = false;
   bool hunt_enable = true;
+
+  // Spectrum sums from tg_cdc, in the cycle they arrive
+  bool spec_valid = false;
+  uint32_t spec_pos = 0;
+  uint32_t spec_neg = 0;
 };
 
 struct ChainOutput {
@@ -35,15 +45,32 @@ struct ChainOutput {
   bool beat_valid = false;
   DemapBeat beat;
   bool mimo_lock = false;
+  bool coarse_done = false;
+  bool fine_lock = false;
+  bool disagree = false;
+  uint32_t foe_freq = 0;
   bool cpr_lock = false;
 };
 
-// tg_mimo, tg_cpr, tg_frm and the packing of tg_demap, one valid vector at a time.
-// tg_foe is not in the chain yet, so the input must carry no frequency offset.
+// tg_mimo, tg_foe, tg_cpr, tg_frm and the packing of tg_demap, one valid vector at a time
 class ChainModel {
  public:
   ChainModel(int ns, const ChainConfig& config)
-      : ns_(ns), config_(config), mimo_(ns), cpr_(ns, config.cpr), frm_(ns, config.frm), demap_(ns, config.demap) {}
+      : ns_(ns),
+        config_(config),
+        mimo_(ns),
+        foe_(ns),
+        cpr_(ns, config.cpr),
+        frm_(ns, config.frm),
+        demap_(ns, config.demap) {}
+
+  // A cycle without a vector still clocks the coarse frequency estimator
+  ChainOutput idle(const ChainInput& in) {
+    ChainOutput out;
+    FoeCycleOutput rotated = foe_.cycle(foe_input(in, false));
+    report_foe(rotated, out);
+    return out;
+  }
 
   ChainOutput step(const ChainInput& in) {
     ChainOutput out;
@@ -58,12 +85,23 @@ class ChainModel {
     m.config = config_.mimo;
     MimoOutput equalized = mimo_.step(m);
     out.mimo_lock = equalized.lock;
-    if (!equalized.defined) return out;
+    if (!equalized.defined) {
+      report_foe(foe_.cycle(foe_input(in, false)), out);
+      return out;
+    }
+
+    FoeCycleInput o = foe_input(in, true);
+    o.x = equalized.x;
+    o.y = equalized.y;
+    o.suspect = equalized.suspect;
+    FoeCycleOutput rotated = foe_.cycle(o);
+    report_foe(rotated, out);
+    if (!rotated.defined) return out;
 
     CprInput c;
-    c.x = equalized.x;
-    c.y = equalized.y;
-    c.suspect = equalized.suspect;
+    c.x = rotated.x;
+    c.y = rotated.y;
+    c.suspect = rotated.suspect;
     c.restart = in.cpr_restart;
     CprOutput recovered = cpr_.step(c);
     out.cpr_lock = recovered.lock;
@@ -88,6 +126,9 @@ class ChainModel {
       out.beat = demap_.pack(b);
       out.beat_valid = true;
     }
+    pilot_ = out.block.lock;
+    pilot_lane_x_ = out.block.pilot_lane_x;
+    pilot_lane_y_ = out.block.pilot_lane_y;
     return out;
   }
 
@@ -95,9 +136,38 @@ class ChainModel {
   int ns_;
   ChainConfig config_;
   MimoModel mimo_;
+  FoeModel foe_;
   CprModel cpr_;
   FrmModel frm_;
   DemapModel demap_;
+  // Frame lock and pilot lanes go back to tg_foe from the latest step of tg_frm, which is where
+  // the pipelines of tg_cpr and tg_frm sit between them and the vector they serve
+  bool pilot_ = false;
+  int pilot_lane_x_ = 0;
+  int pilot_lane_y_ = 0;
+
+  FoeCycleInput foe_input(const ChainInput& in, bool valid) const {
+    FoeCycleInput o;
+    o.valid = valid;
+    o.spec_valid = in.spec_valid;
+    o.spec_pos = in.spec_pos;
+    o.spec_neg = in.spec_neg;
+    o.pilot_valid = pilot_;
+    o.pilot_lane_x = pilot_lane_x_;
+    o.pilot_lane_y = pilot_lane_y_;
+    o.coarse_run = in.coarse_run;
+    o.fine_en = in.fine_en;
+    o.freq_hold = in.freq_hold;
+    o.config = config_.foe;
+    return o;
+  }
+
+  static void report_foe(const FoeCycleOutput& rotated, ChainOutput& out) {
+    out.coarse_done = rotated.coarse_done;
+    out.fine_lock = rotated.fine_lock;
+    out.disagree = rotated.disagree;
+    out.foe_freq = rotated.foe_freq;
+  }
 };
 
 }  // namespace tgm
