@@ -2,7 +2,6 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
-#include <deque>
 #include <random>
 #include <string>
 
@@ -32,14 +31,6 @@ struct Scenario {
   int orient_rate = 0;          // about one orientation change in this many cycles
 };
 
-// Timing of the ADC vector entering in cycle t, as the specification gives it
-constexpr int kLatency = 8;
-
-struct Expected {
-  tgm::IngressOutput out;
-  bool conj_swap_known = false;
-};
-
 void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
   Vtg_ingress& dut = bench.dut();
   const int ns = args.ns;
@@ -67,19 +58,8 @@ void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64
   drive_config();
   bench.reset();
 
-  tgm::IngressModel model(ns);
-  tgm::IngressConfig model_config = config;
-  model_config.conj = model_config.swap = false;
+  tgm::IngressCycleModel model(ns);
   ValidPattern valid(seed + 1, sc.bubble_gap);
-
-  // Per cycle after reset: the model output entering then, if any
-  std::vector<bool> entered;
-  std::vector<tgm::IngressOutput> outputs;
-  std::vector<long> output_cycle;
-  long next_out = 0, next_los = 0;
-  bool los_state = false;
-  int clip_shown = 0;
-  long first_gsop_vector = -1;
 
   Reporter data, flags, status;
   long data_compared = 0, flag_compared = 0, status_compared = 0, los_cycles = 0;
@@ -87,12 +67,9 @@ void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64
 
   for (long c = 0; c < sc.cycles; ++c) {
     // Deskew change on a drained pipeline, because the delay has no defined switching point
-    if (c == sc.deskew_at) drain_left = kLatency + 2;
+    if (c == sc.deskew_at) drain_left = tgm::IngressCycleModel::kLatency + 2;
     bool send = valid.next() && drain_left == 0;
-    if (drain_left > 0 && --drain_left == 0) {
-      config.deskew = sc.deskew;
-      model_config.deskew = sc.deskew;
-    }
+    if (drain_left > 0 && --drain_left == 0) config.deskew = sc.deskew;
     if (sc.orient_rate && rng() % sc.orient_rate == 0) {
       if (rng() & 1) conj = !conj;
       else swap = !swap;
@@ -128,26 +105,16 @@ void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64
     drive_config();
     bench.tick();
 
-    entered.push_back(send);
-    if (send) {
-      outputs.push_back(model.step(adc, model_config));
-      output_cycle.push_back(c + kLatency - 1);
-      if (first_gsop_vector < 0 && outputs.back().gsop_settled) first_gsop_vector = outputs.back().vector;
-    }
+    tgm::IngressConfig model_config = config;
+    model_config.conj = conj;
+    model_config.swap = swap;
+    tgm::IngressCycleOutput exp = model.cycle(send, adc, model_config);
 
-    // Loss of signal leads the output by one cycle
-    while (next_los < static_cast<long>(outputs.size()) && output_cycle[next_los] - 1 <= c)
-      los_state = outputs[next_los++].los;
-
-    // Output of this cycle
-    bool exp_valid = c >= kLatency - 1 && entered[c - (kLatency - 1)];
     ++flag_compared;
-    if (exp_valid != static_cast<bool>(dut.out_valid)) {
-      flags.mismatch("cycle %ld: out_valid model %d rtl %d", c, exp_valid, dut.out_valid);
-    } else if (exp_valid) {
-      tgm::IngressOutput e = outputs[next_out++];
-      tgm::ingress_orient(e.samples, conj, swap);
-      clip_shown = e.clip;
+    if (exp.valid != static_cast<bool>(dut.out_valid)) {
+      flags.mismatch("cycle %ld: out_valid model %d rtl %d", c, exp.valid, dut.out_valid);
+    } else if (exp.valid) {
+      const tgm::IngressOutput& e = exp.vector;
       if (e.suspect != static_cast<bool>(dut.out_suspect))
         flags.mismatch("cycle %ld vector %ld: out_suspect model %d rtl %d", c, e.vector, e.suspect, dut.out_suspect);
       ++data_compared;
@@ -164,20 +131,21 @@ void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64
       }
     }
 
-    // Status: clip count and loss of signal per cycle, GSOP settled within its window of freedom
+    // gsop_settled must be low before the first GSOP vector enters and high once it has left
     ++status_compared;
-    if (los_state) ++los_cycles;
-    bool settled_low = first_gsop_vector < 0 || static_cast<long>(outputs.size()) <= first_gsop_vector;
-    bool settled_high = first_gsop_vector >= 0 && next_out > first_gsop_vector;
+    if (exp.los) ++los_cycles;
+    long first = model.model().first_settled_vector();
+    bool settled_low = first < 0;
+    bool settled_high = exp.gsop_settled;
     bool settled_bad = (settled_low && dut.gsop_settled) || (settled_high && !dut.gsop_settled);
-    if (clip_shown != static_cast<int>(dut.clip_samples) || los_state != static_cast<bool>(dut.los) || settled_bad)
-      status.mismatch("cycle %ld: clip_samples/los/gsop_settled model %d %d %s rtl %d %d %d", c, clip_shown, los_state,
+    if (exp.clip != static_cast<int>(dut.clip_samples) || exp.los != static_cast<bool>(dut.los) || settled_bad)
+      status.mismatch("cycle %ld: clip_samples/los/gsop_settled model %d %d %s rtl %d %d %d", c, exp.clip, exp.los,
                       settled_high ? "1" : (settled_low ? "0" : "x"), dut.clip_samples, dut.los, dut.gsop_settled);
   }
 
   char note[96];
   std::snprintf(note, sizeof(note), "(%ld GSOP results, %ld applied, %ld cycles with los in the model)",
-                model.gsop_results(), model.gsop_applied(), los_cycles);
+                model.model().gsop_results(), model.model().gsop_applied(), los_cycles);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " status", status_compared, status.count());

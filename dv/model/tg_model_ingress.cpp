@@ -142,6 +142,7 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
     if (result.good) {
       matrix_[0] = result.pol[0];
       matrix_[1] = result.pol[1];
+      if (!settled_) first_settled_ = k;
       settled_ = true;
       ++applied_;
     }
@@ -200,6 +201,39 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
   out.gsop_settled = settled_;
   out.suspect = (config.gsop_en && start_up) || los_;
   ++count_;
+  return out;
+}
+
+IngressCycleOutput IngressCycleModel::cycle(bool valid, const AdcVector& in, const IngressConfig& config) {
+  IngressCycleOutput out;
+  if (valid) {
+    IngressConfig unoriented = config;
+    unoriented.conj = unoriented.swap = false;
+    Entry entry{cycle_ + kLatency - 1, model_.step(in, unoriented)};
+    flight_.push_back(entry);
+    los_flight_.push_back(entry);
+  }
+
+  // Loss of signal leads its vector by one cycle
+  while (!los_flight_.empty() && los_flight_.front().cycle - 1 <= cycle_) {
+    los_ = los_flight_.front().out.los;
+    los_flight_.pop_front();
+  }
+
+  // Conjugation and swap are taken as the vector enters the last stage
+  if (!flight_.empty() && flight_.front().cycle == cycle_) {
+    out.valid = true;
+    out.vector = flight_.front().out;
+    ingress_orient(out.vector.samples, config.conj, config.swap);
+    clip_ = out.vector.clip;
+    settled_ = settled_ || out.vector.gsop_settled;
+    flight_.pop_front();
+  }
+
+  out.clip = clip_;
+  out.los = los_;
+  out.gsop_settled = settled_;
+  ++cycle_;
   return out;
 }
 

@@ -63,8 +63,10 @@ class IngressModel {
   // One valid vector; the orientation uses config.conj and config.swap
   IngressOutput step(const AdcVector& in, const IngressConfig& config);
 
+  long vectors() const { return count_; }
   long gsop_results() const { return results_; }
   long gsop_applied() const { return applied_; }
+  long first_settled_vector() const { return first_settled_; }
 
  private:
   int ns_;
@@ -80,9 +82,46 @@ class IngressModel {
   std::deque<std::pair<long, GsopResult>> pending_;  // by the vector that applies it
   long results_ = 0;
   long applied_ = 0;
+  long first_settled_ = -1;
 
   bool los_ = false;
   int los_run_ = 0;
+};
+
+// Cycle view: outputs as they show after the clock edge of each cycle. gsop_settled rises here with
+// the first vector on the output that used a GSOP matrix, and the design can show it a few cycles
+// earlier, as soon as that vector reaches the matrix.
+struct IngressCycleOutput {
+  bool valid = false;
+  IngressOutput vector;  // the vector on the output, oriented
+  int clip = 0;
+  bool los = false;
+  bool gsop_settled = false;
+};
+
+class IngressCycleModel {
+ public:
+  static constexpr int kLatency = 8;
+
+  explicit IngressCycleModel(int ns) : model_(ns) {}
+
+  IngressCycleOutput cycle(bool valid, const AdcVector& in, const IngressConfig& config);
+
+  const IngressModel& model() const { return model_; }
+
+ private:
+  struct Entry {
+    long cycle = 0;  // cycle after whose edge the vector shows
+    IngressOutput out;
+  };
+
+  IngressModel model_;
+  long cycle_ = 0;
+  std::deque<Entry> flight_;
+  std::deque<Entry> los_flight_;
+  int clip_ = 0;
+  bool los_ = false;
+  bool settled_ = false;
 };
 
 }  // namespace tgm
