@@ -5,13 +5,69 @@
 #include <vector>
 
 #include "tg_model.h"
+#include "tg_model_cdc.h"
 #include "tg_model_cpr.h"
 #include "tg_model_demap.h"
 #include "tg_model_foe.h"
 #include "tg_model_frm.h"
+#include "tg_model_ingress.h"
 #include "tg_model_mimo.h"
+#include "tg_model_tr.h"
 
 namespace tgm {
+
+struct FrontCycleInput {
+  bool adc_valid = false;
+  AdcVector adc;
+  IngressConfig ingress;
+  CdcCycleInput cdc;  // controls and coefficient port; the vector comes from tg_ingress
+  TrCycleInput tr;    // controls and configuration; the vector comes from tg_cdc
+};
+
+struct FrontCycleOutput {
+  IngressCycleOutput ingress;
+  CdcCycleOutput cdc;
+  TrCycleOutput tr;
+};
+
+// tg_ingress, tg_cdc and tg_tr, one clock cycle at a time. Every unit takes the outputs that the
+// unit before it showed after the previous edge, as the registered ports do in the design.
+class FrontModel {
+ public:
+  explicit FrontModel(int ns) : ns_(ns), ingress_(ns), cdc_(ns), tr_(ns) {}
+
+  FrontCycleOutput cycle(const FrontCycleInput& in) {
+    FrontCycleOutput out;
+
+    TrCycleInput t = in.tr;
+    t.valid = last_.cdc.valid;
+    t.suspect = last_.cdc.suspect;
+    t.x = last_.cdc.x;
+    t.y = last_.cdc.y;
+    // tg_cdc's first vectors carry no defined data, and the model takes them as zeros
+    t.x.resize(ns_);
+    t.y.resize(ns_);
+    out.tr = tr_.cycle(t);
+
+    CdcCycleInput c = in.cdc;
+    c.valid = last_.ingress.valid;
+    c.suspect = last_.ingress.vector.suspect;
+    c.x = last_.ingress.vector.samples.x;
+    c.y = last_.ingress.vector.samples.y;
+    out.cdc = cdc_.cycle(c);
+
+    out.ingress = ingress_.cycle(in.adc_valid, in.adc, in.ingress);
+    last_ = out;
+    return out;
+  }
+
+ private:
+  int ns_;
+  IngressCycleModel ingress_;
+  CdcModel cdc_;
+  TrModel tr_;
+  FrontCycleOutput last_;
+};
 
 struct ChainConfig {
   MimoConfig mimo;
