@@ -78,6 +78,67 @@ that. With the NS = 8 operating channel of seed 1 it gives a BER of about 3.7e-4
 the equalizer converged near cycle 11,400, and on the clean channel of seed 1 it recovers every
 bit when the lane means are kept.
 
+Bit-true model
+--------------
+
+The bit-true transaction model in ``dv/model/`` is written from the unit documents alone and holds
+one model per unit. Units whose pipeline advances only on valid vectors (tg_mimo, tg_cpr, tg_frm,
+tg_demap and the loop of tg_tr) are modelled per vector, and the parts that run every cycle
+(tg_ingress, tg_cdc, the re-packer of tg_tr and the coarse estimator of tg_foe) per cycle. Every
+model takes NS as a parameter. Two compositions are built from them:
+
+* ``FrontModel`` runs tg_ingress, tg_cdc and tg_tr cycle by cycle from the ADC lanes, each unit
+  taking what the unit before it showed after the previous clock edge.
+* ``ChainModel`` runs tg_mimo, tg_foe, tg_cpr, tg_frm and the packing of tg_demap per valid
+  vector, so the symbol stream can carry a frequency offset. Its ``idle`` call clocks the coarse
+  estimator of tg_foe on a cycle without a vector. Frame lock and the pilot lanes go back to
+  tg_foe from the latest tg_frm step, which is close to the design but not cycle exact.
+
+A model check (``make mcheck-<unit> NS=8``, source in ``dv/mcheck/``) runs one unit in Verilator
+beside its model on the same stimulus and compares every output vector and status port in every
+cycle. The regression runs them as the ``model_`` entries. With seed 1 at NS = 8 they gave:
+
+============== ============================================================ =================
+Check          Stimulus                                                     Result
+============== ============================================================ =================
+mcheck-ingress hybrid angle and gain errors with DC offsets, GSOP window of fail, known issue
+               256 vectors, deskew set on a drained pipeline, bubbles,
+               conjugation and swap changed in traffic, a dead input, Q
+               lanes at zero, fixed scaling
+mcheck-cdc     unit coefficients, random gains and a dispersion response    pass
+mcheck-tr      raised-cosine QPSK at +-200 ppm with the idle cycle,         pass
+               detector modes 0, 2 and 3, centroid term, freewheel, dead
+               input, restart, starved output (underflow)
+mcheck-tr      with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
+               idle cycle, so the re-packer overflows
+mcheck-mimo    CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
+               reset, Y restart, MUCMA and saturation
+mcheck-srcmon  independent and identical sources, a partial lag             pass
+mcheck-foe     QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
+               and the first fine vector on live symbols
+mcheck-cpr     QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
+               16QAM blind phase search with ``W = 12``, noise only
+mcheck-frm     straight, swap and conjugation, late polarizations, slips,   pass
+               echoed headers, loss and relock, noise
+mcheck-demap   QPSK and 16QAM, backpressure, output enable, FIFO overflow,  pass
+               soft resets
+============== ============================================================ =================
+
+The overflow run stands alone because the re-packer's fill bound is asserted in every other run.
+In mcheck-ingress every output vector, suspect flag, clip count and ``los`` matches, but
+``gsop_settled`` is high from the first cycle after reset while ``cfg_gsop_en`` is 0, where the
+tg_ingress document sets it only when the first good GSOP result is applied.
+
+In tg_ingress the delay of a lane has no stated switching point and the deskew history is
+undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
+``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
+used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
+whole run, because the document does not say whether the previous slot's channel is formed again
+when the mode changes.
+
+The model checks have not been run at NS = 16 or 128, and neither composition has been compared
+with the design yet.
+
 Testbench
 ---------
 
