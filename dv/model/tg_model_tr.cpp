@@ -97,7 +97,7 @@ void TrModel::clear() {
   cycle_ = 0;
   window_emitted_ = 0;
   first_output_cycle_ = -1;
-  underflow_ = overflow_ = drop_lock_ = false;
+  drop_lock_ = false;
 }
 
 TrModel::Slots TrModel::interpolate(const TrCycleInput& in) {

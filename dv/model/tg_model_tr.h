@@ -72,7 +72,6 @@ class TrModel {
 
   struct Detector {
     int64_t ted = 0;
-    int64_t contrast = 0;
   };
 
   int ns_;
@@ -109,8 +108,6 @@ class TrModel {
   long cycle_ = 0;
   long window_emitted_ = 0;
   long first_output_cycle_ = -1;
-  bool underflow_ = false;
-  bool overflow_ = false;
   bool drop_lock_ = false;
 
   long pairs_written_ = 0;
