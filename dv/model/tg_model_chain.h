@@ -1,4 +1,4 @@
-// Symbol-rate part of the chain, composed per valid vector
+// Receive chain composed from the unit models
 #pragma once
 
 #include <memory>
@@ -196,8 +196,8 @@ class ChainModel {
   CprModel cpr_;
   FrmModel frm_;
   DemapModel demap_;
-  // Frame lock and pilot lanes go back to tg_foe from the latest step of tg_frm, which is where
-  // the pipelines of tg_cpr and tg_frm sit between them and the vector they serve
+  // Frame lock and the pilot lanes reach tg_foe from the latest tg_frm step. In the design they
+  // cross the pipelines of tg_cpr and tg_frm, so the first vector they act on can differ by a few.
   bool pilot_ = false;
   int pilot_lane_x_ = 0;
   int pilot_lane_y_ = 0;
