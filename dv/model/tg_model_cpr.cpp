@@ -76,25 +76,56 @@ CprModel::VectorData CprModel::front_end(const CprInput& in) const {
 CprModel::Estimate CprModel::estimate(long c) const {
   Estimate e;
   const int w = config_.window;
+  const bool search = config_.mode == Mode::qam16;
   bool good[2] = {false, false};
   for (int p = 0; p < 2; ++p) {
     e.phi[p].resize(nsym_);
-    for (int k = 0; k < nsym_; ++k) {
-      long g = c * nsym_ + k;
-      int64_t sr = 0, si = 0, incoherent = 0;
-      std::array<int64_t, 32> sums{};
-      for (long h = g - w; h <= g + w; ++h) {
-        long vi = h >= 0 ? h / nsym_ : (h - nsym_ + 1) / nsym_;
-        int lane = static_cast<int>(h - vi * nsym_);
-        auto it = vectors_.find(vi);
-        if (it == vectors_.end()) continue;
-        sr += it->second.power[p][lane].i;
-        si += it->second.power[p][lane].q;
-        incoherent += it->second.magnitude[p][lane];
-        if (config_.mode == Mode::qam16)
-          for (int t = 0; t < 32; ++t) sums[t] += it->second.distance[p][lane][t];
+
+    // Terms from symbol c*NSYM - W on, zero where no vector was seen
+    const long first = c * nsym_ - w;
+    const int span = nsym_ + 2 * w;
+    std::vector<const VectorData*> source(2 * look_ahead_ + 1, nullptr);
+    for (int j = 0; j <= 2 * look_ahead_; ++j) {
+      auto it = vectors_.find(c - look_ahead_ + j);
+      if (it != vectors_.end()) source[j] = &it->second;
+    }
+    auto term = [&](int index, int64_t& vr, int64_t& vi, int64_t& m, const std::array<int, 32>** dist) {
+      long h = first + index;
+      long vector = h >= 0 ? h / nsym_ : (h - nsym_ + 1) / nsym_;
+      const VectorData* d = source[vector - c + look_ahead_];
+      if (!d) {
+        vr = vi = m = 0;
+        *dist = nullptr;
+        return;
       }
-      if (config_.mode == Mode::qpsk) {
+      int lane = static_cast<int>(h - vector * nsym_);
+      vr = d->power[p][lane].i;
+      vi = d->power[p][lane].q;
+      m = d->magnitude[p][lane];
+      *dist = &d->distance[p][lane];
+    };
+
+    // Sliding window over the lanes
+    int64_t sr = 0, si = 0, incoherent = 0;
+    std::array<int64_t, 32> sums{};
+    auto add = [&](int index, int sign) {
+      int64_t vr, vi, m;
+      const std::array<int, 32>* dist;
+      term(index, vr, vi, m, &dist);
+      sr += sign * vr;
+      si += sign * vi;
+      incoherent += sign * m;
+      if (search && dist)
+        for (int t = 0; t < 32; ++t) sums[t] += sign * (*dist)[t];
+    };
+    for (int index = 0; index < 2 * w + 1 && index < span; ++index) add(index, 1);
+
+    for (int k = 0; k < nsym_; ++k) {
+      if (k > 0) {
+        add(k - 1, -1);
+        add(k + 2 * w, 1);
+      }
+      if (!search) {
         Cordic angle = cordic_atan2(sr, si);
         int theta = static_cast<int>(sign_extend((angle.angle + 32768) & 0xFFFF, 16));
         e.phi[p][k] = theta >> 2;
