@@ -136,11 +136,11 @@ used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode 
 whole run, because the document does not say whether the previous slot's channel is formed again
 when the mode changes.
 
-At NS = 16 mcheck-tr passes with seeds 1 and 2 and mcheck-foe with seed 2. mcheck-ingress at NS = 16 stops in the first
-cycle of reset, because the bound checker's a_clip_range is not disabled during reset and sees
-the random initial clip count. Built once without assertions, it shows only the ``gsop_settled``
-difference above. The other model checks have not been run at NS = 16, none at NS = 128, and
-neither composition has been compared with the design yet.
+At NS = 16 mcheck-tr passes with seeds 1 and 2 and mcheck-foe with seed 2. mcheck-ingress at
+NS = 16 stops in the first cycle of reset, because the bound checker's a_clip_range is not disabled
+during reset and sees the random initial clip count. Built once without assertions, it shows only
+the ``gsop_settled`` difference above. The other model checks have not been run at NS = 16, none at
+NS = 128, and neither composition has been compared with the design yet.
 
 Testbench
 ---------
