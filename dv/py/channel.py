@@ -38,6 +38,12 @@ DEFAULTS = {
     "loading_rms": 40.0,
     "idle_phase": IDLE_PERIOD - 1,
     "frame_offset": "random",
+    "lane_skew": [0, 0, 0, 0],
+    "swap_xy": False,
+    "invert_q": False,
+    "header_gap_cycle": None,
+    "mode_switch": [],
+    "cd_alt_ps_nm": None,
 }
 
 
@@ -119,6 +125,88 @@ def resample(signal, positions):
     return out
 
 
+def lane_impairments(channel, lanes):
+    """ADC lane skew in whole samples (XI, XQ, YI, YQ), X/Y swap and Q inversion."""
+    lanes = [np.roll(lane, int(delay)) for lane, delay in zip(lanes, channel["lane_skew"])]
+    if channel["invert_q"]:
+        lanes = [lanes[0], -lanes[1], lanes[2], -lanes[3]]
+    if channel["swap_xy"]:
+        lanes = lanes[2:] + lanes[:2]
+    return lanes
+
+
+def gap_symbols(valid, ns, phase, ratio):
+    """Transmitted symbol (from the first ADC sample's) at which each idle cycle cuts the stream."""
+    idle = np.flatnonzero(valid == 0)
+    samples_before = (idle - np.arange(len(idle))) * ns
+    return idle, (phase + samples_before * ratio) / 2
+
+
+def header_gap_offset(channel, valid, phase, ratio, frame):
+    """Frame offset that puts the gap of the idle cycle at or after header_gap_cycle in mid-header."""
+    idle, symbol = gap_symbols(valid, int(channel["ns"]), phase, ratio)
+    index = min(int(np.searchsorted(idle, int(channel["header_gap_cycle"]))), len(idle) - 1)
+    return int(np.round(frame.nsym / 2 - symbol[index])) % frame.length
+
+
+def switch_superframes(channel, valid, phase, ratio, frame, frame_offset):
+    """First superframe sent in the other mode after each cycle of mode_switch (absolute numbering)."""
+    ns = int(channel["ns"])
+    first = []
+    for cycle in channel["mode_switch"]:
+        samples = int(valid[:int(cycle)].sum()) * ns
+        symbol = frame_offset + (phase + samples * ratio) / 2
+        first.append(int(np.floor(symbol / frame.length)) + 1)
+    return first
+
+
+def superframe_modes(channel, superframe_first, superframe_count):
+    other = framing.QAM16 if channel["mode"] == framing.QPSK else framing.QPSK
+    modes = []
+    for index in range(superframe_first, superframe_first + superframe_count):
+        toggles = sum(1 for switch in channel.get("switch_superframes", []) if index >= switch)
+        modes.append(other if toggles % 2 else channel["mode"])
+    return modes
+
+
+def switched_stream(channel, frame, pol, bits, superframe_first, superframe_count):
+    """Superframes each in its own mode and level, from four payload bits per symbol."""
+    bits = bits.reshape(superframe_count, -1, 4)
+    rows = []
+    for row, mode in zip(bits, superframe_modes(channel, superframe_first, superframe_count)):
+        used = row[:, :framing.bits_per_symbol(mode)].reshape(-1)
+        rows.append(frame.assemble(pol, framing.symbol_map(mode, used)) / np.sqrt(framing.mean_energy(mode)))
+    return np.concatenate(rows)
+
+
+def write_link_info(channel, valid, phase, ratio, frame, out_dir):
+    """Key-value file for the link tests: deskew word, expected hypothesis, idle gaps at a header and modes."""
+    skew = [int(delay) for delay in channel["lane_skew"]]
+    deskew = 0
+    for lane, delay in enumerate(skew):
+        deskew |= (max(skew) - delay) << (4 * lane)
+    idle, symbol = gap_symbols(valid, int(channel["ns"]), phase, ratio)
+    position = (channel["frame_offset"] + symbol) % frame.length
+    at_header = idle[(position > frame.length - frame.nsym / 2) | (position < 1.5 * frame.nsym)]
+    with open(os.path.join(out_dir, "link.txt"), "w") as handle:
+        handle.write(f"deskew {deskew}\nswap {int(bool(channel['swap_xy']))}\nconj {int(bool(channel['invert_q']))}\n")
+        handle.write(f"header_gaps {len(at_header)}\n")
+        for number, cycle in enumerate(at_header):
+            handle.write(f"header_gap_{number} {int(cycle)}\n")
+        rows = np.flatnonzero(valid)
+        for number, superframe in enumerate(channel.get("switch_superframes", [])):
+            sample = int((2 * (superframe * frame.length - channel["frame_offset"]) - phase) / ratio)
+            handle.write(f"switch_cycle_{number} {int(rows[min(sample // int(channel['ns']), len(rows) - 1)])}\n")
+        modes = superframe_modes(channel, channel["first_superframe"], channel["superframes"])
+        for number, mode in enumerate(modes):
+            handle.write(f"superframe_mode_{number} {int(mode == framing.QAM16)}\n")
+    if channel["cd_alt_ps_nm"] is not None:
+        real, imag = cd_coefficients(int(channel["ns"]), float(channel["cd_alt_ps_nm"]))
+        with open(os.path.join(out_dir, "cd_coef_alt.txt"), "w") as handle:
+            for re_value, im_value in zip(real, imag):
+                handle.write(f"{re_value} {im_value}\n")
+
+
 def load_case(path):
     with open(path) as handle:
         return json.load(handle)
@@ -166,6 +254,11 @@ def generate(channel, out_dir):
         frame_offset = int(rng.integers(0, frame.length))
     else:
         frame_offset = int(channel["frame_offset"])
+    if channel["header_gap_cycle"] is not None:
+        frame_offset = header_gap_offset(channel, valid, phase, ratio, frame)
+    if channel["mode_switch"]:
+        bps = 4
+        channel["switch_superframes"] = switch_superframes(channel, valid, phase, ratio, frame, frame_offset)
     first_symbol = frame_offset - GUARD_SYMBOLS
     superframe_first = int(np.floor(first_symbol / frame.length))
     superframe_count = int(np.ceil((first_symbol + tx_symbols) / frame.length)) - superframe_first
@@ -175,10 +268,13 @@ def generate(channel, out_dir):
     for pol in ("x", "y"):
         bits = prbs23(int(rng.integers(1, 1 << 23)), payload_count)
         payload[pol] = bits.reshape(superframe_count, frame.data_per_superframe, bps)
-        data = framing.symbol_map(mode, bits).reshape(superframe_count, -1)
-        stream = np.concatenate([frame.assemble(pol, row) for row in data])
+        if channel["mode_switch"]:
+            stream = switched_stream(channel, frame, pol, bits, superframe_first, superframe_count)
+        else:
+            data = framing.symbol_map(mode, bits).reshape(superframe_count, -1)
+            stream = np.concatenate([frame.assemble(pol, row) for row in data]) / np.sqrt(framing.mean_energy(mode))
         start = first_symbol - superframe_first * frame.length
-        symbols[pol] = stream[start:start + tx_symbols] / np.sqrt(framing.mean_energy(mode))
+        symbols[pol] = stream[start:start + tx_symbols]
 
     # Pulse shaping at two samples per symbol with unit energy per symbol
     length = 2 * tx_symbols
@@ -223,6 +319,8 @@ def generate(channel, out_dir):
         lanes.append(noisy.real)
         lanes.append(noisy.imag * np.cos(hybrid) + noisy.real * np.sin(hybrid))
 
+    lanes = lane_impairments(channel, lanes)
+
     # Quantization at the stated loading
     rms = np.sqrt(np.mean(np.concatenate(lanes) ** 2))
     scale = float(channel["loading_rms"]) / rms
@@ -262,6 +360,7 @@ def generate(channel, out_dir):
     })
     with open(os.path.join(out_dir, "channel.json"), "w") as handle:
         json.dump(channel, handle, indent=2)
+    write_link_info(channel, valid, phase, ratio, frame, out_dir)
 
     # Plain key-value summary for the testbench
     with open(os.path.join(out_dir, "stimulus.txt"), "w") as handle:

@@ -13,6 +13,7 @@ import framing  # noqa: E402
 
 TAPS = 15
 CENTER = 7
+SYMBOL_RATE = 64 * 533.333333e6
 
 
 def read_stimulus(folder):
@@ -23,6 +24,10 @@ def read_stimulus(folder):
     valid = record[:, 0] != 0
     lanes = record[valid, 1:].view(np.int8).astype(float)
     lane = [lanes[:, index * ns:(index + 1) * ns].reshape(-1) for index in range(4)]
+
+    # Ingress deskew as the testbench programs it, each lane delayed to the latest one
+    skew = channel.get("lane_skew", [0, 0, 0, 0])
+    lane = [np.roll(samples, max(skew) - int(delay)) for samples, delay in zip(lane, skew)]
     return channel, valid, lane
 
 
@@ -96,22 +101,36 @@ def sliding(signal, count):
     return signal[index]
 
 
-def cma(x, y, block=16, step=2e-3, check_every=512):
+RDE_RINGS = np.array([0.2, 1.0, 1.8])
+CMA_16QAM = 1.32
+
+
+def modulus_error(z, rde):
+    """CMA error against 1, or RDE error against the nearest 16QAM ring (unit energy)."""
+    if not rde:
+        return 1.0 - np.abs(z) ** 2
+    power = np.abs(z) ** 2
+    thresholds = (RDE_RINGS[1:] + RDE_RINGS[:-1]) / 2
+    return RDE_RINGS[np.searchsorted(thresholds, power)] - power
+
+
+def cma(x, y, block=16, step=2e-3, check_every=512, qam=False, rde_after=0.1):
     count = len(x) // 2 - TAPS
     win_x = sliding(x, count)
     win_y = sliding(y, count)
     h = np.zeros((2, 2, TAPS), dtype=complex)
     h[0, 0, CENTER] = h[1, 1, CENTER] = 1.0
     out = np.zeros((2, count), dtype=complex)
-    modulus = 1.0
+    modulus = CMA_16QAM if qam else 1.0
     restarts = 0
     for start in range(0, count - block + 1, block):
         wx = win_x[start:start + block]
         wy = win_y[start:start + block]
+        rde = qam and start >= rde_after * count
         for pol in range(2):
             z = wx @ h[pol, 0] + wy @ h[pol, 1]
             out[pol, start:start + block] = z
-            err = (modulus - np.abs(z) ** 2) * z
+            err = (modulus_error(z, True) if rde else modulus - np.abs(z) ** 2) * z
             h[pol, 0] += step / block * (err @ np.conj(wx))
             h[pol, 1] += step / block * (err @ np.conj(wy))
 
@@ -128,10 +147,25 @@ def cma(x, y, block=16, step=2e-3, check_every=512):
     return out, restarts
 
 
-def fine_frequency(out, window=4096):
+def coarse_frequency(x, y):
+    """Offset in cycles per sample from the power centroid of both spectra."""
+    power = np.abs(np.fft.fft(x)) ** 2 + np.abs(np.fft.fft(y)) ** 2
+    freq = np.fft.fftfreq(len(x))
+    return float(np.sum(freq * power) / np.sum(power))
+
+
+def qpsk_like(values, qam):
+    if not qam:
+        return np.ones(len(values), dtype=bool)
+    power = np.abs(values) ** 2
+    return (power < 0.6) | (power >= 1.4)
+
+
+def fine_frequency(out, window=4096, qam=False):
     product = np.zeros(out.shape[1] - 1, dtype=complex)
     for pol in range(2):
-        product += (out[pol, 1:] * np.conj(out[pol, :-1])) ** 4
+        used = qpsk_like(out[pol, 1:], qam) & qpsk_like(out[pol, :-1], qam)
+        product += used * (out[pol, 1:] * np.conj(out[pol, :-1])) ** 4
     kernel = np.ones(window) / window
     smoothed = np.convolve(product, kernel, mode="same")
     step = np.angle(smoothed) / 4
@@ -146,6 +180,31 @@ def phase_estimate(out, half_window=12):
         fourth = out[pol] ** 4
         summed = np.convolve(fourth, kernel, mode="same")
         phase = np.unwrap(np.angle(-summed)) / 4
+        corrected[pol] = out[pol] * np.exp(-1j * phase)
+    return corrected
+
+
+QAM16_LEVELS = np.array([-3.0, -1.0, 1.0, 3.0]) / np.sqrt(10.0)
+
+
+def nearest_level(values):
+    index = np.clip(np.round((values * np.sqrt(10.0) + 3) / 2), 0, 3).astype(int)
+    return QAM16_LEVELS[index]
+
+
+def blind_phase_search(out, half_window=8, phases=32):
+    """Best of 32 test phases over a quarter turn per symbol window, unwrapped by quarter turns."""
+    corrected = np.zeros_like(out)
+    tests = (np.arange(phases) / phases - 0.5) * np.pi / 2
+    kernel = np.ones(2 * half_window + 1)
+    for pol in range(2):
+        distance = np.empty((phases, out.shape[1]))
+        for index, angle in enumerate(tests):
+            rotated = out[pol] * np.exp(-1j * angle)
+            error = (rotated.real - nearest_level(rotated.real)) ** 2 + (rotated.imag - nearest_level(rotated.imag)) ** 2
+            distance[index] = np.convolve(error, kernel, mode="same")
+        estimate = tests[np.argmin(distance, axis=0)]
+        phase = np.unwrap(4 * estimate) / 4
         corrected[pol] = out[pol] * np.exp(-1j * phase)
     return corrected
 
@@ -218,6 +277,9 @@ def recover(out, frame, channel, folder, settle):
     decided_bits = np.zeros((superframes, frame.data_per_superframe, 2), dtype=np.uint8)
     suspect_blocks = 0
     constellation = []
+    monitor = Monitor(mode)
+    header_errors = 0
+    header_bits = 0
     for index in range(superframes):
         for pol, name in enumerate(("x", "y")):
             # Follow a timing slip of a symbol or two, as a frame re-hunt would
@@ -232,7 +294,13 @@ def recover(out, frame, channel, folder, settle):
             suspect_blocks += int(np.sum(turns != closing))
             data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
             data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
+            monitor.add(data.reshape(-1))
+            errors, count = header_bit_errors(sf[:frame.nsym], frame.known[name]["header"])
+            header_errors += errors
+            header_bits += count
             data = data.reshape(-1) * scale
+            if mode == framing.QAM16:
+                data = data / decision_gain(data)
             constellation.append(data)
             bits = framing.symbol_demap(mode, data)
             weights = (1 << np.arange(bps)).astype(np.uint8)
@@ -256,7 +324,63 @@ def recover(out, frame, channel, folder, settle):
         "bits": int(bits),
         "bit_errors": bit_errors,
         "suspect_blocks": suspect_blocks,
+        "header_bits": int(header_bits),
+        "header_bit_errors": int(header_errors),
+        "pilot_bit_errors": 0,
+        **monitor.result(),
     }, np.concatenate(constellation)
+
+
+def sign_bits(values):
+    return np.stack([values.real < 0, values.imag < 0], axis=1)
+
+
+def header_bit_errors(received, known):
+    """Header bits wrong after the rotation by header symbol 0's quadrant, as tg_frm rotates a header block."""
+    turn = quadrant(received[0] * np.conj(known[0]))
+    rotated = received * np.exp(-1j * np.pi / 2 * turn)
+    return int(np.sum(sign_bits(rotated) != sign_bits(known))), 2 * len(known)
+
+
+def decision_gain(data, rounds=3):
+    """Gain of 16QAM data (levels +-1, +-3) from decision-directed least squares."""
+    gain = 1.0
+    for _ in range(rounds):
+        scaled = data / gain
+        decided = (np.clip(np.round((scaled.real + 3) / 2), 0, 3) * 2 - 3) + 1j * (np.clip(np.round((scaled.imag + 3) / 2), 0, 3) * 2 - 3)
+        gain = float(np.real(np.sum(data * np.conj(decided))) / np.sum(np.abs(decided) ** 2))
+    return gain
+
+
+class Monitor:
+    """tg_demap's SNR, EVM and folded Q-factor in double precision, at the equalizer's nominal levels."""
+
+    def __init__(self, mode):
+        self.qam = mode == framing.QAM16
+        self.level = 1 / np.sqrt(10.0) if self.qam else 1 / np.sqrt(2.0)
+        self.sums = np.zeros(6)
+
+    def add(self, symbols):
+        values = np.concatenate([symbols.real, symbols.imag])
+        magnitude = np.abs(values)
+        if self.qam:
+            decided = np.sign(values) * np.where(magnitude >= 2 * self.level, 3 * self.level, self.level)
+            folded = np.abs(magnitude - 2 * self.level)
+        else:
+            decided = np.where(values >= 0, self.level, -self.level)
+            folded = magnitude
+        error = values - decided
+        self.sums += [np.sum(decided**2), np.sum(error**2), np.sum(values**2), np.sum(folded), np.sum(folded**2), len(values)]
+
+    def result(self):
+        power, error, received, first, second, count = self.sums
+        mean = first / count
+        variance = second / count - mean**2
+        return {
+            "mon_snr_db": float(10 * np.log10(power / error)),
+            "mon_evm_db": float(10 * np.log10(error / received)),
+            "mon_q_db": float(10 * np.log10(mean**2 / variance)),
+        }
 
 
 def q_from_ber(ber):
@@ -308,6 +432,7 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
     ns = int(channel["ns"])
     nsym = ns // 2
     frame = framing.Superframe(nsym)
+    remove_dc = remove_dc and not channel.get("model_keep_dc", False)
     x = gsop(lane[0], lane[1], remove_dc)
     y = gsop(lane[2], lane[3], remove_dc)
 
@@ -316,11 +441,21 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
     x = overlap_save(x, coefficients, ns)
     y = overlap_save(y, coefficients, ns)
 
-    half_x, half_y, trace = gardner(x, y, nsym)
+    # In 16QAM the loop takes the clock ratio from the channel and runs proportional only, because the
+    # Gardner self-noise otherwise walks the equalizer, which has no tap centering here, off its taps
+    qam = channel["mode"] == framing.QAM16
+    if qam:
+        half_x, half_y, trace = gardner(x, y, nsym, ratio_guess=1 + float(channel["ppm"]) * 1e-6, kp=5e-4, ki=0.0)
+    else:
+        half_x, half_y, trace = gardner(x, y, nsym)
     power = np.sqrt(np.mean(np.abs(half_x[0::2]) ** 2))
-    out, restarts = cma(half_x / power, half_y / power)
-    out, _ = fine_frequency(out)
-    out = phase_estimate(out)
+    out, restarts = cma(half_x / power, half_y / power, qam=qam)
+
+    # Coarse offset from the spectrum (cycles per symbol at two samples per symbol), then the fine loop
+    coarse = 2 * coarse_frequency(x, y)
+    out = out * np.exp(-2j * np.pi * coarse * np.arange(out.shape[1]))[None, :]
+    out, _ = fine_frequency(out, qam=qam)
+    out = blind_phase_search(out) if qam else phase_estimate(out)
     settle = int(out.shape[1] * skip_fraction)
     result, constellation = recover(out, frame, channel, folder, settle)
 
@@ -332,6 +467,7 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
         "cma_restarts": restarts,
         **lock_cycles(trace, out, nsym, frame),
         "timing_period_end": float(trace[-1]),
+        "coarse_offset_hz": float(coarse * SYMBOL_RATE),
         "settle_symbols": settle,
         "snr_db": channel["snr_db"],
         "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
@@ -351,6 +487,9 @@ def main():
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
+        for key in ("mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits", "header_bit_errors", "pilot_bit_errors",
+                    "suspect_blocks", "superframes", "swap", "conj"):
+            handle.write(f"{key} {result[key]}\n")
     print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}), "
           f"Q {result['q_ber_db']:.2f} dB from BER, {result['q_constellation_db']:.2f} dB from constellation, "
           f"frame at symbol {result['frame_start_symbol']}, X/Y delay {result['xy_delay']}, swap {result['swap']} conj {result['conj']}, "

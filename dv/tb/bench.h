@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -57,6 +58,7 @@ class Bench {
     Beat beat;
     if (axis.sample(cycle, beat)) {
       board.on_beat(beat);
+      if (beat_hook) beat_hook(beat);
       last_beat = beat;
     }
 
@@ -144,6 +146,7 @@ class Bench {
   bool stream_on = true;
   bool timed_out = false;
   Beat last_beat;
+  std::function<void(const Beat&)> beat_hook;
 
  private:
   uint32_t last_state_ = 0xFF;

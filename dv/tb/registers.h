@@ -38,6 +38,11 @@ constexpr uint32_t kStickyDrop = TG_STICKY_DROP;
 constexpr uint32_t kSwapPending = TG_CD_SWAP_PENDING;
 constexpr uint32_t kSwapActiveBank = TG_CD_SWAP_ACTIVE_BANK;
 
+// Monitor fields are two's complement dB x 256
+inline double monitor_db(uint32_t word, int shift) {
+  return static_cast<int16_t>(static_cast<uint16_t>(word >> shift)) / 256.0;
+}
+
 inline int log2_int(int value) {
   int result = 0;
   while ((1 << result) < value) result++;

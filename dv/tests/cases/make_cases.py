@@ -28,6 +28,44 @@ CASES = {
     "smoke": dict(QUIET, cycles=8192, ns128={"cycles": 8192}),
 }
 
+# Link tests at NS = 8: formats, frequency range and impairments
+RS_HZ = 64 * 533.333333e6
+QAM16_OPERATING = dict(OPERATING, mode="16qam", snr_db=17.0, ns128={"cd_ps_nm": 10000.0, "cycles": 70000})
+SWEEP = {"qpsk": dict(OPERATING, ppm=0.0), "qam16": dict(QAM16_OPERATING, ppm=0.0)}
+IMPAIRED = dict(QUIET, snr_db=14.0, freq_offset_hz=0.5e9, cycles=50000, bench="link_operating", model=True)
+# Without an offset the known symbols leave a DC line at NS = 8 that the model must keep
+CLEAN = dict(QUIET, cycles=40000, bench="link_clean", model=True, model_keep_dc=True)
+
+CASES.update({
+    "qam16_clean": dict(CLEAN, mode="16qam", snr_db=28.0),
+    "qam16_operating_pos": dict(QAM16_OPERATING, ppm=200.0, bench="link_operating"),
+    "qam16_operating_neg": dict(QAM16_OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_operating"),
+    "qpsk_monitors": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_operating", model=True),
+    "mode_change": dict(QUIET, snr_db=24.0, cycles=65000, mode_switch=[25000, 45000], bench="link_mode_change"),
+    "edge_qpsk_pos_held": dict(SWEEP["qpsk"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_edge_held"),
+    "edge_qpsk_neg_held": dict(SWEEP["qpsk"], freq_offset_hz=-0.98 * RS_HZ / 8, bench="link_edge_held"),
+    "edge_qpsk_pos_run": dict(SWEEP["qpsk"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_operating"),
+    "edge_qpsk_neg_run": dict(SWEEP["qpsk"], freq_offset_hz=-0.98 * RS_HZ / 8, bench="link_operating"),
+    "edge_qam16_pos_run": dict(SWEEP["qam16"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_operating"),
+    "edge_qam16_neg_run": dict(SWEEP["qam16"], freq_offset_hz=-0.98 * RS_HZ / 8, bench="link_operating"),
+    "imp_rotation": dict(IMPAIRED, rotation="angle", rotation_deg=30.0),
+    "imp_dgd": dict(IMPAIRED, rotation="angle", rotation_deg=22.5, dgd_ps=10.0),
+    "imp_pdl": dict(IMPAIRED, rotation="angle", rotation_deg=22.5, pdl_db=3.0),
+    "imp_combined": dict(IMPAIRED, rotation="random", dgd_ps=10.0, pdl_db=3.0),
+    "imp_hybrid": dict(IMPAIRED, hybrid_deg=10.0),
+    "imp_deskew": dict(CLEAN, lane_skew=[0, 3, 7, 12]),
+    "swap_conj": dict(CLEAN, swap_xy=True, invert_q=True),
+    "qam16_swap_conj": dict(CLEAN, mode="16qam", snr_db=28.0, swap_xy=True, invert_q=True),
+    "header_bubble": dict(CLEAN, ppm=100.0, cycles=50000, header_gap_cycle=30000, bench="link_header_bubble"),
+    "cd_bank_swap": dict(CLEAN, cd_ps_nm=200.0, cd_alt_ps_nm=150.0, cycles=40000, bench="link_bank_swap"),
+    "cd_parity": dict(QUIET, cycles=2048, bench="link_parity_inject"),
+    "step_adapt": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_step_adapt", model=True),
+})
+for name, sweep in SWEEP.items():
+    for mhz in (-5000, -2500, 0, 2500, 5000):
+        label = f"{'m' if mhz < 0 else 'p'}{abs(mhz)}" if mhz else "0"
+        CASES[f"freq_{name}_{label}"] = dict(sweep, freq_offset_hz=mhz * 1e6, bench="link_operating", model=True)
+
 if __name__ == "__main__":
     folder = os.path.dirname(os.path.abspath(__file__))
     for name, case in CASES.items():
