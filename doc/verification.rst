@@ -177,6 +177,144 @@ read 0, that byte strobes are honoured, and then checks the coefficient window: 
 bits 31:28 ignored, a partial-strobe write refused, a write refused while ``SWAP_PENDING`` is
 set, ``ACTIVE_BANK`` after the swap and a write accepted afterwards.
 
+Format, frequency and impairment tests
+--------------------------------------
+
+These tests take the block through DP-16QAM, the whole frequency range and the corner cases of
+the requirements. They all run at NS = 8. The generator keeps the product's symbol rate of
+34.13 GBd at every NS, so an offset in GHz is the same fraction of the symbol rate as in the
+product (5 GHz is 0.146 Rs, and the fine estimator's edge Rs/8 is 4.27 GHz). Durations are in
+cycles of NS = 8, where one cycle carries one block of four symbols per polarization.
+
+Each case names one of the testbench tests in ``tests_link.h``. All of them start the same way:
+hard reset, ``ING_DESKEW`` as the channel requires, any unit settings of the test, the start-up
+sequence and the wait for the first beat. One superframe after the first beat the counters and
+``STICKY`` are cleared. From then on ``STATUS`` is read every 1,024 cycles, and while
+``FRM_LOCK`` is set ``MON_SNR_Q`` and ``MON_EVM`` are read and averaged (a monitor window of
+2^8 data blocks closes about every 260 cycles, so each reading is a new window). The error
+counters and ``STICKY`` are read 600 cycles before the stimulus ends.
+
+Margins
+~~~~~~~
+
+The payload BER is held to the rule of the operating tests above. The monitors are defined
+exactly in the tg_demap specification, but no document states how closely they must follow the
+channel, so we hold the mean of the readings within 0.5 dB of the model's value, which is the
+Q-factor accuracy the requirements ask for. The model evaluates the same definitions on its own
+data symbols at the equalizer's nominal levels (every data symbol, where tg_demap uses lanes 1 to
+NSYM/2). Header bit errors may be at most the count that the model's header error rate gives
+when its Q-factor is lowered by 0.5 dB, plus three standard deviations and three errors. Pilot bit
+errors must equal the model's, which is zero: tg_frm rotates every block by its own pilot's
+quadrant, so a pilot always decides right after the rotation, and a pilot decided wrongly in
+noise shows up as two suspect blocks instead.
+
+The clean tests need every payload bit right, no suspect beat after the first, frame lock held
+from the first beat to the end (``FRM_LOCK`` at every reading, ``STICKY.FRAME_LOSS`` clear) and
+no superframe cut, skipped or repeated. They also check ``STATUS.FRM_HYPOTHESIS`` against the
+channel. The sequencer conjugates at ingress on every second cold attempt, so the expected
+conjugation bit is the channel's Q inversion XOR that of the attempt that locked
+(``CNT_COLD`` read before the clear). The assertions of the bound checker, including the flag
+rule, run in every test.
+
+Channel generator and model additions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== ==========================================================================
+Case key           Effect
+================== ==========================================================================
+lane_skew          delay of XI, XQ, YI and YQ in whole samples, ahead of quantization
+swap_xy            X and Y lanes exchanged
+invert_q           XQ and YQ negated (conjugation)
+header_gap_cycle   frame position chosen so that the idle cycle at or after this cycle cuts the
+                   stream in the middle of a header
+mode_switch        cycles after which the transmitter changes format at the next superframe
+cd_alt_ps_nm       a second coefficient set for this dispersion, in ``cd_coef_alt.txt``
+model_keep_dc      the model keeps the lane means (clean channels without an offset)
+================== ==========================================================================
+
+The generator also writes ``link.txt`` for the testbench: the ``ING_DESKEW`` word that delays
+every lane to the latest one, the swap and conjugation of the channel, the idle cycles that fall
+within half a block of a header, the format of every superframe and the cycle at which each
+format change enters the ADC.
+
+In 16QAM the model converges with CMA over the first 10% of the record and then runs RDE on the
+rings 0.2, 1.0 and 1.8 of unit energy. The fine frequency estimate uses only pairs of QPSK-like
+symbols (|y|^2 below 0.6 or at least 1.4), and the phase comes from a blind phase search over 32
+test phases across a quarter turn with a window of 17 symbols, unwrapped by quarter turns. The
+data are scaled by a decision-directed gain before they are decided. The model's Gardner loop
+alone walks its 16QAM equalizer off the taps within a few thousand vectors, because the model has
+no tap centering and no centroid feedback into timing, so in 16QAM the loop takes the clock ratio
+from the channel and runs with its proportional path only. The coarse frequency offset is the
+power centroid of both spectra ahead of the matched filter, and it is removed ahead of the CD
+equalizer. Removing it at the equalizer output, where tg_foe's rotator sits, leaves the model's
+Gardner loop at the full offset, and at 5 GHz the loop does not settle (BER 0.25 with seed 1). Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
+reset, and the model applies the same deskew as the testbench.
+
+Test list
+~~~~~~~~~
+
+SNRs are per symbol, linewidths per laser, and "operating" is 500 kHz, a random polarization and
+200 ps/nm over 60,000 cycles.
+
+=================== ================================================ ====================================== ===========
+Test                Channel                                          Checks                                 Margin
+=================== ================================================ ====================================== ===========
+qam16_clean         16QAM, 28 dB, 40,000 cycles                      clean checks, monitors                 exact, 0.5 dB
+qam16_operating_pos 16QAM 17 dB operating, +1.5 GHz, +200 ppm        BER, monitors                          Q 0.5 dB
+qam16_operating_neg 16QAM 17 dB operating, -1.5 GHz, -200 ppm        BER, monitors                          Q 0.5 dB
+qpsk_monitors       QPSK 12 dB operating, -1.5 GHz, -200 ppm         BER, monitors                          Q 0.5 dB
+freq_qpsk_*         QPSK 12 dB operating, 0 ppm, offsets -5, -2.5,   BER, monitors                          Q 0.5 dB
+                    0, +2.5 and +5 GHz
+freq_qam16_*        16QAM 17 dB operating, 0 ppm, the same offsets   BER, monitors                          Q 0.5 dB
+edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8, ``FOE_KAPPA``  BER, monitors                          Q 0.5 dB
+                    0 and ``FOE_DISAGREE`` 0xFFFF (fine loop alone)
+edge_*_run          QPSK 12 dB and 16QAM 17 dB operating, +-0.98 Rs/8 BER, monitors                          Q 0.5 dB
+                    with the coarse estimator at its reset settings
+imp_rotation        QPSK 14 dB, +0.5 GHz, rotation 30 degrees        BER, monitors                          Q 0.5 dB
+imp_dgd             as above, 10 ps DGD at 22.5 degrees              BER, monitors                          Q 0.5 dB
+imp_pdl             as above, 3 dB PDL at 22.5 degrees               BER, monitors                          Q 0.5 dB
+imp_combined        as above, random rotations, 10 ps DGD, 3 dB PDL  BER, monitors                          Q 0.5 dB
+imp_hybrid          as above, 10 degree hybrid angle error           BER, monitors                          Q 0.5 dB
+imp_deskew          QPSK 20 dB, lanes skewed by 0, 3, 7 and 12       clean checks, monitors                 exact, 0.5 dB
+                    samples, ``ING_DESKEW`` 12, 9, 5 and 0
+swap_conj           QPSK 20 dB, X and Y swapped, Q inverted          clean checks with the hypothesis,      exact, 0.5 dB
+                                                                     monitors
+qam16_swap_conj     the same in 16QAM at 28 dB                       as above                               exact, 0.5 dB
+header_bubble       QPSK 20 dB, +100 ppm, the idle cycle of cycle    an idle cycle cutting a header after   exact
+                    30,719 in mid-header, 50,000 cycles              lock, clean checks
+cd_bank_swap        QPSK 20 dB, 200 ps/nm, 50,000 cycles             coefficients of 150 and 200 ps/nm      exact
+                                                                     swapped every 2,500 cycles under
+                                                                     traffic, clean checks
+cd_parity           none                                             a parity error made from the ports     none
+step_adapt          QPSK 12 dB operating, -1.5 GHz, -200 ppm, run    BER of each run, outputs differ        Q 0.5 dB
+                    twice: steps clamped (``MIMO_STEP`` 12, 12, 12)
+                    and adapting (12, 2, 12)
+mode_change         QPSK 24 dB, 65,000 cycles, 16QAM from the        recovery in each format, every         exact
+                    superframe after cycle 25,000, QPSK again after  unflagged bit right
+                    cycle 45,000
+=================== ================================================ ====================================== ===========
+
+In ``cd_bank_swap`` each swap writes the other set into the inactive bank under traffic, requests
+the swap and at once writes one more word, which must be refused, then polls ``SWAP_PENDING``.
+``ACTIVE_BANK`` must toggle and the refused word must read back unchanged. ``CNT_PARITY`` and
+``STICKY.PARITY`` must stay clear. The interface has no way to corrupt a stored coefficient, so
+the parity half of the corner case cannot run, and ``cd_parity`` fails on purpose to keep that
+gap in the list.
+
+``step_adapt`` plays one stimulus twice. The tg_mimo specification states the step rule but no
+figure that adaptation must reach at the top level, so the test requires the model's margin in
+both runs and different equalizer outputs (a hash of every beat), which shows that the steps
+adapt at all. The equalizer lock cycle of each run is printed.
+
+In ``mode_change`` ``MODE`` and ``COMMIT`` are written in the cycle at which the first symbol of
+the new format enters the ADC. No document says how a running link takes a format change, so the
+superframes that end within 264 cycles of a commit are counted apart and may carry errors, and
+every other unflagged bit must be right. Each format must deliver a complete superframe within
+the lock limit of its change.
+
+Results
+~~~~~~~
+
 Running
 -------
 

@@ -173,7 +173,7 @@ def fine_frequency(out, window=4096, qam=False):
     return out * np.exp(-1j * phase)[None, :], step
 
 
-def phase_estimate(out, half_window=12):
+def phase_estimate(out, half_window=8):
     corrected = np.zeros_like(out)
     kernel = np.ones(2 * half_window + 1)
     for pol in range(2):
@@ -436,6 +436,13 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
     x = gsop(lane[0], lane[1], remove_dc)
     y = gsop(lane[2], lane[3], remove_dc)
 
+    # Coarse offset (cycles per symbol) from the power centroid ahead of the matched filter, which would
+    # pull it toward zero; CD leaves the power spectrum alone
+    coarse = 2 * coarse_frequency(x, y)
+    rotator = np.exp(-1j * np.pi * coarse * np.arange(len(x)))
+    x = x * rotator
+    y = y * rotator
+
     coef = np.loadtxt(os.path.join(folder, "cd_coef.txt"))
     coefficients = (coef[:, 0] + 1j * coef[:, 1]) / 4096
     x = overlap_save(x, coefficients, ns)
@@ -451,9 +458,6 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
     power = np.sqrt(np.mean(np.abs(half_x[0::2]) ** 2))
     out, restarts = cma(half_x / power, half_y / power, qam=qam)
 
-    # Coarse offset from the spectrum (cycles per symbol at two samples per symbol), then the fine loop
-    coarse = 2 * coarse_frequency(x, y)
-    out = out * np.exp(-2j * np.pi * coarse * np.arange(out.shape[1]))[None, :]
     out, _ = fine_frequency(out, qam=qam)
     out = blind_phase_search(out) if qam else phase_estimate(out)
     settle = int(out.shape[1] * skip_fraction)

@@ -15,6 +15,11 @@ using KeyValues = std::map<std::string, double>;
 constexpr uint32_t kCountersAll = (1u << TG_COUNTERS) - 1;
 constexpr double kMonitorMarginDb = 0.5;
 
+// An LLR rounds to zero within 2048 / scale LSB of a threshold and counts as an error. At the reset
+// scale of 32 that is 64 LSB, 0.28 a in 16QAM, so erasures would outnumber the hard errors that the
+// model counts. At 128 the zone is 16 LSB.
+constexpr uint32_t kLlrScale = 128;
+
 // Errors allowed for a count when the model's error rate is worsened by a Q-factor 0.5 dB lower,
 // plus three standard deviations and three errors
 inline double allowed_errors(double model_errors, double model_bits, double bits) {
@@ -79,6 +84,7 @@ inline LinkState link_start(Bench& bench, Verdict& verdict, uint64_t lock_limit,
   verdict.check(!state.link.empty(), "link description (link.txt) present");
   bench.hard_reset();
   bench.apb.write(TG_ING_DESKEW, static_cast<uint32_t>(state.link["deskew"]));
+  bench.apb.write(TG_DEMAP_CFG, kLlrScale | (8u << TG_DEMAP_CFG_MON_WIN_SHIFT));
   if (setup) setup();
   verdict.check(bench.program(), "CD bank swap taken");
   uint64_t start = bench.cycle;
@@ -261,7 +267,7 @@ static void test_header_bubble(Bench& bench, Verdict& verdict, uint64_t lock_lim
   common_checks(bench, verdict);
 }
 
-// New CD coefficients under traffic, swapped back and forth four times
+// New CD coefficients under traffic, swapped back and forth every 2,500 cycles
 static void test_bank_swap(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   LinkState state = link_start(bench, verdict, lock_limit, nullptr);
   std::vector<uint32_t> sets[2] = {coefficient_words("cd_coef.txt"), coefficient_words("cd_coef_alt.txt")};
@@ -272,9 +278,9 @@ static void test_bank_swap(Bench& bench, Verdict& verdict, uint64_t lock_limit) 
   int taken = 0;
   int refused_ok = 0;
   uint32_t bank = (bench.apb.read(kRegStatus) & TG_STATUS_ACTIVE_BANK) ? 1 : 0;
-  uint64_t next = bench.cycle + 3000;
+  uint64_t next = bench.cycle + 2500;
   link_measure(bench, state, [&] {
-    if (bench.cycle < next || swaps >= 4) return;
+    if (bench.cycle < next) return;
     const std::vector<uint32_t>& words = sets[(swaps + 1) & 1];
     for (size_t k = 0; k < words.size(); k++) bench.apb.write(kRegCoef + 4 * k, words[k]);
     bench.apb.write(kRegCdSwap, 1);
@@ -295,12 +301,13 @@ static void test_bank_swap(Bench& bench, Verdict& verdict, uint64_t lock_limit) 
     if (bench.apb.read(kRegCoef + 4) == sets[swaps & 1][1]) refused_ok++;
     printf("bank swap %d: taken at cycle %lu, active bank %u\n", swaps + 1, static_cast<unsigned long>(swap_cycle), now);
     swaps++;
-    next = bench.cycle + 3000;
+    next = bench.cycle + 2500;
   });
 
   uint32_t parity = bench.apb.read(TG_CNT_PARITY);
-  verdict.check(swaps == 4 && taken == 4, "four swaps taken under traffic, ACTIVE_BANK toggling");
-  verdict.check(refused_ok == 4, "the coefficient write during each pending swap changed nothing");
+  printf("bank swap: %d requested, %d taken, %d refused writes left the bank alone\n", swaps, taken, refused_ok);
+  verdict.check(swaps >= 3 && taken == swaps, "at least three swaps taken under traffic, ACTIVE_BANK toggling");
+  verdict.check(refused_ok == swaps, "the coefficient write during each pending swap changed nothing");
   verdict.check(parity == 0 && !(state.sticky & TG_STICKY_PARITY), "no parity error on intact coefficients");
   check_clean(bench, verdict);
   check_frame_held(bench, verdict, state);
@@ -436,20 +443,24 @@ class MixedBoard {
       }
     }
     if (best < 0) return;
-    if (best_errors * 10 > best_bits) {
-      unmatched++;
-      expected_ = -1;
-      return;
-    }
-    expected_ = best + 1;
     uint64_t end = current_.back().cycle;
     for (uint64_t commit : commits) {
       if (end >= commit && end < commit + settle_cycles) {
         transition_superframes++;
         transition_errors += best_errors;
+        expected_ = -1;
         return;
       }
     }
+    if (best_errors * 10 > best_bits) {
+      unmatched++;
+      if (unmatched <= 8) printf("mode change: superframe ending at cycle %lu matches none, %lu of %lu unflagged bits wrong\n",
+                                 static_cast<unsigned long>(end), static_cast<unsigned long>(best_errors),
+                                 static_cast<unsigned long>(best_bits));
+      expected_ = -1;
+      return;
+    }
+    expected_ = best + 1;
     int mode = modes_[best];
     superframes[mode]++;
     errors[mode] += best_errors;

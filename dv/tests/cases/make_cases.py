@@ -30,8 +30,8 @@ CASES = {
 
 # Link tests at NS = 8: formats, frequency range and impairments
 RS_HZ = 64 * 533.333333e6
-QAM16_OPERATING = dict(OPERATING, mode="16qam", snr_db=17.0, ns128={"cd_ps_nm": 10000.0, "cycles": 70000})
-SWEEP = {"qpsk": dict(OPERATING, ppm=0.0), "qam16": dict(QAM16_OPERATING, ppm=0.0)}
+QAM16_OPERATING = dict(OPERATING, mode="16qam", snr_db=17.0, model=True, ns128={"cd_ps_nm": 10000.0, "cycles": 70000})
+SWEEP = {"qpsk": dict(OPERATING, ppm=0.0, model=True), "qam16": dict(QAM16_OPERATING, ppm=0.0)}
 IMPAIRED = dict(QUIET, snr_db=14.0, freq_offset_hz=0.5e9, cycles=50000, bench="link_operating", model=True)
 # Without an offset the known symbols leave a DC line at NS = 8 that the model must keep
 CLEAN = dict(QUIET, cycles=40000, bench="link_clean", model=True, model_keep_dc=True)
@@ -57,7 +57,7 @@ CASES.update({
     "swap_conj": dict(CLEAN, swap_xy=True, invert_q=True),
     "qam16_swap_conj": dict(CLEAN, mode="16qam", snr_db=28.0, swap_xy=True, invert_q=True),
     "header_bubble": dict(CLEAN, ppm=100.0, cycles=50000, header_gap_cycle=30000, bench="link_header_bubble"),
-    "cd_bank_swap": dict(CLEAN, cd_ps_nm=200.0, cd_alt_ps_nm=150.0, cycles=40000, bench="link_bank_swap"),
+    "cd_bank_swap": dict(CLEAN, cd_ps_nm=200.0, cd_alt_ps_nm=150.0, cycles=50000, bench="link_bank_swap"),
     "cd_parity": dict(QUIET, cycles=2048, bench="link_parity_inject"),
     "step_adapt": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_step_adapt", model=True),
 })
