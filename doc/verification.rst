@@ -197,7 +197,12 @@ counters and ``STICKY`` are read 600 cycles before the stimulus ends.
 Margins
 ~~~~~~~
 
-The payload BER is held to the rule of the operating tests above. The monitors are defined
+The payload BER is held to the rule of the operating tests above. Because the scoreboard counts
+an LLR of zero as an error, and an LLR rounds to zero within 2048 / ``llr_scale`` LSB of its
+threshold, the tests program ``DEMAP_CFG.LLR_SCALE`` to 128. At the reset value of 32 the zone is
+64 LSB, which is 0.28 of the 16QAM level ``a`` and 0.125 of the QPSK level, and at high SNR the
+erasures then outnumber the hard errors that the model counts (at 14 dB in QPSK, 273 of 280
+errors were zero LLRs). The monitors are defined
 exactly in the tg_demap specification, but no document states how closely they must follow the
 channel, so we hold the mean of the readings within 0.5 dB of the model's value, which is the
 Q-factor accuracy the requirements ask for. The model evaluates the same definitions on its own
@@ -312,8 +317,79 @@ superframes that end within 264 cycles of a commit are counted apart and may car
 every other unflagged bit must be right. Each format must deliver a complete superframe within
 the lock limit of its change.
 
+Open points in the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests follow the specification where it speaks. These points are left open, and the tests
+take the reading given here:
+
+* No monitor has an accuracy figure against the channel. We use 0.5 dB for SNR, Q-factor and EVM.
+* ``CNT_PILOT_ERR`` can never count. Every block is rotated by its own pilot's quadrant before
+  tg_demap compares the pilot, so a wrong pilot shows up as suspect blocks and slips instead.
+* 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
+  together, and no setting runs CMA first and RDE later.
+* There is no way from the ports to corrupt a stored coefficient (no parity inject), so the parity
+  report cannot be tested at the top level.
+* The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
+  held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum.
+* The interface specification says ``MIMO_STEP.STEP_MIN`` and ``STEP_MAX`` are not used yet,
+  while the tg_mimo specification adapts the steps whenever the minimum is below the maximum,
+  which the reset values (2 and 12) already are. We follow tg_mimo. Neither gives a figure that
+  adaptation must reach at the top level.
+* Nothing says how a format change on a running link is taken (when to commit, what happens to
+  the blocks in flight, whether they are flagged).
+
 Results
 ~~~~~~~
+
+Every test above was run once with seed 1 at NS = 8 on the shared build machine, three at a time,
+and the times are wall-clock including the generator and the model. Together they take about
+50 minutes in sequence, most of it in the model and the generator. The failures are listed as
+known issues.
+
+=================== ====== ===== ================================================================================================================
+Test                Result Time  Seen
+=================== ====== ===== ================================================================================================================
+qam16_clean         fail   75 s  every bit right, monitors 4.9 dB (SNR) to 4.5 dB (Q) below the model
+qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
+qam16_operating_neg fail   129 s as qam16_operating_pos
+qpsk_monitors       fail   94 s  BER and monitors within margin, 28 header bit errors against 12 allowed
+mode_change         fail   48 s  every bit right away from the changes, one unflagged superframe with 385 of 756 bits wrong after the change back
+freq_qpsk_m5000     fail   123 s no frame lock, TIMING to HOLDOVER
+freq_qpsk_m2500     fail   143 s no frame lock, TIMING to HOLDOVER
+freq_qpsk_0         fail   113 s no frame lock, EQUALIZE times out
+freq_qpsk_p2500     fail   118 s no frame lock, TIMING to HOLDOVER
+freq_qpsk_p5000     fail   117 s no frame lock, TIMING to HOLDOVER
+freq_qam16_m5000    fail   114 s no frame lock, TIMING to HOLDOVER
+freq_qam16_m2500    fail   156 s no frame lock, TIMING to HOLDOVER
+freq_qam16_0        fail   120 s frame lock, then a slip in nearly every block
+freq_qam16_p2500    fail   123 s no frame lock, TIMING to HOLDOVER
+freq_qam16_p5000    fail   117 s no frame lock, TIMING to HOLDOVER
+edge_qpsk_pos_held  fail   101 s no frame lock, TIMING to HOLDOVER
+edge_qpsk_neg_held  fail   99 s  no frame lock, TIMING to HOLDOVER
+edge_qpsk_pos_run   fail   95 s  no frame lock, TIMING to HOLDOVER
+edge_qpsk_neg_run   fail   80 s  no frame lock, TIMING to HOLDOVER
+edge_qam16_pos_run  fail   92 s  no frame lock, TIMING to HOLDOVER
+edge_qam16_neg_run  fail   64 s  no frame lock, TIMING to HOLDOVER
+imp_rotation        pass   131 s 10 errors, 31 allowed, monitors within 0.32 dB
+imp_dgd             pass   135 s 9 errors, 60 allowed, monitors within 0.08 dB
+imp_pdl             pass   60 s  83 errors, 258 allowed, monitors within 0.19 dB
+imp_combined        fail   129 s no frame lock, EQUALIZE times out
+imp_hybrid          pass   69 s  no error, monitors within 0.29 dB
+imp_deskew          fail   63 s  frame lock, then a slip in nearly every block
+swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
+qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
+header_bubble       fail   89 s  frame lock, then a slip in nearly every block
+cd_bank_swap        pass   106 s six swaps, every bit right, frame lock held
+cd_parity           fail   6 s   cannot run (no parity inject)
+step_adapt          fail   119 s clamped: no frame lock; adapting: lock at cycle 28,253
+=================== ====== ===== ================================================================================================================
+
+Beside the list, three channels were run once to narrow the slip failures: lane skews of 0, 2, 5
+and 7 samples recover every bit (with the monitors 2.3 dB low, as in ``swap_conj``), the Y lanes alone 4 samples late fail like ``imp_deskew``,
+and +100 ppm at a random frame position fails like ``header_bubble``. The 16QAM tests that lock
+(``qam16_clean``, ``qam16_swap_conj``) ran at 28 dB only, because no 16QAM channel at 17 dB locked
+with a working frame. Seeds other than 1 and NS = 128 were not run.
 
 Running
 -------
