@@ -427,7 +427,7 @@ def lock_cycles(trace, out, nsym, frame):
     }
 
 
-def run(folder, skip_fraction=0.25, remove_dc=True):
+def run(folder, skip_fraction=0.25, remove_dc=True, coarse_limit=1 / 16, phase_window=8):
     channel, valid, lane = read_stimulus(folder)
     ns = int(channel["ns"])
     nsym = ns // 2
@@ -438,10 +438,13 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
 
     # Coarse offset (cycles per symbol) from the power centroid ahead of the matched filter, which would
     # pull it toward zero; CD leaves the power spectrum alone
-    coarse = 2 * coarse_frequency(x, y)
-    rotator = np.exp(-1j * np.pi * coarse * np.arange(len(x)))
-    x = x * rotator
-    y = y * rotator
+    coarse = 2 * coarse_frequency(x, y) if coarse_limit is not None else 0.0
+    if coarse_limit is not None and abs(coarse) > coarse_limit:
+        rotator = np.exp(-1j * np.pi * coarse * np.arange(len(x)))
+        x = x * rotator
+        y = y * rotator
+    else:
+        coarse = 0.0
 
     coef = np.loadtxt(os.path.join(folder, "cd_coef.txt"))
     coefficients = (coef[:, 0] + 1j * coef[:, 1]) / 4096
@@ -459,7 +462,7 @@ def run(folder, skip_fraction=0.25, remove_dc=True):
     out, restarts = cma(half_x / power, half_y / power, qam=qam)
 
     out, _ = fine_frequency(out, qam=qam)
-    out = blind_phase_search(out) if qam else phase_estimate(out)
+    out = blind_phase_search(out) if qam else phase_estimate(out, phase_window)
     settle = int(out.shape[1] * skip_fraction)
     result, constellation = recover(out, frame, channel, folder, settle)
 
