@@ -374,11 +374,11 @@ edge_qpsk_pos_run   fail   95 s  no frame lock, TIMING to HOLDOVER
 edge_qpsk_neg_run   fail   80 s  no frame lock, TIMING to HOLDOVER
 edge_qam16_pos_run  fail   92 s  no frame lock, TIMING to HOLDOVER
 edge_qam16_neg_run  fail   64 s  no frame lock, TIMING to HOLDOVER
-imp_rotation        pass   131 s 10 errors, 31 allowed, monitors within 0.32 dB
-imp_dgd             pass   135 s 9 errors, 60 allowed, monitors within 0.08 dB
-imp_pdl             pass   60 s  83 errors, 258 allowed, monitors within 0.19 dB
+imp_rotation        pass   93 s  2 errors, 24 allowed, monitors within 0.36 dB
+imp_dgd             pass   91 s  9 errors, 65 allowed, monitors within 0.03 dB
+imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB
 imp_combined        fail   129 s no frame lock, EQUALIZE times out
-imp_hybrid          pass   69 s  no error, monitors within 0.29 dB
+imp_hybrid          pass   77 s  no error, monitors within 0.33 dB
 imp_deskew          fail   63 s  frame lock, then a slip in nearly every block
 swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
 qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
