@@ -302,9 +302,19 @@ MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s grad
 ================== ==============================================================
 
 Every multiplier has registered inputs and a registered product. The MUCMA weight product
-``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``. The adder
-stages add at most four terms of at most 32 bits, and the tap update rounds ``S`` at one vector
-and adds it at the next.
+``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
+
+The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
+carry-save adders and finish with one carry-propagate add per stage. Each stage is only as wide
+as its exact sum, so the FIR trees add 28, 30 and 32 bits in their three stages. The tap update
+rounds ``S`` at one vector and adds it at the next.
+
+In the per-tap step path, the rounding constant ``2^(s-1)`` of ``rnd_s(S * M)`` is added to the
+partial product of the half it falls in, so the third stage is a bare arithmetic shift by ``s``.
+The step enable ``cfg_step_min < cfg_step_max`` is compared before it is registered with the
+vector. Saturation is flagged in 15 groups of eight accumulator components, each with its own
+toggle register, and ``tap_saturated`` is the OR of the groups' edges. None of this changes a
+result or a latency.
 
 Verification
 ------------

@@ -96,8 +96,9 @@ correlation coefficient above 0.7 and is the default.
 Latency
 -------
 
-The products of sample ``i`` are registered at sample ``i``, summed over the lanes in four adder
-stages and accumulated at ``i + 5``. For a window ending at sample ``i``, ``mucma_corr`` changes
+Sample ``i`` is registered as it is read, so no product is taken straight from the input ports.
+Its products are registered at ``i + 1``, summed over the lanes in three adder stages (the first
+adds groups of eight terms, the others groups of four) and accumulated at ``i + 5``. For a window ending at sample ``i``, ``mucma_corr`` changes
 at ``i + 6``, the squares and the power product take two stages each, and the hit decision,
 ``src_ok`` and the ``src_loss`` pulse follow at ``i + 11``. The pulse leaves on the free-running
 clock one cycle after that vector's edge.

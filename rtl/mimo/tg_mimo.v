@@ -53,29 +53,31 @@ module tg_mimo #(
   localparam [CW_RESTART-1:0] COUNT_UPDATE_STEP = 5'd27;
   localparam [CW_RESTART-1:0] COUNT_TOP = 5'd28;
   localparam MW = 20;
+  localparam SAT_GROUPS = NCOEF >> 3;
 
 
   // Registered valid and commands
-  reg         valid_q;
-  reg         taps_reset_q;
-  reg         hold_q;
-  reg         center_en_q;
-  reg         y_restart_q;
-  reg         mucma_en_q;
-  reg         out_valid_reg;
-  reg         sat_toggle_q;
-  wire        sat_toggle;
+  reg                   valid_q;
+  reg                   taps_reset_q;
+  reg                   hold_q;
+  reg                   center_en_q;
+  reg                   y_restart_q;
+  reg                   mucma_en_q;
+  reg                   out_valid_reg;
+  reg  [SAT_GROUPS-1:0] sat_toggle_q;
+  wire [SAT_GROUPS-1:0] sat_toggle;
 
   // Configuration taken with the vector, like the commands
-  reg         mode_q;
-  reg  [ 4:0] mu_shift_q;
-  reg  [15:0] cma_r2_q;
-  reg  [47:0] rde_r2_q;
-  reg  [ 4:0] step_min_q;
-  reg  [ 4:0] step_max_q;
-  reg  [ 7:0] center_thresh_q;
-  reg  [ 7:0] gamma_q;
-  reg  [15:0] lock_thresh_q;
+  reg                   mode_q;
+  reg  [           4:0] mu_shift_q;
+  reg  [          15:0] cma_r2_q;
+  reg  [          47:0] rde_r2_q;
+  reg  [           4:0] step_min_q;
+  reg  [           4:0] step_max_q;
+  reg                   step_enable_q;
+  reg  [           7:0] center_thresh_q;
+  reg  [           7:0] gamma_q;
+  reg  [          15:0] lock_thresh_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -86,13 +88,14 @@ module tg_mimo #(
       y_restart_q     <= 1'b0;
       mucma_en_q      <= 1'b0;
       out_valid_reg   <= 1'b0;
-      sat_toggle_q    <= 1'b0;
+      sat_toggle_q    <= {SAT_GROUPS{1'b0}};
       mode_q          <= 1'b0;
       mu_shift_q      <= 5'd0;
       cma_r2_q        <= 16'd0;
       rde_r2_q        <= 48'd0;
       step_min_q      <= 5'd0;
       step_max_q      <= 5'd0;
+      step_enable_q   <= 1'b0;
       center_thresh_q <= 8'd0;
       gamma_q         <= 8'd0;
       lock_thresh_q   <= 16'd0;
@@ -111,6 +114,7 @@ module tg_mimo #(
       rde_r2_q        <= cfg_rde_r2;
       step_min_q      <= cfg_step_min;
       step_max_q      <= cfg_step_max;
+      step_enable_q   <= cfg_step_min < cfg_step_max;
       center_thresh_q <= cfg_center_thresh;
       gamma_q         <= cfg_mucma_gamma;
       lock_thresh_q   <= cfg_lock_thresh;
@@ -198,7 +202,7 @@ module tg_mimo #(
   wire shift_early;
   wire restart = taps_reset_q | shift_late | shift_early;
   wire block_first = count_reg[1:0] == 2'd0;
-  wire step_enable = step_min_q < step_max_q;
+  wire step_enable = step_enable_q;
   wire step_update = valid_q && !hold_q && count_reg >= COUNT_STEP && block_first;
 
   // Per-tap steps add two vectors to the update path
@@ -257,7 +261,9 @@ module tg_mimo #(
   );
 
   // Taps
-  tg_mimo_taps u_taps (
+  tg_mimo_taps #(
+      .SAT_GROUPS(SAT_GROUPS)
+  ) u_taps (
       .clk        (ctrl_clk),
       .rst_n      (rst_n),
       .taps_reset (taps_reset_q),
@@ -312,6 +318,6 @@ module tg_mimo #(
   assign out_x_data    = fir_x;
   assign out_y_data    = fir_y;
   assign mimo_lock     = lock_reg;
-  assign tap_saturated = sat_toggle ^ sat_toggle_q;
+  assign tap_saturated = |(sat_toggle ^ sat_toggle_q);
 
 endmodule

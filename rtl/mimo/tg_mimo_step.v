@@ -108,46 +108,59 @@ module tg_mimo_step (
     end
   end
 
-  // Scaled update in three stages, the product split in two halves
-  reg [NCOEF*2*(HW+MW+1)-1:0] part_reg;
-  reg [NCOEF*2*(HW+MW+1)-1:0] part_next;
-  reg [        NCOEF*SHW-1:0] shift_a_reg;
-  reg [        NCOEF*SHW-1:0] shift_a_next;
-  reg [        NCOEF*SHW-1:0] shift_b_reg;
-  reg [         NCOEF*PW-1:0] product_reg;
-  reg [         NCOEF*PW-1:0] product_next;
-  reg [         NCOEF*AW-1:0] delta_reg;
-  reg [         NCOEF*AW-1:0] delta_next;
+  // Scaled update in three stages, the product split in two halves. The rounding constant
+  // 2^(s-1) enters the half it falls in at the multiplier, so the last stage is a bare shift.
   localparam QW = HW + MW + 1;
-  reg signed [ HW-1:0] high;
-  reg        [ HW-1:0] low;
-  reg        [ MW-1:0] mant;
-  reg signed [ PW-1:0] product;
+  localparam [QW-1:0] ONE = 1;
+  reg [NCOEF*2*QW-1:0] part_reg;
+  reg [NCOEF*2*QW-1:0] part_next;
+  reg [NCOEF*SHW-1:0] shift_a_reg;
+  reg [NCOEF*SHW-1:0] shift_a_next;
+  reg [NCOEF*SHW-1:0] shift_b_reg;
+  reg [NCOEF*PW-1:0] product_reg;
+  reg [NCOEF*PW-1:0] product_next;
+  reg [NCOEF*AW-1:0] delta_reg;
+  reg [NCOEF*AW-1:0] delta_next;
+  reg signed [HW-1:0] high;
+  reg [HW-1:0] low;
+  reg [MW-1:0] mant;
+  reg [SHW-1:0] shift;
+  reg [SHW-1:0] round_pos;
+  reg [QW-1:0] round_high;
+  reg [QW-1:0] round_low;
+  reg signed [PW-1:0] product;
   // The scaled update never exceeds the block sum, so its top bits are only sign
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [   PW:0] rounded;
+  reg signed [PW-1:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg        [SHW-1:0] shift;
 
   always @* begin
     for (i = 0; i < NCOEF; i = i + 1) begin
       high = block_sum[i*AW+HW+:HW];
       low = block_sum[i*AW+:HW];
       mant = mantissa(level_now[i][2:0]);
-      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant});
-      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant});
-      shift_a_next[i*SHW+:SHW] = {1'b0, level_now[i][LW-1:3]} + 6'd8;
+      shift = {1'b0, level_now[i][LW-1:3]} + 6'd8;
+
+      // Rounding constant, bit s - 1 of the full product
+      round_pos = shift - 6'd1;
+      round_high = {QW{1'b0}};
+      round_low = {QW{1'b0}};
+      if (round_pos >= HW) begin
+        round_high = ONE << (round_pos - HW);
+      end else begin
+        round_low = ONE << round_pos;
+      end
+
+      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant}) + $signed(round_high);
+      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant}) + $signed(round_low);
+      shift_a_next[i*SHW+:SHW] = shift;
 
       product = $signed({part_reg[(2*i)*QW+:QW-1], {HW{1'b0}}}) +
           $signed({{(PW - QW) {part_reg[(2*i+1)*QW+QW-1]}}, part_reg[(2*i+1)*QW+:QW]});
       product_next[i*PW+:PW] = product;
 
-      shift = shift_b_reg[i*SHW+:SHW];
-      // Shifting one bit short and adding one before the last bit rounds half up, with a
-      // short incrementer after the shifter instead of a full adder in front of it
-      rounded = $signed({product_reg[i*PW+PW-1], product_reg[i*PW+:PW]}) >>> (shift - 6'd1);
-      rounded = (rounded + 1) >>> 1;
-      delta_next[i*AW+:AW] = rounded[AW-1:0];
+      shifted = $signed(product_reg[i*PW+:PW]) >>> shift_b_reg[i*SHW+:SHW];
+      delta_next[i*AW+:AW] = shifted[AW-1:0];
     end
   end
 

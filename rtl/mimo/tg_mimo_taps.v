@@ -3,7 +3,9 @@
 // Tap accumulators of the four equalizer filters. They take the block update, the centering
 // shift, the Y reload from the X filters and the reset to a center spike, and present the top
 // 14 bits of each accumulator to the filters.
-module tg_mimo_taps (
+module tg_mimo_taps #(
+    parameter SAT_GROUPS = 15
+) (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           taps_reset,
@@ -13,7 +15,7 @@ module tg_mimo_taps (
     input  wire                           shift_early,
     input  wire [    4*`TG_NTAP*2*32-1:0] delta,
     output wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
-    output wire                           sat_toggle
+    output wire [         SAT_GROUPS-1:0] sat_toggle
 );
 
   localparam NTAP = `TG_NTAP;
@@ -31,12 +33,14 @@ module tg_mimo_taps (
   localparam FILTER_YY = 3;
   localparam SPIKE_XX = (FILTER_XX * NTAP + `TG_CENTER_TAP) * 2;
   localparam SPIKE_YY = (FILTER_YY * NTAP + `TG_CENTER_TAP) * 2;
+  localparam NGROUP = SAT_GROUPS;
+  localparam GROUP_LOG2 = 3;
 
-  reg [ACCW-1:0] acc_reg        [0:NCOEF-1];
-  reg [ACCW-1:0] acc_next       [0:NCOEF-1];
-  reg [ACCW-1:0] reloaded       [0:NCOEF-1];
-  reg            saturated;
-  reg            sat_toggle_reg;
+  reg [  ACCW-1:0] acc_reg        [0:NCOEF-1];
+  reg [  ACCW-1:0] acc_next       [0:NCOEF-1];
+  reg [  ACCW-1:0] reloaded       [0:NCOEF-1];
+  reg [NGROUP-1:0] saturated;
+  reg [NGROUP-1:0] sat_toggle_reg;
 
   function [TW-1:0] negate;
     input [TW-1:0] value;
@@ -78,7 +82,7 @@ module tg_mimo_taps (
 
   // A centering shift moves the reloaded Y taps with the rest and drops the update
   always @* begin
-    saturated = 1'b0;
+    saturated = {NGROUP{1'b0}};
     sum = {SW{1'b0}};
     for (f = 0; f < 4; f = f + 1) begin
       for (k = 0; k < NTAP; k = k + 1) begin
@@ -94,10 +98,10 @@ module tg_mimo_taps (
                 $signed({delta[idx*DW+DW-1], delta[idx*DW+:DW]});
             if (sum > ACC_MAX) begin
               acc_next[idx] = ACC_MAX[ACCW-1:0];
-              saturated = 1'b1;
+              saturated[idx>>GROUP_LOG2] = 1'b1;
             end else if (sum < ACC_MIN) begin
               acc_next[idx] = ACC_MIN[ACCW-1:0];
-              saturated = 1'b1;
+              saturated[idx>>GROUP_LOG2] = 1'b1;
             end else begin
               acc_next[idx] = sum[ACCW-1:0];
             end
@@ -118,9 +122,9 @@ module tg_mimo_taps (
           : acc_next[idx];
     end
     if (!rst_n) begin
-      sat_toggle_reg <= 1'b0;
-    end else if (saturated && !taps_reset) begin
-      sat_toggle_reg <= ~sat_toggle_reg;
+      sat_toggle_reg <= {NGROUP{1'b0}};
+    end else if (!taps_reset) begin
+      sat_toggle_reg <= sat_toggle_reg ^ saturated;
     end
   end
 

@@ -75,12 +75,21 @@ module tg_srcmon #(
       .gclk   (gclk)
   );
 
+  // Input vectors, registered before the products
+  reg [NSYM*CW-1:0] x_reg;
+  reg [NSYM*CW-1:0] y_reg;
+
+  always @(posedge gclk) begin
+    x_reg <= in_x_data;
+    y_reg <= in_y_data;
+  end
+
   // Lag and power products
   reg [MAXLAG*CW-1:0] x_prev_reg;
   reg [MAXLAG*CW-1:0] y_prev_reg;
   reg [NSUM*NTERM*PW-1:0] prod_reg;
-  wire [(NSYM+MAXLAG)*CW-1:0] x_ext = {in_x_data, x_prev_reg};
-  wire [(NSYM+MAXLAG)*CW-1:0] y_ext = {in_y_data, y_prev_reg};
+  wire [(NSYM+MAXLAG)*CW-1:0] x_ext = {x_reg, x_prev_reg};
+  wire [(NSYM+MAXLAG)*CW-1:0] y_ext = {y_reg, y_prev_reg};
 
   reg [NSUM*NTERM*PW-1:0] prod_next;
   integer n;
@@ -120,10 +129,10 @@ module tg_srcmon #(
         prod_next[((2*l+1)*NTERM+2*n)*PW+:PW] = prod_c;
         prod_next[((2*l+1)*NTERM+2*n+1)*PW+:PW] = ~prod_d;
       end
-      xr = in_x_data[n*CW+:DW];
-      xi = in_x_data[n*CW+DW+:DW];
-      yr = in_y_data[n*CW+:DW];
-      yi = in_y_data[n*CW+DW+:DW];
+      xr = x_reg[n*CW+:DW];
+      xi = x_reg[n*CW+DW+:DW];
+      yr = y_reg[n*CW+:DW];
+      yi = y_reg[n*CW+DW+:DW];
       prod_a = xr * xr;
       prod_b = xi * xi;
       prod_c = yr * yr;
@@ -136,12 +145,13 @@ module tg_srcmon #(
   end
 
   always @(posedge gclk) begin
-    x_prev_reg <= in_x_data[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    y_prev_reg <= in_y_data[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    x_prev_reg <= x_reg[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    y_prev_reg <= y_reg[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
     prod_reg   <= prod_next;
   end
 
-  // Lane sums, four stages
+  // Lane sums, three stages with eight terms in the first, so that the input register costs no
+  // vector of latency
   wire [NSUM*TW-1:0] lane_sum;
 
   genvar g;
@@ -151,7 +161,8 @@ module tg_srcmon #(
           .N     (NTERM),
           .IW    (PW),
           .OW    (TW),
-          .STAGES(4)
+          .STAGES(3),
+          .FIRST (8)
       ) u_tree (
           .clk     (gclk),
           .in_terms(prod_reg[g*NTERM*PW+:NTERM*PW]),
