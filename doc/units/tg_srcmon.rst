@@ -139,6 +139,9 @@ Test        Check                                                               
 ``corr``    every window's ``c(d)``, ``px`` and ``py`` equal the reference         pass
             rounded half up, for a partly correlated pair at lag -2
 ``reset``   as ``corr`` after a reset in the middle of an earlier stream          pass
+``gate``    in both runs above, ``mucma_corr`` four vectors after each window     pass
+            equals ``c(d)`` on the lags that pass the significance test and zero
+            on the others
 ``loss``    no hit and ``src_ok`` high on independent outputs, loss declared on   pass
             the exact vector for identical outputs (lag -1), one pulse, state
             cleared by ``seq_restart``
