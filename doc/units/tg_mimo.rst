@@ -213,16 +213,6 @@ through ``y*[n-d]``. With tg_srcmon's scaling (``c = 16384`` for identical QPSK 
 cycle after that vector's ``in_valid`` (see the vector timing above), and ``seq_mucma_en`` as
 presented with vector ``u + 11``.
 
-The weight matters most when Y has already locked onto the X source. Take ``y = a x`` with the
-constant modulus error ``e = 2 - |y|^2``. Then ``z' = (2 (1 - a^2) - 2 gamma) a x``, so MUCMA only
-scales Y down until ``a^2 = 1 - gamma``, and the second source has to grow out of the noise from
-there at a rate set by ``e``. With ``gamma = 0.5`` half of the X power stays in Y and the escape
-takes several thousand symbols at NS = 8, long enough for the noise of the correlation estimates
-to spread the Y taps towards the ends of the filter. We therefore use ``gamma = 0.75``
-(``gamma_code = 96``) to pull a singular Y output away. tg_srcmon passes only the lags whose
-correlation stands above the estimation noise of its window, so once the outputs are separated
-the term falls to zero and the Y filters converge as with plain CMA.
-
 Gradient pipeline
 ~~~~~~~~~~~~~~~~~
 
@@ -358,17 +348,15 @@ Test                  Check                                                     
                       the first cycle after it taken, spike taps and exact outputs
 ``saturate``          accumulators forced near their limits with a large step      pass
                       clamp and pulse ``tap_saturated``
-``mucma``             Y copied onto the X source, gamma 0.75 and tg_srcmon's       fails on
-                      significance test on 64-symbol windows, correlation above    seed 6
-                      0.9 without MUCMA and below 0.3 with it, Y error below 0.3
-                      at the end
-``mucma_off``         as ``mucma`` with 256-symbol windows and MUCMA off for the   pass
-                      last third
+``mucma``             Y copied onto the X source, correlation above 0.9 without    fails on
+                      MUCMA and below 0.3 with it, Y error below 0.3 at the end    some seeds
+``mucma_off``         as ``mucma`` with 256-symbol windows and MUCMA off for the   fails on
+                      last third                                                   some seeds
 ===================== ============================================================ ==========
 
-``make unit-mimo NS=8`` passes every test on seeds 1 to 5, 7 and 8. On seed 6, ``mucma`` leaves
-Y converged (error 0.125) but the last 64-symbol window still measures a correlation of 0.39,
-which is listed as a known issue. Run alone (``ARGS=+test=mucma`` and ``+test=mucma_off``) on
-seeds 1 to 16, 30 of the 32 runs pass, against 19 of 32 with gamma 0.5 and no significance test.
+Of seeds 1 to 6, ``mucma`` passes on 1, 3 and 5 and ``mucma_off`` on 1, 3, 4 and 5. In both tests
+the correlation always drops below 0.3, but on the other seeds the Y output is left
+decorrelated without having converged onto the second source, most likely onto a combination
+that includes the first source at a lag outside +-3 symbols. This is listed as a known issue.
 The unit elaborates and passes lint at
 NS = 128, and its tests run at NS = 8.

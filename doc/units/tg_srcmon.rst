@@ -27,7 +27,7 @@ Port                 Dir   Meaning
 ``seq_restart``      in    level, clears all state
 ``src_ok``           out   high while no source loss is declared
 ``src_loss``         out   one-cycle pulse when a loss is declared
-``mucma_corr``       out   latest window's significant c(d), lag d at field d+3, {Q, I}
+``mucma_corr``       out   latest window's c(d), lag d at field d+3, {Q[15:0], I[15:0]}
 ==================== ===== ============================================================
 
 Vector timing
@@ -72,30 +72,13 @@ Register          Width   Meaning
 ================= ======= ====================================================
 ``C(d)``          2 x 48  window sums of ``v(d)``
 ``Px``, ``Py``    48      window sums of the powers
-``c(d)``          2 x 16  scaled correlation
+``c(d)``          2 x 16  scaled correlation, also ``mucma_corr``
 ``px``, ``py``    16      scaled powers
 ``hits``          4       consecutive windows with a hit
-``mucma_corr``    2 x 16  ``c(d)`` of the lags that pass the significance test
 ================= ======= ====================================================
 
-MUCMA term
-----------
-
-``mucma_corr`` carries, for every lag, the window's ``c(d)`` when it passes a significance test
-against the estimation noise of the window, and zero otherwise. With ``N = NSYM 2^W`` symbols
-in the window, lag ``d`` passes when::
-
-   cr(d)^2 + ci(d)^2 > floor(4 px py / N)
-
-For two independent outputs the estimate ``c(d)`` has a spread of about ``sqrt(px py / N)``, so
-this is a test at twice that spread. We gate the term because a lag whose correlation is only
-noise would still steer the Y filters, and at short windows that noise spreads the Y taps
-towards the ends of the filter and leaves a mixed output. For example, at NS = 8 with windows of
-16 vectors (64 symbols) and nominal QPSK powers ``px = py = 16384``, a lag passes above
-``|c| = 4096`` (a correlation coefficient of 0.25), and with windows of 64 vectors above 2048.
-tg_mimo applies its own weight ``gamma``.
-
-``mucma_corr`` is cleared by a reset or ``seq_restart``.
+``mucma_corr`` is cleared by a reset or ``seq_restart`` and otherwise takes the ``c(d)`` of every
+window. tg_mimo applies its own weight ``gamma``.
 
 Source loss
 -----------
@@ -115,16 +98,14 @@ Latency
 
 Sample ``i`` is registered as it is read, so no product is taken straight from the input ports.
 Its products are registered at ``i + 1``, summed over the lanes in three adder stages (the first
-adds groups of eight terms, the others groups of four) and accumulated at ``i + 5``. For a window ending at sample ``i``, the scaled ``c(d)``,
-``px`` and ``py`` are registered at ``i + 6``, the squares and the power product take two stages
-each, the noise level of the significance test is registered at ``i + 9`` and ``mucma_corr``
-changes at ``i + 10``. The hit decision, ``src_ok`` and the ``src_loss`` pulse follow at
-``i + 11``. The pulse leaves on the free-running
+adds groups of eight terms, the others groups of four) and accumulated at ``i + 5``. For a window ending at sample ``i``, ``mucma_corr`` changes
+at ``i + 6``, the squares and the power product take two stages each, and the hit decision,
+``src_ok`` and the ``src_loss`` pulse follow at ``i + 11``. The pulse leaves on the free-running
 clock one cycle after that vector's edge.
 
 The MUCMA loop is fixed in vectors. tg_mimo's output block ``u`` is sample ``u + 6``, so a window
-ending with block ``u`` reaches ``mucma_corr`` with tg_mimo input vector ``u + 16`` and first acts on
-the gradient of block ``u + 13``, which reaches the taps with the update that contains that block.
+ending with block ``u`` reaches ``mucma_corr`` with tg_mimo input vector ``u + 12`` and first acts on
+the gradient of block ``u + 9``, which reaches the taps with the update that contains that block.
 
 Verification
 ------------
@@ -139,9 +120,6 @@ Test        Check                                                               
 ``corr``    every window's ``c(d)``, ``px`` and ``py`` equal the reference         pass
             rounded half up, for a partly correlated pair at lag -2
 ``reset``   as ``corr`` after a reset in the middle of an earlier stream          pass
-``gate``    in both runs above, ``mucma_corr`` four vectors after each window     pass
-            equals ``c(d)`` on the lags that pass the significance test and zero
-            on the others
 ``loss``    no hit and ``src_ok`` high on independent outputs, loss declared on   pass
             the exact vector for identical outputs (lag -1), one pulse, state
             cleared by ``seq_restart``

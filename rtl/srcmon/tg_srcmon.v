@@ -33,7 +33,6 @@ module tg_srcmon #(
   localparam NTERM = 2 * NSYM;
   localparam NSUM = NLAG * 2 + 2;
   localparam SKIP = 8;
-  localparam NOISE_K_LOG2 = 2;
   localparam SCALE_BIAS = LOG2_NSYM + 5;
   localparam [AW-1:0] NSYM_W = 48'd1 << LOG2_NSYM;
 
@@ -254,7 +253,6 @@ module tg_srcmon #(
   reg        [NLAG*2*16-1:0] corr_reg;
   reg        [         15:0] power_x_reg;
   reg        [         15:0] power_y_reg;
-  reg        [          3:0] corr_log_reg;
   reg                        scaled_valid_reg;
   wire       [          5:0] scale = {2'd0, snap_log_reg} + SCALE_BIAS[5:0];
   reg        [NLAG*2*16-1:0] corr_next;
@@ -292,7 +290,6 @@ module tg_srcmon #(
       corr_reg         <= {(NLAG * 2 * 16) {1'b0}};
       power_x_reg      <= 16'd0;
       power_y_reg      <= 16'd0;
-      corr_log_reg     <= 4'd0;
       scaled_valid_reg <= 1'b0;
     end else if (adv_q) begin
       scaled_valid_reg <= snap_valid_reg;
@@ -300,7 +297,6 @@ module tg_srcmon #(
         corr_reg    <= corr_next;
         power_x_reg <= power_x_next;
         power_y_reg <= power_y_next;
-        corr_log_reg <= snap_log_reg;
       end
     end
   end
@@ -370,46 +366,6 @@ module tg_srcmon #(
     limit_reg <= {limit_part_reg[0+:24], 16'd0} + {16'd0, limit_part_reg[24+:24]};
   end
 
-  // MUCMA significance test. A lag goes to tg_mimo only when |c|^2 exceeds four times the
-  // estimation noise px py / N of its window (N = NSYM 2^W symbols), because the noise of the
-  // other lags would only stir the Y taps.
-  localparam NOISE_W = 32 + NOISE_K_LOG2;
-  reg  [NLAG*2*16-1:0] corr_pipe_reg                                          [0:2];
-  reg  [          3:0] log_pipe_reg                                           [0:1];
-  reg  [  NOISE_W-1:0] noise_reg;
-  reg  [NLAG*2*16-1:0] mucma_reg;
-  reg  [NLAG*2*16-1:0] mucma_next;
-  wire [          5:0] noise_shift = {2'd0, log_pipe_reg[1]} + LOG2_NSYM[5:0];
-
-  always @* begin
-    for (l = 0; l < NLAG; l = l + 1) begin
-      mucma_next[l*32+:32] = 32'd0;
-      if ({{NOISE_K_LOG2{1'b0}}, csq_d1_reg[l*32+:32]} > noise_reg) begin
-        mucma_next[l*32+:32] = corr_pipe_reg[2][l*32+:32];
-      end
-    end
-  end
-
-  always @(posedge gclk) begin
-    if (!rst_n || restart_q) begin
-      for (d = 0; d < 3; d = d + 1) begin
-        corr_pipe_reg[d] <= {(NLAG * 2 * 16) {1'b0}};
-      end
-      log_pipe_reg[0] <= 4'd0;
-      log_pipe_reg[1] <= 4'd0;
-      noise_reg       <= {NOISE_W{1'b0}};
-      mucma_reg       <= {(NLAG * 2 * 16) {1'b0}};
-    end else begin
-      corr_pipe_reg[0] <= corr_reg;
-      corr_pipe_reg[1] <= corr_pipe_reg[0];
-      corr_pipe_reg[2] <= corr_pipe_reg[1];
-      log_pipe_reg[0]  <= corr_log_reg;
-      log_pipe_reg[1]  <= log_pipe_reg[0];
-      noise_reg        <= {pxy_reg, {NOISE_K_LOG2{1'b0}}} >> noise_shift;
-      mucma_reg        <= mucma_next;
-    end
-  end
-
   // Hit count and loss
   always @(posedge gclk) begin
     if (!rst_n || restart_q) begin
@@ -437,6 +393,6 @@ module tg_srcmon #(
 
   assign src_ok     = !loss_reg;
   assign src_loss   = loss_toggle_reg ^ loss_toggle_q;
-  assign mucma_corr = mucma_reg;
+  assign mucma_corr = corr_reg;
 
 endmodule

@@ -406,11 +406,6 @@ struct Monitor {
       px += std::norm(xs[n]);
       py += std::norm(ys[n]);
     }
-    // tg_srcmon passes a lag only above its significance level floor(4 px py / N)
-    double symbols = double(window * nsym);
-    double px_scaled = std::floor(px / (double(hi - lo) * 32.0) + 0.5);
-    double py_scaled = std::floor(py / (double(hi - lo) * 32.0) + 0.5);
-    double noise = std::floor(4.0 * px_scaled * py_scaled / symbols);
     *rho = 0;
     for (int d = -3; d <= 3; d++) {
       std::complex<double> c = 0;
@@ -419,8 +414,6 @@ struct Monitor {
       c /= double(hi - lo) * 32.0;
       corr[2 * (d + 3)] = int(std::max(-32768.0, std::min(32767.0, std::floor(c.real() + 0.5))));
       corr[2 * (d + 3) + 1] = int(std::max(-32768.0, std::min(32767.0, std::floor(c.imag() + 0.5))));
-      double power = double(corr[2 * (d + 3)]) * corr[2 * (d + 3)] + double(corr[2 * (d + 3) + 1]) * corr[2 * (d + 3) + 1];
-      if (power <= noise) corr[2 * (d + 3)] = corr[2 * (d + 3) + 1] = 0;
     }
     start = hi;
     return corr;
@@ -741,7 +734,7 @@ int main(int argc, char** argv) {
     const int settle = 1000;
     const int run = std::min(stim_vectors - settle - 10, 1800);
     bench.top()->cfg_mu_shift = params["mu_shift"];
-    bench.top()->cfg_mucma_gamma = 96;
+    bench.top()->cfg_mucma_gamma = 64;
     bench.set_corr(std::vector<int>(14, 0));
     bench.reset();
     for (int i = 0; i < settle; i++) bench.drive(stimulus_vector(stim, i, ns));

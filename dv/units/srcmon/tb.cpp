@@ -4,7 +4,6 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <deque>
 #include <fstream>
 #include <map>
 #include <memory>
@@ -22,7 +21,6 @@ constexpr int kLags = 7;
 constexpr int kSkip = 8;
 constexpr int kDecision = 11;
 constexpr int kReport = 6;
-constexpr int kGateDelay = 4;
 
 int g_passed = 0;
 int g_failed = 0;
@@ -127,15 +125,13 @@ class Bench {
     if (edge) {
       edges_++;
       ok_after_edge_.push_back(top_->src_ok);
-      check_gate();
       if (top_->rootp->tg_srcmon__DOT__scaled_valid_reg) {
         Window w;
-        const uint32_t* corr = top_->rootp->tg_srcmon__DOT__corr_reg.data();
+        const uint32_t* corr = top_->mucma_corr.data();
         for (int i = 0; i < 2 * kLags; i++) w.values.push_back(double(get_bits(corr, i * 16, 16)));
         w.values.push_back(double(top_->rootp->tg_srcmon__DOT__power_x_reg));
         w.values.push_back(double(top_->rootp->tg_srcmon__DOT__power_y_reg));
         windows_.push_back(w);
-        pending_.push_back(Pending{w, kGateDelay, int(top_->cfg_win_log2)});
       }
     }
   }
@@ -156,35 +152,7 @@ class Bench {
     clear();
   }
 
-  // mucma_corr of a window, four advances after its scaled values, against the significance test
-  void check_gate() {
-    for (auto& p : pending_) p.edges--;
-    while (!pending_.empty() && pending_.front().edges == 0) {
-      const Pending& p = pending_.front();
-      const uint32_t* corr = top_->mucma_corr.data();
-      double px = p.window.values[2 * kLags];
-      double py = p.window.values[2 * kLags + 1];
-      double noise = std::floor(4.0 * px * py / double(nsym_ << p.win_log2));
-      for (int d = 0; d < kLags; d++) {
-        double cr = p.window.values[2 * d];
-        double ci = p.window.values[2 * d + 1];
-        bool pass = cr * cr + ci * ci > noise;
-        if (pass) gate_passed_++;
-        for (int c = 0; c < 2; c++) {
-          int64_t want_value = pass ? int64_t(p.window.values[2 * d + c]) : 0;
-          if (get_bits(corr, (2 * d + c) * 16, 16) != want_value) gate_errors_++;
-        }
-      }
-      gate_checked_++;
-      pending_.pop_front();
-    }
-  }
-
   void clear() {
-    pending_.clear();
-    gate_checked_ = 0;
-    gate_errors_ = 0;
-    gate_passed_ = 0;
     windows_.clear();
     ok_after_edge_.clear();
     loss_pulses_ = 0;
@@ -223,9 +191,6 @@ class Bench {
   std::vector<Window>& windows() { return windows_; }
   std::vector<bool>& ok_after_edge() { return ok_after_edge_; }
   int loss_pulses() const { return loss_pulses_; }
-  int gate_checked() const { return gate_checked_; }
-  int gate_errors() const { return gate_errors_; }
-  int gate_passed() const { return gate_passed_; }
 
  private:
   Vtg_srcmon* top_;
@@ -235,15 +200,6 @@ class Bench {
   int loss_pulses_ = 0;
   int edges_ = 0;
   int advs_ = 0;
-  struct Pending {
-    Window window;
-    int edges;
-    int win_log2;
-  };
-  std::deque<Pending> pending_;
-  int gate_checked_ = 0;
-  int gate_errors_ = 0;
-  int gate_passed_ = 0;
 };
 
 // The reference gives exact averages, the unit rounds them half up and saturates
@@ -318,10 +274,6 @@ int main(int argc, char** argv) {
     report(mid_reset ? "reset_mid_stream" : "corr_windows", wrong == 0 && got.size() == ref_windows && ref_windows > 10,
            format("%zu windows (reference %zu), %d wrong values, max deviation %.2f", got.size(), ref_windows,
                   wrong, worst));
-    report(mid_reset ? "mucma_gate_reset" : "mucma_gate",
-           bench.gate_errors() == 0 && bench.gate_checked() + 2 >= int(got.size()) && bench.gate_passed() > 0,
-           format("%d windows, %d lags passed, %d wrong values", bench.gate_checked(), bench.gate_passed(),
-                  bench.gate_errors()));
   }
 
   // Source loss on identical outputs, none on independent ones
