@@ -354,9 +354,14 @@ Test                  Check                                                     
                       last third                                                   some seeds
 ===================== ============================================================ ==========
 
-Of seeds 1 to 6, ``mucma`` passes on 1, 3 and 5 and ``mucma_off`` on 1, 3, 4 and 5. In both tests
-the correlation always drops below 0.3, but on the other seeds the Y output is left
-decorrelated without having converged onto the second source, most likely onto a combination
-that includes the first source at a lag outside +-3 symbols. This is listed as a known issue.
+With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passes on seeds 1, 3, 4, 5, 7 and 8.
+On seed 2 the Y error ends at 0.341 in ``mucma`` and 0.321 in ``mucma_off``, and on seed 6 at
+1.517 in ``mucma_off``, while ``mucma`` ends at a correlation of 0.30, not below its limit. Both seeds are listed as
+known issues. Both tests start from an exact singularity, where MUCMA can only scale
+the Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
+gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
+noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
+correlation noise of 64-symbol windows meanwhile spreads the Y taps towards the ends of the
+filter. The failing seeds end with the correlation below 0.3 but a smeared, mixed Y output.
 The unit elaborates and passes lint at
 NS = 128, and its tests run at NS = 8.
