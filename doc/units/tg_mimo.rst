@@ -354,14 +354,20 @@ Test                  Check                                                     
                       last third                                                   some seeds
 ===================== ============================================================ ==========
 
-With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passes on seeds 1, 3, 4, 5, 7 and 8.
-On seed 2 the Y error ends at 0.341 in ``mucma`` and 0.321 in ``mucma_off``, and on seed 6 at
-1.517 in ``mucma_off``, while ``mucma`` ends at a correlation of 0.30, not below its limit. Both seeds are listed as
-known issues. Both tests start from an exact singularity, where MUCMA can only scale
-the Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
+With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passes on seeds 1, 3, 4, 5, 7 and 8. On
+seed 2 the Y error ends at 0.341 in ``mucma`` and 0.321 in ``mucma_off``, and on seed 6 at 1.517 in
+``mucma_off``, while ``mucma`` ends at a correlation of 0.30, not below its limit. Both seeds are
+listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
+Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
 gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
 noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
-correlation noise of 64-symbol windows meanwhile spreads the Y taps towards the ends of the
-filter. The failing seeds end with the correlation below 0.3 but a smeared, mixed Y output.
+correlation noise of 64-symbol windows meanwhile spreads the Y taps towards the ends of the filter.
+The failing runs end with a smeared, mixed Y output.
+
+We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
+window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds
+1 to 16, ``mucma`` and ``mucma_off`` then passed 30 of 32 times against 19 of 32 without it, but
+``make top-test NS=8 TEST=operating_neg SEED=1`` no longer reached frame lock, so the change is
+not in the design.
 The unit elaborates and passes lint at
 NS = 128, and its tests run at NS = 8.
