@@ -302,9 +302,19 @@ MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s grad
 ================== ==============================================================
 
 Every multiplier has registered inputs and a registered product. The MUCMA weight product
-``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``. The adder
-stages add at most four terms of at most 32 bits, and the tap update rounds ``S`` at one vector
-and adds it at the next.
+``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
+
+The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
+carry-save adders and finish with one carry-propagate add per stage. Each stage is only as wide
+as its exact sum, so the FIR trees add 28, 30 and 32 bits in their three stages. The tap update
+rounds ``S`` at one vector and adds it at the next.
+
+In the per-tap step path, the rounding constant ``2^(s-1)`` of ``rnd_s(S * M)`` is added to the
+partial product of the half it falls in, so the third stage is a bare arithmetic shift by ``s``.
+The step enable ``cfg_step_min < cfg_step_max`` is compared before it is registered with the
+vector. Saturation is flagged in 15 groups of eight accumulator components, each with its own
+toggle register, and ``tap_saturated`` is the OR of the groups' edges. None of this changes a
+result or a latency.
 
 Verification
 ------------
@@ -344,9 +354,20 @@ Test                  Check                                                     
                       last third                                                   some seeds
 ===================== ============================================================ ==========
 
-Of seeds 1 to 6, ``mucma`` passes on 1, 3 and 5 and ``mucma_off`` on 1, 3, 4 and 5. In both tests
-the correlation always drops below 0.3, but on the other seeds the Y output is left
-decorrelated without having converged onto the second source, most likely onto a combination
-that includes the first source at a lag outside +-3 symbols. This is listed as a known issue.
+With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passes on seeds 1, 3, 4, 5, 7 and 8. On
+seed 2 the Y error ends at 0.341 in ``mucma`` and 0.321 in ``mucma_off``, and on seed 6 at 1.517 in
+``mucma_off``, while ``mucma`` ends at a correlation of 0.30, not below its limit. Both seeds are
+listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
+Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
+gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
+noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
+correlation noise of 64-symbol windows meanwhile spreads the Y taps towards the ends of the filter.
+The failing runs end with a smeared, mixed Y output.
+
+We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
+window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds
+1 to 16, ``mucma`` and ``mucma_off`` then passed 30 of 32 times against 19 of 32 without it, but
+``make top-test NS=8 TEST=operating_neg SEED=1`` no longer reached frame lock, so the change is
+not in the design.
 The unit elaborates and passes lint at
 NS = 128, and its tests run at NS = 8.
