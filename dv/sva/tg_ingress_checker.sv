@@ -56,11 +56,19 @@ module tg_ingress_checker #(
     end
   end
 
+  // The simulation starts from random state, so the rule waits for the first reset
+  logic reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_deskew_xi :
-  assert property (@(posedge clk) $past(rst_n) |-> skew_xi == $past(expected_xi));
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(rst_n) |-> skew_xi == $past(expected_xi));
 
   a_clip_range :
-  assert property (@(posedge clk) clip_samples <= 4 * NS);
+  assert property (@(posedge clk) disable iff (!rst_n) clip_samples <= 4 * NS);
 
 endmodule
 

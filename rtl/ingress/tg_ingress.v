@@ -545,7 +545,7 @@ module tg_ingress #(
   assign out_valid = valid7_reg;
   assign out_suspect = susp7_reg;
   assign los = los_reg;
-  assign gsop_settled = applied_reg || !cfg_gsop_en;
+  assign gsop_settled = applied_reg;
   assign clip_samples = clip7_reg;
 
 endmodule
