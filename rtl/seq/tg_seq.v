@@ -94,10 +94,22 @@ module tg_seq (
   reg timeout_next;
   reg clear_counts;
 
-  // Timeout of the current state, padded to 16 fields so that every state code selects one
-  wire [16*TIMEOUT_W-1:0] timeouts_padded = {{TIMEOUT_W{1'b0}}, cfg_timeouts};
-  wire [STATE_W+3:0] field_base = {state_reg, 4'd0};
-  wire [TIMEOUT_W-1:0] field = timeouts_padded[field_base+:TIMEOUT_W];
+  // Timeout of the current state. The table has an entry for every state code, and the unused
+  // code reads 0, so no code selects past the end of the configuration.
+  wire [TIMEOUT_W-1:0] state_timeout[0:(1<<STATE_W)-1];
+
+  genvar code;
+  generate
+    for (code = 0; code < (1 << STATE_W); code = code + 1) begin : g_timeout
+      if (code < `TG_SEQ_STATES) begin : g_state
+        assign state_timeout[code] = cfg_timeouts[code*TIMEOUT_W+:TIMEOUT_W];
+      end else begin : g_unused
+        assign state_timeout[code] = {TIMEOUT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [TIMEOUT_W-1:0] field = state_timeout[state_reg];
   wire [TIMEOUT_W-1:0] field_limit = (field == 0) ? {TIMEOUT_W{1'b0}} : field - 1'b1;
   wire time_up = (&prescale_reg) && (units_reg >= limit_reg);
   wire first_unit = (units_reg == 0);
