@@ -22,6 +22,9 @@ module tg_tr_gardner #(
 
   localparam NSYM = NS / 2;
   localparam SLOTS = NSYM + 1;
+  localparam CNT_W = $clog2(NSYM + 2);
+  localparam [CNT_W-1:0] COUNT_LONG = NSYM[CNT_W-1:0] + 1'b1;
+  localparam [CNT_W-1:0] COUNT_NOMINAL = NSYM[CNT_W-1:0];
   localparam DW = `TG_DW;
   localparam CW = `TG_CW;
   localparam PAIR_W = 4 * CW;
@@ -114,12 +117,18 @@ module tg_tr_gardner #(
   reg [4*CH_W-1:0] last_mid_reg;
   reg              last_valid_reg;
 
+  // The count is one of NSYM - 1, NSYM and NSYM + 1, so the last slot is one of three
+  wire [4*CH_W-1:0] last_sym = (count == COUNT_LONG) ? sym_ch[NSYM] :
+      (count == COUNT_NOMINAL) ? sym_ch[NSYM-1] : sym_ch[NSYM-2];
+  wire [4*CH_W-1:0] last_mid = (count == COUNT_LONG) ? mid_ch[NSYM] :
+      (count == COUNT_NOMINAL) ? mid_ch[NSYM-1] : mid_ch[NSYM-2];
+
   always @(posedge gclk) begin
     if (clear) begin
       last_valid_reg <= 1'b0;
     end else if (in_live) begin
-      last_sym_reg   <= sym_ch[count-1'b1];
-      last_mid_reg   <= mid_ch[count-1'b1];
+      last_sym_reg   <= last_sym;
+      last_mid_reg   <= last_mid;
       last_valid_reg <= 1'b1;
     end
   end
