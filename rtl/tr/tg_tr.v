@@ -113,8 +113,6 @@ module tg_tr #(
     end
   end
 
-  wire signed [21:0] prop = freewheel ? 22'sd0 : gain_prop_reg;
-
   reg signed [F_W-1:0] freq_reg;
   wire signed [ERR_W-1:0] freq_step = gain_freq_reg;
   wire signed [FD_W-1:0] tone_fd;
@@ -129,12 +127,19 @@ module tg_tr #(
   wire signed [F_W-1:0]    freq_next = freewheel ? freq_reg :
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
-  // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols
+  // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
+  // proportional step. Each candidate is one sum, and holdover only picks between them at the
+  // end so that seq_freewheel never starts an adder.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
+  wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
-  wire signed [POS_W-1:0] step_less = step_mid - freq_wide - (28'sd1 <<< 25);
-  wire signed [POS_W-1:0] step_more = step_mid + freq_wide + (28'sd1 <<< 25);
-  wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {prop[21]}}, prop};
+  wire signed [POS_W-1:0] step_less = (freq_wide <<< LOG_NSYM) - freq_wide - (28'sd1 <<< 25);
+  wire signed [POS_W-1:0] step_more = (freq_wide <<< LOG_NSYM) + freq_wide + (28'sd1 <<< 25);
+  wire signed [POS_W-1:0] move_less = (freq_wide <<< LOG_NSYM) - freq_wide - (28'sd1 <<< 25) -
+      prop_wide28;
+  wire signed [POS_W-1:0] move_mid = (freq_wide <<< LOG_NSYM) - prop_wide28;
+  wire signed [POS_W-1:0] move_more = (freq_wide <<< LOG_NSYM) + freq_wide + (28'sd1 <<< 25) -
+      prop_wide28;
 
   reg signed [POS_W-1:0] step_less_reg;
   reg signed [POS_W-1:0] step_mid_reg;
@@ -178,9 +183,9 @@ module tg_tr #(
       freq_lay_reg <= freq_reg;
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
-      move_less_reg <= step_less - prop_wide28;
-      move_mid_reg <= step_mid - prop_wide28;
-      move_more_reg <= step_more - prop_wide28;
+      move_less_reg <= freewheel ? step_less : move_less;
+      move_mid_reg <= freewheel ? step_mid : move_mid;
+      move_more_reg <= freewheel ? step_more : move_more;
     end
     prev_x_reg <= cur_x_reg;
     prev_y_reg <= cur_y_reg;
@@ -406,8 +411,12 @@ module tg_tr #(
   reg [16:0] pm19_reg;
   reg [METRIC_W-1:0] dm19_reg;
   reg signed [METRIC_W+17:0] q_scaled20_reg;
-  reg [METRIC_W+15:0] on20_reg;
-  reg [METRIC_W+15:0] off20_reg;
+  reg [15:0] lock_on_reg;
+  reg [15:0] lock_off_reg;
+  reg [METRIC_W+7:0] on_high20_reg;
+  reg [METRIC_W+7:0] on_low20_reg;
+  reg [METRIC_W+7:0] off_high20_reg;
+  reg [METRIC_W+7:0] off_low20_reg;
   reg power_ok20_reg;
   reg signed [METRIC_W+17:0] q_scaled21_reg;
   reg [METRIC_W+15:0] on21_reg;
@@ -460,18 +469,31 @@ module tg_tr #(
     end
   end
 
+  // Thresholds are registered, and each product takes two stages: byte products, then their sum
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_on_reg  <= 16'd0;
+      lock_off_reg <= 16'd0;
+    end else begin
+      lock_on_reg  <= cfg_lock_on;
+      lock_off_reg <= cfg_lock_off;
+    end
+  end
+
   always @(posedge clk) begin
     if (advance) begin
       qm19_reg <= qm_full;
       pm19_reg <= pm_full;
       dm19_reg <= dm_full;
       q_scaled20_reg <= {{2{qm19_reg[METRIC_W-1]}}, qm19_reg, 16'd0};
-      on20_reg <= dm19_reg * cfg_lock_on;
-      off20_reg <= dm19_reg * cfg_lock_off;
+      on_high20_reg <= dm19_reg * lock_on_reg[15:8];
+      on_low20_reg <= dm19_reg * lock_on_reg[7:0];
+      off_high20_reg <= dm19_reg * lock_off_reg[15:8];
+      off_low20_reg <= dm19_reg * lock_off_reg[7:0];
       power_ok20_reg <= pm19_reg >= MIN_POWER;
       q_scaled21_reg <= q_scaled20_reg;
-      on21_reg <= on20_reg;
-      off21_reg <= off20_reg;
+      on21_reg <= {on_high20_reg, 8'd0} + {8'd0, on_low20_reg};
+      off21_reg <= {off_high20_reg, 8'd0} + {8'd0, off_low20_reg};
       power_ok21_reg <= power_ok20_reg;
     end
   end
