@@ -128,8 +128,9 @@ module tg_tr #(
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
   // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
-  // proportional step. Each candidate is one sum, and holdover only picks between them at the
-  // end so that seq_freewheel never starts an adder.
+  // proportional step. Each candidate is one sum. The holdover state of the vector is
+  // registered beside them and picks the muted set in the NCO update, so seq_freewheel starts no
+  // adder. Synthesis would otherwise fold a select in front of the registers into the sums.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
   wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
@@ -143,6 +144,8 @@ module tg_tr #(
 
   reg signed [POS_W-1:0] step_less_reg;
   reg signed [POS_W-1:0] step_mid_reg;
+  reg signed [POS_W-1:0] step_more_reg;
+  reg                    step_hold_reg;
   reg signed [POS_W-1:0] move_less_reg;
   reg signed [POS_W-1:0] move_mid_reg;
   reg signed [POS_W-1:0] move_more_reg;
@@ -154,8 +157,11 @@ module tg_tr #(
   wire signed [POS_W-1:0] ahead_mid = pos_reg + step_mid_reg;
   wire [CNT_W-1:0]        count_now = !ahead_less[POS_W-1] ? NSYM[CNT_W-1:0] - 1'b1 :
       !ahead_mid[POS_W-1] ? NSYM[CNT_W-1:0] : NSYM[CNT_W-1:0] + 1'b1;
-  wire signed [POS_W-1:0] pos_next = pos_reg + (!ahead_less[POS_W-1] ? move_less_reg :
-      !ahead_mid[POS_W-1] ? move_mid_reg : move_more_reg);
+  wire signed [POS_W-1:0] next_less = step_hold_reg ? step_less_reg : move_less_reg;
+  wire signed [POS_W-1:0] next_mid = step_hold_reg ? step_mid_reg : move_mid_reg;
+  wire signed [POS_W-1:0] next_more = step_hold_reg ? step_more_reg : move_more_reg;
+  wire signed [POS_W-1:0] pos_next = pos_reg + (!ahead_less[POS_W-1] ? next_less :
+      !ahead_mid[POS_W-1] ? next_mid : next_more);
 
   // Stage 0: input vector and NCO
   reg [NS*CW-1:0] cur_x_reg;
@@ -173,6 +179,8 @@ module tg_tr #(
       freq_lay_reg <= {F_W{1'b0}};
       step_less_reg <= {POS_W{1'b0}};
       step_mid_reg <= {POS_W{1'b0}};
+      step_more_reg <= {POS_W{1'b0}};
+      step_hold_reg <= 1'b0;
       move_less_reg <= {POS_W{1'b0}};
       move_mid_reg <= {POS_W{1'b0}};
       move_more_reg <= {POS_W{1'b0}};
@@ -183,9 +191,11 @@ module tg_tr #(
       freq_lay_reg <= freq_reg;
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
-      move_less_reg <= freewheel ? step_less : move_less;
-      move_mid_reg <= freewheel ? step_mid : move_mid;
-      move_more_reg <= freewheel ? step_more : move_more;
+      step_more_reg <= step_more;
+      step_hold_reg <= freewheel;
+      move_less_reg <= move_less;
+      move_mid_reg <= move_mid;
+      move_more_reg <= move_more;
     end
     prev_x_reg <= cur_x_reg;
     prev_y_reg <= cur_y_reg;
