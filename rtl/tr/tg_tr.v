@@ -62,7 +62,7 @@ module tg_tr #(
   localparam TONE_W = 16;
   localparam TONE_MAX = (1 << (TONE_W - 1)) - 1;
   localparam FD_W = 2 * TONE_W + 1;
-  localparam FD_SHIFT = 12;
+  localparam FD_SHIFT = 13;
   localparam signed [F_W-1:0] TONE_REACH = 8192;
   localparam MIN_POWER = 16;
   // The coherence reference sums the contrast over blocks of about 64 slots at any NS
@@ -338,11 +338,28 @@ module tg_tr #(
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
-  // before so that it stays off the error path
+  // before so that it stays off the error path. Its inputs are registered first because they
+  // come straight from other units.
+  reg signed [7:0] centroid_in_reg;
+  reg [7:0] centroid_weight_reg;
+  reg centroid_on_reg;
   reg signed [17:0] centroid_term_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      centroid_in_reg <= 8'sd0;
+      centroid_weight_reg <= 8'd0;
+      centroid_on_reg <= 1'b0;
+    end else begin
+      centroid_in_reg <= mimo_centroid;
+      centroid_weight_reg <= cfg_centroid_weight;
+      centroid_on_reg <= mimo_lock;
+    end
+  end
+
   always @(posedge gclk) begin
-    centroid_term_reg <= mimo_lock ?
-        ($signed(mimo_centroid) * $signed({1'b0, cfg_centroid_weight})) <<< 2 : 18'sd0;
+    centroid_term_reg <= centroid_on_reg ?
+        (centroid_in_reg * $signed({1'b0, centroid_weight_reg})) <<< 2 : 18'sd0;
   end
 
   wire signed [35:0] ted_scaled = ted_sum >>> TED_SHIFT;
@@ -373,6 +390,8 @@ module tg_tr #(
   reg signed [TONE_W-1:0] cos18_reg;
   reg signed [TONE_W-1:0] sin_prev18_reg;
   reg signed [TONE_W-1:0] cos_prev18_reg;
+  reg signed [TONE_W-1:0] sin_back18_reg;
+  reg signed [TONE_W-1:0] cos_back18_reg;
   reg signed [FD_W-2:0] cross19_a_reg;
   reg signed [FD_W-2:0] cross19_b_reg;
   reg signed [FD_W-2:0] cross20_a_reg;
@@ -385,6 +404,8 @@ module tg_tr #(
       cos18_reg <= {TONE_W{1'b0}};
       sin_prev18_reg <= {TONE_W{1'b0}};
       cos_prev18_reg <= {TONE_W{1'b0}};
+      sin_back18_reg <= {TONE_W{1'b0}};
+      cos_back18_reg <= {TONE_W{1'b0}};
       cross19_a_reg <= {(FD_W - 1) {1'b0}};
       cross19_b_reg <= {(FD_W - 1) {1'b0}};
       cross20_a_reg <= {(FD_W - 1) {1'b0}};
@@ -395,8 +416,10 @@ module tg_tr #(
       cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
       sin_prev18_reg <= sin18_reg;
       cos_prev18_reg <= cos18_reg;
-      cross19_a_reg <= sin18_reg * cos_prev18_reg;
-      cross19_b_reg <= cos18_reg * sin_prev18_reg;
+      sin_back18_reg <= sin_prev18_reg;
+      cos_back18_reg <= cos_prev18_reg;
+      cross19_a_reg <= sin18_reg * cos_back18_reg;
+      cross19_b_reg <= cos18_reg * sin_back18_reg;
       cross20_a_reg <= cross19_a_reg;
       cross20_b_reg <= cross19_b_reg;
       fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};
