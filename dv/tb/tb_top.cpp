@@ -21,15 +21,52 @@ static void test_clean(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   common_checks(bench, verdict);
 }
 
-// Operating channel: BER within the stated margin of the double-precision model
+// Pops the event log until it is empty and returns the number of sequencer state changes
+static int drain_events(Bench& bench, bool report) {
+  int changes = 0;
+  for (int entry = 0; entry < 4 * static_cast<int>(TG_EV_DEPTH); entry++) {
+    uint32_t head = bench.apb.read(TG_EV_HEAD);
+    if (!(head & TG_EV_HEAD_VALID)) break;
+    uint32_t code = head & TG_EV_HEAD_CODE_MASK;
+    uint32_t arg = (head >> TG_EV_HEAD_ARG_SHIFT) & TG_EV_HEAD_ARG_MASK;
+    if (code != TG_EV_STATE && code != TG_EV_TIMEOUT) continue;
+    changes += code == TG_EV_STATE;
+    if (report) {
+      uint32_t stamp = bench.apb.read(TG_EV_STAMP_LO);
+      printf("fallback: event 0x%02x at cycle %u, state %u from %u\n", code, stamp, arg & 0xF, (arg >> 4) & 0xF);
+    }
+  }
+  return changes;
+}
+
+// Operating channel: BER within the stated margin of the double-precision model, and on this
+// static channel no fallback once the frame has locked
 static void test_operating(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   bench.hard_reset();
   verdict.check(bench.program(), "CD bank swap taken");
   bool locked = bench.wait_beat(lock_limit, 0);
   verdict.check(locked, "frame lock (first beat) within the lock limit");
   if (locked) printf("lock: first beat at cycle %lu\n", static_cast<unsigned long>(bench.board.first_beat_cycle));
-  bench.run_rest();
+
+  // Acquisition events are dropped, every later state change is a fallback
+  uint32_t lost_at_lock = 0;
+  int fallbacks = 0;
+  if (locked) {
+    verdict.check((bench.apb.read(kRegStatus) & kStatusStateMask) == TG_SEQ_TRACK, "sequencer in TRACK at the first beat");
+    drain_events(bench, false);
+    lost_at_lock = bench.apb.read(TG_CNT_EV_LOST);
+  }
+  while (bench.stimulus_left() && !bench.timed_out) {
+    bench.run(std::min<uint64_t>(512, bench.stim.cycles - bench.position));
+    bench.poll_status();
+    if (locked) fallbacks += drain_events(bench, true);
+  }
   bench.board.print();
+  if (locked) {
+    printf("fallbacks after the first beat: %d\n", fallbacks);
+    verdict.check(bench.apb.read(TG_CNT_EV_LOST) == lost_at_lock, "no event lost after the first beat");
+    verdict.check(fallbacks == 0, "no fallback after the first frame lock");
+  }
 
   auto model = read_key_values("model.txt");
   verdict.check(!model.empty(), "model result (model.txt) present");
