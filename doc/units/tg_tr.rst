@@ -243,8 +243,10 @@ Centroid term and loop error
 A positive centroid means the equalizer's energy sits in the taps above the center, which is what
 it does when we sample late, so it adds with the sign of a late Gardner error. A weight of
 37 gives one sample of centroid offset the same weight as one sample of timing error in the
-Gardner S-curve at the nominal level in mode 0. ``mimo_centroid`` and ``mimo_lock`` are sampled when vector v + 17 arrives and enter ``err_v``,
-which is formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
+Gardner S-curve at the nominal level in mode 0. ``mimo_centroid``, ``mimo_lock`` and
+``cfg_centroid_weight`` are registered on the core clock as they arrive from other units, and
+those registers are sampled when vector v + 17 arrives. The term enters ``err_v``, which is
+formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
 ``err_v`` when vector v + 19 arrives.
 
 Loop filter
@@ -257,7 +259,7 @@ state (below) as it is when vector v arrives:
 .. code-block:: text
 
    prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
-   d_v     = fd_{v-22} >>> 12
+   d_v     = fd_{v-22} >>> 13
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
    f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
@@ -270,9 +272,9 @@ detector below (``fd_w = 0`` for w < 0). The detector may move ``f`` outward onl
 NCO equations. The error of vector v therefore moves the position of vector v + 21 first. The
 pipeline behind the delay is: NCO (1 vector), slot products and positions (2), tap selection and
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
-over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
-and the step candidates minus ``prop`` are registered so that the NCO recursion itself is one
-28-bit addition and a three-way select per vector.
+over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts are registered, and so are the step candidates both
+with and without ``prop`` together with ``fw_v``, so that the NCO recursion itself is one 28-bit
+addition behind a select per vector and ``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
 of a timing error per vector. ``cfg_kp_shift = 6`` (g near 1/56, ``g * D`` near 0.36) with
@@ -294,7 +296,7 @@ product of two consecutive vectors measures how fast:
 
    s_w  = sat(ted_w, -32767, 32767)
    c_w  = sat(Q_w >>> L, -32767, 32767)
-   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
+   fd_w = s_w * c_{w-2} - c_w * s_{w-2}            33-bit signed, s_w = c_w = 0 for w < 0
 
 ``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
@@ -304,12 +306,17 @@ the tone 16 times slower, and the detector only speeds up the pull-in. The error
 enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
 reaches the integrator when vector w + 22 arrives.
 
-In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
-w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
-until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
-the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
-with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
-rest.
+The cross product skips a vector on purpose. Slot 0 of vector w reuses the last symbol and
+midpoint of vector w - 1, so ``s_w`` and ``c_{w-1}`` share samples while ``c_w`` and ``s_{w-1}``
+do not. A product of neighbouring vectors therefore has a bias that does not depend on the clock
+offset. On the top-level operating channel (12 dB SNR, 200 ps/nm, 1.5 GHz offset) it always
+pushed ``f`` up, which sped up acquisition at -200 ppm and at +200 ppm walked ``f`` to +8,000,
+more than 400 ppm from the clock. The loop then locked for a moment while the tone passed
+through, slipped and dropped the lock again, so the sequencer never got past the equalizer.
+Vectors w and w - 2 share no slot, and at NS = 8 their nearest symbols are more than a vector
+apart. The phase turns twice as far over two vectors, so the shift is one more than with
+neighbours. We still let the detector push ``f`` outward only up to 8,192 (250 ppm), which
+covers the supported 200 ppm with margin, and Gardner alone pulls in the rest from there.
 
 Lock detector
 -------------
@@ -354,7 +361,9 @@ is 17 bits. ``Ps`` only checks that there is a signal. The contrast keeps six mo
 power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is often below 5, and
 the ratio of two such numbers drops the lock at random.
 
-A lock decision is made when vector n arrives, for every n >= 22, from ``Qs``, ``Ps`` and ``Ds``
+``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
+products with ``dm`` is formed as two byte products and their sum over the two stages after
+the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from ``Qs``, ``Ps`` and ``Ds``
 as they were after vector n - 22 was added (the sums are complete 18 vectors after a vector
 arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
 restart or the last loss (saturating at 256, and counted after the decision):
