@@ -212,7 +212,7 @@ is lost decides the move.
      - HOLDOVER (timing)
    * - ``mimo_lock`` low
      - SOURCE to TRACK, REHUNT
-     - EQUALIZE (equalizer)
+     - COLD
    * - ``src_ok`` low
      - COARSE to TRACK, REHUNT
      - Y_RESTART (source)
@@ -229,11 +229,8 @@ is lost decides the move.
      - TRACK
      - REHUNT (frame)
 
-A slip is corrected by tg_frm in place and does not reach the sequencer. An equalizer loss goes
-back to EQUALIZE with the timing loop and the taps kept, so the equalizer converges again from
-where it was. At NS = 8 a converged equalizer at 12 dB SNR sees its lock metric swing across the
-release level now and then (a single gradient lane per vector), and a cold start there would
-throw away a timing lock that took thousands of cycles. Each row keeps a count of its uses. A use with the count at ``cfg_fallback_limit`` or above goes to COLD instead. The
+A slip is corrected by tg_frm in place and does not reach the sequencer. Each row keeps a count of
+its uses. A use with the count at ``cfg_fallback_limit`` or above goes to COLD instead. The
 source row allows one more use than the limit, run with MUCMA on, and the use after that goes
 cold. All counts clear on every entry into COLD or IDLE and whenever TRACK has lasted its
 programmed time, so a fallback that keeps succeeding locally without the link staying up (a Y
@@ -246,10 +243,9 @@ Bounded progress
 
 Every state other than IDLE and TRACK leaves within its timeout. Without passing TRACK or COLD
 the sequencer can only walk forward through the acquisition chain (at most ten states) or take
-a fallback, and the fallbacks between two visits to TRACK or COLD are limited by the six row
-counts to ``6 (cfg_fallback_limit + 2)``. The number of states between two visits to TRACK or
-COLD is therefore at most ``10 (6 (cfg_fallback_limit + 2) + 1)``, and each lasts at most its
-timeout.
+a fallback, and the fallbacks between two visits to TRACK or COLD are limited by the row counts
+to ``5 (cfg_fallback_limit + 2)``. The number of states between two visits to TRACK or COLD is
+therefore at most ``10 (5 (cfg_fallback_limit + 2) + 1)``, and each lasts at most its timeout.
 The bound checker of the unit asserts both limits on every cycle.
 
 Reset
@@ -319,14 +315,14 @@ Verification
 The unit testbench drives the lock inputs directly and checks the acquisition order with the
 commands of every state, the timeout of every acquisition state to the cycle, the conjugation
 and TED stepping, every fallback row with its escalation and the clearing of the counts in TRACK,
-the equalizer fallback, the warm restarts, and a random run of 400,000 cycles in which the locks arrive and drop at
+the warm restarts, and a random run of 400,000 cycles in which the locks arrive and drop at
 random while ``lock_down`` and ``out_enable`` are checked on every cycle. The bound checker
 asserts the output gating, the state of every command and the two progress bounds.
 
-The formal harness in ``dv/formal/seq`` proves by k-induction (depth 4, with every lock
+The formal harness in ``dv/units/seq/formal`` proves by k-induction (depth 4, with every lock
 input free and the configuration held constant after reset) that no state other than IDLE and
 TRACK outlasts its timeout and that no fallback row count exceeds its limit (the source row its
 limit plus one). Two helper properties make the induction close: the registered limit follows
 the state's field outside the first cycle of a state, and the timer is zero in that first cycle.
-It runs from that folder with ``sby -f -d <work folder> tg_seq.sby`` in about four minutes. The
+It runs from that folder with ``sby -f -d <work folder> tg_seq.sby`` in about a second. The
 number of states between two visits to TRACK or COLD is checked in simulation only.

@@ -29,7 +29,7 @@ module tg_seq_checker (
   localparam TIME_W = 24;
   localparam HOP_W = 12;
   localparam CHAIN = 10;
-  localparam ROWS = 6;
+  localparam ROWS = 5;
 
   wire [15:0] field = (state < `TG_SEQ_STATES) ? cfg_timeouts[state*16+:16] : 16'd0;
   wire [15:0] field_eff = (field == 16'd0) ? 16'd1 : field;
@@ -83,10 +83,10 @@ module tg_seq_checker (
   a_progress_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) hops_reg <= hop_bound);
 
-  // proven bound of 54 L + 17 states between anchors, fallback counters included
+  // proven bound of 45 L + 17 states between anchors, fallback counters included
   a_progress_proven :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hops_reg <= HOP_W'(54 * cfg_fallback_limit + 17));
+      hops_reg <= HOP_W'(45 * cfg_fallback_limit + 17));
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) state < `TG_SEQ_STATES);

@@ -71,8 +71,7 @@ module tg_seq (
   localparam ROW_SOURCE = 2;
   localparam ROW_CARRIER = 3;
   localparam ROW_FRAME = 4;
-  localparam ROW_EQUALIZER = 5;
-  localparam ROWS = 6;
+  localparam ROWS = 5;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -160,7 +159,6 @@ module tg_seq (
   wire [COUNT_W-1:0] count_source = count_reg[ROW_SOURCE*COUNT_W+:COUNT_W];
   wire [COUNT_W-1:0] count_carrier = count_reg[ROW_CARRIER*COUNT_W+:COUNT_W];
   wire [COUNT_W-1:0] count_frame = count_reg[ROW_FRAME*COUNT_W+:COUNT_W];
-  wire [COUNT_W-1:0] count_equalizer = count_reg[ROW_EQUALIZER*COUNT_W+:COUNT_W];
 
   // Next state
   always @(*) begin
@@ -191,13 +189,7 @@ module tg_seq (
         count_next[ROW_TIMING*COUNT_W+:COUNT_W] = count_timing + 1'b1;
       end
     end else if (watch_mimo && !mimo_lock) begin
-      // The equalizer converges again from its own taps with timing kept
-      if (count_equalizer >= row_limit) begin
-        state_next = COLD;
-      end else begin
-        state_next = EQUALIZE;
-        count_next[ROW_EQUALIZER*COUNT_W+:COUNT_W] = count_equalizer + 1'b1;
-      end
+      state_next = COLD;
     end else if (watch_source && !src_ok) begin
       // The use after the last plain one runs again with MUCMA, and the next goes cold
       if (count_source > row_limit) begin

@@ -11,7 +11,7 @@ module tg_seq_props (
     input wire [                 15:0] units_reg,
     input wire [                 15:0] limit_reg,
     input wire                         state_change_reg,
-    input wire [                 29:0] count_reg
+    input wire [                 24:0] count_reg
 );
 
   localparam COUNT_W = 5;
@@ -39,12 +39,11 @@ module tg_seq_props (
 
   wire [HOP_W-1:0] uses_left = HOP_W'(limit - count_reg[0+:COUNT_W]) +
       HOP_W'(limit - count_reg[5+:COUNT_W]) + HOP_W'(limit + 1'b1 - count_reg[10+:COUNT_W]) +
-      HOP_W'(limit - count_reg[15+:COUNT_W]) + HOP_W'(limit - count_reg[20+:COUNT_W]) +
-      HOP_W'(limit - count_reg[25+:COUNT_W]);
+      HOP_W'(limit - count_reg[15+:COUNT_W]) + HOP_W'(limit - count_reg[20+:COUNT_W]);
   wire [HOP_W-1:0] potential = HOP_W'(RANKS) * uses_left + HOP_W'(RANKS - rank);
-  wire [HOP_W-1:0] potential_max = HOP_W'(RANKS) * (HOP_W'(6) * HOP_W'(limit) + 1'b1) +
+  wire [HOP_W-1:0] potential_max = HOP_W'(RANKS) * (HOP_W'(5) * HOP_W'(limit) + 1'b1) +
       HOP_W'(RANKS);
-  wire [HOP_W-1:0] hop_bound = HOP_W'(54) * HOP_W'(limit) + HOP_W'(17);
+  wire [HOP_W-1:0] hop_bound = HOP_W'(45) * HOP_W'(limit) + HOP_W'(17);
 
   // States entered since TRACK, COLD or IDLE, counted as the bound checker does
   wire anchor = (state_reg == `TG_SEQ_TRACK) || (state_reg == `TG_SEQ_COLD) ||
@@ -72,7 +71,6 @@ module tg_seq_props (
       a_count_source : assert (count_reg[10+:COUNT_W] <= limit + 1'b1);
       a_count_carrier : assert (count_reg[15+:COUNT_W] <= limit);
       a_count_frame : assert (count_reg[20+:COUNT_W] <= limit);
-      a_count_equalizer : assert (count_reg[25+:COUNT_W] <= limit);
       a_progress_measure :
       assert (anchor || measure <= potential_max);
       a_progress_hops : assert (hops_reg <= hop_bound);

@@ -509,40 +509,6 @@ void test_source_fallback() {
   end_group("fallback source");
 }
 
-void test_equalizer_fallback() {
-  begin_group();
-  reach_track();
-  for (int use = 1; use <= fallback_limit + 1; ++use) {
-    locks.mimo = false;
-    tick();
-    if (use <= fallback_limit) {
-      check(state() == EQUALIZE, "equalizer loss %d gives %s", use, kStateName[state()]);
-      check(!dut->mimo_hold && !dut->mimo_taps_reset && !dut->tr_restart && !dut->mimo_center_en &&
-                !dut->mimo_mucma_en && dut->foe_freq_hold && dut->lock_down,
-            "EQUALIZE commands after a first TRACK");
-      for (int i = 0; i < 30; ++i) tick();
-      locks.mimo = true;
-      tick();
-      check(state() == SOURCE, "equalizer lock gives %s", kStateName[state()]);
-      if (!acquire_to(TRACK)) check(false, "equalizer fallback %d did not return", use);
-    } else {
-      check(state() == COLD, "equalizer loss %d over the limit gives %s", use, kStateName[state()]);
-    }
-  }
-
-  // Before the first TRACK the equalizer acquires again with centering and MUCMA
-  default_timeouts();
-  start();
-  if (!acquire_to(SOURCE)) check(false, "could not reach SOURCE");
-  locks.mimo = false;
-  tick();
-  check(state() == EQUALIZE && dut->mimo_center_en && dut->mimo_mucma_en && !dut->tr_restart,
-        "equalizer loss in SOURCE gives %s", kStateName[state()]);
-  int stay = wait_state(COLD, 100000);
-  check(stay == limit_cycles(EQUALIZE), "EQUALIZE lasted %d", stay);
-  end_group("fallback equalizer");
-}
-
 void test_timing_fallback() {
   begin_group();
   reach_track();
@@ -698,7 +664,7 @@ void test_random(uint32_t seed) {
   dut->cfg_enable = 1;
   int total = 0;
   for (int s = 0; s < STATES; ++s) total += limit_cycles(s);
-  const int bound = (6 * (fallback_limit + 2) + 1) * total;
+  const int bound = (5 * (fallback_limit + 2) + 1) * total;
   int in_state = 0;
   int since_anchor = 0;
   int last = -1;
@@ -779,7 +745,6 @@ int main(int argc, char** argv) {
   if (want("frame")) test_frame_fallback();
   if (want("carrier")) test_carrier_fallback();
   if (want("source")) test_source_fallback();
-  if (want("equalizer")) test_equalizer_fallback();
   if (want("timing")) test_timing_fallback();
   if (want("los")) test_los_fallback();
   if (want("enable")) test_enable();
