@@ -258,16 +258,10 @@ stated) and the logic in between.
      - Slack (ps)
      - Logic on the path
    * - tg_tr
-     - ``seq_freewheel`` (input) to ``move_more_reg[25]``
-     - -210
-     - the freewheel OR, the mux that mutes ``prop``, then the 28-bit difference of ``step_more``
-       (itself ``freq << LOG_NSYM`` plus ``freq`` plus a constant) and ``prop``. ``move_less_reg``
-       and ``move_mid_reg`` follow the same way.
-   * - tg_tr
-     - ``cfg_lock_on`` (input) to ``on20_reg[32]``
-     - -312 (ideal clocks)
-     - the 17x16 product ``pm19_reg * cfg_lock_on`` straight from the port, and likewise
-       ``cfg_lock_off`` to ``off20_reg``
+     - ``g_slot[3].u_farrow.h8_reg`` to ``g_slot[3].u_farrow.g_real[0].g_point[1].p9_reg[0][26]``
+     - -398 (ideal clocks), -105 by the layout estimate
+     - a Farrow tap product and the sum behind it in one stage, measured with
+       ``make synth-unit DESIGN=tg_tr NS=8``
    * - tg_cpr
      - ``in_y_data[64]`` (input) to ``u_bps_y.g_lane[2].g_phase[3].im_cos_reg[23]``
      - -426
