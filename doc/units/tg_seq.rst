@@ -159,7 +159,9 @@ Timeouts
 --------
 
 ``cfg_timeouts`` holds a 16-bit field per state, state ``s`` in bits ``[16s +: 16]``, in units of
-64 cycles, and a field of 0 counts as 1. A state lasts at most ``max(field, 1) * 64`` cycles and
+64 cycles, and a field of 0 counts as 1. The field is looked up in a table with an entry for each
+of the 16 state codes, so that no code can index past the end of ``cfg_timeouts``. The unused
+code 15 reads 0. A state lasts at most ``max(field, 1) * 64`` cycles and
 leaves exactly then if nothing else moves it. A prescaler and a unit count restart at every state
 change. A field changed while its state runs takes effect from the next unit boundary.
 
@@ -319,7 +321,7 @@ the warm restarts, and a random run of 400,000 cycles in which the locks arrive 
 random while ``lock_down`` and ``out_enable`` are checked on every cycle. The bound checker
 asserts the output gating, the state of every command and the two progress bounds.
 
-The formal harness in ``dv/units/seq/formal`` proves by k-induction (depth 4, with every lock
+The formal harness in ``dv/formal/seq`` proves by k-induction (depth 4, with every lock
 input free and the configuration held constant after reset) that no state other than IDLE and
 TRACK outlasts its timeout and that no fallback row count exceeds its limit (the source row its
 limit plus one). Two helper properties make the induction close: the registered limit follows
