@@ -259,7 +259,7 @@ state (below) as it is when vector v arrives:
 .. code-block:: text
 
    prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
-   d_v     = fd_{v-22} >>> 13
+   d_v     = fd_{v-22} >>> 12
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
    f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
@@ -296,7 +296,7 @@ product of two consecutive vectors measures how fast:
 
    s_w  = sat(ted_w, -32767, 32767)
    c_w  = sat(Q_w >>> L, -32767, 32767)
-   fd_w = s_w * c_{w-2} - c_w * s_{w-2}            33-bit signed, s_w = c_w = 0 for w < 0
+   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
 
 ``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
@@ -306,17 +306,19 @@ the tone 16 times slower, and the detector only speeds up the pull-in. The error
 enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
 reaches the integrator when vector w + 22 arrives.
 
-The cross product skips a vector on purpose. Slot 0 of vector w reuses the last symbol and
-midpoint of vector w - 1, so ``s_w`` and ``c_{w-1}`` share samples while ``c_w`` and ``s_{w-1}``
-do not. A product of neighbouring vectors therefore has a bias that does not depend on the clock
-offset. On the top-level operating channel (12 dB SNR, 200 ps/nm, 1.5 GHz offset) it always
-pushed ``f`` up, which sped up acquisition at -200 ppm and at +200 ppm walked ``f`` to +8,000,
-more than 400 ppm from the clock. The loop then locked for a moment while the tone passed
-through, slipped and dropped the lock again, so the sequencer never got past the equalizer.
-Vectors w and w - 2 share no slot, and at NS = 8 their nearest symbols are more than a vector
-apart. The phase turns twice as far over two vectors, so the shift is one more than with
-neighbours. We still let the detector push ``f`` outward only up to 8,192 (250 ppm), which
-covers the supported 200 ppm with margin, and Gardner alone pulls in the rest from there.
+In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
+w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
+until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
+the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
+with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
+rest.
+
+On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
+``f`` up before lock at either sign of the clock offset, which helps at -200 ppm and at +200 ppm
+drives ``f`` toward +8,000, far from the -6,700 that the clock needs. Crossing vectors two apart
+(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, but on its
+own it did not make that test pass and it lost the lock of the -200 ppm case, so the detector
+is unchanged.
 
 Lock detector
 -------------

@@ -62,7 +62,7 @@ module tg_tr #(
   localparam TONE_W = 16;
   localparam TONE_MAX = (1 << (TONE_W - 1)) - 1;
   localparam FD_W = 2 * TONE_W + 1;
-  localparam FD_SHIFT = 13;
+  localparam FD_SHIFT = 12;
   localparam signed [F_W-1:0] TONE_REACH = 8192;
   localparam MIN_POWER = 16;
   // The coherence reference sums the contrast over blocks of about 64 slots at any NS
@@ -390,8 +390,6 @@ module tg_tr #(
   reg signed [TONE_W-1:0] cos18_reg;
   reg signed [TONE_W-1:0] sin_prev18_reg;
   reg signed [TONE_W-1:0] cos_prev18_reg;
-  reg signed [TONE_W-1:0] sin_back18_reg;
-  reg signed [TONE_W-1:0] cos_back18_reg;
   reg signed [FD_W-2:0] cross19_a_reg;
   reg signed [FD_W-2:0] cross19_b_reg;
   reg signed [FD_W-2:0] cross20_a_reg;
@@ -404,8 +402,6 @@ module tg_tr #(
       cos18_reg <= {TONE_W{1'b0}};
       sin_prev18_reg <= {TONE_W{1'b0}};
       cos_prev18_reg <= {TONE_W{1'b0}};
-      sin_back18_reg <= {TONE_W{1'b0}};
-      cos_back18_reg <= {TONE_W{1'b0}};
       cross19_a_reg <= {(FD_W - 1) {1'b0}};
       cross19_b_reg <= {(FD_W - 1) {1'b0}};
       cross20_a_reg <= {(FD_W - 1) {1'b0}};
@@ -416,10 +412,8 @@ module tg_tr #(
       cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
       sin_prev18_reg <= sin18_reg;
       cos_prev18_reg <= cos18_reg;
-      sin_back18_reg <= sin_prev18_reg;
-      cos_back18_reg <= cos_prev18_reg;
-      cross19_a_reg <= sin18_reg * cos_back18_reg;
-      cross19_b_reg <= cos18_reg * sin_back18_reg;
+      cross19_a_reg <= sin18_reg * cos_prev18_reg;
+      cross19_b_reg <= cos18_reg * sin_prev18_reg;
       cross20_a_reg <= cross19_a_reg;
       cross20_b_reg <= cross19_b_reg;
       fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};

@@ -125,7 +125,7 @@ struct Model {
   int64_t qs = 0, ps = 0, ds = 0, qb = 0;
   std::vector<int64_t> qs_hist, ps_hist, ds_hist;
   std::vector<int64_t> tone_fd;
-  int64_t tone_sin_prev = 0, tone_cos_prev = 0, tone_sin_back = 0, tone_cos_back = 0;
+  int64_t tone_sin_prev = 0, tone_cos_prev = 0;
   static constexpr int kToneLag = 22;
   bool lock = false, hold = false;
   int warm = 0;
@@ -223,7 +223,7 @@ struct Model {
     int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
     int64_t prop = fw ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
     int64_t fd = n >= kToneLag ? tone_fd[n - kToneLag] : 0;
-    int64_t tone_step = fd >> 13;
+    int64_t tone_step = fd >> 12;
     bool outward = (tone_step < 0 && freq >= 8192) || (tone_step > 0 && freq <= -8192);
     if (lock_before || outward) tone_step = 0;
     int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - tone_step, -16384, 16383);
@@ -318,9 +318,7 @@ struct Model {
     err_hist.push_back(clamp((e_sum >> (log_nsym + 6)) + cent, -err_max, err_max));
     int64_t tone_sin = clamp(ted, -32767, 32767);
     int64_t tone_cos = clamp(q_sum >> log_nsym, -32767, 32767);
-    tone_fd.push_back(tone_sin * tone_cos_back - tone_cos * tone_sin_back);
-    tone_sin_back = tone_sin_prev;
-    tone_cos_back = tone_cos_prev;
+    tone_fd.push_back(tone_sin * tone_cos_prev - tone_cos * tone_sin_prev);
     tone_sin_prev = tone_sin;
     tone_cos_prev = tone_cos;
     qs = qs - (qs >> 6) + q_sum;
