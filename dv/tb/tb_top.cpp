@@ -48,24 +48,30 @@ static void test_operating(Bench& bench, Verdict& verdict, uint64_t lock_limit) 
   verdict.check(locked, "frame lock (first beat) within the lock limit");
   if (locked) printf("lock: first beat at cycle %lu\n", static_cast<unsigned long>(bench.board.first_beat_cycle));
 
-  // Acquisition events are dropped, every later state change is a fallback
+  // Acquisition events are dropped, every later state change is a fallback. Lock changes of
+  // other units can overflow the event log, so STATUS is also polled every 32 cycles, which no
+  // fallback state outlasts unseen (each waits at least 64 cycles for its lock).
   uint32_t lost_at_lock = 0;
   int fallbacks = 0;
+  int polled_away = 0;
   if (locked) {
     verdict.check((bench.apb.read(kRegStatus) & kStatusStateMask) == TG_SEQ_TRACK, "sequencer in TRACK at the first beat");
     drain_events(bench, false);
     lost_at_lock = bench.apb.read(TG_CNT_EV_LOST);
   }
+  uint64_t chunks = 0;
   while (bench.stimulus_left() && !bench.timed_out) {
-    bench.run(std::min<uint64_t>(512, bench.stim.cycles - bench.position));
-    bench.poll_status();
-    if (locked) fallbacks += drain_events(bench, true);
+    bench.run(std::min<uint64_t>(32, bench.stim.cycles - bench.position));
+    if (!locked) continue;
+    polled_away += (bench.apb.read(kRegStatus) & kStatusStateMask) != TG_SEQ_TRACK;
+    if (++chunks % 16 == 0 || !bench.stimulus_left()) fallbacks += drain_events(bench, true);
   }
   bench.board.print();
   if (locked) {
-    printf("fallbacks after the first beat: %d\n", fallbacks);
-    verdict.check(bench.apb.read(TG_CNT_EV_LOST) == lost_at_lock, "no event lost after the first beat");
-    verdict.check(fallbacks == 0, "no fallback after the first frame lock");
+    uint32_t lost = bench.apb.read(TG_CNT_EV_LOST) - lost_at_lock;
+    printf("fallbacks after the first beat: %d state changes logged, %d polls outside TRACK, %u events lost\n",
+           fallbacks, polled_away, lost);
+    verdict.check(fallbacks == 0 && polled_away == 0, "no fallback after the first frame lock");
   }
 
   auto model = read_key_values("model.txt");
