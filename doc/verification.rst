@@ -138,7 +138,10 @@ clean               20 dB SNR, no other impairment,      frame lock within 60,00
 operating_pos       12 dB, 1.5 GHz offset, 500 kHz per   frame lock within 60,000 cycles, errors below
                     laser, random polarization,          the margin below, at least half of the bits of
                     +200 ppm, 200 ps/nm, 60,000 cycles   complete superframes unflagged, no unflagged
-                                                         beat while a lock is down
+                                                         beat while a lock is down, no fallback after
+                                                         the first beat (no sequencer state change in
+                                                         the event log, ``STATUS.SEQ_STATE`` at TRACK
+                                                         in a poll every 32 cycles)
 operating_neg       as above with -200 ppm and -1.5 GHz  as above
 resets              20 dB, 250,000 cycles                see below
 registers           no ADC traffic until the swap check  every reset value, access type and refusal
