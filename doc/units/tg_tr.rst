@@ -272,9 +272,10 @@ detector below (``fd_w = 0`` for w < 0). The detector may move ``f`` outward onl
 NCO equations. The error of vector v therefore moves the position of vector v + 21 first. The
 pipeline behind the delay is: NCO (1 vector), slot products and positions (2), tap selection and
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
-over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts are registered, and so are the step candidates both
-with and without ``prop`` together with ``fw_v``, so that the NCO recursion itself is one 28-bit
-addition behind a select per vector and ``seq_freewheel`` only reaches a register.
+over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
+are registered, and so are the step candidates with and without ``prop`` together with
+``fw_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
 of a timing error per vector. ``cfg_kp_shift = 6`` (g near 1/56, ``g * D`` near 0.36) with
@@ -365,9 +366,9 @@ the ratio of two such numbers drops the lock at random.
 
 ``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
 products with ``dm`` is formed as two byte products and their sum over the two stages after
-the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from ``Qs``, ``Ps`` and ``Ds``
-as they were after vector n - 22 was added (the sums are complete 18 vectors after a vector
-arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
+the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
+``Qs``, ``Ps`` and ``Ds`` as they were after vector n - 22 was added (the sums are complete 18
+vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
 restart or the last loss (saturating at 256, and counted after the decision):
 
 .. code-block:: text
