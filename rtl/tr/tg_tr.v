@@ -145,7 +145,7 @@ module tg_tr #(
   reg signed [POS_W-1:0] step_less_reg;
   reg signed [POS_W-1:0] step_mid_reg;
   reg signed [POS_W-1:0] step_more_reg;
-  reg                    step_hold_reg;
+  reg step_hold_reg;
   reg signed [POS_W-1:0] move_less_reg;
   reg signed [POS_W-1:0] move_mid_reg;
   reg signed [POS_W-1:0] move_more_reg;

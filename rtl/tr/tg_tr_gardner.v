@@ -115,7 +115,7 @@ module tg_tr_gardner #(
   // Last symbol of the previous vector
   reg [4*CH_W-1:0] last_sym_reg;
   reg [4*CH_W-1:0] last_mid_reg;
-  reg              last_valid_reg;
+  reg last_valid_reg;
 
   // The count is one of NSYM - 1, NSYM and NSYM + 1, so the last slot is one of three
   wire [4*CH_W-1:0] last_sym = (count == COUNT_LONG) ? sym_ch[NSYM] :
