@@ -268,8 +268,10 @@ Centroid term and loop error
 A positive centroid means the equalizer's energy sits in the taps above the center, which is what
 it does when we sample late, so it adds with the sign of a late Gardner error. A weight of
 37 gives one sample of centroid offset the same weight as one sample of timing error in the
-Gardner S-curve at the nominal level in mode 0. ``mimo_centroid`` and ``mimo_lock`` are sampled when vector v + 17 arrives and enter ``err_v``,
-which is formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
+Gardner S-curve at the nominal level in mode 0. ``mimo_centroid``, ``mimo_lock`` and
+``cfg_centroid_weight`` are registered on the core clock as they arrive from other units, and
+those registers are sampled when vector v + 17 arrives. The term enters ``err_v``, which is
+formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
 ``err_v`` when vector v + 19 arrives.
 
 Loop filter
@@ -296,8 +298,9 @@ NCO equations. The error of vector v therefore moves the position of vector v + 
 pipeline behind the delay is: NCO (1 vector), slot products and positions (2), tap selection and
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
 over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
-and the step candidates minus ``prop`` are registered so that the NCO recursion itself is one
-28-bit addition and a three-way select per vector.
+are registered, and so are the step candidates with and without ``prop`` together with
+``fw_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
 of a timing error per vector. ``cfg_kp_shift = 6`` (g near 1/56, ``g * D`` near 0.36) with
@@ -335,6 +338,13 @@ until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. W
 the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
 with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
 rest.
+
+On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
+``f`` up before lock at either sign of the clock offset, which helps at -200 ppm and at +200 ppm
+drives ``f`` toward +8,000, far from the -6,700 that the clock needs. Crossing vectors two apart
+(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, but on its
+own it did not make that test pass and it lost the lock of the -200 ppm case, so the detector
+is unchanged.
 
 Lock detector
 -------------
@@ -379,9 +389,11 @@ is 17 bits. ``Ps`` only checks that there is a signal. The contrast keeps six mo
 power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is often below 5, and
 the ratio of two such numbers drops the lock at random.
 
-A lock decision is made when vector n arrives, for every n >= 22, from ``Qs``, ``Ps`` and ``Ds``
-as they were after vector n - 22 was added (the sums are complete 18 vectors after a vector
-arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
+``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
+products with ``dm`` is formed as two byte products and their sum over the two stages after
+the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
+``Qs``, ``Ps`` and ``Ds`` as they were after vector n - 22 was added (the sums are complete 18
+vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
 restart or the last loss (saturating at 256, and counted after the decision):
 
 .. code-block:: text

@@ -116,8 +116,6 @@ module tg_tr #(
     end
   end
 
-  wire signed [21:0] prop = freewheel ? 22'sd0 : gain_prop_reg;
-
   reg signed [F_W-1:0] freq_reg;
   wire signed [ERR_W-1:0] freq_step = gain_freq_reg;
   wire signed [FD_W-1:0] tone_fd;
@@ -132,15 +130,25 @@ module tg_tr #(
   wire signed [F_W-1:0]    freq_next = freewheel ? freq_reg :
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
-  // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols
+  // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
+  // proportional step. Each candidate is one sum. The holdover state of the vector is
+  // registered beside them and picks the muted set in the NCO update, so seq_freewheel starts no
+  // adder. Synthesis would otherwise fold a select in front of the registers into the sums.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
+  wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
-  wire signed [POS_W-1:0] step_less = step_mid - freq_wide - (28'sd1 <<< 25);
-  wire signed [POS_W-1:0] step_more = step_mid + freq_wide + (28'sd1 <<< 25);
-  wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {prop[21]}}, prop};
+  wire signed [POS_W-1:0] step_less = (freq_wide <<< LOG_NSYM) - freq_wide - (28'sd1 <<< 25);
+  wire signed [POS_W-1:0] step_more = (freq_wide <<< LOG_NSYM) + freq_wide + (28'sd1 <<< 25);
+  wire signed [POS_W-1:0] move_less = (freq_wide <<< LOG_NSYM) - freq_wide - (28'sd1 <<< 25) -
+      prop_wide28;
+  wire signed [POS_W-1:0] move_mid = (freq_wide <<< LOG_NSYM) - prop_wide28;
+  wire signed [POS_W-1:0] move_more = (freq_wide <<< LOG_NSYM) + freq_wide + (28'sd1 <<< 25) -
+      prop_wide28;
 
   reg signed [POS_W-1:0] step_less_reg;
   reg signed [POS_W-1:0] step_mid_reg;
+  reg signed [POS_W-1:0] step_more_reg;
+  reg step_hold_reg;
   reg signed [POS_W-1:0] move_less_reg;
   reg signed [POS_W-1:0] move_mid_reg;
   reg signed [POS_W-1:0] move_more_reg;
@@ -152,8 +160,11 @@ module tg_tr #(
   wire signed [POS_W-1:0] ahead_mid = pos_reg + step_mid_reg;
   wire [CNT_W-1:0]        count_now = !ahead_less[POS_W-1] ? NSYM[CNT_W-1:0] - 1'b1 :
       !ahead_mid[POS_W-1] ? NSYM[CNT_W-1:0] : NSYM[CNT_W-1:0] + 1'b1;
-  wire signed [POS_W-1:0] pos_next = pos_reg + (!ahead_less[POS_W-1] ? move_less_reg :
-      !ahead_mid[POS_W-1] ? move_mid_reg : move_more_reg);
+  wire signed [POS_W-1:0] next_less = step_hold_reg ? step_less_reg : move_less_reg;
+  wire signed [POS_W-1:0] next_mid = step_hold_reg ? step_mid_reg : move_mid_reg;
+  wire signed [POS_W-1:0] next_more = step_hold_reg ? step_more_reg : move_more_reg;
+  wire signed [POS_W-1:0] pos_next = pos_reg + (!ahead_less[POS_W-1] ? next_less :
+      !ahead_mid[POS_W-1] ? next_mid : next_more);
 
   // Stage 0: input vector and NCO
   reg [NS*CW-1:0] cur_x_reg;
@@ -171,6 +182,8 @@ module tg_tr #(
       freq_lay_reg <= {F_W{1'b0}};
       step_less_reg <= {POS_W{1'b0}};
       step_mid_reg <= {POS_W{1'b0}};
+      step_more_reg <= {POS_W{1'b0}};
+      step_hold_reg <= 1'b0;
       move_less_reg <= {POS_W{1'b0}};
       move_mid_reg <= {POS_W{1'b0}};
       move_more_reg <= {POS_W{1'b0}};
@@ -181,9 +194,11 @@ module tg_tr #(
       freq_lay_reg <= freq_reg;
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
-      move_less_reg <= step_less - prop_wide28;
-      move_mid_reg <= step_mid - prop_wide28;
-      move_more_reg <= step_more - prop_wide28;
+      step_more_reg <= step_more;
+      step_hold_reg <= freewheel;
+      move_less_reg <= move_less;
+      move_mid_reg <= move_mid;
+      move_more_reg <= move_more;
     end
     prev_x_reg <= cur_x_reg[NS*CW-1:WIN_BASE*CW];
     prev_y_reg <= cur_y_reg[NS*CW-1:WIN_BASE*CW];
@@ -317,11 +332,28 @@ module tg_tr #(
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
-  // before so that it stays off the error path
+  // before so that it stays off the error path. Its inputs are registered first because they
+  // come straight from other units.
+  reg signed [7:0] centroid_in_reg;
+  reg [7:0] centroid_weight_reg;
+  reg centroid_on_reg;
   reg signed [17:0] centroid_term_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      centroid_in_reg <= 8'sd0;
+      centroid_weight_reg <= 8'd0;
+      centroid_on_reg <= 1'b0;
+    end else begin
+      centroid_in_reg <= mimo_centroid;
+      centroid_weight_reg <= cfg_centroid_weight;
+      centroid_on_reg <= mimo_lock;
+    end
+  end
+
   always @(posedge gclk) begin
-    centroid_term_reg <= mimo_lock ?
-        ($signed(mimo_centroid) * $signed({1'b0, cfg_centroid_weight})) <<< 2 : 18'sd0;
+    centroid_term_reg <= centroid_on_reg ?
+        (centroid_in_reg * $signed({1'b0, centroid_weight_reg})) <<< 2 : 18'sd0;
   end
 
   wire signed [35:0] ted_scaled = ted_sum >>> TED_SHIFT;
@@ -400,8 +432,12 @@ module tg_tr #(
   reg [16:0] pm19_reg;
   reg [METRIC_W-1:0] dm19_reg;
   reg signed [METRIC_W+17:0] q_scaled20_reg;
-  reg [METRIC_W+15:0] on20_reg;
-  reg [METRIC_W+15:0] off20_reg;
+  reg [15:0] lock_on_reg;
+  reg [15:0] lock_off_reg;
+  reg [METRIC_W+7:0] on_high20_reg;
+  reg [METRIC_W+7:0] on_low20_reg;
+  reg [METRIC_W+7:0] off_high20_reg;
+  reg [METRIC_W+7:0] off_low20_reg;
   reg power_ok20_reg;
   reg signed [METRIC_W+17:0] q_scaled21_reg;
   reg [METRIC_W+15:0] on21_reg;
@@ -454,18 +490,31 @@ module tg_tr #(
     end
   end
 
+  // Thresholds are registered, and each product takes two stages: byte products, then their sum
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_on_reg  <= 16'd0;
+      lock_off_reg <= 16'd0;
+    end else begin
+      lock_on_reg  <= cfg_lock_on;
+      lock_off_reg <= cfg_lock_off;
+    end
+  end
+
   always @(posedge clk) begin
     if (advance) begin
       qm19_reg <= qm_full;
       pm19_reg <= pm_full;
       dm19_reg <= dm_full;
       q_scaled20_reg <= {{2{qm19_reg[METRIC_W-1]}}, qm19_reg, 16'd0};
-      on20_reg <= dm19_reg * cfg_lock_on;
-      off20_reg <= dm19_reg * cfg_lock_off;
+      on_high20_reg <= dm19_reg * lock_on_reg[15:8];
+      on_low20_reg <= dm19_reg * lock_on_reg[7:0];
+      off_high20_reg <= dm19_reg * lock_off_reg[15:8];
+      off_low20_reg <= dm19_reg * lock_off_reg[7:0];
       power_ok20_reg <= pm19_reg >= MIN_POWER;
       q_scaled21_reg <= q_scaled20_reg;
-      on21_reg <= on20_reg;
-      off21_reg <= off20_reg;
+      on21_reg <= {on_high20_reg, 8'd0} + {8'd0, on_low20_reg};
+      off21_reg <= {off_high20_reg, 8'd0} + {8'd0, off_low20_reg};
       power_ok21_reg <= power_ok20_reg;
     end
   end
