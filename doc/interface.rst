@@ -171,7 +171,10 @@ framing specification (section Output beat) gives the meaning of each LLR. In QP
 ``b1`` carry information, bytes ``4s+1`` and ``4s+3`` are zero and their ``tkeep`` bits are low.
 In 16QAM ``tkeep`` is all ones. A superframe is 64 blocks: the header block carries no data, so a
 complete superframe is 63 beats and the 63rd has ``tlast`` high. ``tuser`` is high on a beat that
-holds any symbol processed while unlocked or in error, and on every beat while any lock is down.
+holds any symbol processed while a lock of the chain was down or in error, and on every beat first
+presented in a cycle in which any lock is down (``STATUS.LOCK_DOWN``), the cycle in which the lock
+falls included. A beat that waits for ``tready`` keeps the ``tuser`` of its first cycle, so a lock
+that falls while it waits flags the next beat instead.
 
 No beat leaves before the sequencer reaches TRACK (frame lock). When a superframe is cut short
 (by an output FIFO overflow, a frame loss or ``SOFT_RST``), its remaining beats are dropped and

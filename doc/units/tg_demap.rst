@@ -28,7 +28,7 @@ in_y_ref            in    NSYM x 2      known Y symbols
 cfg_mode            in    1             0 QPSK, 1 16QAM
 cfg_llr_scale       in    8             LLR gain, unsigned, 12 fractional bits
 cfg_mon_win_log2    in    5             monitor window of ``2^W`` data blocks
-lock_down           in    1             some lock of the chain is down
+lock_down           in    1             some lock of the chain is down (reaches ``tuser`` in the same cycle)
 out_enable          in    1             the sequencer allows output
 m_axis_*            out   see framing   AXI4-Stream to the FEC
 drop                out   1             one-cycle pulse per dropped data block
@@ -196,15 +196,26 @@ only while ``out_enable`` is high.
 Suspect flag
 ~~~~~~~~~~~~
 
-``tuser`` is fixed when a beat is first presented. It is the OR of the beat's in-band flag (the
-block's ``in_suspect``, or 1 for a closing beat) and of ``lock_down`` in any cycle from the cycle
-after the previous read was issued up to and including the cycle in which this beat's read is
-issued (the cycle before it is first presented). Only cycles in which the write side is in RUN
-or the FIFO holds a beat count, at the state and fill before that cycle's edge, and ``soft_rst``
-clears what was seen. A lock that drops while a beat stalls therefore cannot change that beat
-but marks the next one, and every later one while it stays down. The locks that were down before
-a superframe started are not charged to its first beat, because its header needed
-``out_enable`` high and its blocks carry their own in-band flags.
+``tuser`` is the OR of three terms:
+
+* the beat's in-band flag (the block's ``in_suspect``, or 1 for a closing beat),
+* ``lock_down`` in any cycle from the cycle after the previous read was issued up to and
+  including the cycle in which this beat's read is issued, and
+* ``lock_down`` in the first cycle in which the beat is presented.
+
+For the second term, only cycles in which the write side is in RUN or the FIFO holds a beat count,
+at the state and fill before that cycle's edge, and ``soft_rst`` clears what was seen. The third
+term reaches ``m_axis_tuser`` combinationally, because a registered flag cannot see a lock that
+falls in the very cycle the beat appears, and the beat still leaves in that cycle. From the
+second cycle on, the value of the first cycle is held, so ``tuser`` never changes while a beat
+waits. A lock that drops while a beat stalls therefore cannot change that beat but marks the next
+one, and every later one while it stays down. The locks that were down before a superframe
+started are not charged to its first beat, because its header needed ``out_enable`` high and its
+blocks carry their own in-band flags.
+
+For example, with ``m_axis_tready`` high, a lock that falls in cycle 100 flags the beat first
+presented in cycle 100 (its third term) and the beat whose read is issued in cycle 100 (its
+second term), which is presented in cycle 101.
 
 Resets
 ------
@@ -228,6 +239,7 @@ Path                                                Cycles
 ``in_valid`` to the FIFO write                      3
 ``in_valid`` to ``m_axis_tvalid`` (empty FIFO)      5
 ``in_valid`` to ``pilot_bit_errors``                1
+``lock_down`` to ``m_axis_tuser`` of a new beat     0
 closing block to ``mon_valid``                      12
 =================================================== ======
 
