@@ -98,6 +98,10 @@ module tg_top_checker #(
   a_flag_out_enable :
   assert property (@(posedge clk) disable iff (!rst_n) new_beat && disabled_seen_reg |-> m_axis_tuser);
 
+  // A lock that falls in the cycle a beat first appears flags that beat too
+  a_flag_lock_down_now :
+  assert property (@(posedge clk) disable iff (!rst_n) new_beat && lock_down |-> m_axis_tuser);
+
   // APB4 master side, checked so the testbench itself stays honest
   a_apb_setup_to_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);

@@ -2,9 +2,9 @@
 
 // Output FIFO for the FEC stream. The beat on the port is the RAM's registered read data, so
 // it stays stable until the FEC takes it, and a read is issued whenever the port is free or
-// being emptied. tuser is fixed at the read: the stored in-band flag OR any lock_down seen since
-// the previous read while the write side was in RUN or a beat waited. The soft reset empties the
-// RAM but leaves the port alone.
+// being emptied. tuser is the stored in-band flag OR any lock_down seen since the previous read
+// while the write side was in RUN or a beat waited, OR lock_down in the beat's first cycle on
+// the port. The soft reset empties the RAM but leaves the port alone.
 module tg_demap_fifo #(
     parameter WIDTH = 99,
     parameter DEPTH = 16
@@ -91,10 +91,15 @@ module tg_demap_fifo #(
       if (rd_en) begin
         extra_reg <= seen_reg || lock_down;
         seen_reg  <= 1'b0;
-      end else if (write_run || (used_reg != {(ADDR_W + 1) {1'b0}})) begin
-        seen_reg <= seen_reg || lock_down;
       end else begin
-        seen_reg <= 1'b0;
+        if (loaded_reg) begin
+          extra_reg <= extra_reg || lock_down;
+        end
+        if (write_run || (used_reg != {(ADDR_W + 1) {1'b0}})) begin
+          seen_reg <= seen_reg || lock_down;
+        end else begin
+          seen_reg <= 1'b0;
+        end
       end
     end
   end
@@ -102,7 +107,9 @@ module tg_demap_fifo #(
   assign used         = used_reg;
   assign port_valid   = port_valid_reg;
   assign port_data    = rd_data;
-  assign port_suspect = extra_reg;
+  // A lock that falls in the beat's first cycle on the port must still reach that beat, so this
+  // term is combinational. It is held from the second cycle on.
+  assign port_suspect = extra_reg || (loaded_reg && lock_down);
   assign port_open    = loaded_reg ? !rd_data[LAST_BIT] : open_reg;
 
 endmodule
