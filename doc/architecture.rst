@@ -98,7 +98,9 @@ check, coarse frequency, fine frequency, phase and the frame hunt, then tracking
 one lock signal, every state has a programmable timeout, and a failure falls back only as far as the
 stage that failed. The suspect flag of a beat is the OR of the flags carried with its symbols and
 of the sequencer's ``lock_down``, so no symbol leaves unflagged while any lock is down. No beat
-leaves at all before frame lock.
+leaves at all before frame lock. tg_srcmon has no datapath of its own, so the top level ORs a low
+``src_ok`` into the flag of tg_mimo's output vectors, and symbols that passed the equalizer during
+a source loss stay flagged even if the lock returns before they leave.
 
 Memories and clock gates
 ------------------------

@@ -173,6 +173,7 @@ module tg_top #(
   wire [     NS*`TG_CW-1:0]   tr_y_data;
   wire                        mimo_valid;
   wire                        mimo_suspect;
+  wire                        equalized_suspect;
   wire [   NSYM*`TG_CW-1:0]   mimo_x_data;
   wire [   NSYM*`TG_CW-1:0]   mimo_y_data;
   wire                        foe_valid;
@@ -332,13 +333,17 @@ module tg_top #(
       .mucma_corr    (mucma_corr)
   );
 
+  // The source monitor has no datapath of its own, so a source loss is carried in-band from the
+  // equalizer output on. Symbols that passed while it lasted stay flagged after the lock returns.
+  assign equalized_suspect = mimo_suspect || !src_ok;
+
   tg_foe #(
       .NS(NS)
   ) u_foe (
       .clk                (clk),
       .rst_n              (dp_rst_n_reg),
       .in_valid           (mimo_valid),
-      .in_suspect         (mimo_suspect),
+      .in_suspect         (equalized_suspect),
       .in_x_data          (mimo_x_data),
       .in_y_data          (mimo_y_data),
       .spec_valid         (cdc_spec_valid),
