@@ -686,7 +686,7 @@ are stored and read back all the same.
      -
      - 16+log2(8·NS)-1:16
      - ``cdc_cfg_spec_hi``
-     - 3·NS/2
+     - 3·NS
    * - 0x114
      - ``CD_SWAP``
      - 0
@@ -811,7 +811,7 @@ are stored and read back all the same.
      - ``FRM_CFG``
      - 7:0
      - ``frm_cfg_hunt_thresh``
-     - NSYM-1-floor((NSYM-1)/8) (56 at NS = 128, 3 at NS = 8)
+     - NSYM-floor(NSYM/8) (56 at NS = 128, 4 at NS = 8)
    * -
      -
      - 11:8

@@ -165,6 +165,14 @@ covers ``kappa`` up to 0.83 Rs. A positive offset moves the spectrum up, raises 
 positive ``F_est``. The mantissa truncation keeps the error of ``D`` within 7 LSB, or
 ``0.9 cfg_kappa`` frequency LSB (about 30 MHz in the example).
 
+The ratio only moves where a band edge of the signal crosses the summed bins. Our test signal is
+flat out to 15.4 GHz and rolls off by 18.8 GHz, so the range must start inside the flat part and
+end past 18.8 GHz plus the largest offset. The register defaults of tg_cdc's range, bins ``NS/2``
+to ``3 NS`` (4.3 to 25.6 GHz at any NS), do that, and with ``kappa = 14.5 GHz`` a NumPy evaluation
+of the testbench channel at 20 dB and NS = 8 gives 0.83, 1.70, 2.65, 3.71 and 4.89 GHz for
+offsets of 1 to 5 GHz. A range that ends inside the flat part (4.3 to 12.8 GHz, for example)
+stays near zero up to 3 GHz, and the fine loop that follows a drift then disagrees with it.
+
 ``F_est`` and ``coarse_done`` change in the eighth cycle after the ``spec_valid`` cycle (a pulse
 in cycle 0 shows in cycle 8). ``coarse_done`` rises with the first estimate and stays high while
 ``seq_coarse_run`` is high.

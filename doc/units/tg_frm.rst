@@ -147,10 +147,17 @@ rises in the cycle after step ``t+3`` when vector ``t`` completes the lock, and 
 cycle after the step that decides the last miss. No decision is taken in the first three steps
 after reset.
 
-At ``NS = 8`` the X header is four equal symbols, so a data symbol of the same quadrant just before
-it also matches one symbol early (with probability 1/4 per superframe). A lock on that position
-is lost again after ``cfg_loss_misses`` superframes, and ``cfg_lock_hits`` of 3 or more makes it
-rare. At ``NS = 128`` the header has no such near match.
+At ``NS = 8`` the X header is four equal symbols, followed by a pilot of the same quadrant, so a
+data symbol of that quadrant just before it also matches one symbol early, and one just after
+pilot 1 matches one symbol late (each with probability 1/4 per superframe). A lock on such a
+position is lost again after ``cfg_loss_misses`` superframes, and ``cfg_lock_hits`` of 3 or more
+makes it rare. This needs ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``. With
+one mismatch allowed, both neighbors of the X header match on every superframe, the Y header's
+neighbors on a quarter of them, and the hunt table keeps the first hit in lane order. A relock at
+a new lane offset (after a dropped symbol or a cold start, for example) can then align a
+polarization one symbol off. Its header checks keep passing, so the frame stays locked while
+lane 0 of every block holds a data symbol, most blocks are reported as slips and the rest leave
+unflagged in the wrong quadrant. At ``NS = 128`` the header has no such near match.
 
 Alignment
 ---------

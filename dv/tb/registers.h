@@ -48,7 +48,7 @@ inline std::vector<RegisterSpec> register_map(int ns) {
   int nsym = ns / 2;
   uint32_t bin_mask = (1u << log2_int(8 * ns)) - 1;
   uint32_t ki = static_cast<uint32_t>(3 + log2_int(ns / 8) / 2);
-  uint32_t hunt = static_cast<uint32_t>((nsym - 1) - (nsym - 1) / 8);
+  uint32_t hunt = static_cast<uint32_t>(nsym - nsym / 8);
   return {
       {"ID", 0x000, Access::ro, 0x54470100u | static_cast<uint32_t>(ns & 0xFF), 0},
       {"CTRL", 0x004, Access::rw, 0, 0x3},
@@ -71,7 +71,7 @@ inline std::vector<RegisterSpec> register_map(int ns) {
       {"ING_DESKEW", 0x100, Access::rw, 0, 0xFFFF},
       {"ING_CFG", 0x104, Access::rw, 10u | (1u << 4) | (4u << 8), 0xF1F},
       {"ING_LOS", 0x108, Access::rw, 0x1000u | (16u << 16), 0x1FFFFF},
-      {"CD_SPEC", 0x110, Access::rw, static_cast<uint32_t>(ns / 2) | (static_cast<uint32_t>(3 * ns / 2) << 16),
+      {"CD_SPEC", 0x110, Access::rw, static_cast<uint32_t>(ns / 2) | (static_cast<uint32_t>(3 * ns) << 16),
        bin_mask | (bin_mask << 16)},
       {"CD_SWAP", 0x114, Access::wp, 0, 0x1},
       {"TR_LOOP", 0x120, Access::rw, 6u | (ki << 8) | (16u << 16), 0xFF1F1F},

@@ -210,8 +210,8 @@ struct Register {
 // Reset values and writable fields from the register map
 std::vector<Register> register_table() {
   uint32_t nsym = ns / 2;
-  uint32_t hunt = (nsym - 1) - (nsym - 1) / 8;
-  uint32_t spec = ((3 * ns / 2) << 16) | (ns / 2);
+  uint32_t hunt = nsym - nsym / 8;
+  uint32_t spec = ((3 * ns) << 16) | (ns / 2);
   uint32_t ki = 3;
   for (int ratio = ns / 8; ratio >= 4; ratio /= 4) ki++;
   uint32_t spec_mask = (cidx_mask() << 16) | cidx_mask();
