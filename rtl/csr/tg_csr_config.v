@@ -84,8 +84,12 @@ module tg_csr_config #(
   localparam SH_DEMAP_CFG = 27;
 
   localparam [31:0] CIDX_MASK = (32'd1 << CIDX_W) - 1;
-  localparam [31:0] SPEC_RESET = ((3 * NS / 2) << 16) | (NS / 2);
-  localparam [31:0] HUNT_RESET = (NSYM - 1) - (NSYM - 1) / 8;
+  // Spectrum sums from 4.3 to 25.6 GHz, past the band edge at the largest offset
+  localparam [31:0] SPEC_RESET = ((3 * NS) << 16) | (NS / 2);
+
+  // At NS = 8 the X header matches one symbol off on three of its four differences, so a hit
+  // there needs all four
+  localparam [31:0] HUNT_RESET = NSYM - NSYM / 8;
 
   // Timing loop integrator gain, 3 at NS = 8 and one step weaker per factor of 4 in NS
   localparam [31:0] KI_RESET = 3 + $clog2(NS / 8) / 2;
