@@ -322,26 +322,28 @@ channel generator):
 ===================== ======= ======== ===================================================================
 Test                  Result  Time     Failure
 ===================== ======= ======== ===================================================================
-slip_data             pass    17 s
+slip_data             pass    20 s
 slip_last_block       pass    17 s
-slip_header           pass    20 s
-frame_loss            pass    25 s
-frame_loss_header     pass    22 s
-frame_loss_drop       fail    21 s     relock at a new lane offset, then every pilot check fails
-disagree              pass    23 s
-drift                 fail    66 s     disagreement at about 1.6 GHz, unflagged beat in COARSE
-source_loss           pass    32 s
-escalation            fail    33 s     beat without tuser in the cycle SRC_OK falls
-timing_loss           fail    96 s     reacquired link slips on every block
-los_warm              fail    75 s     timing lock drops in EQUALIZE, escalation to COLD
-los_cold              fail    94 s     no cold start acquires at half-symbol DGD
-los_dgd               fail    83 s     tracking lost near 12.8 ps DGD, before the loss
-timeouts              pass    47 s
-timeout_timing        pass    15 s
-timeout_coarse        pass    29 s
-timeout_rehunt        pass    25 s
-timeout_los_hold      fail    26 s     first reacquisition tracks with wrong superframes
-timeout_y_restart     pass    27 s
+slip_header           pass    22 s
+frame_loss            pass    26 s
+frame_loss_header     pass    24 s
+frame_loss_drop       pass    28 s
+disagree              pass    25 s
+drift                 fail    60 s     tg_mimo loses its lock from about 3 GHz (matched filter in the CD
+                                       coefficients cuts the shifted band edge)
+source_loss           pass    23 s
+escalation            pass    42 s
+timing_loss           pass    84 s
+los_warm              fail    111 s     timing lock drops in EQUALIZE, escalation to COLD
+los_cold              fail    144 s     no cold start acquires at half-symbol DGD
+los_dgd               fail    185 s     tracking lost near 12.8 ps DGD, before the loss
+timeouts              pass    43 s
+timeout_timing        pass    23 s
+timeout_coarse        pass    26 s
+timeout_rehunt        pass    32 s
+timeout_los_hold      fail    35 s     tg_mimo drops its lock in the first TRACK, six unflagged bit errors
+                                       before it
+timeout_y_restart     pass    28 s
 ===================== ======= ======== ===================================================================
 
 The drift, timing-loss and loss-of-signal tests run 86,000 to 150,000 cycles each and stay out of
