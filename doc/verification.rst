@@ -334,9 +334,9 @@ drift                 fail    60 s     tg_mimo loses its lock from about 3 GHz (
 source_loss           pass    23 s
 escalation            pass    42 s
 timing_loss           pass    84 s
-los_warm              fail    111 s     timing lock drops in EQUALIZE, escalation to COLD
-los_cold              fail    144 s     no cold start acquires at half-symbol DGD
-los_dgd               fail    185 s     tracking lost near 12.8 ps DGD, before the loss
+los_warm              fail    111 s    timing lock drops in EQUALIZE, escalation to COLD
+los_cold              fail    144 s    no cold start acquires at half-symbol DGD
+los_dgd               fail    185 s    tracking lost near 12.8 ps DGD, before the loss
 timeouts              pass    43 s
 timeout_timing        pass    23 s
 timeout_coarse        pass    26 s
