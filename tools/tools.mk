@@ -24,8 +24,6 @@ flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_NS ?= 128
-SYNTH_DIR := $(BUILD)/synth_ns$(SYNTH_NS)
 SYNTH_LIBS := \
 	$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
@@ -35,13 +33,6 @@ SYNTH_LIBS := \
 	$(ASAP7_LIB)/fakeregfile_32x46.lib \
 	$(ASAP7_LIB)/fakeram7_256x32.lib
 
-.PHONY: synth
-
-synth: flow-home
-	mkdir -p $(SYNTH_DIR)
-	$(GATESYN) --top tg_top $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc \
-		--same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-		-G NS=$(SYNTH_NS) -f $(RTL_F) -o $(SYNTH_DIR)/tg_top.v 2>&1 | tee $(SYNTH_DIR)/synth.log
-	grep -q "FLOW-040" $(SYNTH_DIR)/synth.log
+include tools/synth.mk
 include tools/pnr.mk
 include tools/poppy.mk

@@ -1,0 +1,61 @@
+# Full-size synthesis of one block at the slow corner, with repeated modules built once
+lassign $argv top ns out_dir threads sdc file_list keep_file boxes
+set libraries [lrange $argv 8 end]
+
+foreach library $libraries {
+  read_liberty $library
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7*}
+set_design_rules -same_polarity
+set_thread_count $threads
+
+# File list as the simulators take it
+set options [list -top $top]
+if {$ns ne ""} {
+  lappend options -parameter NS=$ns
+}
+foreach box $boxes {
+  lappend options -blackbox $box
+}
+set sources {}
+set channel [open $file_list]
+set words [regexp -all -inline {\S+} [read $channel]]
+close $channel
+for {set i 0} {$i < [llength $words]} {incr i} {
+  set word [lindex $words $i]
+  if {[string match +incdir+* $word]} {
+    foreach dir [lrange [split $word +] 2 end] {
+      if {$dir ne ""} { lappend options -include $dir }
+    }
+  } elseif {[string match +libext+* $word]} {
+  } elseif {$word eq "-y"} {
+    incr i
+    lappend options -library_dir [lindex $words $i]
+  } else {
+    lappend sources $word
+  }
+}
+
+# Modules with many identical places keep their ports and are built once. Each name goes in
+# as a pattern, because a name that the block does not hold is an error and a pattern only warns.
+set channel [open $keep_file]
+set keep {}
+foreach line [split [read $channel] \n] {
+  set line [string trim [regsub {#.*} $line {}]]
+  if {$line ne ""} { lappend keep "$line*" }
+}
+close $channel
+if {[llength $keep] > 0} {
+  set_keep_hierarchy -ports {*}$keep
+}
+
+read_rtl {*}$options {*}$sources
+read_sdc $sdc
+
+synthesize
+write_netlist $out_dir/$top.v
+
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -path_count 5 > $out_dir/checks.txt
