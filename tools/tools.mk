@@ -8,12 +8,21 @@ ELAB_BOXES := --ours syn/asap7_cells.v --empty-blackboxes --blackbox fakeregfile
 .PHONY: elab
 
 # Elaboration check: no latch outside the clock-gate wrapper, no combinational loop,
-# no undriven or multiply driven net
+# no undriven or multiply driven net, and no read past the end of a vector. The last is only a
+# warning (SV-276) of gatesyn, so we fail on it here: such a read is x in simulation and any
+# value in the netlist, which also leaves the equivalence check a free value.
 elab:
+	@mkdir -p $(BUILD)
 	@for ns in $(ELAB_NS); do \
 		echo "elab NS=$$ns"; \
+		log=$(BUILD)/elab_ns$$ns.log; \
 		$(GATESYN) lint --top tg_top --rules chip --no-latches $(ELAB_BOXES) -G NS=$$ns \
-			-f $(RTL_F) $(MACROS) || exit 1; \
+			-f $(RTL_F) $(MACROS) > $$log 2>&1; status=$$?; \
+		grep -v "^generated-by\|BASE-008" $$log; \
+		[ $$status -eq 0 ] || exit 1; \
+		if grep -q "SV-276" $$log; then \
+			echo "elab NS=$$ns: $$(grep -c SV-276 $$log) reads can pass the end of a vector"; exit 1; \
+		fi; \
 	done
 
 # Full-size synthesis and timing at the slow corner
