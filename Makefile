@@ -26,15 +26,22 @@ include tools/tools.mk
 -include dv/tests.mk
 include dv/formal/formal.mk
 
-# Lint: every shipped build, both tools, no warning left
+# Lint: every shipped build, both tools, no warning left. The four runs are independent and
+# run side by side, because the full-size ones take minutes each.
 LINT_NS := 8 128
+LINT_JOBS ?= 4
+LINT_RUNS := $(foreach ns,$(LINT_NS),lint-verilator-$(ns) lint-slang-$(ns))
 
 lint:
-	@for ns in $(LINT_NS); do \
-		echo "lint NS=$$ns"; \
-		$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(MACROS) --top-module tg_top -GNS=$$ns || exit 1; \
-		slang --quiet -Wextra -Werror --error-limit=0 -f $(RTL_F) $(MACROS) --top tg_top -G NS=$$ns || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(LINT_RUNS)
+
+lint-verilator-%:
+	@/usr/bin/time -f "lint verilator NS=$*: %e s wall, %U s CPU, %M KB" \
+		$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(MACROS) --top-module tg_top -GNS=$*
+
+lint-slang-%:
+	@/usr/bin/time -f "lint slang NS=$*: %e s wall, %U s CPU, %M KB" \
+		slang --quiet -Wextra -Werror --error-limit=0 -f $(RTL_F) $(MACROS) --top tg_top -G NS=$*
 
 test:
 	$(PYTHON) dv/regress.py

@@ -4,6 +4,11 @@ TOP_DIR := $(BUILD)/top_ns$(NS)
 TOP_BIN := $(TOP_DIR)/Vtg_top
 TOP_CHECKER := $(if $(shell grep -s tg_top_checker $(SVA_F)),,dv/sva/tg_top_checker.sv)
 TOP_TIMEOUT ?= 3600
+TOP_MEMORY_KB ?= 12000000
+
+# At full size the units and the polarization slices are hierarchical blocks, each verilated and
+# compiled on its own and once for all of its identical places
+TOP_HIER := $(if $(filter 128,$(NS)),--hierarchical dv/tb/full_size.vlt)
 
 # Tests that CI runs, at NS=8
 TOP_TESTS := clean operating_pos operating_neg resets registers backpressure_in backpressure_out
@@ -15,15 +20,15 @@ TEST ?= clean
 TOP_RUN := $(TOP_DIR)/$(TEST)_s$(SEED)
 TOP_CASE := dv/tests/cases/$(TEST).json
 
-.PHONY: top-build top-test top-tests top-rate model-check
+.PHONY: top-build top-test top-tests top-rate model-check full-top full-rate
 
-$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.cpp dv/tb/*.h sw/*.h)
+$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt sw/*.h)
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	$(VERILATOR) $(VFLAGS) -GNS=$(NS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
+	@ulimit -v $(TOP_MEMORY_KB); /usr/bin/time -v -o $(@D).time \
+		$(VERILATOR) $(VFLAGS) $(TOP_HIER) -GNS=$(NS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
 		-f $(RTL_F) $(MACROS) $(if $(wildcard $(SVA_F)),-f $(SVA_F)) $(TOP_CHECKER) \
-		dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }; \
-	echo "top-build NS=$(NS): $$(( $$(date +%s) - start )) s"
+		dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -40 $(@D).log; tail -20 $(@D).time; exit 1; }
+	@echo "top-build NS=$(NS):"; grep -h "Elapsed\|Maximum resident" $(@D).time
 
 top-build: $(TOP_BIN)
 
@@ -44,6 +49,13 @@ top-tests: $(TOP_BIN)
 # Simulation rate on the short smoke stimulus
 top-rate: $(TOP_BIN)
 	$(MAKE) --no-print-directory top-test NS=$(NS) SEED=$(SEED) TEST=smoke
+
+# Full size, outside CI: the clean channel with 10,000 ps/nm of CD, and the simulation rate
+full-top:
+	$(MAKE) --no-print-directory top-test NS=128 TEST=clean_cd
+
+full-rate:
+	$(MAKE) --no-print-directory top-rate NS=128
 
 # The double-precision model alone recovers the payload of the clean and operating channels
 model-check:

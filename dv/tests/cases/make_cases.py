@@ -19,6 +19,7 @@ OPERATING = {
 
 CASES = {
     "clean": dict(QUIET, cycles=40000, ns128={"cycles": 70000}),
+    "clean_cd": dict(QUIET, cd_ps_nm=200.0, cycles=40000, bench="clean", ns128={"cd_ps_nm": 10000.0, "cycles": 70000}),
     "operating_pos": dict(OPERATING, ppm=200.0, bench="operating", model=True),
     "operating_neg": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="operating", model=True),
     "resets": dict(QUIET, cycles=250000),
