@@ -7,7 +7,7 @@ import sys
 RESULT = re.compile(r"\[FLOW-040\] ([\d,]+) cells, ([\d,]+) of them registers, area ([\d.,]+); "
                     r"the clock of (\d+) ps is (met with|missed by) ([\d.,]+) ps")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]")
-ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
+PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$")
 
 
 def number(text):
@@ -24,12 +24,12 @@ def read_block(folder):
     slack = number(slack) if verdict == "met with" else -number(slack)
     latest = LATEST.search(text)
     missing = []
-    if slack < 0:
-        with open(os.path.join(folder, "checks.txt")) as handle:
-            for line in handle:
-                endpoint = ENDPOINT.match(line)
-                if endpoint and float(endpoint.group(2)) < 0:
-                    missing.append((endpoint.group(1), float(endpoint.group(2))))
+    with open(os.path.join(folder, "estimate.txt")) as handle:
+        for line in handle:
+            path = PATH.match(line.strip())
+            if path and float(path.group(3)) < 0:
+                missing.append((path.group(1), path.group(2), float(path.group(3))))
+    missing.sort(key=lambda row: row[2])
     return {
         "cells": number(cells), "registers": number(registers), "area": number(area), "slack": slack,
         "latest": latest.groups() if latest else ("?", "?"), "missing": missing,
@@ -56,9 +56,13 @@ def main():
         print(f"{'whole':12s} {total['cells']:12,.0f} {total['registers']:11,.0f} {total['area']:12,.1f} "
               f"{worst:+9.0f}  units and top-level logic, each against the port budgets")
 
+    # The estimate times each module that is built once on its own, against a guess of the times
+    # at its ports, so we list its paths only for a block that misses as a whole
     for block, row in rows.items():
-        for endpoint, slack in row["missing"]:
-            print(f"missed: {block} {endpoint} {slack:+.1f} ps (ideal clocks)")
+        if row["slack"] >= 0:
+            continue
+        for start, end, slack in row["missing"][:5]:
+            print(f"missed: {block} {start} -> {end} {slack:+.1f} ps")
 
     if failed:
         print("stages without a result: " + " ".join(failed))
