@@ -16,9 +16,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold is repaired to 20 ps, because extraction after routing took up to 1 ps from hold paths
-# that repair had just met at the fast corner
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 5 ps, because extraction after routing took up to 1 ps from hold paths that
+# repair had just met at the fast corner. A larger margin makes repair pad nearly every endpoint
+# and stop at its buffer limit before the last ones are met.
+export HOLD_SLACK_MARGIN = 5
 
 # Floorplan
 export CORE_UTILIZATION = 50
