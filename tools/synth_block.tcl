@@ -9,6 +9,10 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7*}
 set_design_rules -same_polarity
 set_thread_count $threads
 
+# Coefficient banks and block buffers are flops by design. At full size some of them are arrays of
+# more than 4,096 bits, which synthesis would otherwise refuse as memories.
+set_memory_limit 1048576
+
 # File list as the simulators take it
 set options [list -top $top]
 if {$ns ne ""} {
