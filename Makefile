@@ -31,17 +31,19 @@ include dv/formal/formal.mk
 LINT_NS := 8 128
 LINT_JOBS ?= 4
 LINT_RUNS := $(foreach ns,$(LINT_NS),lint-verilator-$(ns) lint-slang-$(ns))
+LINT_TOP ?= tg_top
+lint_params = $(if $(filter tg_seq,$(LINT_TOP)),,$(1)NS=$(2))
 
 lint:
 	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(LINT_RUNS)
 
 lint-verilator-%:
-	@/usr/bin/time -f "lint verilator NS=$*: %e s wall, %U s CPU, %M KB" \
-		$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(MACROS) --top-module tg_top -GNS=$*
+	@/usr/bin/time -f "lint verilator $(LINT_TOP) NS=$*: %e s wall, %U s CPU, %M KB" \
+		$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(MACROS) --top-module $(LINT_TOP) $(call lint_params,-G,$*)
 
 lint-slang-%:
-	@/usr/bin/time -f "lint slang NS=$*: %e s wall, %U s CPU, %M KB" \
-		slang --quiet -Wextra -Werror --error-limit=0 -f $(RTL_F) $(MACROS) --top tg_top -G NS=$*
+	@/usr/bin/time -f "lint slang $(LINT_TOP) NS=$*: %e s wall, %U s CPU, %M KB" \
+		slang --quiet -Wextra -Werror --error-limit=0 -f $(RTL_F) $(MACROS) --top $(LINT_TOP) $(call lint_params,-G ,$*)
 
 test:
 	$(PYTHON) dv/regress.py
