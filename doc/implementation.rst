@@ -6,7 +6,7 @@ maps to the RVT cells of the slow corner (SS, 0.63 V, 100 C). Layout closes timi
 corner (WC) and the fast corner (BC, FF, 0.77 V, 25 C) of the platform. The full design at
 ``NS = 128`` is far too large to lay out in one piece, so each unit is synthesized and laid out on
 its own at ``NS = 8``, from one configuration file and one SDC. ``make synth`` synthesizes and
-times the whole of tg_top at full size.
+times the whole of tg_top at full size, one unit at a time.
 
 The commands of the synthesis, layout and equivalence tools sit in ``tools/`` (see its README).
 The constraints and the layout settings stay in ``syn/``.
@@ -46,7 +46,10 @@ Command                                          What it does
 ``make pnr DESIGN=tg_csr NS=8``                  synthesis, then placement and routing, then the
                                                  per-corner report and the equivalence check of
                                                  the routed netlist against the RTL
-``make synth``                                   tg_top at ``SYNTH_NS`` (128 unless given)
+``make synth``                                   tg_top at ``SYNTH_NS`` (128 unless given), one
+                                                 stage per unit, then the table of all of them
+``make synth-block DESIGN=tg_cdc``               one stage of ``make synth`` alone
+``make synth-report``                            the table of the stages that have finished
 ================================================ ==============================================
 
 Layout runs the stock OpenROAD-flow-scripts on the ASAP7 platform with the unit's synthesized
@@ -69,15 +72,15 @@ netlist in place of its own synthesis. ``syn/pnr/config.mk`` is the one configur
      - 0.65
      - a little over the platform's 0.60, which the utilization above leaves room for
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
-     - see below
+     - 5 ps
+     - see "Hold after layout" below
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - fakeram7_256x32, fakeregfile_32x46
      - tg_demap at ``NS = 128`` only, where the output FIFO and the event FIFO map to macros
 
 The first tg_csr layout failed hold by 0.9 ps at the fast corner once the routed wires were
-extracted (``read_data_reg[24]`` back to itself). We therefore ask repair for 20 ps of hold slack
-instead of 0. That did not close tg_csr, for the reason given under "Hold after layout" below.
+extracted (``read_data_reg[24]`` back to itself), so repair is asked for a few picoseconds of hold
+slack rather than 0. How much is explained under "Hold after layout" below.
 
 ``syn/pnr/corners.tcl`` runs on the finished layout. It counts signal nets without wires and
 reports the worst setup and hold slack at each corner from the extracted parasitics. The router's
@@ -158,6 +161,132 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - 3,844
      - +1
      - ``s_apb_paddr`` to ``read_data_reg``
+
+Synthesis at full size
+----------------------
+
+``make synth`` runs one synthesis stage for each unit at ``NS = 128`` and one for the top-level
+logic of tg_top, in which the units are black boxes. Each stage writes its netlist, its reports
+and a one-line result below ``build/synth_ns128/<block>/``, and make skips a stage whose result is
+newer than its sources. A stage that was stopped (or a machine that was switched off) therefore
+costs only that stage, and ``make synth`` can be called again on another machine with 8 or 2
+cores (``SYNTH_THREADS``, 4 by default). A stage that fails or leaves no result makes the table
+fail. Every stage runs under a memory limit of 12 GB (``SYNTH_MEMORY_KB``).
+
+Modules with many identical places, listed in ``syn/repeated_modules.txt``, keep their ports and
+are built once, however many places they have. These are the two polarization slices of tg_cdc,
+tg_cpr, tg_demap and tg_frm, and the per-lane window trees, arctangents, derotators and counters.
+Each is timed for the least time that any of its places leaves it. A module that is fed
+constants (the twiddle multipliers of the FFT, or the sine table of a fixed test phase) is not in
+the list, because constants do not pass into a module that is built once.
+
+The figures are the estimate of the layout at the slow corner, with the port budgets of the SDC
+at every unit. The whole is the sum of the units and the top-level logic, and its slack is the
+worst of theirs. Paths between units are therefore timed against the port budgets, not end to
+end. The CPU time is that of four threads, and the wall time that of a shared machine under a load
+of 25 to 60.
+
+.. list-table:: Units at NS = 128 (``make synth``)
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst slack (ps)
+     - CPU (s)
+     - Peak memory
+   * - tg_seq
+     - 595
+     - 72
+     - 74
+     - +235
+     - 1
+     - 0.1 GB
+   * - tg_csr
+     - 15,234
+     - 3,936
+     - 2,166
+     - +17
+     - 4
+     - 0.2 GB
+   * - tg_frm
+     - 244,282
+     - 24,267
+     - 30,956
+     - -95
+     - 131
+     - 0.9 GB
+   * - tg_demap
+     - 269,835
+     - 35,133
+     - 41,618
+     - -36
+     - 35
+     - 0.7 GB
+   * - tg_ingress
+     - 467,352
+     - 69,334
+     - 67,301
+     - -73
+     - 180
+     - 1.9 GB
+   * - tg_srcmon
+     - 674,854
+     - 70,491
+     - 97,745
+     - -368
+     - 179
+     - 2.0 GB
+   * - tg_foe
+     - 918,341
+     - 82,856
+     - 118,889
+     - -346
+     - 188
+     - 1.8 GB
+   * - top-level logic
+     - 16
+     - 1
+     - 1
+     - +112
+     - 4
+     - 0.2 GB
+
+tg_cdc, tg_tr, tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
+because its coefficient banks are arrays of 29,696 bits and synthesis refuses an array of more
+than 4,096 bits as a memory unless told to build it from flops, which the architecture intends.
+The synthesis script now allows that. tg_tr, tg_mimo, tg_cpr and tg_cdc were still running when
+this table was written, with four threads each on a machine that gave them a small share of its
+cores, so the whole has no total yet. The units above took 12 minutes of CPU together, and their
+peak memory stayed under 2 GB. The time for the whole on a quiet machine is therefore set by
+tg_cdc, tg_tr, tg_mimo and tg_cpr, whose NS = 8 builds were already the largest.
+
+The latest paths at NS = 128 are these. All of them run from a unit input or from a wide bank of
+registers into a product, a wide compare or a long sum, which is the kind of path listed under
+"Failing paths" below.
+
+.. list-table:: Latest paths at NS = 128 (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Start and end
+     - Slack (ps)
+   * - tg_frm
+     - ``u_hunt_y/diff_prev_reg[19]`` to ``u_hunt_y/part_a_reg[0][3]``, inside the header hunt
+     - -95
+   * - tg_demap
+     - ``in_x_data[145]`` (input) to the monitor's ``u_mon.error_reg[20][10]``
+     - -36
+   * - tg_ingress
+     - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[0].g_sample[104].p22_4_reg``
+     - -73
+   * - tg_srcmon
+     - ``in_y_data[1515]`` (input) to the correlation product ``prod_reg[21478]``
+     - -368
+   * - tg_foe
+     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_pos_reg[37]``
+     - -346
 
 Layout of the units
 -------------------
@@ -297,19 +426,156 @@ stated) and the logic in between.
 The common fix is a register on the unit input before a product, a wide compare or a long sum,
 and a registered per-leaf decode of configuration inputs.
 
-The whole of tg_top at NS = 8 misses by 110 ps (``make synth SYNTH_NS=8``). There the unit inputs
-come from registers of the unit before, and the latest path lies in tg_mimo's FIR adder tree
+The whole of tg_top at NS = 8 misses by 110 ps. That figure comes from the earlier form of
+``make synth SYNTH_NS=8``, which synthesized tg_top flat in one run. There the unit inputs come
+from registers of the unit before, and the latest path lies in tg_mimo's FIR adder tree
 (``u_mimo.u_fir.g_sum[5].u_tree_im.sum1_reg[417]`` to ``sum2_reg[124]``), which the unit run also
 shows at -18 ps.
 
 Hold after layout
 -----------------
 
-The 50 ps clock uncertainty also applies to hold. Nearly every short register-to-register path
-then needs hold buffers (tg_csr had 3,753 hold endpoints after clock tree synthesis). Repair stops
-at its buffer limit of about a fifth of the cells, and tg_csr keeps a few paths on which a register
-feeds back to itself, such as ``u_events.entry_mem[5][53]``, that miss hold by up to 4 ps at the
-fast corner. This is a constraint question rather than an RTL one, and it is left open here.
+The 50 ps clock uncertainty also applies to hold, so nearly every short register-to-register path
+needs hold buffers (tg_csr has 3,400 to 3,800 endpoints below the margin after clock tree synthesis). Hold repair
+adds at most one buffer for every five cells in each call, and stops there. The margin decides how
+far that budget goes, because repair pads every endpoint up to the margin, also those that already
+meet hold with a little to spare. The table gives the fast-corner result of tg_csr for three
+margins (``make pnr DESIGN=tg_csr NS=8`` with ``HOLD_SLACK_MARGIN`` given on the command line).
+
+.. list-table:: tg_csr at NS = 8 and the hold margin
+   :header-rows: 1
+
+   * - Margin
+     - Buffer limit reached
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - 20 ps
+     - yes
+     - +222.9
+     - +49.8
+     - +532.2
+     - **-3.7**
+   * - 50 ps
+     - after clock tree synthesis and after global routing
+     - +235.0
+     - +41.1
+     - +567.0
+     - **-6.7**
+   * - 5 ps
+     - after clock tree synthesis only
+     - +282.0
+     - +67.5
+     - +561.1
+     - +4.0
+
+With 5 ps the repair after global routing met every endpoint with 2,153 buffers, below its limit,
+and 4 ps of that margin survived extraction. ``syn/pnr/config.mk`` therefore sets 5 ps. The run
+with 5 ps routed all 21,995 signal nets with no router violation, and the routed netlist was
+proved equivalent to the RTL (layout 702 s, equivalence check 189 s, with two threads each). The
+other units were laid out with 20 ps and have not been run again with 5 ps.
+
+Simulation at full size
+-----------------------
+
+At ``NS = 128`` the testbench is built with the units and the polarization slices of tg_cdc and
+tg_cpr as hierarchical blocks of the simulator (``dv/tb/full_size.vlt``). Each block is translated
+and compiled on its own, in parallel with the others, and once for all of its identical places.
+tg_demap stays inline, because the top-level checker reads two of its internal signals. The
+build runs under a memory limit of 12 GB for each process (``TOP_MEMORY_KB``), and make prints its
+wall time and peak memory. At ``NS = 8`` the same blocks gave the same result on the clean test
+as the flat build, at about the same rate per CPU second.
+
+.. list-table:: Testbench builds and runs
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make top-build NS=8`` with the blocks of ``dv/tb/full_size.vlt``
+     - clean test passed, 40,000 cycles in 6.2 s of CPU (about 6,400 cycles per CPU second),
+       lock at cycle 11,142
+   * - ``make top-build NS=128``
+     - not finished in the time available (see below)
+   * - ``make full-top`` and ``make full-rate``
+     - not run, because the build had not finished
+   * - ``make unit-cdc NS=128``
+     - not run, because the build had not finished
+
+The full-size build translated every block in parallel and had compiled tg_ingress, tg_tr,
+tg_mimo, tg_srcmon, tg_foe and tg_frm after one hour on the shared machine, with no process above
+2.4 GB. The blocks left were the polarization slices of tg_cdc and tg_cpr, above all the blind
+phase search (``tg_cpr_bps``, 143 C++ files), and then tg_cdc, tg_cpr and the top level. Its
+processes had a small share of the CPU throughout, so the hour says little about a quiet machine
+with 8 cores.
+
+``make full-top`` builds the testbench at ``NS = 128`` and runs the clean DP-QPSK channel at
+20 dB with 10,000 ps/nm of CD (case ``clean_cd``) through the product framing. It checks frame
+lock, every payload bit, ``m_axis_tlast`` on every 63rd beat and no suspect beat after lock, and
+prints the cycle of the first beat. ``make full-rate`` runs the 8,192-cycle smoke test at
+``NS = 128`` and prints the simulation rate.
+
+``make unit-cdc NS=128`` builds the tg_cdc unit testbench at full size and runs all of its
+checks, against numpy.fft on the 1,024-point transforms. It is not in the regression list,
+because its build alone takes longer than CI allows.
+
+Lint and elaboration at full size
+---------------------------------
+
+``make lint`` runs Verilator and slang on tg_top at ``NS = 8`` and ``NS = 128``, four runs side by
+side (``LINT_JOBS``), and prints the wall time, CPU time and peak memory of each. At full size
+nearly all of the time goes into a few units. The table gives each unit alone at ``NS = 128``
+(``make lint-verilator-128 lint-slang-128 LINT_TOP=tg_foe``). It was measured on the shared
+machine, so the wall times carry its load.
+
+.. list-table:: Lint of each unit alone at NS = 128, wall time in seconds on the shared machine
+   :header-rows: 1
+
+   * - Unit
+     - Verilator
+     - slang
+   * - tg_seq
+     - 7
+     - 1
+   * - tg_csr
+     - 10
+     - 2
+   * - tg_frm
+     - 34
+     - 1
+   * - tg_demap
+     - 24
+     - 1
+   * - tg_ingress
+     - 61
+     - 3
+   * - tg_srcmon
+     - 20
+     - 1
+   * - tg_foe
+     - 336
+     - 485
+   * - tg_cdc
+     - 2,278
+     - 67
+   * - tg_tr
+     - 117
+     - 6
+
+The machine ran at a load of 25 to 60 on its 8 cores during these runs, so the wall times are
+several times the CPU times and are good for comparing units, not for the budget of CI. At
+``NS = 8`` the Verilator lint of tg_top took 38 s of CPU in 142 s of wall time, and slang 6 s
+(``make lint-verilator-8 lint-slang-8``). tg_foe costs both tools far more than its size
+suggests, and tg_cdc costs Verilator most of all. tg_mimo and tg_cpr were not measured in the time
+available, and neither was ``make lint`` as a whole at ``NS = 128``. Verilator's hierarchical
+blocks do not shorten its lint. With ``--hierarchical`` and the blocks of ``dv/tb/full_size.vlt``
+the lint of tg_top at ``NS = 8`` took the same CPU time (37 s), so ``make lint`` does not use them.
+
+``make elab`` fails on a read that can pass the end of a vector, which is x in simulation and any value in the netlist. On the current RTL it stops at ``NS = 8`` with ten
+such reads: the lane deskew of tg_ingress, the Gardner channel selects and ``wr_pairs`` of tg_tr,
+the two ``buf3`` reads of tg_tr, the pilot reads of tg_frm, the timeout table of tg_seq and the
+counter read mux of tg_csr. At ``NS = 128`` the same ten appear, and an eleventh in the row read
+of the RAM wrapper (``g_macros.rd_rows``), which maps to macros only at full size.
 
 What was not run
 ----------------
@@ -322,11 +588,16 @@ size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and t
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
 
-Synthesis of every unit was run. tg_cdc took 6 minutes, tg_mimo 12 and tg_cpr 18, with four
-threads. tg_top at NS = 8 was synthesized with ``make synth SYNTH_NS=8 JOBS=4``, in 26 minutes, to
-2,379,862 cells (376,293 registers, 349,166 um2), and misses the clock by 110 ps (see above).
-``make synth`` at the full size of NS = 128 was not run, because the design at NS = 8 already
-took 26 minutes and 8 GB, and the full size is many times larger.
+At full size, ``make synth`` finished for seven of the eleven units and the top-level logic.
+tg_cdc, tg_tr, tg_mimo and tg_cpr were still being synthesized, so the whole has no total and no
+worst slack yet. The testbench build at ``NS = 128`` had not finished, so neither the clean
+full-size test (``make full-top``) nor the simulation rate (``make full-rate``) nor the tg_cdc
+unit test at full size (``make unit-cdc NS=128``) has been run. ``make lint`` was not timed as a
+whole at ``NS = 128``, and tg_mimo and tg_cpr were not linted alone.
+
+Synthesis of every unit was run at NS = 8. tg_cdc took 6 minutes, tg_mimo 12 and tg_cpr 18, with
+four threads. tg_top at NS = 8 was synthesized flat in 26 minutes, to 2,379,862 cells (376,293
+registers, 349,166 um2), and misses the clock by 110 ps (see above).
 
 The tg_csr reference holds an x from a read past the end of ``counts`` (``tg_csr.v``, the counter
 read mux), and the tg_demap reference holds x in the ``fraction`` of its log2 units (``u_mon``).
