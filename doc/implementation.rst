@@ -517,7 +517,7 @@ prints the cycle of the first beat. ``make full-rate`` runs the 8,192-cycle smok
 
 ``make unit-cdc NS=128`` builds the tg_cdc unit testbench at full size and runs all of its
 checks, against numpy.fft on the 1,024-point transforms. It is not in the regression list,
-because its build alone takes longer than CI allows.
+because its build alone ran for more than 40 minutes on the shared machine without finishing.
 
 Lint and elaboration at full size
 ---------------------------------
