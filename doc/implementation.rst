@@ -175,7 +175,8 @@ fail. Every stage runs under a memory limit of 12 GB (``SYNTH_MEMORY_KB``).
 
 Modules with many identical places, listed in ``syn/repeated_modules.txt``, keep their ports and
 are built once, however many places they have. These are the two polarization slices of tg_cdc,
-tg_cpr, tg_demap and tg_frm, and the per-lane window trees, arctangents, derotators and counters.
+tg_cpr, tg_demap and tg_frm, the 65 Farrow interpolator slots of tg_tr, and the per-lane window
+trees, arctangents, derotators and counters.
 Each is timed for the least time that any of its places leaves it. A module that is fed
 constants (the twiddle multipliers of the FFT, or the sine table of a fixed test phase) is not in
 the list, because constants do not pass into a module that is built once.
