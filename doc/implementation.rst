@@ -493,7 +493,7 @@ as the flat build, at about the same rate per CPU second.
 
    * - Make target
      - Result
-   * - ``make top-build NS=8`` with the blocks of ``dv/tb/full_size.vlt``
+   * - ``make top-test NS=8 TEST=clean TOP_HIER="--hierarchical dv/tb/full_size.vlt"``
      - clean test passed, 40,000 cycles in 6.2 s of CPU (about 6,400 cycles per CPU second),
        lock at cycle 11,142
    * - ``make top-build NS=128``

@@ -8,7 +8,7 @@ TOP_MEMORY_KB ?= 12000000
 
 # At full size the units and the polarization slices are hierarchical blocks, each verilated and
 # compiled on its own and once for all of its identical places
-TOP_HIER := $(if $(filter 128,$(NS)),--hierarchical dv/tb/full_size.vlt)
+TOP_HIER ?= $(if $(filter 128,$(NS)),--hierarchical dv/tb/full_size.vlt)
 
 # Tests that CI runs, at NS=8
 TOP_TESTS := clean operating_pos operating_neg resets registers backpressure_in backpressure_out
