@@ -521,7 +521,7 @@ prints the cycle of the first beat. ``make full-rate`` runs the 8,192-cycle smok
 
 ``make unit-cdc NS=128`` builds the tg_cdc unit testbench at full size and runs all of its
 checks, against numpy.fft on the 1,024-point transforms. It is not in the regression list,
-because its build alone takes about 16 minutes of CPU, more than CI can spare.
+because its build and run take 17 minutes of CPU, more than CI can spare.
 
 Lint and elaboration at full size
 ---------------------------------
