@@ -511,7 +511,9 @@ tg_mimo, tg_srcmon, tg_foe and tg_frm after one hour on the shared machine, with
 2.4 GB. The blocks left were the polarization slices of tg_cdc and tg_cpr, above all the blind
 phase search (``tg_cpr_bps``, 143 C++ files), and then tg_cdc, tg_cpr and the top level. Its
 processes had a small share of the CPU throughout, so the hour says little about a quiet machine
-with 8 cores.
+with 8 cores. Note that Verilator 5.052 writes the rule that translates a block with two targets,
+so a parallel make translates each block twice at the same time. That doubles the memory of the
+translation (tg_cpr took 3.9 GB twice) and is the first thing to remove from this build.
 
 ``make full-top`` builds the testbench at ``NS = 128`` and runs the clean DP-QPSK channel at
 20 dB with 10,000 ps/nm of CD (case ``clean_cd``) through the product framing. It checks frame
