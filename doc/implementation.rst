@@ -257,11 +257,12 @@ of 25 to 60.
 tg_cdc, tg_tr, tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
 because its coefficient banks are arrays of 29,696 bits and synthesis refuses an array of more
 than 4,096 bits as a memory unless told to build it from flops, which the architecture intends.
-The synthesis script now allows that. tg_tr, tg_mimo, tg_cpr and tg_cdc were still running when
-this table was written, with four threads each on a machine that gave them a small share of its
-cores, so the whole has no total yet. The units above took 12 minutes of CPU together, and their
-peak memory stayed under 2 GB. The time for the whole on a quiet machine is therefore set by
-tg_cdc, tg_tr, tg_mimo and tg_cpr, whose NS = 8 builds were already the largest.
+The synthesis script now allows that. The first run of tg_tr was killed after 452 s of CPU at
+4.2 GB, when the shared machine ran out of memory, not at the stage's own limit. It runs again
+with the 65 Farrow slots built once. tg_mimo and tg_cpr were still running when this table was
+written, so the whole has no total yet. The seven units above took 12 minutes of CPU together,
+and their peak memory stayed under 2 GB. The time for the whole on a quiet machine is therefore
+set by tg_cdc, tg_tr, tg_mimo and tg_cpr, whose NS = 8 builds were already the largest.
 
 The latest paths at NS = 128 are these. All of them run from a unit input or from a wide bank of
 registers into a product, a wide compare or a long sum, which is the kind of path listed under
