@@ -21,6 +21,7 @@ module tg_ram_1r1w #(
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam ROW_W = (ROWS > 1) ? ADDR_W - MACRO_A : 1;
+  localparam ROW_SLOTS = 1 << ROW_W;
   localparam DATA_PAD = COLS * MACRO_W - WIDTH;
 
   generate
@@ -40,7 +41,7 @@ module tg_ram_1r1w #(
       assign rd_data = rd_data_reg;
     end else begin : g_macros
       wire [COLS*MACRO_W-1:0] wr_data_wide;
-      wire [COLS*MACRO_W-1:0] rd_rows      [0:ROWS-1];
+      wire [COLS*MACRO_W-1:0] rd_rows      [0:ROW_SLOTS-1];
       wire [       ROW_W-1:0] wr_row;
       wire [       ROW_W-1:0] rd_row;
       reg  [       ROW_W-1:0] rd_row_reg;
@@ -92,6 +93,11 @@ module tg_ram_1r1w #(
               .rdata_out(rd_rows[row][col*MACRO_W+:MACRO_W])
           );
         end
+      end
+
+      // rows past the last macro read as zero, so every row index stays inside the array
+      for (row = ROWS; row < ROW_SLOTS; row = row + 1) begin : g_unused_row
+        assign rd_rows[row] = {(COLS * MACRO_W) {1'b0}};
       end
 
       assign rd_data = rd_rows[rd_row_reg][WIDTH-1:0];
