@@ -8,12 +8,21 @@ ELAB_BOXES := --ours syn/asap7_cells.v --empty-blackboxes --blackbox fakeregfile
 .PHONY: elab
 
 # Elaboration check: no latch outside the clock-gate wrapper, no combinational loop,
-# no undriven or multiply driven net
+# no undriven or multiply driven net, and no read past the end of a vector. The last is only a
+# warning (SV-276) of gatesyn, so we fail on it here: such a read is x in simulation and any
+# value in the netlist, which also leaves the equivalence check a free value.
 elab:
+	@mkdir -p $(BUILD)
 	@for ns in $(ELAB_NS); do \
 		echo "elab NS=$$ns"; \
+		log=$(BUILD)/elab_ns$$ns.log; \
 		$(GATESYN) lint --top tg_top --rules chip --no-latches $(ELAB_BOXES) -G NS=$$ns \
-			-f $(RTL_F) $(MACROS) || exit 1; \
+			-f $(RTL_F) $(MACROS) > $$log 2>&1; status=$$?; \
+		grep -v "^generated-by\|BASE-008" $$log; \
+		[ $$status -eq 0 ] || exit 1; \
+		if grep -q "SV-276" $$log; then \
+			echo "elab NS=$$ns: $$(grep -c SV-276 $$log) reads can pass the end of a vector"; exit 1; \
+		fi; \
 	done
 
 # Full-size synthesis and timing at the slow corner
@@ -24,8 +33,6 @@ flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_NS ?= 128
-SYNTH_DIR := $(BUILD)/synth_ns$(SYNTH_NS)
 SYNTH_LIBS := \
 	$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
@@ -35,13 +42,6 @@ SYNTH_LIBS := \
 	$(ASAP7_LIB)/fakeregfile_32x46.lib \
 	$(ASAP7_LIB)/fakeram7_256x32.lib
 
-.PHONY: synth
-
-synth: flow-home
-	mkdir -p $(SYNTH_DIR)
-	$(GATESYN) --top tg_top $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc \
-		--same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-		-G NS=$(SYNTH_NS) -f $(RTL_F) -o $(SYNTH_DIR)/tg_top.v 2>&1 | tee $(SYNTH_DIR)/synth.log
-	grep -q "FLOW-040" $(SYNTH_DIR)/synth.log
+include tools/synth.mk
 include tools/pnr.mk
 include tools/poppy.mk
