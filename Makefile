@@ -24,6 +24,7 @@ all: lint test elab
 
 include tools/tools.mk
 -include dv/tests.mk
+-include dv/accept.mk
 include dv/formal/formal.mk
 
 # Lint: every shipped build, both tools, no warning left. The four runs are independent and

@@ -4,6 +4,7 @@
 # model ("model").
 import json
 import os
+import random
 
 QUIET = {"snr_db": 20.0}
 
@@ -76,6 +77,37 @@ CASES.update({
     "timeout_timing": dict(QUIET, cycles=24000, ppm=5000.0),
     "timeout_y_restart": recovery(40000, {"type": "pol_transient", "symbols": 800, "edge_symbols": 64}),
     "timeouts": dict(QUIET, cycles=100000, freq_offset_hz=1.5e9),
+})
+
+# Acceptance cases. Per-run choices (offsets, clock, the sweep point) come from accept_runs.tsv,
+# which dv/accept/draw.py writes. At NS = 8 every bound and event keeps its length in symbols, so
+# the NS = 8 stimulus of the acquisition and sweep runs covers only the lock times seen so far and
+# not the scaled 960,000-cycle bound.
+ACCURACY = {
+    "linewidth_hz": 500e3,
+    "rotation": "random",
+    "cd_ps_nm": 200.0,
+    "cycles": 60000,
+    "model": True,
+    "bench": "accept_quality",
+    "ns128": {"cd_ps_nm": 10000.0, "cycles": 70000},
+}
+
+# Quarter turns every 512 cycles from cycle 20,000, alternating polarization and direction
+PHASE_STEPS = [{"type": "phase_step", "at": EVENT_AT + 512 * step, "place": "data", "pol": "xy"[step % 2],
+                "quarters": 3 if step % 4 >= 2 else 1, "block": block}
+               for step, block in enumerate(random.Random(128).choices(range(63), k=20))]
+
+CASES.update({
+    "accept_q_qam16": dict(ACCURACY, mode="16qam", snr_db=17.0),
+    "accept_q_qpsk": dict(ACCURACY, mode="qpsk", snr_db=12.0),
+    "accept_acquire": dict(ACCURACY, snr_db=12.0, model=False, bench="accept_acquire", cycles=100000,
+                           ns128={"cd_ps_nm": 10000.0, "cycles": 64000}),
+    "accept_sweep": dict(QUIET, freq_offset_hz=1e9, linewidth_hz=1e6, rotation="angle", bench="accept_sweep",
+                         cycles=100000, ns128={"cycles": 64000}),
+    "accept_slips": dict(QUIET, cycles=32000, events=PHASE_STEPS, bench="accept_slips"),
+    "accept_los": dict(QUIET, cycles=268000, events=[{"type": "los", "at": EVENT_AT, "symbols": 341312}],
+                       bench="accept_los", ns128={"cycles": 38000}),
 })
 
 if __name__ == "__main__":

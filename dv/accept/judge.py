@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+# Acceptance figures: one result file per run, and the verdict of each target over its runs
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+from scipy.special import erfcinv
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
+import channel as generator  # noqa: E402
+import framing  # noqa: E402
+
+BLOCKS = framing.BLOCKS
+
+# Targets at NS = 128. Cycle bounds keep their length in symbols at a smaller NS.
+Q_MARGIN_DB = 0.5
+ACQUIRE_CYCLES = 60000
+LOS_CYCLES = 10000
+STEP_SYMBOLS = 128
+STEP_HORIZON = 512
+STEP_SHARE = 0.95
+SOURCE_LOSSES = 1
+STEPS_PER_RUN = 20
+
+# A quarter turn leaves about half of a block's bits wrong, noise at these SNRs a few in 1,000
+ROTATED_SHARE = 0.25
+SOURCE_SHARE = 0.10
+GAP_CYCLES = 16
+TARGET_ORDER = ("q", "acquire", "sweep", "slips", "los")
+
+
+def key_values(path):
+    values = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                parts = line.split(None, 1)
+                if len(parts) == 2:
+                    values[parts[0]] = parts[1].strip()
+    return values
+
+
+def q_db(ber):
+    return float(20 * np.log10(np.sqrt(2) * erfcinv(2 * ber)))
+
+
+class Run:
+    def __init__(self, folder):
+        with open(os.path.join(folder, "channel.json")) as handle:
+            self.channel = json.load(handle)
+        self.ns = int(self.channel["ns"])
+        self.nsym = self.ns // 2
+        self.frame = framing.Superframe(self.nsym)
+        self.bps = framing.bits_per_symbol(self.channel["mode"])
+        self.result = key_values(os.path.join(folder, "accept.txt"))
+        self.events = key_values(os.path.join(folder, "events.txt"))
+        packed = np.fromfile(os.path.join(folder, "payload.bin"), dtype=np.uint8)
+        packed = packed.reshape(-1, BLOCKS - 1, self.nsym - 1, 2)
+        self.payload = (packed[..., None] >> np.arange(self.bps)) & 1
+        width = (self.nsym - 1) * 4
+        record = np.dtype([("cycle", "<u8"), ("flags", "u1"), ("data", "u1", (width,))])
+        self.beats = np.fromfile(os.path.join(folder, "beats.bin"), dtype=record)
+        self.superframes = []
+        self.problems = []
+        self.unmatched = 0
+        self.match()
+
+    # Decided bits and zero LLRs of every beat: [beat, symbol, pol, bit]
+    def decide(self, data):
+        fields = data.reshape(len(data), self.nsym - 1, 2, 2).astype(np.uint16)
+        fields = fields[..., 0] | (fields[..., 1] << 8)
+        nibbles = (fields[..., None] >> (4 * np.arange(self.bps))) & 0xF
+        return (nibbles >= 8).astype(np.uint8), nibbles == 0
+
+    def errors(self, bits, zeros, index):
+        return (bits != self.payload[index]) | zeros
+
+    # Every complete superframe against the transmitted ones, the next one first
+    def match(self):
+        bits, zeros = self.decide(self.beats["data"])
+        flagged = (self.beats["flags"] & 1) != 0
+        ends = np.flatnonzero(self.beats["flags"] & 2)
+        start = 0
+        expected = -1
+        previous_end = None
+        for end in ends:
+            beats = slice(start, end + 1)
+            first, count = start, end + 1 - start
+            start = end + 1
+            if previous_end is not None and self.beats["cycle"][first] - self.beats["cycle"][previous_end] > GAP_CYCLES:
+                expected = -1
+            previous_end = end
+            if count != BLOCKS - 1:
+                expected = -1
+                continue
+            clean = ~flagged[beats]
+            if not clean.any():
+                expected = expected + 1 if expected >= 0 else -1
+                continue
+            best, best_share = expected, 1.0
+            if 0 <= expected < len(self.payload):
+                best_share = self.errors(bits[beats], zeros[beats], expected)[clean].mean()
+            if best_share > SOURCE_SHARE:
+                wrong = (bits[beats][None] != self.payload) | zeros[beats][None]
+                shares = wrong[:, clean].mean(axis=(1, 2, 3, 4))
+                best = int(np.argmin(shares))
+                best_share = shares[best]
+            if best_share > SOURCE_SHARE:
+                self.unmatched += 1
+                expected = -1
+                continue
+            if expected >= 0 and best != expected:
+                self.problems.append(f"superframe ending at cycle {self.beats['cycle'][end]} is transmitted "
+                                     f"superframe {best}, expected {expected}")
+            expected = best + 1
+            wrong = self.errors(bits[beats], zeros[beats], best)
+            self.superframes.append({
+                "index": best,
+                "end": int(self.beats["cycle"][end]),
+                "flagged": flagged[beats],
+                "wrong": wrong.any(axis=3),
+                "errors": wrong.sum(axis=(1, 3)),
+            })
+
+    # Phase bound as seen at the ports: no unflagged block with a rotated quadrant
+    def rotated_blocks(self):
+        count = 0
+        for sf in self.superframes:
+            share = sf["errors"] / ((self.nsym - 1) * self.bps)
+            count += int(np.sum((share > ROTATED_SHARE) & ~sf["flagged"][:, None]))
+        return count
+
+    def invariants(self, unmatched_allowed=False):
+        problems = list(self.problems[:3])
+        if self.unmatched and not unmatched_allowed:
+            problems.append(f"{self.unmatched} complete superframes match no transmitted one")
+        rotated = self.rotated_blocks()
+        if rotated:
+            problems.append(f"{rotated} unflagged blocks with a rotated quadrant")
+        return problems
+
+    def bit_errors(self, after):
+        bits = errors = 0
+        for sf in self.superframes:
+            if sf["end"] < after:
+                continue
+            clean = ~sf["flagged"]
+            bits += int(clean.sum()) * (self.nsym - 1) * 2 * self.bps
+            errors += int(sf["errors"][clean].sum())
+        return bits, errors
+
+    # Step k: delivered right, unflagged, on every data symbol of its polarization from
+    # STEP_SYMBOLS to STEP_HORIZON symbols after it
+    def step_corrected(self, number):
+        pol = "xy".index(self.channel["events"][number]["pol"])
+        first_symbol = int(self.channel["frame_offset"]) - generator.GUARD_SYMBOLS
+        stream = first_symbol + int(float(self.events[f"tx_symbol{number}"]))
+        by_index = {sf["index"]: sf for sf in self.superframes}
+        for distance in range(STEP_SYMBOLS, STEP_HORIZON):
+            position = stream + distance
+            index = position // self.frame.length - int(self.channel["first_superframe"])
+            block, lane = divmod(position % self.frame.length, self.nsym)
+            if block == 0 or lane == 0:
+                continue
+            sf = by_index.get(index)
+            if sf is None or sf["flagged"][block - 1] or sf["wrong"][block - 1, lane - 1, pol]:
+                return False
+        return True
+
+
+def judge(args):
+    scale = 128 // args.ns
+    status = key_values(os.path.join(args.folder, "exit.txt")).get("status", "missing")
+    lines = {"run": args.name, "target": args.target, "ns": args.ns}
+    problems = [] if status == "0" else [f"testbench exit status {status}, see tb.log"]
+    try:
+        run = Run(args.folder)
+        result = run.result
+        track = int(result.get("track", 0))
+        problems += run.invariants(unmatched_allowed=args.target == "sweep")
+        if args.target == "q":
+            model = key_values(os.path.join(args.folder, "model.txt"))
+            after = max(track, int(0.25 * int(run.channel["cycles"])))
+            bits, errors = run.bit_errors(after)
+            if not model or not bits or not errors or not float(model.get("bit_errors", 0)):
+                problems.append("Q not measurable (no model result, no bits or no errors)")
+                lines.update(figure="none", limit=f"within {Q_MARGIN_DB} dB of the model", unit="dB")
+            else:
+                design = q_db(errors / bits)
+                reference = float(model["q_ber_db"])
+                lines.update(figure=f"{design - reference:+.2f}", unit="dB",
+                             limit=f"within {Q_MARGIN_DB} dB of the model",
+                             note=f"design Q {design:.2f} dB ({errors} errors in {bits} bits), model Q {reference:.2f} dB")
+                if abs(design - reference) > Q_MARGIN_DB:
+                    problems.append("Q outside the margin")
+        elif args.target == "acquire":
+            limit = ACQUIRE_CYCLES * scale
+            figure = track - int(result["enable"]) if track else None
+            lines.update(figure=figure if figure is not None else "none", limit=limit, unit="cycles")
+            if figure is None:
+                problems.append(f"no TRACK in the {run.channel['cycles']} cycles simulated")
+            elif figure > limit:
+                problems.append("acquisition too slow")
+        elif args.target == "sweep":
+            window = [sf for sf in run.superframes if sf["end"] >= int(result["end"]) - 2048]
+            shares = [sf["errors"][~sf["flagged"]].sum(axis=0) / max(1, (~sf["flagged"]).sum() * (run.nsym - 1) * run.bps)
+                      for sf in window]
+            lost = not track or len(window) < 16 or any((share > SOURCE_SHARE).any() for share in shares)
+            lines.update(figure=int(lost), limit="source loss in at most 1 of 40", unit="source loss",
+                         note=f"Y restarts {result.get('y_restarts')}, last superframes matched {len(window)}")
+        elif args.target == "slips":
+            steps = sum(1 for key in run.events if key.startswith("at"))
+            corrected = sum(run.step_corrected(number) for number in range(steps))
+            lines.update(figure=f"{corrected}/{steps}", limit="95% of the steps", unit="steps corrected")
+        elif args.target == "los":
+            limit = LOS_CYCLES * scale
+            back = int(result["back"])
+            track_back = int(result["track_back"])
+            figure = track_back - back if track_back else None
+            colds = int(result["colds_between"])
+            lines.update(figure=figure if figure is not None else "none", limit=limit, unit="cycles",
+                         note=f"{colds} cold starts between the loss and TRACK")
+            if figure is None or figure > limit or colds:
+                problems.append("no warm restart to TRACK within the bound")
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        problems.append(f"result not readable: {error!r}")
+    lines["verdict"] = "FAIL" if problems else "PASS"
+    lines["reason"] = "; ".join(problems) if problems else "-"
+    temporary = args.result + ".tmp"
+    with open(temporary, "w") as handle:
+        for key, value in lines.items():
+            handle.write(f"{key} {value}\n")
+    os.replace(temporary, args.result)
+    print(f"{args.name}: {lines.get('figure')} {lines.get('unit', '')} (target {lines.get('limit')}) {lines['verdict']}")
+
+
+def summary(args):
+    runs = {}
+    for path in args.results:
+        name = os.path.basename(path).rsplit(".", 1)[0]
+        values = key_values(path)
+        if values.get("verdict") not in ("PASS", "FAIL") or "figure" not in values:
+            values = {"target": args.targets.get(name, "?"), "figure": "none", "verdict": "FAIL",
+                      "reason": "result missing or unreadable"}
+        runs[name] = values
+    failed = False
+    print(f"Acceptance at NS = {args.ns}" + ("" if args.ns == 128 else " (not product figures)"))
+    for target in TARGET_ORDER:
+        members = {name: values for name, values in runs.items() if args.targets.get(name) == target}
+        if not members:
+            continue
+        print(f"\n{'run':16s} {'figure':>10s}  {'target':32s} result")
+        for name, values in members.items():
+            print(f"{name:16s} {values['figure']:>10s}  {values.get('limit', '-'):32s} {values['verdict']}"
+                  + ("" if values["verdict"] == "PASS" else f"  {values.get('reason', '')}"))
+        verdict = all(values["verdict"] == "PASS" for values in members.values())
+        if target == "sweep":
+            losses = sum(values["figure"] != "0" for values in members.values())
+            verdict = verdict and losses <= SOURCE_LOSSES
+            line = f"source loss in {losses} of {len(members)} cases, target at most {SOURCE_LOSSES}"
+        elif target == "slips":
+            corrected = steps = 0
+            for values in members.values():
+                done, total = values["figure"].split("/") if "/" in values["figure"] else ("0", STEPS_PER_RUN)
+                corrected, steps = corrected + int(done), steps + int(total)
+            verdict = verdict and steps > 0 and corrected >= STEP_SHARE * steps
+            line = f"{corrected} of {steps} steps corrected within {STEP_SYMBOLS} symbols, target 95%"
+        else:
+            passed = sum(values["verdict"] == "PASS" for values in members.values())
+            line = f"{passed} of {len(members)} runs pass"
+        failed = failed or not verdict
+        print(f"{target}: {line}: {'PASS' if verdict else 'FAIL'}")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    one = sub.add_parser("run")
+    one.add_argument("folder")
+    one.add_argument("result")
+    one.add_argument("--name", required=True)
+    one.add_argument("--target", required=True)
+    one.add_argument("--ns", type=int, required=True)
+    table = sub.add_parser("summary")
+    table.add_argument("results", nargs="+")
+    table.add_argument("--ns", type=int, required=True)
+    table.add_argument("--table", default=os.path.join(ROOT, "dv", "tests", "cases", "accept_runs.tsv"))
+    args = parser.parse_args()
+    if args.command == "run":
+        judge(args)
+        return 0
+    args.targets = {}
+    with open(args.table) as handle:
+        for line in handle:
+            fields = [field.strip() for field in line.split("#", 1)[0].split("|")]
+            if len(fields) >= 2:
+                args.targets[fields[0]] = fields[1]
+    return summary(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
