@@ -481,3 +481,194 @@ measure of the sequencer proof reads internal counters and stays in the proof.
 The unit testbenches of tg_cdc, tg_frm, tg_demap, tg_csr, tg_seq and tg_tr also build and run
 under the team's simulator with the same options and with every bound checker, by
 ``make alt-sim-test`` (see tools/).
+
+Acceptance
+----------
+
+The acceptance runs measure the figures of the requirements at the product size, NS = 128. A run
+is one channel case and one seed. It generates the stimulus, runs the double-precision model where
+the target needs it, plays the stimulus through the testbench and leaves exactly one result file,
+``build/accept/ns<NS>/<run>.result``, with the figure, the target and PASS or FAIL. A summary step
+then reads the result file of every run that the target expects and decides the target. A result
+file that is missing or cannot be read counts as a failed run, and a figure that cannot be
+measured (no model result, no errors to take a Q-factor from, no TRACK) fails as well.
+
+The runs are listed in ``dv/tests/cases/accept_runs.tsv``, one line per run with its target,
+case, seed, set (``ci`` or ``full``) and the channel options that the run adds to its case.
+``dv/accept/draw.py`` writes the table with a fixed draw seed, so the offsets, clock offsets and
+sweep points below are the same on every machine. The cases are written by ``make_cases.py`` like
+the others.
+
+Targets
+~~~~~~~
+
+====================== ========= ====================================== ======================================
+Make target            Runs      Channel                                Target
+====================== ========= ====================================== ======================================
+``accept-q``           10        DP-16QAM at 17 dB and DP-QPSK at       Q-factor from the BER of the delivered
+                                 12 dB SNR, 500 kHz per laser, random   bits within 0.5 dB of the model's, at
+                                 polarization, 10,000 ps/nm, offsets    every offset
+                                 of -5, -2.5, 0, 2.5 and 5 GHz, 70,000
+                                 cycles
+``accept-acquire``     16        DP-QPSK at 12 dB, 500 kHz, random      TRACK at most 60,000 cycles after
+                                 polarization, 10,000 ps/nm, offset     ``CTRL.ENABLE``, on every seed
+                                 drawn in ±5 GHz and clock in
+                                 ±200 ppm
+``accept-sweep``       40        DP-QPSK at 20 dB, 1 GHz offset, 1 MHz  source loss in at most 1 case
+                                 per laser, no CD, one point of the
+                                 singularity sweep
+``accept-slips``       10        clean channel, 20 quarter turns per    at least 95% of the 200 steps
+                                 run                                    corrected within 128 symbols
+``accept-los``         1         clean channel, loss of signal for      warm restart (no cold start) to TRACK
+                                 5,333 cycles from cycle 20,000         within 10,000 cycles of the signal's
+                                                                        return
+====================== ========= ====================================== ======================================
+
+``make accept`` runs all five. Every run also checks the invariants below, and a run that breaks
+one fails whatever its figure.
+
+The Q-factor of the design is taken from its bit error ratio, Q = 20 log10(sqrt(2) erfcinv(2 BER)),
+over the unflagged beats of the complete superframes that end after TRACK and after the first
+quarter of the record. The model's Q-factor is computed the same way from its own BER after the
+first quarter. The margin applies in both directions, so a model that fails to follow the channel
+(at ±5 GHz its fine estimator alone is outside its ±Rs/8 range) fails the run instead of passing
+it. The bit-true C++ model does not cover the whole chain yet. Its command goes into
+``ACCEPT_CHAIN_MODEL``, which runs in the run folder after the double-precision model, and the
+payload check does not depend on it.
+
+Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
+that shows TRACK, and the run stops 2,048 cycles later. The random polarization is a random
+unitary matrix on each side of the fiber, so it also sets the carrier phase. The sampling phase
+and the frame position are drawn by the generator from the seed.
+
+A sweep case counts as a source loss when the link reaches no TRACK, when fewer than 16 complete
+superframes arrive in the last 2,048 cycles of the run, or when either polarization of one of
+those superframes has more than 10% of its unflagged bits wrong. The run stops 4,096 cycles after
+TRACK. The reference document (Signal processing for high-speed coherent optical networks,
+section 5.6) sweeps the rotation against the receiver's polarization beam splitter from 35 to
+55 degrees in steps of 1 degree, PDL of 2 and 3 dB and DGD from 10 to 80 ps in steps of 10 ps,
+with a 1 GHz offset and 1 MHz linewidth and no CD, which gives 336 points. ``draw.py`` draws 40
+of them without replacement (draw seed 40), and each case gets its own seed (101 to 140). The
+document gives no SNR for this sweep, so the cases use the 20 dB of the clean channel. The rotation
+is a real rotation ahead of the DGD and PDL, whose axes are those of the receiver.
+
+The 20 quarter turns of a phase-step run start at cycle 20,000 and follow every 512 cycles, on X
+and Y in turn, one or three quarters, each in a data block drawn once by ``make_cases.py`` and in
+the middle lane of that block. A step counts as corrected when every data symbol of its
+polarization from 128 to 511 symbols after the step arrives right on an unflagged beat. A step
+that falls before TRACK has no delivered symbols and counts as not corrected.
+
+The loss-of-signal run keeps every register at its reset value. It reports the cycles from the
+return of the signal (the first cycle of valid codes) to TRACK, and fails on a cold start in
+between.
+
+Invariants
+~~~~~~~~~~
+
+================================ ===================================================================
+Invariant                        Check at the ports
+================================ ===================================================================
+symbols conserved through the    every superframe has 63 beats or is closed by a tlast and tuser
+re-packer and the pilot strip    beat (scoreboard), every complete superframe matches a transmitted
+                                 superframe, and consecutive superframes without a cut or a pause
+                                 match consecutive transmitted ones
+unwrapped phase step at most     no unflagged beat carries a polarization with more than 25% of its
+π/4 except at a corrected slip   bits wrong, which is what an uncorrected quadrant error leaves
+no unflagged output while        no beat without tuser in a cycle for which ``STATUS`` shows a
+unlocked                         lock down (the rule of the recovery tests), and the bound checker's
+                                 a_flag_lock_down and a_flag_out_enable
+================================ ===================================================================
+
+The unwrapped phase of tg_cpr is not visible at the ports, and neither is a step that the
+unwrap takes and tg_frm corrects within the same block. What the ports show is the result of a
+step that is not corrected: a block whose symbols sit one quadrant off, about half of whose bits
+are wrong. Noise at the acceptance SNRs leaves a few errors in 1,000, so the 25% threshold
+separates the two. A sweep case with a source loss is allowed unmatched superframes, which it
+counts as its figure.
+
+Smaller sizes and CI
+~~~~~~~~~~~~~~~~~~~~
+
+The same runs work at any NS. Event lengths and bounds keep their length in symbols, so at NS = 8
+(4 symbols per polarization per cycle against 64) every bound in cycles is 16 times larger: the
+acquisition bound is 960,000 cycles and the warm restart bound 160,000 cycles, and the 5,333-cycle
+loss of signal lasts 85,328 cycles. The NS = 8 acquisition and sweep stimulus is 100,000 cycles
+long, enough for the lock times seen so far but not for the scaled bound, so a lock later than
+that fails there. At NS = 8 the CD of the accuracy and acquisition runs is 200 ps/nm, because the
+16-sample overlap of tg_cdc covers about 700 ps/nm, and a 60,000-cycle record. The loss of signal
+exceeds the LOS_HOLD reset value of 65,536 cycles at NS = 8, so that run raises the timeout just
+beyond the loss, which is the only register that an acceptance run changes. NS = 8 figures show
+the behaviour of the control loops and never stand for product figures.
+
+``make accept-ci`` runs the CI subset at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4,
+the first run of 20 phase steps and the loss of signal. The full size does not fit CI.
+
+Simulation budget
+~~~~~~~~~~~~~~~~~
+
+Every run stops at the event it measures, so the stimulus length below is the most that a run
+simulates.
+
+============ ====== ================ ===========
+Target       Runs   Cycles per run   Cycles
+============ ====== ================ ===========
+q            10     70,000           700,000
+acquire      16     at most 64,000   1,024,000
+sweep        40     at most 64,000   2,560,000
+slips        10     32,000           320,000
+los          1      at most 38,000   38,000
+total        77                      4,642,000
+============ ====== ================ ===========
+
+At the 300 to 1,000 cycles per second estimated for the full-size testbench, the set needs 1.3 to
+4.3 core-hours of simulation, about 10 to 35 minutes on 8 cores or 40 minutes to 2.2 hours on 2,
+plus the channel generator and the model of the ten accuracy runs. The full-size rate has not been
+measured yet (``make top-rate NS=128`` prints it), because no NS = 128 testbench build was
+available. At NS = 8 the testbench of each run printed 1,300 to 6,800 cycles per second on the
+shared machine under load, and the CI subset (710,000 cycles in eight runs) took about 6 minutes
+with three runs at a time.
+
+Running
+~~~~~~~
+
+``make accept`` builds the NS = 128 testbench if needed and runs every run, and
+``make accept-q``, ``accept-acquire``, ``accept-sweep``, ``accept-slips`` and ``accept-los`` run
+one target. Each run is a make target of its own (``build/accept/ns128/acquire_03.result``, say),
+so ``make -j8 accept`` runs eight at a time and ``make -j2 accept`` two, and a set that was
+stopped resumes with the runs that have no result file yet. ``make accept-clean`` removes every
+result. The summary of a target is also written to ``build/accept/ns<NS>/summary_<target>.txt``.
+A run folder keeps the generator's files, ``run.log``, ``accept.txt`` (the testbench's cycles and
+flags) and ``beats.bin`` (every beat with its cycle, tuser and tlast). ``ACCEPT_BIN`` points the
+runs at another testbench binary built from this tree.
+
+Results
+~~~~~~~
+
+The NS = 128 runs have not been run. The NS = 8 results below are from ``make accept-ci`` and
+from the same runs of the full set at NS = 8 (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target>
+accept-summary``), with bounds scaled as above. They are not product figures.
+
+=========== ================================================================ ======
+Target      Figure at NS = 8                                                 Result
+=========== ================================================================ ======
+q           DP-QPSK at 0 GHz: -1.38 dB (design 9.79 dB, model 11.17 dB),     FAIL
+            with one unflagged block a quadrant off. The other nine runs
+            give no Q-factor. The model loses the carrier on DP-16QAM and
+            beyond 2 GHz, and the design reaches TRACK only on DP-16QAM at
+            0 GHz, where its BER is 3.7e-2 and 183 unflagged blocks are a
+            quadrant off.
+acquire     4 of 16 seeds reach TRACK (21,295 to 69,035 cycles), each with    FAIL
+            every complete superframe unmatched. The other 12 reach no
+            TRACK in 100,000 cycles.
+sweep       source loss in SWEEP_LOSSES of 40 cases                          FAIL
+slips       60 of 200 steps corrected within 128 symbols. Every step of the  FAIL
+            three runs that lock aligned is corrected, and the other seven
+            lock with X wrong.
+los         TRACK 19,888 cycles after the signal returns, but only after a   FAIL
+            cold start, and one beat leaves unflagged as the loss starts.
+=========== ================================================================ ======
+
+``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
+warm restart, and passes the phase steps (20 of 20). Besides its figure, every run with a seed
+other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
+the random initial state while ``rst_n`` is low and not from the channel.

@@ -186,9 +186,9 @@ def judge(args):
             after = max(track, int(0.25 * int(run.channel["cycles"])))
             bits, errors = run.bit_errors(after)
             model_ber = float(model.get("bit_errors", 0)) / max(1.0, float(model.get("bits", 0)))
-            missing = [text for text, absent in (("no model result", not model), ("model BER 0 or above 0.1", not 0 < model_ber < 0.1),
-                                                 ("no TRACK", not track), ("no delivered bits", not bits),
-                                                 ("no bit errors", not errors)) if absent]
+            checks = (("no model result", not model), ("model BER 0 or above 0.1", not 0 < model_ber < 0.1),
+                      ("no TRACK", not track), ("no delivered bits", not bits), ("no bit errors", not errors))
+            missing = [text for text, absent in checks if absent]
             if missing:
                 problems.append("Q not measurable: " + ", ".join(missing))
                 lines.update(figure="none", limit=f"within {Q_MARGIN_DB} dB of the model", unit="dB")
