@@ -558,7 +558,7 @@ the middle lane of that block. A step counts as corrected when every data symbol
 polarization from 128 to 511 symbols after the step arrives right on an unflagged beat. A step
 that falls before TRACK has no delivered symbols and counts as not corrected.
 
-The loss-of-signal run keeps every register at its reset value. It reports the cycles from the
+At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the cycles from the
 return of the signal (the first cycle of valid codes) to TRACK, and fails on a cold start in
 between.
 
@@ -648,25 +648,25 @@ The NS = 128 runs have not been run. The NS = 8 results below are from ``make ac
 from the same runs of the full set at NS = 8 (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target>
 accept-summary``), with bounds scaled as above. They are not product figures.
 
-=========== ================================================================ ======
-Target      Figure at NS = 8                                                 Result
-=========== ================================================================ ======
-q           DP-QPSK at 0 GHz: -1.38 dB (design 9.79 dB, model 11.17 dB),     FAIL
-            with one unflagged block a quadrant off. The other nine runs
-            give no Q-factor. The model loses the carrier on DP-16QAM and
-            beyond 2 GHz, and the design reaches TRACK only on DP-16QAM at
-            0 GHz, where its BER is 3.7e-2 and 183 unflagged blocks are a
-            quadrant off.
-acquire     4 of 16 seeds reach TRACK (21,295 to 69,035 cycles), each with    FAIL
-            every complete superframe unmatched. The other 12 reach no
-            TRACK in 100,000 cycles.
-sweep       source loss in SWEEP_LOSSES of 40 cases                          FAIL
-slips       60 of 200 steps corrected within 128 symbols. Every step of the  FAIL
-            three runs that lock aligned is corrected, and the other seven
-            lock with X wrong.
-los         TRACK 19,888 cycles after the signal returns, but only after a   FAIL
-            cold start, and one beat leaves unflagged as the loss starts.
-=========== ================================================================ ======
+================== ================================================================ ======
+Make target        Figure at NS = 8                                                 Result
+================== ================================================================ ======
+``accept-q``       DP-QPSK at 0 GHz: -1.38 dB (design 9.79 dB, model 11.17 dB),     FAIL
+                   with one unflagged block a quadrant off. The other nine runs
+                   give no Q-factor. The model loses the carrier on DP-16QAM and
+                   beyond 2 GHz. Of those nine the design reaches TRACK only on
+                   DP-16QAM at 0 GHz, where its BER is 3.7e-2 and 183 unflagged
+                   blocks are a quadrant off.
+``accept-acquire`` 4 of 16 seeds reach TRACK (21,295 to 69,035 cycles), each with    FAIL
+                   every complete superframe unmatched. The other 12 reach no
+                   TRACK in 100,000 cycles.
+``accept-sweep``   source loss in SWEEP_LOSSES of 40 cases                          FAIL
+``accept-slips``   60 of 200 steps corrected within 128 symbols. Every step of the  FAIL
+                   three runs that lock aligned is corrected, and the other seven
+                   lock with X wrong.
+``accept-los``     TRACK 19,888 cycles after the signal returns, but only after a   FAIL
+                   cold start, and one beat leaves unflagged as the loss starts.
+================== ================================================================ ======
 
 ``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
 warm restart, and passes the phase steps (20 of 20). Besides its figure, every run with a seed
