@@ -558,9 +558,9 @@ the middle lane of that block. A step counts as corrected when every data symbol
 polarization from 128 to 511 symbols after the step arrives right on an unflagged beat. A step
 that falls before TRACK has no delivered symbols and counts as not corrected.
 
-At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the cycles from the
-return of the signal (the first cycle of valid codes) to TRACK, and fails on a cold start in
-between.
+At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the
+cycles from the return of the signal (the first cycle of valid codes) to TRACK, and fails on a
+cold start in between.
 
 Invariants
 ~~~~~~~~~~
@@ -595,13 +595,17 @@ acquisition bound is 960,000 cycles and the warm restart bound 160,000 cycles, a
 loss of signal lasts 85,328 cycles. The NS = 8 acquisition and sweep stimulus is 100,000 cycles
 long, enough for the lock times seen so far but not for the scaled bound, so a lock later than
 that fails there. At NS = 8 the CD of the accuracy and acquisition runs is 200 ps/nm, because the
-16-sample overlap of tg_cdc covers about 700 ps/nm, and a 60,000-cycle record. The loss of signal
+16-sample overlap of tg_cdc covers about 700 ps/nm, and the accuracy runs are 60,000 cycles long.
+The loss of signal
 exceeds the LOS_HOLD reset value of 65,536 cycles at NS = 8, so that run raises the timeout just
 beyond the loss, which is the only register that an acceptance run changes. NS = 8 figures show
 the behaviour of the control loops and never stand for product figures.
 
 ``make accept-ci`` runs the CI subset at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4,
-the first run of 20 phase steps and the loss of signal. The full size does not fit CI.
+the first run of 20 phase steps and the loss of signal. The full size does not fit CI. The
+subset is not in the regression list, because it uses the same NS = 8 testbench build as the
+top-level tests, and a second group started beside them would build it at the same time. CI runs
+it after ``make test``.
 
 Simulation budget
 ~~~~~~~~~~~~~~~~~
