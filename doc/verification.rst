@@ -604,8 +604,8 @@ the behaviour of the control loops and never stand for product figures.
 ``make accept-ci`` runs the CI subset at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4,
 the first run of 20 phase steps and the loss of signal. The full size does not fit CI. The
 subset is not in the regression list, because it uses the same NS = 8 testbench build as the
-top-level tests, and a second group started beside them would build it at the same time. CI runs
-it after ``make test``.
+top-level tests, and a second group started beside them would build it at the same time. It is
+run after ``make test`` (``make test accept-ci`` without ``-j``).
 
 Simulation budget
 ~~~~~~~~~~~~~~~~~
