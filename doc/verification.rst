@@ -584,7 +584,8 @@ unwrap takes and tg_frm corrects within the same block. What the ports show is t
 step that is not corrected: a block whose symbols sit one quadrant off, about half of whose bits
 are wrong. Noise at the acceptance SNRs leaves a few errors in 1,000, so the 25% threshold
 separates the two. A sweep case with a source loss is allowed unmatched superframes, which it
-counts as its figure.
+counts as its figure, so a sweep run passes when its invariants hold and the target counts the
+losses over all 40.
 
 Smaller sizes and CI
 ~~~~~~~~~~~~~~~~~~~~
@@ -664,7 +665,9 @@ Make target        Figure at NS = 8                                             
 ``accept-acquire`` 4 of 16 seeds reach TRACK (21,295 to 69,035 cycles), each with    FAIL
                    every complete superframe unmatched. The other 12 reach no
                    TRACK in 100,000 cycles.
-``accept-sweep``   source loss in SWEEP_LOSSES of 40 cases                          FAIL
+``accept-sweep``   source loss in 40 of 40 cases. 38 reach no TRACK in 100,000      FAIL
+                   cycles (timing lock drops each time EQUALIZE starts), and two
+                   reach TRACK with every complete superframe unmatched.
 ``accept-slips``   60 of 200 steps corrected within 128 symbols. Every step of the  FAIL
                    three runs that lock aligned is corrected, and the other seven
                    lock with X wrong.
