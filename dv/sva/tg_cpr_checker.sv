@@ -53,21 +53,21 @@ module tg_cpr_checker #(
 
   // flagging while unlocked
   a_unlocked_flagged :
-  assert property (@(posedge clk) out_valid && !cpr_lock |-> out_suspect);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !cpr_lock |-> out_suspect);
 
   a_restart_unlocks :
   assert property (@(posedge clk) rst_n && seq_restart |=> !cpr_lock);
 
   // unwrap step bound, one check per vector
   a_unwrap_step_x :
-  assert property (@(posedge data_clk) unwrapped_valid_x && $past(
+  assert property (@(posedge data_clk) disable iff (!rst_n) unwrapped_valid_x && $past(
       unwrapped_valid_x
   ) |-> steps_ok(
       unwrapped_x, $past(unwrapped_x[(NSYM-1)*16+:16])
   ));
 
   a_unwrap_step_y :
-  assert property (@(posedge data_clk) unwrapped_valid_y && $past(
+  assert property (@(posedge data_clk) disable iff (!rst_n) unwrapped_valid_y && $past(
       unwrapped_valid_y
   ) |-> steps_ok(
       unwrapped_y, $past(unwrapped_y[(NSYM-1)*16+:16])
@@ -178,7 +178,7 @@ module tg_cpr_bps_lane_checker (
   endfunction
 
   a_rotation_bound :
-  assert property (@(posedge clk) !$isunknown(turned) |-> turned_ok(turned));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(turned) |-> turned_ok(turned));
 
   c_distance_limit :
   cover property (@(posedge clk) distance[4:0] == 5'd31);

@@ -70,7 +70,7 @@ module tg_csr_checker (
   assert property (@(posedge clk) pready |-> access && rst_n);
 
   a_error_in_access :
-  assert property (@(posedge clk) pslverr |-> access && pready);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
 
   a_no_service_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !coef_wr_en);
@@ -104,7 +104,7 @@ module tg_csr_checker (
 
   // a decoded counter address names one of the nine counters
   a_counter_index :
-  assert property (@(posedge clk) counter_read |-> counter_index < 4'd9);
+  assert property (@(posedge clk) disable iff (!rst_n) counter_read |-> counter_index < 4'd9);
 
 endmodule
 

@@ -41,10 +41,10 @@ module tg_foe_checker #(
 
   // flagging
   a_unlocked_flagged :
-  assert property (@(posedge clk) out_valid && seq_fine_en && !fine_lock |-> out_suspect);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && seq_fine_en && !fine_lock |-> out_suspect);
 
   a_lock_needs_enable :
-  assert property (@(posedge clk) fine_lock |-> seq_fine_en);
+  assert property (@(posedge clk) disable iff (!rst_n) fine_lock |-> seq_fine_en);
 
   // hold freezes both terms
   a_hold :

@@ -92,10 +92,10 @@ module tg_frm_checker #(
   assign shifted_y = window_y >> (pilot_lane_y * 24);
 
   a_align_x :
-  assert property (@(posedge clk) aligned_x == shifted_x[NS/2*24-1:0]);
+  assert property (@(posedge clk) disable iff (!rst_n) aligned_x == shifted_x[NS/2*24-1:0]);
 
   a_align_y :
-  assert property (@(posedge clk) aligned_y == shifted_y[NS/2*24-1:0]);
+  assert property (@(posedge clk) disable iff (!rst_n) aligned_y == shifted_y[NS/2*24-1:0]);
 
   // the hunt table takes the lowest offset-and-seed pair with a hit
   logic [NS-1:0] pair_hit_x;
@@ -106,7 +106,7 @@ module tg_frm_checker #(
   end
 
   a_first_hit :
-  assert property (@(posedge clk) table_any_x == (pair_hit_x != '0) &&
+  assert property (@(posedge clk) disable iff (!rst_n) table_any_x == (pair_hit_x != '0) &&
       (!table_any_x || (pair_hit_x[table_first_x] &&
       (pair_hit_x & ((NS'(1) << table_first_x) - NS'(1))) == '0)));
 

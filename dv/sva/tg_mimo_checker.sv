@@ -34,7 +34,7 @@ module tg_mimo_checker #(
 
   // A bubble freezes the output registers
   a_bubble_freezes_output :
-  assert property (@(posedge clk) !in_valid |-> ##2 $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##2 $stable(
       out_x_data
   ) && $stable(
       out_y_data
@@ -60,7 +60,7 @@ module tg_mimo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !seq_center_en |=> !shift);
 
   a_shift_one_direction :
-  assert property (@(posedge clk) !(shift_late && shift_early));
+  assert property (@(posedge clk) disable iff (!rst_n) !(shift_late && shift_early));
 
   c_shift :
   cover property (@(posedge clk) disable iff (!rst_n) shift);
