@@ -178,7 +178,7 @@ module tg_cpr_bps_lane_checker (
   endfunction
 
   a_rotation_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(turned) |-> turned_ok(turned));
+  assert property (@(posedge clk) !$isunknown(turned) |-> turned_ok(turned));
 
   c_distance_limit :
   cover property (@(posedge clk) distance[4:0] == 5'd31);
