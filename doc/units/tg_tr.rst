@@ -257,6 +257,27 @@ the sum while one projection keeps at least 58% of it. The sequencer steps throu
 after a timing timeout. ``seq_ted_select`` is sampled when vector v + 12 arrives, which is when
 the detector terms of vector v are formed.
 
+Carrier offset
+~~~~~~~~~~~~~~
+
+The detector, the lock metric and the frequency detector all work on the clock tone, which comes
+from the two roll-off edges of the signal spectrum, at ``+-Rs/2`` around the carrier. They need
+both edges to reach tg_tr. A carrier offset ``df`` moves the edges to ``df +- Rs/2``, so any
+filter ahead of us must pass ``|f|`` up to ``(1 + 0.1) Rs/2 + |df|``. The detector product itself
+is a function of the phase difference across half a symbol, and at an offset of 5 GHz it keeps
+``cos(pi df/Rs)``, about 90%, of its slope.
+
+A root-raised-cosine matched filter centered at 0 Hz in the CD coefficient set does not meet
+this. It removes the upper edge at a positive offset and the lower edge at a negative one, and
+with one edge gone the signal carries no tone at the symbol rate at all. For example, the slope
+of the S-curve drops to about half at 1.4 GHz, to a few percent at 2.5 GHz, and to nothing from
+about ``0.1 Rs`` (3.4 GHz). On the top-level test at +2.5 GHz the lock metric's ``qm`` then sits
+near 20 to 80 instead of about 580, and the lock drops again within a few hundred vectors. The
+same stimulus with the matched filter's passband widened by 5 GHz on each side locks within
+about 500 cycles with ``qm`` near 580 and ``dm``, and after the sequencer's cold restart it keeps
+the lock for the rest of the run except for one loss of about 250 cycles. The fix therefore
+belongs ahead of tg_tr, for example a matched filter centered on the coarse frequency estimate.
+
 Centroid term and loop error
 ----------------------------
 
@@ -342,9 +363,14 @@ rest.
 On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
 ``f`` up before lock at either sign of the clock offset, which helps at -200 ppm and at +200 ppm
 drives ``f`` toward +8,000, far from the -6,700 that the clock needs. Crossing vectors two apart
-(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, but on its
-own it did not make that test pass and it lost the lock of the -200 ppm case, so the detector
-is unchanged.
+(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, and so does a
+sine that leaves out slot 0 (the pairs of one vector only). With either, the +200 ppm case pulls
+``f`` below zero, but both lose the lock of the -200 ppm case, which the bias had been helping.
+The bias only decides these cases because the clock tone reaching us is weak (see Carrier offset
+above). With the tone intact, the sine without slot 0 holds ``f`` near -6,600 (samples from
+-5,200 to -9,900) at +200 ppm and +1.5 GHz, and the lock then lasts until the sequencer's next
+cold restart 32,800 cycles later. The detector is unchanged until the tone is restored ahead of
+tg_tr, because on its own the change loses the -200 ppm case.
 
 Lock detector
 -------------
