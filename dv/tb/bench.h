@@ -19,6 +19,8 @@
 
 class Bench {
  public:
+  static constexpr uint64_t kAssertFromCycle = 4;
+
   Bench(VerilatedContext* context, const Stimulus& stim, uint32_t seed, uint64_t watchdog)
       : context_(context),
         top(new Vtg_top(context, "tg_top")),
@@ -32,6 +34,9 @@ class Bench {
     top->rst_n = 0;
     top->s_adc_valid = 0;
     top->m_axis_tready = 1;
+    // The checkers wait for the reset to reach every register, because the units take it
+    // through registers of their own that start from random values
+    context_->assertOn(false);
     top->eval();
   }
 
@@ -67,6 +72,7 @@ class Bench {
     top->eval();
     context_->timeInc(1);
     cycle++;
+    if (cycle == kAssertFromCycle) context_->assertOn(true);
     if (cycle >= watchdog && !timed_out) {
       timed_out = true;
       fprintf(stderr, "watchdog: %lu cycles\n", static_cast<unsigned long>(cycle));
