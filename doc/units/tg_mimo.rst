@@ -164,6 +164,14 @@ is ``h += 2^-(5+sh) * sum of e y v*`` over the 4 * NSYM/4 symbols of the update,
 taken against ``R2 = 2`` for QPSK. A saturating accumulator raises ``tap_saturated`` for one
 cycle.
 
+Because ``S`` sums only NSYM/4 lanes per block, a given ``cfg_mu_shift`` adapts the taps 16
+times more slowly per vector at NS = 8 than at NS = 128. With the steps held at the default
+exponent of 12, the top-level equalizer at NS = 8 needed about 34,000 cycles to lock in the
+trial with the longer lock average (see the lock metric below). Weighting the block sums by
+``16 / (NSYM/4)`` brought that down to 7,700 cycles, but ``freq_qpsk_0``, which runs the
+default per-tap step range, then missed its BER and its monitors by about 0.6 dB, so the larger
+steps cost accuracy at 12 dB. A larger step is needed only while the equalizer acquires.
+
 Per-tap steps
 ~~~~~~~~~~~~~
 
@@ -286,6 +294,40 @@ testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed 
 polarization, so ``M`` of a converged equalizer at 20 dB wanders between about 450 and 1000 in the
 top-level runs. The register default of 3072 (released at 3840) leaves room for that swing and for
 the higher floor at 12 dB, and it stays below the 5000 or more of unconverged taps.
+
+The average spans 16 blocks, which is 512 error samples at NS = 128 but only 32 at NS = 8. For
+ideal QPSK at 12 dB the mean of ``m`` is about 2,200, and over 32 samples ``M`` then has a
+standard deviation of about 18% of its mean, so at NS = 8 it crosses both lock levels. In
+``make top-test NS=8 TEST=operating_pos SEED=1`` every entry into SOURCE lost ``mimo_lock`` and
+went cold. The RDE error of 16QAM is smaller than the CMA error of QPSK, so one threshold does not
+separate converged from mixed outputs in both formats. For ideal symbols with AWGN, ``m`` averages
+about the values below (crosstalk is the fraction of the output power from the other
+polarization).
+
+======================== ===================== =====================
+Output                   QPSK at 12 dB (CMA)   16QAM at 17 dB (RDE)
+======================== ===================== =====================
+converged                2,200                 580
+2% crosstalk             2,800                 910
+10% crosstalk            5,100                 1,500
+30% crosstalk            9,100                 2,250
+======================== ===================== =====================
+
+We tried an average over a fixed 512 error samples at every NS (an accumulator of
+``16 + A`` bits with ``A = 9 - log2(NSYM/2)``, updated as ``MA = MA + m - (MA >> A)``), with
+the RDE metric shifted by two bits less so that both formats sit near 2,200 at their operating
+points. ``M`` then varies by about 5% of its mean and a converged equalizer holds its lock. In
+the top-level tests at NS = 8 with seed 1, SOURCE then held. ``freq_qpsk_0`` passed,
+``imp_combined`` reached frame lock at cycle 12,746 and failed only on one pilot bit error, and
+``clean`` and ``resets`` still passed. In ``operating_neg``, however, the first cold attempt
+reached frame lock at cycle 14,671, and then every block slipped and no superframe matched the
+payload. Today's design reaches its lock there only after several cold attempts, at cycle
+28,255, and meets its BER. With seeds 2 and 3 the trial locks at its first attempt and slips
+in the same way, while today's design does not lock with seed 2 and, with seed 3, locks at cycle
+49,052 and slips in every block as well. The slips stay with the timing loop's centroid weight
+at zero, and they look like the slips in every block that other tests show after a relock at a
+new lane offset. The change is therefore not in the design until the link at -200 ppm holds
+after a first-attempt lock.
 
 Implementation
 --------------
