@@ -254,8 +254,8 @@ With this sign ``ted`` is positive when we sample late. For raised-cosine QPSK w
 and has a slope of about 2,300 per sample at the origin. The projections in modes 2 and 3
 exist because at half-symbol DGD at 45 degrees the S-curves of the two polarizations cancel in
 the sum while one projection keeps at least 58% of it. The sequencer steps through modes 1 to 3
-after a timing timeout. ``seq_ted_select`` is registered at the unit input, and the detector
-terms of vector v are formed with the value it had one cycle before vector v + 12 arrives.
+after a timing timeout. ``seq_ted_select`` is sampled when vector v + 12 arrives, which is when
+the detector terms of vector v are formed.
 
 Carrier offset
 ~~~~~~~~~~~~~~

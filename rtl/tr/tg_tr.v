@@ -316,24 +316,13 @@ module tg_tr #(
   wire signed [22:0] quality_sum;
   wire        [22:0] power_sum;
 
-  // The detector select is registered at the unit input, because its channel sums leave no time
-  // for the sequencer's wire
-  reg         [ 1:0] ted_select_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ted_select_reg <= 2'd0;
-    end else begin
-      ted_select_reg <= seq_ted_select;
-    end
-  end
-
   tg_tr_gardner #(
       .NS(NS)
   ) u_gardner (
       .gclk       (gclk),
       .clear      (clear),
       .in_live    (live_reg[11]),
-      .ted_select (ted_select_reg),
+      .ted_select (seq_ted_select),
       .count      (count_reg[11]),
       .pairs      (pairs11),
       .out_live   (ted_live),
