@@ -50,7 +50,7 @@ CprModel::CprModel(int ns, const CprConfig& config) : ns_(ns), nsym_(ns / 2), co
   look_ahead_ = (15 + nsym_ - 1) / nsym_;
   levels_ = ceil_log2(nsym_);
   prefix_ = (levels_ + 1) / 2;
-  delay_ = 23 + look_ahead_ + levels_ + prefix_;
+  delay_ = 24 + look_ahead_ + levels_ + prefix_;
 }
 
 CprModel::VectorData CprModel::front_end(const CprInput& in) const {
@@ -180,7 +180,7 @@ CprOutput CprModel::step(const CprInput& in) {
   if (c >= 0) estimates_[c] = estimate(c);
 
   // Lock counter
-  long decided = n - look_ahead_ - levels_ - 22;
+  long decided = n - look_ahead_ - levels_ - 23;
   bool frozen = in.restart || n < restart_point_ + 32;
   if (!frozen && decided >= 0 && estimates_.count(decided)) {
     bool good = estimates_[decided].good;
@@ -195,7 +195,7 @@ CprOutput CprModel::step(const CprInput& in) {
   // Output vector n - D
   long leaving = n - delay_;
   out.vector = leaving;
-  long first = restart_point_ + 13 - look_ahead_ - levels_;
+  long first = restart_point_ + 12 - look_ahead_ - levels_;
   if (!restarting_ && leaving >= first && estimates_.count(leaving)) {
     if (unwrapped_to_ < first) {
       prev_phi_[0] = prev_phi_[1] = 0;
