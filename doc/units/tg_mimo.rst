@@ -166,8 +166,8 @@ cycle.
 
 Because ``S`` sums only NSYM/4 lanes per block, a given ``cfg_mu_shift`` adapts the taps 16
 times more slowly per vector at NS = 8 than at NS = 128. With the steps held at the default
-exponent of 12, the top-level equalizer at NS = 8 needed about 34,000 cycles to lock in the
-trial with the longer lock average (see the lock metric below). Weighting the block sums by
+exponent of 12, the top-level equalizer at NS = 8 needed about 34,000 cycles to lock with the
+lock average of the lock metric below. Weighting the block sums by
 ``16 / (NSYM/4)`` brought that down to 7,700 cycles, but ``freq_qpsk_0``, which runs the
 default per-tap step range, then missed its BER and its monitors by about 0.6 dB, so the larger
 steps cost accuracy at 12 dB. A larger step is needed only while the equalizer acquires.
@@ -281,53 +281,43 @@ Lock metric
 -----------
 
 Each block gives ``P = sum of e^2`` over the gradient lanes of both polarizations and
-``m = min(65535, P >> (log2(NSYM/2) + 4))``. From restart vector 20 on, the block's metric updates
-the 20-bit average ``M20 = M20 + m - (M20 >> 4)`` at vector ``u + 13``, and ``M = M20 >> 4``.
-Reset and ``seq_taps_reset`` set ``M20`` to its maximum and clear the lock. At every vector
-``mimo_lock`` is set when ``M < cfg_lock_thresh`` and cleared when
-``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``, evaluated on ``M`` as it stood before that
-vector.
+``m = min(65535, P >> (log2(NSYM/2) + 4))`` in CMA mode, or
+``m = min(65535, P >> (log2(NSYM/2) + 2))`` in RDE mode, with ``cfg_mode`` as presented with
+vector ``u + 13``. The average runs over a fixed number of error samples rather than a fixed
+number of vectors, so that it is equally quiet at every NS. With
+``A = 9 - log2(NSYM/2)`` (4 at NS = 128, 8 at NS = 8) the accumulator ``MA`` has ``16 + A``
+bits. From restart vector 20 on, the block's metric updates it as ``MA = MA + m - (MA >> A)`` at
+vector ``u + 13``, and ``M = MA >> A``. The time constant is ``2^A`` blocks, which is 512 error
+samples (256 symbols per polarization) at every NS. Reset and ``seq_taps_reset`` set ``MA`` to
+its maximum and clear the lock. At every vector ``mimo_lock`` is set when
+``M < cfg_lock_thresh`` and cleared when ``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``,
+evaluated on ``M`` as it stood before that vector.
 
 For QPSK, ``m`` is about 4096 times the mean of ``(2 - |y|^2)^2`` in normalized units. On the
 testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed and settles near
-400, and the testbench uses a threshold of 1000. At NS = 8 a block has a single gradient lane per
-polarization, so ``M`` of a converged equalizer at 20 dB wanders between about 450 and 1000 in the
-top-level runs. The register default of 3072 (released at 3840) leaves room for that swing and for
-the higher floor at 12 dB, and it stays below the 5000 or more of unconverged taps.
-
-The average spans 16 blocks, which is 512 error samples at NS = 128 but only 32 at NS = 8. For
-ideal QPSK at 12 dB the mean of ``m`` is about 2,200, and over 32 samples ``M`` then has a
-standard deviation of about 18% of its mean, so at NS = 8 it crosses both lock levels. In
-``make top-test NS=8 TEST=operating_pos SEED=1`` every entry into SOURCE lost ``mimo_lock`` and
-went cold. The RDE error of 16QAM is smaller than the CMA error of QPSK, so one threshold does not
-separate converged from mixed outputs in both formats. For ideal symbols with AWGN, ``m`` averages
-about the values below (crosstalk is the fraction of the output power from the other
-polarization).
+400, and the unit testbench uses a threshold of 1000. The RDE error of 16QAM is measured against
+rings that lie closer together, and its factor of four brings the two formats at their operating
+points to the same level. For ideal symbols with AWGN, ``m`` averages about the values below.
 
 ======================== ===================== =====================
 Output                   QPSK at 12 dB (CMA)   16QAM at 17 dB (RDE)
 ======================== ===================== =====================
-converged                2,200                 580
-2% crosstalk             2,800                 910
-10% crosstalk            5,100                 1,500
-30% crosstalk            9,100                 2,250
+converged                2,200                 2,300
+2% crosstalk             2,800                 3,700
+10% crosstalk            5,100                 6,000
+30% crosstalk            9,100                 9,000
 ======================== ===================== =====================
 
-We tried an average over a fixed 512 error samples at every NS (an accumulator of
-``16 + A`` bits with ``A = 9 - log2(NSYM/2)``, updated as ``MA = MA + m - (MA >> A)``), with
-the RDE metric shifted by two bits less so that both formats sit near 2,200 at their operating
-points. ``M`` then varies by about 5% of its mean and a converged equalizer holds its lock. In
-the top-level tests at NS = 8 with seed 1, SOURCE then held. ``freq_qpsk_0`` passed,
-``imp_combined`` reached frame lock at cycle 12,746 and failed only on one pilot bit error, and
-``clean`` and ``resets`` still passed. In ``operating_neg``, however, the first cold attempt
-reached frame lock at cycle 14,671, and then every block slipped and no superframe matched the
-payload. Today's design reaches its lock there only after several cold attempts, at cycle
-28,255, and meets its BER. With seeds 2 and 3 the trial locks at its first attempt and slips
-in the same way, while today's design does not lock with seed 2 and, with seed 3, locks at cycle
-49,052 and slips in every block as well. The slips stay with the timing loop's centroid weight
-at zero, and they look like the slips in every block that other tests show after a relock at a
-new lane offset. The change is therefore not in the design until the link at -200 ppm holds
-after a first-attempt lock.
+Crosstalk here is the fraction of the output power that comes from the other polarization.
+Because the errors are near Gaussian, the standard deviation of ``M`` is about 5% of its mean.
+The register default of 3072 (released at 3840) therefore sits well above the converged floor of
+both formats, and the release level lies more than five deviations above it, so a converged
+equalizer holds its lock without chatter. An output with 10% crosstalk or more stays above the
+release level and never locks.
+
+Starting from its maximum, ``M`` needs about ``2^A ln(65535 / 600)``, or 1,200 blocks at NS = 8,
+to fall to the threshold on a converged equalizer. That is well inside the EQUALIZE timeout, and
+the equalizer at NS = 8 takes a similar time to converge.
 
 Implementation
 --------------

@@ -52,7 +52,8 @@ module tg_mimo #(
   localparam [CW_RESTART-1:0] COUNT_UPDATE = 5'd25;
   localparam [CW_RESTART-1:0] COUNT_UPDATE_STEP = 5'd27;
   localparam [CW_RESTART-1:0] COUNT_TOP = 5'd28;
-  localparam MW = 20;
+  localparam LOCK_AVG_SHIFT = 9 - $clog2(NSYM / 2);
+  localparam MW = 16 + LOCK_AVG_SHIFT;
   localparam SAT_GROUPS = NCOEF >> 3;
 
 
@@ -291,9 +292,13 @@ module tg_mimo #(
   );
 
   // Lock metric
+  // The average spans 512 error samples (256 symbols per polarization) at every NS, so its
+  // noise does not grow at small NS, where a block holds only two gradient lanes.
   reg  [MW-1:0] metric_reg;
-  wire [  15:0] metric = metric_reg[MW-1:4];
-  wire [  31:0] power_scaled = err_power >> POWER_SHIFT;
+  wire [  15:0] metric = metric_reg[MW-1:LOCK_AVG_SHIFT];
+  // RDE errors are weighted by four so that 16QAM at 17 dB and QPSK at 12 dB land near the same
+  // level, and one threshold serves both formats.
+  wire [  31:0] power_scaled = mode_q ? err_power >> (POWER_SHIFT - 2) : err_power >> POWER_SHIFT;
   wire [  15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
   wire [  16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
 
@@ -303,7 +308,8 @@ module tg_mimo #(
       lock_reg   <= 1'b0;
     end else if (valid_q) begin
       if (count_reg >= COUNT_LOCK) begin
-        metric_reg <= metric_reg + {{(MW - 16) {1'b0}}, power_block} - {4'd0, metric_reg[MW-1:4]};
+        metric_reg <= metric_reg + {{LOCK_AVG_SHIFT{1'b0}}, power_block}
+            - {{LOCK_AVG_SHIFT{1'b0}}, metric};
       end
       if (!lock_reg && metric < lock_thresh_q) begin
         lock_reg <= 1'b1;
