@@ -25,7 +25,12 @@ int log2_int(int v) {
 
 }  // namespace
 
-MimoModel::MimoModel(int ns) : ns_(ns), nsym_(ns / 2) { reset_taps(); }
+MimoModel::MimoModel(int ns) : ns_(ns), nsym_(ns / 2) {
+  // The lock average spans 512 error samples at every NS
+  average_shift_ = 9 - log2_int(nsym_ / 2);
+  metric_sum_ = (1u << (16 + average_shift_)) - 1;
+  reset_taps();
+}
 
 MimoTap MimoModel::tap(int f, int k) const {
   return MimoTap{acc_[f][k].r >> kFraction, acc_[f][k].i >> kFraction};
@@ -215,7 +220,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
   if (in.taps_reset) {
     reset_levels(cfg);
     reset_taps();
-    m20_ = (1u << 20) - 1;
+    metric_sum_ = (1u << (16 + average_shift_)) - 1;
     lock_ = false;
     relative_ = 0;
     base_ = a + 1;
@@ -233,7 +238,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     accumulate_gradient(i - 11, in.mucma_en);
 
     // Lock on M as it stood, then the average
-    uint32_t m_now = m20_ >> 4;
+    uint32_t m_now = metric_sum_ >> average_shift_;
     if (m_now < static_cast<uint32_t>(cfg.lock_thresh)) lock_ = true;
     else if (m_now >= static_cast<uint32_t>(cfg.lock_thresh + (cfg.lock_thresh >> 2))) lock_ = false;
     if (i >= 20) {
@@ -242,8 +247,10 @@ MimoOutput MimoModel::step(const MimoInput& in) {
         int64_t power = 0;
         for (int p = 0; p < 2; ++p)
           for (int e : b->second.error[p]) power += int64_t(e) * e;
-        int64_t metric = std::min<int64_t>(65535, power >> (log2_int(nsym_ / 2) + 4));
-        m20_ = static_cast<uint32_t>(m20_ + metric - (m20_ >> 4));
+        // RDE errors are weighted by four against CMA ones
+        int weight_shift = cfg.mode == Mode::qam16 ? 2 : 4;
+        int64_t metric = std::min<int64_t>(65535, power >> (log2_int(nsym_ / 2) + weight_shift));
+        metric_sum_ = static_cast<uint32_t>(metric_sum_ + metric - (metric_sum_ >> average_shift_));
       }
     }
 

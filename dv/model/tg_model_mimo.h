@@ -94,7 +94,8 @@ class MimoModel {
   std::array<std::array<std::array<int, 2>, kTaps>, 4> level_{};
   std::array<std::array<std::array<int64_t, 2>, kTaps>, 4> smoothed_{};
   bool levels_ready_ = false;
-  uint32_t m20_ = (1u << 20) - 1;
+  int average_shift_ = 4;
+  uint32_t metric_sum_ = (1u << 20) - 1;
   bool lock_ = false;
   int centroid_ = 0;
   int centroid_next_ = 0;
