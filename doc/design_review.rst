@@ -30,13 +30,13 @@ Where no test covers a case yet, the table says so.
      - high
      - Once tg_mimo is locked its tap-centroid offset is added to the timing error, which holds
        tracking through the collapse. For a cold start, see S2.
-     - tg_tr testbench ``centroid_term`` (the centroid moves the sampling point). The collapse sweep while tracking is not covered yet
+     - tg_tr testbench ``centroid_term`` (the centroid moves the sampling point); top-level test ``los_dgd`` (DGD at 45 degrees raised in steps while tracking), which fails and is listed as a known issue
    * - R3
      - A Y restart that reconverges onto the X source, or a coarse estimate with a repeated bias,
        succeeds locally and repeats forever with no timeout firing.
      - high
      - Each fallback row counts its consecutive uses and escalates after a programmable limit.
-     - tg_seq testbench ``source`` and ``carrier`` (escalation of each fallback row); formal proof ``formal-seq``
+     - tg_seq testbench ``source`` and ``carrier`` (escalation of each fallback row); formal proof ``formal-seq``; top-level test ``escalation`` (repeated source loss, Y restarts up to the limit, then a cold start)
    * - R4
      - A tap-centering shift of one symbol under frame lock at the lane wrap puts two block ends
        in one vector or none, so a block is lost or repeated.
@@ -49,14 +49,14 @@ Where no test covers a case yet, the table says so.
        splits the difference (30 degrees apart gives 15 degrees of error each) or cancels at 45.
      - high
      - tg_cpr estimates each polarization separately.
-     - tg_cpr testbench (45 degrees between the polarizations, both derotated). The top-level test at 45 degrees is not covered yet
+     - tg_cpr testbench (45 degrees between the polarizations, both derotated). The top-level test at 45 degrees is not covered yet (the top-level rotation tests ``imp_rotation`` and ``imp_combined`` use random rotations)
    * - R6
      - A soft reset while a beat is presented with tready low drops tvalid without a handshake,
        and an output FIFO overflow drops beats in the middle of a superframe.
      - high
      - A presented beat is held until accepted. A superframe cut short is closed by a beat with
        tlast and suspect from a reserved FIFO entry.
-     - tg_demap testbench ``soft_reset_tready_low``, ``overflow_long_stall`` and ``out_enable_cut`` with the AXI4-Stream checker; top-level tests ``resets`` and ``backpressure_out``
+     - tg_demap testbench ``soft_reset_tready_low``, ``overflow_long_stall`` and ``out_enable_cut`` with the AXI4-Stream checker; top-level tests ``resets``, ``backpressure_out`` and ``frame_loss``
    * - R7
      - The block sends 0.984 beats per cycle, so an 8-beat FIFO drops beats under any tready duty
        below 98.4%.
@@ -75,7 +75,7 @@ Where no test covers a case yet, the table says so.
        up to 43 symbols in the wrong quadrant with no suspect flag.
      - medium
      - The header's first symbol closes that block.
-     - tg_frm testbench (quarter-turn steps in an ordinary block, in the last block before a header and in the header)
+     - tg_frm testbench (quarter-turn steps in an ordinary block, in the last block before a header and in the header); top-level tests ``slip_data``, ``slip_last_block`` and ``slip_header``
    * - R10
      - tg_srcmon outside the freeze makes the MUCMA loop delay depend on where bubbles fall.
      - medium
@@ -88,19 +88,19 @@ Where no test covers a case yet, the table says so.
      - The pulse is fixed at a roll-off of 0.1. The full band is covered up to 4.6 GHz of offset
        and beyond that only the outer roll-off edge wraps. A smaller roll-off would weaken the
        Gardner detector.
-     - Not covered yet: the accuracy tests at +-5 GHz need the full size (NS = 128)
+     - Not covered yet at full size: ``make accept-q`` holds the +-5 GHz accuracy runs at NS = 128, which have not been run. At NS = 8 the frequency tests ``freq_qpsk_*`` and ``freq_qam16_*`` at +-2.5 and +-5 GHz fail and are listed
    * - R12
      - Full-size acceptance runs total about 4.5 million cycles, beyond a 30-minute CI.
      - high
      - The simulation rate is measured. CI runs a fixed subset of each acceptance set and the
        full sets run before a release.
-     - Not covered yet: the simulation rate at NS = 128 has not been measured, because the full-size build did not finish
+     - The acceptance targets (``make accept``) and their budget of 4.6 million cycles are in the verification document, with the CI subset ``make accept-ci`` at NS = 8. The simulation rate at NS = 128 has not been measured, because the full-size build did not finish
    * - R13
      - A coefficient write accepted on the swap's block boundary lands in the bank that just
        became active.
      - medium
      - Coefficient writes return PSLVERR while a swap is pending.
-     - tg_csr testbench ``coef`` (writes refused while a swap is pending); formal proof ``formal-cdc``
+     - tg_csr testbench ``coef`` (writes refused while a swap is pending); formal proof ``formal-cdc``; top-level test ``cd_bank_swap`` (six swaps under traffic, the write during each pending swap refused)
    * - S1
      - A one-symbol DGD along the X/Y axes leaves both centre taps at tap 7, so Y leaves the
        equalizer one symbol after X. One lane offset for both polarizations either never locks
@@ -115,7 +115,7 @@ Where no test covers a case yet, the table says so.
      - high
      - After a timing timeout the sequencer retries with the Gardner detector on one projection
        at a time (X, X+Y, X+jY). At least one keeps 58% of the S-curve.
-     - tg_tr testbench ``modes`` (each projection locks) and tg_seq testbench ``timing`` (the select steps after a timeout). The top-level loss of signal at half-symbol DGD is not covered yet
+     - tg_tr testbench ``modes`` (each projection locks) and tg_seq testbench ``timing`` (the select steps after a timeout); top-level test ``los_cold`` (loss of signal with half-symbol DGD at 45 degrees switched on during it), which fails and is listed
    * - S3
      - A FEC that keeps "63 of any 64 cycles, gaps of at most 8" can hold tready low 8, high 1,
        low 8, which needs 16 FIFO entries, and a 12-beat FIFO overflows.
@@ -143,4 +143,4 @@ Where no test covers a case yet, the table says so.
      - medium
      - The coarse estimator keeps running in tracking, and a disagreement is its current estimate
        against the total NCO frequency.
-     - tg_foe testbench ``disagree`` (raised for a coarse step, never during a drift that the fine loop follows)
+     - tg_foe testbench ``disagree`` (raised for a coarse step, never during a drift that the fine loop follows); top-level tests ``disagree`` (frequency step) and ``drift`` (0 to 3 GHz ramp), of which ``drift`` fails and is listed

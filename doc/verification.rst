@@ -659,8 +659,10 @@ Limitations
   NS = 128 the mean is 0.017 of the amplitude.
 * The model's timing loop gains are set by hand for NS = 8. It has no tap centering, so a long
   run with many timing slips in one direction can walk its equalizer off the taps.
-* 16QAM, the frequency-offset edge, the DGD collapse, source loss, slips and loss of signal have
-  no top-level test yet.
+* The double-precision model removes the coarse offset ahead of CD only above Rs/16 and loses the
+  carrier on DP-16QAM and at offsets of 2.5 GHz and more, so it is no reference there yet.
+* Every top-level test in the regression runs one seed. The clean channel was also run with
+  seeds 2 to 7 and passed.
 
 Formal proofs
 -------------

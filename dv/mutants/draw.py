@@ -94,22 +94,29 @@ def write_table(rows):
 
 
 def relocate(rows):
-    """Follows each row's old text to its line now. A line that is gone, or no longer unique near
-    its old place, drops the row."""
-    kept = []
+    """Follows each row's old text to its line now. A line that is gone drops the row. Where the
+    text stands on several lines, the one nearest the old place shifted like the file's other rows
+    is taken."""
+    found = {}
+    shifts = {}
     for row in rows:
         path = os.path.join(ROOT, row[2])
         lines = open(path).read().split("\n") if os.path.exists(path) else []
+        found[row[0]] = [index + 1 for index, text in enumerate(lines) if text.strip() == row[5]]
+        if len(found[row[0]]) == 1:
+            shifts.setdefault(row[2], []).append(found[row[0]][0] - int(row[3]))
+    kept = []
+    for row in rows:
+        matches = found[row[0]]
         number = int(row[3])
-        if number <= len(lines) and lines[number - 1].strip() == row[5]:
-            kept.append(row)
-            continue
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row[5]]
         if not matches:
             print(f"{row[0]}: line gone from {row[2]}, row leaves the table")
             continue
-        nearest = min(matches, key=lambda candidate: abs(candidate - number))
-        print(f"{row[0]}: {row[2]} line {number} moved to {nearest}")
+        file_shifts = sorted(shifts.get(row[2], [0]))
+        expected = number + file_shifts[len(file_shifts) // 2]
+        nearest = min(matches, key=lambda candidate: abs(candidate - expected))
+        if nearest != number:
+            print(f"{row[0]}: {row[2]} line {number} moved to {nearest}")
         kept.append(row[:3] + [str(nearest)] + row[4:])
     return kept
 

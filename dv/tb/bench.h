@@ -63,7 +63,6 @@ class Bench {
     Beat beat;
     if (axis.sample(cycle, beat)) {
       board.on_beat(beat);
-      if (beat_hook) beat_hook(beat);
       last_beat = beat;
       if (beat_hook) beat_hook(beat);
     }
