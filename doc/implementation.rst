@@ -93,8 +93,10 @@ undefined value, or a read past the end of a vector), the check lets it take any
 Synthesis of the units
 ----------------------
 
-The figures below are from ``make synth-units NS=8``. Those of tg_srcmon, tg_demap and tg_csr come from
-the synthesis step of their ``make pnr`` runs, because their RTL changed in between. The slack is
+The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
+except tg_cdc, tg_demap, tg_seq and tg_csr, whose figures are from the earlier
+``make synth-units NS=8`` (tg_demap and tg_csr from the synthesis step of their ``make pnr``
+runs) and whose RTL changed little since. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -107,9 +109,9 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - Worst slack (ps)
      - Latest path
    * - tg_ingress
-     - 38,515
-     - 6,429
-     - +10
+     - 38,646
+     - 6,439
+     - +15
      - ``cfg_gsop_en`` to a GSOP product register (``p22_4_reg``)
    * - tg_cdc
      - 418,587
@@ -117,34 +119,34 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +3
      - spectrum power term ``u_spec.g_term[23].low_reg`` to ``power_reg``
    * - tg_tr
-     - 136,049
-     - 24,204
-     - -210
-     - ``seq_freewheel`` to the NCO step ``move_more_reg``
-   * - tg_mimo
-     - 756,469
-     - 96,148
+     - 129,086
+     - 23,804
      - -30
-     - ``step_min_q`` to the tap saturation flag ``u_taps.sat_toggle_reg``
+     - ``seq_ted_select`` to the detector difference ``u_gardner.diff12_reg``
+   * - tg_mimo
+     - 781,519
+     - 96,677
+     - +7
+     - FIR adder tree, stage 1 to stage 2
    * - tg_srcmon
-     - 63,313
-     - 8,659
-     - +17
-     - ``in_y_data`` to the correlation product ``prod_reg``
+     - 61,771
+     - 8,033
+     - +38
+     - registered input ``y_reg`` to the correlation product ``prod_reg``
    * - tg_foe
-     - 69,313
-     - 10,027
-     - +17
-     - rotator output ``out_im_reg`` to the fine estimator's ``ba_reg``
+     - 69,866
+     - 10,067
+     - +74
+     - inside the rotator's derotation
    * - tg_cpr
-     - 856,116
-     - 148,768
-     - -426
-     - ``in_y_data`` to a test-phase product ``u_bps_y ... im_cos_reg``
+     - 306,683
+     - 62,889
+     - +20
+     - a registered copy of the window size through the shifter to a 21-bit window difference
    * - tg_frm
-     - 11,252
+     - 11,184
      - 2,323
-     - +21
+     - +23
      - ``step_count_reg`` to the lock counter ``u_lock.miss_x_reg``
    * - tg_demap
      - 32,221
@@ -389,35 +391,20 @@ stated) and the logic in between.
      - Slack (ps)
      - Logic on the path
    * - tg_tr
-     - ``g_slot[3].u_farrow.h8_reg`` to ``g_slot[3].u_farrow.g_real[0].g_point[1].p9_reg[0][26]``
-     - -398 (ideal clocks), -105 by the layout estimate
-     - a Farrow tap product and the sum behind it in one stage, measured with
-       ``make synth-unit DESIGN=tg_tr NS=8``
-   * - tg_cpr
-     - ``in_y_data[64]`` (input) to ``u_bps_y.g_lane[2].g_phase[3].im_cos_reg[23]``
-     - -426
-     - a test-phase product of the blind phase search taken straight from the port
-   * - tg_cpr
-     - ``cfg_cpr_window[3]`` (input) to ``u_vv_x.g_window[0].u_tree_re.g_level[2].g_reg.partial_reg[79]``
-     - -665 (ideal clocks)
-     - the window compare ``{1'b0, window} >= DIST`` with a fan-out to every leaf, the leaf mask,
-       then the first levels of the window adder tree
-   * - tg_mimo
-     - ``step_min_q[4]`` to ``u_taps.sat_toggle_reg``
+     - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[1][26]``
      - -30
-     - the step-enable compare, the tap sum and its saturation compare, then the OR of the
-       saturation flags of every tap
-   * - tg_mimo
-     - ``u_step.shift_b_reg`` to ``u_step.delta_reg``
-     - -385 (ideal clocks)
-     - the variable arithmetic shift of ``product_reg`` by ``shift - 1`` and the rounding
-       increment
-   * - tg_srcmon
-     - ``in_x_data[13]`` (input) to ``prod_reg[358]``
-     - -14.0 after layout (WC)
-     - the correlation product straight from the port, then seven hold buffers. The registers sit
-       behind the clock gate with 240 ps of clock latency, so every input path needed hold
-       buffers against the 50 ps minimum input delay.
+     - the detector's channel selection (a sum or difference of the two polarizations) and the
+       symbol difference behind it. Registering the select at the unit input meets the path but
+       moves the mode change by one cycle, which the bit-true model of tg_tr does not follow yet,
+       so it is not in the design.
+
+The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
+lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase
+products and the window compare of tg_cpr (an input register and shared running-sum windows with
+a registered copy of the window size per column), the step shift, the saturation OR and the FIR
+adder tree of tg_mimo (rounding folded into the multiplier stage, grouped flags and carry-save
+trees), and the correlation product of tg_srcmon (registered inputs), which now meets setup by
+67.9 ps after layout.
 
 The common fix is a register on the unit input before a product, a wide compare or a long sum,
 and a registered per-leaf decode of configuration inputs.
@@ -685,8 +672,8 @@ Synthesis of every unit was run at NS = 8. tg_cdc took 6 minutes, tg_mimo 12 and
 four threads. tg_top at NS = 8 was synthesized flat in 26 minutes, to 2,379,862 cells (376,293
 registers, 349,166 um2), and misses the clock by 110 ps (see above).
 
-The tg_csr reference holds an x from a read past the end of ``counts`` (``tg_csr.v``, the counter
-read mux), and the tg_demap reference holds x in the ``fraction`` of its log2 units (``u_mon``).
-Their equivalence checks therefore let x in the reference take any value. The read in tg_csr
-should be bounded in the RTL.
+The equivalence checks of tg_csr and tg_demap let an x in the reference take any value. The
+tg_csr x came from a read past the end of ``counts``, which is now bounded, and its check has not
+been run again since. The tg_demap reference holds x in the ``fraction`` of its log2 units
+(``u_mon``).
 

@@ -11,8 +11,8 @@ it over APB4. The RTL is Verilog-2005.
  tg_ingress -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
  deskew, DC,   overlap-  Gardner,  2x2 CMA,   coarse and  fourth     header,   LLRs, FIFO,
  GSOP, LOS     save CD   Farrow,   15 T/2     fine FO,    power,     pilots,   monitors
-                         re-packer taps       rotator     unwrap     slips
-                                      |
+                         re-packer taps       rotator     BPS,       slips
+                                      |                   unwrap
                                   tg_srcmon (cross-correlation, MUCMA, Y restart)
  tg_seq: acquisition order, fallbacks, timeouts       tg_csr: APB4 registers, counters, events, irq
 ```
@@ -25,60 +25,87 @@ The status of each feature is kept in the known-issues list below.
   of signal.
 - Overlap-save CD equalizer with a 1,024-point FFT per polarization, double-banked coefficients
   with parity and an atomic bank swap.
-- Gardner timing recovery with a cubic Farrow interpolator and an elastic re-packer.
-- 2x2 MIMO equalizer of 15 T/2 taps with CMA, tap centering, a source monitor and Y restart.
-- Frequency estimation (spectral power ratio and fourth-power differential) and feedforward
-  fourth-power phase estimation with a parallel unwrap.
+- Gardner timing recovery with a cubic Farrow interpolator on an eight-sample tap window per
+  slot, and an elastic re-packer that appends through a log-depth rotator.
+- 2x2 MIMO equalizer of 15 T/2 taps with CMA and RDE, per-tap steps, tap centering, a source
+  monitor with MUCMA and Y restart.
+- Frequency estimation (spectral power ratio and fourth-power differential) and carrier phase
+  estimation (fourth power for QPSK, blind phase search with 32 test phases for 16QAM) with
+  window sums shared across lanes and a parallel unwrap.
 - Header hunt per polarization, X/Y swap and conjugation, pilot quadrant and slip correction.
 - Max-log LLRs, SNR, EVM and Q-factor monitors, AXI4-Stream output with a suspect flag.
-- Acquisition sequencer with per-state timeouts, and an APB4 register block with sticky flags,
-  counters and an event log.
+- Acquisition sequencer with per-state timeouts and escalating fallbacks, and an APB4 register
+  block with sticky flags, counters and an event log.
 
 ## Using it
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on tg_top at NS = 8 and NS = 128 |
-| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | the regression: unit testbenches, model checks and top-level tests (this is the test command CI runs) |
-| `make unit-<unit> NS=8` | one unit testbench |
-| `make synth` | full-size synthesis at NS = 128 with a timing estimate (outside CI) |
+| `make lint` | Verilator -Wall and slang on tg_top at NS = 8 and NS = 128, side by side |
+| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and reads past the end of a vector |
+| `make test` | the regression: unit testbenches, model checks, top-level tests and the acceptance subset at NS = 8 (this is the test command CI runs) |
+| `make formal` | the three proofs (bank swap, sequencer progress, re-packer conservation) |
+| `make mutants` | the 30 deliberate test bugs, each on a copy of the tree |
+| `make unit-<unit> NS=8`, `make mcheck-<unit> NS=8` | one unit testbench, one unit against its bit-true model |
+| `make top-test NS=8 TEST=<case> SEED=1` | one top-level test on its channel case `dv/tests/cases/<case>.json` |
+| `make accept`, `make accept-<target>` | the acceptance targets at NS = 128, one resumable run per seed or case (outside CI) |
+| `make accept-ci` | the acceptance subset at NS = 8 |
+| `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area and slack (outside CI) |
+| `make full-top`, `make full-rate` | the testbench at NS = 128 on the clean 10,000 ps/nm channel, and its simulation rate (outside CI) |
+| `make unit-cdc NS=128` | the tg_cdc testbench at full size (outside CI) |
+| `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8 |
 
 CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs `make lint`,
-`make elab` and `make test`. The commands of the team's synthesis, simulation, layout and
+`make elab`, `make test`, `make formal` and `make mutants`. It takes longer than the half hour it
+aims at (see the known issues). The commands of the team's synthesis, simulation, layout and
 equivalence tools are kept in [tools/](tools/README.rst).
 
 The register map and the software view are in `doc/interface.rst` and `sw/tg_regs.h`.
 
 ## Measured results
 
-Every figure below was measured at NS = 8 on one seed, unless a line says otherwise. The system
-targets of the requirements (Q-factor, acquisition time, singularity sweep, phase steps, warm
-restart) are specified at NS = 128 and have not been measured yet: see the known issues.
+The top-level figures were measured at NS = 8 with seed 1, and none of them stands for the
+product size. The system targets of the requirements are specified at NS = 128 and have not been
+run at that size yet (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel (AWGN 20 dB), first beat | cycle 11,142 | `make top-test NS=8 TEST=clean SEED=1` |
-| clean channel, payload | 340,200 bits, 0 errors, 0 suspect beats after lock | `make top-test NS=8 TEST=clean SEED=1` |
-| operating channel at -200 ppm (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm), payload | 315,012 bits, BER 9.0e-4 against 8.4e-4 for the double-precision model on the same stimulus | `make top-test NS=8 TEST=operating_neg SEED=1` |
-| backpressure inside the tready contract | 576,072 bits, 0 errors, 0 dropped beats | `make top-test NS=8 TEST=backpressure_in SEED=1` |
-| backpressure outside the contract | 4,510 beats dropped and counted, 137 superframes cut, each closed by a flagged tlast beat | `make top-test NS=8 TEST=backpressure_out SEED=1` |
-| formal proofs (bank swap, sequencer progress, re-packer conservation) | 3 of 3 proved by k-induction | `make formal` |
-| deliberate test bugs (mutants) | 26 of 30 killed by their unit test, 1 proved equivalent, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
-| top-level simulation rate at NS = 8 | 6,631 cycles per second (40,000 cycles in 6.0 s) | `make top-test NS=8 TEST=clean SEED=1` |
+| clean DP-QPSK channel (20 dB) | first beat at cycle 11,977, every payload bit right, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
+| operating channel at -200 ppm (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,094, BER 8.8e-4 against 8.7e-4 for the double-precision model on the same stimulus, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
+| backpressure inside and outside the tready contract | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
+| detection and recovery tests | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
+| format, frequency and impairment tests | 9 of 33 pass | the same |
+| acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start | `make accept-ci` |
+| formal proofs | 3 of 3 proved by k-induction | `make formal` |
+| deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
+| Verilator lint of tg_top at NS = 128 | 850 s wall, 398 s CPU, 4.2 GB, on a loaded machine | `make lint` |
+| tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
-Unit synthesis at NS = 8, slow corner, with the estimate of the layout (`make synth-units NS=8`):
+Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). tg_cdc, tg_tr,
+tg_mimo and tg_cpr have not finished yet, so the whole has no total.
+
+| unit | cells | registers | area (um2) | worst slack (ps) |
+|---|---|---|---|---|
+| tg_seq | 595 | 72 | 74 | +235 |
+| tg_csr | 15,234 | 3,936 | 2,166 | +17 |
+| tg_frm | 244,282 | 24,267 | 30,956 | -95 |
+| tg_demap | 269,835 | 35,133 | 41,618 | -36 |
+| tg_ingress | 467,352 | 69,334 | 67,301 | -73 |
+| tg_srcmon | 674,854 | 70,491 | 97,745 | -368 |
+| tg_foe | 918,341 | 82,856 | 118,889 | -346 |
+
+Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 38,515 | 6,429 | +10 |
+| tg_ingress | 38,646 | 6,439 | +15 |
 | tg_cdc | 418,587 | 68,947 | +3 |
-| tg_tr | 136,049 | 24,204 | -210 |
-| tg_mimo | 756,469 | 96,148 | -30 |
-| tg_srcmon | 63,313 | 8,659 | +17 |
-| tg_foe | 69,313 | 10,027 | +17 |
-| tg_cpr | 856,116 | 148,768 | -426 |
-| tg_frm | 11,252 | 2,323 | +21 |
+| tg_tr | 129,086 | 23,804 | -30 |
+| tg_mimo | 781,519 | 96,677 | +7 |
+| tg_srcmon | 61,771 | 8,033 | +38 |
+| tg_foe | 69,866 | 10,067 | +74 |
+| tg_cpr | 306,683 | 62,889 | +20 |
+| tg_frm | 11,184 | 2,323 | +23 |
 | tg_demap | 32,221 | 6,718 | +16 |
 | tg_seq | 595 | 72 | +235 |
 | tg_csr | 14,570 | 3,844 | +1 |
@@ -90,58 +117,55 @@ router violation, and the routed netlist is proved equal to the RTL in every run
 |---|---|---|---|---|
 | tg_seq | +484.6 | +57.1 | +740.5 | +18.8 |
 | tg_frm | +356.3 | +69.5 | +931.9 | +16.6 |
-| tg_csr | +222.9 | +49.8 | +532.2 | -3.7 |
+| tg_csr | +282.0 | +67.5 | +561.1 | +4.0 |
 | tg_demap | +23.2 | +84.7 | +716.2 | +17.6 |
 | tg_ingress | +28.7 | +90.6 | +653.1 | +16.0 |
 | tg_foe | +8.1 | +87.3 | +704.5 | +15.8 |
-| tg_srcmon | -14.0 | +81.3 | +692.3 | +16.5 |
+| tg_srcmon | +67.9 | +74.7 | +817.2 | +14.6 |
+
+The tg_frm, tg_demap, tg_ingress and tg_foe layouts are from the RTL before the latest changes to
+those units.
 
 ## Known issues
 
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
-regression reads. Each line below gives one issue and its reason.
+regression reads, each with its reason. The main causes behind them are these.
 
-- `top_operating_pos` (12 dB, +1.5 GHz, 500 kHz per laser, random polarization, +200 ppm) fails with
-  no beat out. Timing recovery locks on a 12 dB channel in its own testbench (`noise_12db`), but here
-  its lock keeps dropping after the sequencer has moved on to the equalizer, so the equalizer never
-  acquires. The cause is not found yet. The same channel at -200 ppm passes, though the sequencer
-  falls back to a new coarse estimate several times after the first lock (62 suspect beats, 4 cut
-  superframes).
-- The system targets at NS = 128 are not measured: Q-factor against the double-precision model for
-  DP-16QAM at 17 dB and DP-QPSK at 12 dB, cold acquisition on 16 seeds, the 40-case singularity sweep,
-  200 phase steps, and the warm restart after a loss of signal. The full-size testbench build did not
-  finish within an hour, so the simulation rate at NS = 128 is not measured either.
-- DP-16QAM, offsets beyond the fine estimator's range (the coarse estimator and its kappa at the top
-  level), DGD, PDL, hybrid angle error, source loss, slips and the corner cases of the requirements have
-  unit tests only, and no top-level test yet.
-- Timing is not met everywhere. Unit synthesis at NS = 8 misses the clock in tg_tr (-210 ps), tg_cpr
-  (-426 ps) and tg_mimo (-30 ps), and tg_top at NS = 8 misses by 110 ps in tg_mimo's FIR adder tree.
-  After layout, tg_srcmon misses setup by 14 ps at the slow corner and tg_csr misses hold by 3.7 ps at
-  the fast corner. The failing paths start at unit inputs that feed a product or a wide compare
-  without a register, and are listed in the implementation document. This is the first measurement.
-- Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and full-size synthesis (`make synth`)
-  has not been run. tg_cdc at NS = 8 is about 419,000 cells, tg_mimo 756,000 and tg_cpr 856,000, far
-  above the 40,000 cells that a unit layout is meant to take.
-- The synthesized netlist has not been simulated (one top-level test from X) yet.
-- The coverage target (90% of lines and branches, cover points) is not built, so CI does not run it.
-- `mimo_ns8_seed2`: MUCMA leaves the Y output on a mixture of sources for some seeds.
-- `foe_ns8_seed2`: in 16QAM without pilots near -0.11 Rs the fine loop claims lock once during pull-in
-  and drops it.
-- At NS = 8 the X training header is four equal symbols (the first 13 outputs of the LFSR from its seed
-  are zero), so the hunt can lock one symbol early after a data symbol that matches. The NS = 8 tests
-  set four lock hits. At NS = 128 the header has no near match.
-- Synthesis reads of a vector past its end (x in simulation, any value in the netlist) remain in
-  tg_ingress, tg_tr, tg_frm, tg_seq and tg_csr (`make elab` warnings).
-- tg_tr and tg_ingress have no bit-true model in the transaction model yet, and the model chain does
-  not include tg_foe.
-- tg_cpr with the blind phase search has not been simulated at NS = 128, and the Verilator lint of
-  tg_top at NS = 128 takes about 20 minutes because of it.
-- The bank-swap proof covers the coefficient store with a modelled block boundary, not the whole of
-  tg_cdc. The sequencer's cycle bound is derived from two proofs, not proven directly.
-- A timing-lock gain is visible only through the sequencer state-change event, not as its own event.
-- GSOP takes about 8,200 cycles to settle with the default window at NS = 8.
-- Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the first
-  output vector after a reset or restart, which is flagged suspect and whose value the specification
-  leaves open.
-- The unit testbenches repeat their clock, reset and port-packing scaffolding, and tg_cpr and tg_foe
-  repeat the same rounding and saturation functions. They are not yet shared.
+- Nothing has run at the product size except the tg_cdc testbench and part of synthesis. The
+  testbench build at NS = 128 with hierarchical blocks ran out of memory on a shared machine
+  after about 90 minutes, so the full-size clean run, its lock time and the simulation rate are
+  not measured, and no acceptance target has been run at NS = 128.
+- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. The
+  acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last symbol of
+  the vector before. Leaving slot 0 out corrects the sign but loses the -200 ppm channel, so it is
+  not in the design.
+- At carrier offsets of 2.5 GHz and more the CD coefficients used by the testbench, which carry
+  the matched filter centred at 0 Hz, cut one band edge ahead of the frequency correction and
+  remove the Gardner clock tone. Timing then never holds (`top_freq_*`, `top_edge_*`,
+  `top_drift`, 16QAM operating channels). A matched filter that follows the coarse estimate, or
+  a coarse correction ahead of the CD filter, is needed. Widening the filter by 5 GHz restores
+  timing but costs the equalizer at 12 dB.
+- DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
+  5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
+  half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
+  of signal (`top_los_warm`) fail.
+- MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`), and
+  the sweep cases of the acceptance subset end in source loss.
+- At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
+  slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
+- The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
+- The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
+- Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
+  tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
+  misses by 30 ps at NS = 8 from the sequencer's detector select into the detector sums.
+  tg_cdc, tg_tr, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
+- Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
+  not been simulated from X.
+- The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
+  it. CI takes longer than the half hour it aims at.
+- The tg_frm hunt still makes 4 NSYM^2 two-bit compares per vector (16,384 at NS = 128), the one
+  structure left that grows as NS squared.
+- Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
+  first output vector after a reset or restart, which is flagged suspect and whose value the
+  specification leaves open.
+- The unit testbenches repeat their clock, reset and port-packing scaffolding.
