@@ -101,12 +101,12 @@ cycle. The regression runs them as the ``model_`` entries. With seed 1 at NS = 8
 ============== ============================================================ =================
 Check          Stimulus                                                     Result
 ============== ============================================================ =================
-mcheck-ingress hybrid angle and gain errors with DC offsets, GSOP window of fail, known issue
+mcheck-ingress hybrid angle and gain errors with DC offsets, GSOP window of pass
                256 vectors, deskew set on a drained pipeline, bubbles,
                conjugation and swap changed in traffic, a dead input, Q
                lanes at zero, fixed scaling
 mcheck-cdc     unit coefficients, random gains and a dispersion response    pass
-mcheck-tr      raised-cosine QPSK at +-200 ppm with the idle cycle,         pass
+mcheck-tr      raised-cosine QPSK at +-200 ppm with the idle cycle,         fail, known issue
                detector modes 0, 2 and 3, centroid term, freewheel, dead
                input, restart, starved output (underflow)
 mcheck-tr      with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
@@ -125,9 +125,12 @@ mcheck-demap   QPSK and 16QAM, backpressure, output enable, FIFO overflow,  pass
 ============== ============================================================ =================
 
 The overflow run stands alone because the re-packer's fill bound is asserted in every other run.
-In mcheck-ingress every output vector, suspect flag, clip count and ``los`` matches, but
-``gsop_settled`` is high from the first cycle after reset while ``cfg_gsop_en`` is 0, where the
-tg_ingress document sets it only when the first good GSOP result is applied.
+mcheck-ingress found ``gsop_settled`` high from the first cycle after reset while ``cfg_gsop_en``
+was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
+the design was corrected. mcheck-tr differs from the design in detector mode 3 (x + jY) from cycle
+456 of its run, with frequency words 24 apart, since the detector's last-slot pick and the
+registered loop inputs went into the design. Modes 0 and 2 match, and which side follows the tg_tr
+document is not settled yet.
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
@@ -136,11 +139,9 @@ used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode 
 whole run, because the document does not say whether the previous slot's channel is formed again
 when the mode changes.
 
-At NS = 16 mcheck-tr passes with seeds 1 and 2 and mcheck-foe with seed 2. mcheck-ingress at
-NS = 16 stops in the first cycle of reset, because the bound checker's a_clip_range is not disabled
-during reset and sees the random initial clip count. Built once without assertions, it shows only
-the ``gsop_settled`` difference above. The other model checks have not been run at NS = 16, none at
-NS = 128, and neither composition has been compared with the design yet.
+At NS = 16 mcheck-ingress and mcheck-foe pass with seed 2, and mcheck-tr fails in mode 3 as at
+NS = 8. The other model checks have not been run at NS = 16, none at NS = 128, and neither
+composition has been compared with the design yet.
 
 Testbench
 ---------
@@ -383,8 +384,8 @@ uses a clock far outside the loop's range. The coarse estimate of a cold start i
 before COARSE (the estimator starts in TIMING and averages at most 64 blocks), so timeout_coarse
 enters COARSE through a fallback, where the estimate restarts and needs 64 + 384 cycles.
 
-Results on the shared build machine under heavy load (NS = 8, seed 1, wall time including the
-channel generator):
+Results at NS = 8 with seed 1. The times are wall-clock, including the channel generator, from
+runs on the shared build machine under load, and the results are those of the latest regression:
 
 ===================== ======= ======== ===================================================================
 Test                  Result  Time     Failure
@@ -408,7 +409,7 @@ timeouts              pass    43 s
 timeout_timing        pass    23 s
 timeout_coarse        pass    26 s
 timeout_rehunt        pass    32 s
-timeout_los_hold      fail    35 s     tg_mimo drops its lock in the first TRACK, six unflagged bit errors
+timeout_los_hold      pass    29 s
                                        before it
 timeout_y_restart     pass    28 s
 ===================== ======= ======== ===================================================================
@@ -587,8 +588,10 @@ take the reading given here:
 Results
 ~~~~~~~
 
-Every test above was run once with seed 1 at NS = 8 on the shared build machine, three at a time,
-and the times are wall-clock including the generator and the model. Together they take about
+Every test above was run with seed 1 at NS = 8 on the shared build machine, and the times are
+wall-clock including the generator and the model (``..`` where the latest regression was the only
+timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
+the hunt threshold and the coarse range changed. Together they take about
 50 minutes in sequence, most of it in the model and the generator. The failures are listed as
 known issues.
 
@@ -599,10 +602,10 @@ qam16_clean         fail   75 s  every bit right, monitors 4.9 dB (SNR) to 4.5 d
 qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
 qam16_operating_neg fail   129 s as qam16_operating_pos
 qpsk_monitors       fail   94 s  BER and monitors within margin, 28 header bit errors against 14 allowed
-mode_change         fail   48 s  every bit right away from the changes, one unflagged superframe with 385 of 756 bits wrong after the change back
+mode_change         pass   ..    every bit right, both changes taken through the commit
 freq_qpsk_m5000     fail   123 s no frame lock, TIMING to HOLDOVER
 freq_qpsk_m2500     fail   143 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_0         fail   113 s no frame lock, EQUALIZE times out
+freq_qpsk_0         pass   ..    BER and monitors within their margins
 freq_qpsk_p2500     fail   118 s no frame lock, TIMING to HOLDOVER
 freq_qpsk_p5000     fail   117 s no frame lock, TIMING to HOLDOVER
 freq_qam16_m5000    fail   114 s no frame lock, TIMING to HOLDOVER
@@ -619,12 +622,12 @@ edge_qam16_neg_run  fail   64 s  no frame lock, TIMING to HOLDOVER
 imp_rotation        pass   93 s  2 errors, 24 allowed, monitors within 0.36 dB
 imp_dgd             pass   91 s  9 errors, 65 allowed, monitors within 0.03 dB
 imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB
-imp_combined        fail   129 s no frame lock, EQUALIZE times out
+imp_combined        pass   ..    BER within the margin
 imp_hybrid          pass   77 s  no error, monitors within 0.33 dB
 imp_deskew          fail   63 s  frame lock, then a slip in nearly every block
 swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
 qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
-header_bubble       fail   89 s  frame lock, then a slip in nearly every block
+header_bubble       pass   ..    frame lock held through the bubble, every bit right
 cd_bank_swap        pass   106 s six swaps, every bit right, frame lock held
 cd_parity           fail   6 s   cannot run (no parity inject)
 step_adapt          fail   119 s clamped: no frame lock; adapting: lock at cycle 28,253
