@@ -168,4 +168,5 @@ regression reads, each with its reason. The main causes behind them are these.
 - Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
   first output vector after a reset or restart, which is flagged suspect and whose value the
   specification leaves open.
-- The unit testbenches repeat their clock, reset and port-packing scaffolding.
+- The unit testbenches and the model checks repeat their clock, reset, stimulus and port-packing
+  scaffolding, and the tg_ingress and tg_tr models repeat a few fixed-point helpers.
