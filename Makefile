@@ -14,7 +14,7 @@ VERILATOR ?= verilator
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique \
-	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/mcheck -I$(CURDIR)/sw"
+	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/mcheck -I$(CURDIR)/dv/units -I$(CURDIR)/sw"
 
 UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
 
@@ -58,7 +58,7 @@ mutants:
 # Unit testbenches: dv/units/<unit>/tb.cpp drives tg_<unit> directly.
 # An optional dv/units/<unit>/gen.py writes stimulus and references into the build folder first.
 define unit_rule
-$(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/units/$(1)/*.cpp dv/units/$(1)/*.h dv/model/*.h dv/model/*.cpp dv/tb/*.h)
+$(BUILD)/unit_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/units/$(1)/*.cpp dv/units/$(1)/*.h dv/units/*.h dv/model/*.h dv/model/*.cpp dv/tb/*.h)
 	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS) $$(if $$(filter seq,$(1)),,-GNS=$$(NS)) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
 		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \

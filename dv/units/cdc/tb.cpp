@@ -15,66 +15,12 @@
 
 #include "Vtg_cdc.h"
 #include "Vtg_cdc___024root.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
 
-int g_passed = 0;
-int g_failed = 0;
-
-void report(const std::string& name, bool ok, const std::string& detail) {
-  std::printf("%-28s %s  %s\n", name.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    g_passed++;
-  } else {
-    g_failed++;
-  }
-}
-
-template <typename T>
-std::vector<T> load(const std::string& name) {
-  std::ifstream file("cdc_" + name, std::ios::binary | std::ios::ate);
-  if (!file) {
-    std::fprintf(stderr, "missing cdc_%s\n", name.c_str());
-    std::exit(2);
-  }
-  std::streamsize size = file.tellg();
-  file.seekg(0);
-  std::vector<T> data(size / sizeof(T));
-  file.read(reinterpret_cast<char*>(data.data()), size);
-  return data;
-}
-
-std::map<std::string, long> load_params() {
-  std::map<std::string, long> params;
-  std::ifstream file("cdc_params.txt");
-  std::string key;
-  long value;
-  while (file >> key >> value) params[key] = value;
-  return params;
-}
-
-int64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  if ((value >> (width - 1)) & 1) value |= ~((uint64_t(1) << width) - 1);
-  return static_cast<int64_t>(value);
-}
-
-void set_bits(uint32_t* words, int lsb, int width, int64_t value) {
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
+using namespace unit;
 
 struct Output {
   uint64_t cycle;
@@ -283,10 +229,10 @@ class Bench {
       const uint32_t* wx = top_->out_x_data.data();
       const uint32_t* wy = top_->out_y_data.data();
       for (int lane = 0; lane < ns_; lane++) {
-        out.data[(0 * ns_ + lane) * 2] = int(get_bits(wx, lane * 24, 12));
-        out.data[(0 * ns_ + lane) * 2 + 1] = int(get_bits(wx, lane * 24 + 12, 12));
-        out.data[(1 * ns_ + lane) * 2] = int(get_bits(wy, lane * 24, 12));
-        out.data[(1 * ns_ + lane) * 2 + 1] = int(get_bits(wy, lane * 24 + 12, 12));
+        out.data[(0 * ns_ + lane) * 2] = int(get_signed_bits(wx, lane * 24, 12));
+        out.data[(0 * ns_ + lane) * 2 + 1] = int(get_signed_bits(wx, lane * 24 + 12, 12));
+        out.data[(1 * ns_ + lane) * 2] = int(get_signed_bits(wy, lane * 24, 12));
+        out.data[(1 * ns_ + lane) * 2 + 1] = int(get_signed_bits(wy, lane * 24 + 12, 12));
       }
       result.outputs.push_back(out);
     }
@@ -298,8 +244,8 @@ class Bench {
       word.data.resize(2 * p_);
       const uint32_t* w = top_->rootp->tg_cdc__DOT__bins_x.data();
       for (int lane = 0; lane < p_; lane++) {
-        word.data[2 * lane] = get_bits(w, lane * 2 * wb_, wb_);
-        word.data[2 * lane + 1] = get_bits(w, lane * 2 * wb_ + wb_, wb_);
+        word.data[2 * lane] = get_signed_bits(w, lane * 2 * wb_, wb_);
+        word.data[2 * lane + 1] = get_signed_bits(w, lane * 2 * wb_ + wb_, wb_);
       }
       result.bins.push_back(word);
     }
@@ -353,15 +299,6 @@ Compare compare_outputs(const Result& result, const double* ref, int ns, int fir
   return cmp;
 }
 
-std::string format(const char* fmt, ...) {
-  char buffer[256];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -383,14 +320,14 @@ int main(int argc, char** argv) {
     return 1;
   }
   auto want = [&](const char* name) { return test == "all" || test == name; };
-  auto params = load_params();
-  auto traffic = load<int16_t>("traffic_in.bin");
-  auto unit = load<int16_t>("unit_coef.bin");
-  auto cd = load<int16_t>("cd_coef.bin");
-  auto rand_coef = load<int16_t>("rand_coef.bin");
-  auto cd_ref = load<double>("cd_ref.bin");
-  auto cd_ideal = load<double>("cd_ideal.bin");
-  auto rand_ref = load<double>("rand_ref.bin");
+  auto params = load_params("cdc_params.txt");
+  auto traffic = load<int16_t>("cdc_traffic_in.bin");
+  auto unit = load<int16_t>("cdc_unit_coef.bin");
+  auto cd = load<int16_t>("cdc_cd_coef.bin");
+  auto rand_coef = load<int16_t>("cdc_rand_coef.bin");
+  auto cd_ref = load<double>("cdc_cd_ref.bin");
+  auto cd_ideal = load<double>("cdc_cd_ideal.bin");
+  auto rand_ref = load<double>("cdc_rand_ref.bin");
   const int traffic_vectors = int(traffic.size() / (2 * ns * 2));
   const int first_clean = 5;  // block 0 uses undefined history
 
@@ -424,9 +361,9 @@ int main(int argc, char** argv) {
 
   // forward bins against numpy.fft and the spectrum sums
   if (want("fft") || want("spec")) {
-    auto fft_in = load<int16_t>("fft_in.bin");
-    auto fft_bins = load<double>("fft_bins.bin");
-    auto spec_ref = load<double>("spec.bin");
+    auto fft_in = load<int16_t>("cdc_fft_in.bin");
+    auto fft_bins = load<double>("cdc_fft_bins.bin");
+    auto spec_ref = load<double>("cdc_spec.bin");
     bench.top()->cfg_spec_lo = params["spec_lo"];
     bench.top()->cfg_spec_hi = params["spec_hi"];
     bench.reset(false);
@@ -493,7 +430,7 @@ int main(int argc, char** argv) {
 
   // unit coefficients at full scale: no stage may overflow
   if (want("full_scale")) {
-    auto fft_in = load<int16_t>("fft_in.bin");
+    auto fft_in = load<int16_t>("cdc_fft_in.bin");
     bench.load_coef(unit.data());
     bench.pulse_swap();
     bench.reset(false);
@@ -527,8 +464,8 @@ int main(int argc, char** argv) {
              format("%d samples, max error %.2f LSB, rms %.3f", cmp.checked, cmp.max_error, cmp.rms()));
     }
     if (want("bubbles")) {
-      auto long_in = load<int16_t>("long_in.bin");
-      auto long_ref = load<double>("long_ref.bin");
+      auto long_in = load<int16_t>("cdc_long_in.bin");
+      auto long_ref = load<double>("cdc_long_ref.bin");
       bench.reset(false);
       Stream bubbly = stream;
       bubbly.samples = long_in.data();
@@ -748,6 +685,5 @@ int main(int argc, char** argv) {
            format("active %d pending %d", int(bench.top()->active_bank), int(bench.top()->swap_pending)));
   }
 
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed ? 1 : 0;
+  return summary("tg_cdc");
 }

@@ -2,6 +2,8 @@
 // NumPy reference, symbol errors per polarization, lock, restart and bubble independence.
 #include <verilated.h>
 
+#include "unit_bench.h"
+
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -18,20 +20,11 @@
 
 namespace {
 
+using namespace unit;
+
 int g_ns = 8;
 int g_nsym = 4;
-int g_passed = 0;
-int g_failed = 0;
 int g_seed = 1;
-
-void report(const std::string& group, bool ok, const std::string& detail) {
-  std::printf("%-28s %s  %s\n", group.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    ++g_passed;
-  } else {
-    ++g_failed;
-  }
-}
 
 struct Symbol {
   int re;
@@ -410,6 +403,5 @@ int main(int argc, char** argv) {
   }
   if (test == "all" || test == "lock") test_lock_runs();
 
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed == 0 ? 0 : 1;
+  return unit::summary("tg_cpr");
 }

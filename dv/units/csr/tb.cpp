@@ -1,6 +1,7 @@
 // tg_csr unit testbench: APB4 master, a coefficient-bank model and directly driven status inputs
 #include "Vtg_csr.h"
 #include "tg_regs.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 #include <cstdarg>
@@ -15,15 +16,13 @@
 
 namespace {
 
+using namespace unit;
+
 VerilatedContext* context;
 Vtg_csr* dut;
 uint64_t cycle;
 uint64_t reset_release;
 int ns = 8;
-int groups_passed;
-int groups_failed;
-int group_errors;
-std::string group_first;
 
 // Coefficient bank model of tg_cdc's inactive bank: registered read, write at the clock edge
 std::vector<uint32_t> bank;
@@ -34,32 +33,6 @@ int swap_delay;
 
 // Called before every clock edge to drive status inputs
 std::function<void(uint64_t)> stimulus;
-
-void check(bool ok, const char* fmt, ...) {
-  if (ok) return;
-  char text[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(text, sizeof text, fmt, args);
-  va_end(args);
-  if (group_errors == 0) group_first = text;
-  ++group_errors;
-}
-
-void begin_group() {
-  group_errors = 0;
-  group_first.clear();
-}
-
-void end_group(const char* name) {
-  if (group_errors == 0) {
-    ++groups_passed;
-    printf("%-26s pass\n", name);
-  } else {
-    ++groups_failed;
-    printf("%-26s FAIL (%d errors, first: %s)\n", name, group_errors, group_first.c_str());
-  }
-}
 
 void clear_pulses() {
   dut->cdc_parity_err = 0;
@@ -987,12 +960,11 @@ int main(int argc, char** argv) {
   if (want("reset_access")) test_reset_access();
   if (want("soft_reset")) test_soft_reset();
 
-  printf("%d passed, %d failed\n", groups_passed, groups_failed);
   dut->final();
 #if VM_COVERAGE
   context->coveragep()->write("coverage.dat");
 #endif
   delete dut;
   delete context;
-  return groups_failed ? 1 : 0;
+  return unit::summary("tg_csr");
 }

@@ -13,34 +13,13 @@
 #include <vector>
 
 #include "Vtg_demap.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
 
-int g_pass = 0;
-int g_fail = 0;
+using namespace unit;
 
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <std::size_t N>
-void put(VlWide<N>& sig, int lsb, int width, uint64_t value) {
-  put_bits(sig.data(), lsb, width, value);
-}
-template <typename T>
-void put(T& sig, int lsb, int width, uint64_t value) {
-  const T mask = static_cast<T>(((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb);
-  sig = static_cast<T>((sig & ~mask) | ((value << lsb) & mask));
-}
 
 // Wide values as hex strings, most significant digit first
 template <std::size_t N>
@@ -67,29 +46,6 @@ std::string normalize(const std::string& hex, int width) {
   const int digits = (width + 3) / 4;
   while (static_cast<int>(s.size()) < digits) s = "0" + s;
   return s;
-}
-
-std::vector<std::string> read_lines(const std::string& path) {
-  std::vector<std::string> lines;
-  std::ifstream in(path);
-  std::string line;
-  while (std::getline(in, line)) {
-    if (!line.empty()) lines.push_back(line);
-  }
-  return lines;
-}
-
-// Two-bit lane fields of a hex string, lane 0 in the lowest digit
-std::vector<int> lanes_of_hex(const std::string& hex, int lanes) {
-  std::vector<int> out(lanes, 0);
-  for (int lane = 0; lane < lanes; ++lane) {
-    const int digit = lane / 2;
-    if (digit >= static_cast<int>(hex.size())) break;
-    const char ch = hex[hex.size() - 1 - digit];
-    const int value = (ch >= 'a') ? ch - 'a' + 10 : ch - '0';
-    out[lane] = (value >> (2 * (lane % 2))) & 3;
-  }
-  return out;
 }
 
 struct Block {
@@ -249,15 +205,6 @@ class Bench {
   long pilot_err_seen_ = 0;
   long header_err_seen_ = 0;
 };
-
-void report(const std::string& group, bool ok, const std::string& detail) {
-  std::printf("%-26s %s  %s\n", group.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    g_pass++;
-  } else {
-    g_fail++;
-  }
-}
 
 std::string keep_for(int mode, int nsym) {
   std::string s;
@@ -658,7 +605,6 @@ int main(int argc, char** argv) {
   if (want("hard_reset")) test_hard_reset(ns, ctx);
   if (want("out_enable")) test_out_enable(ns, ctx);
   if (want("lock_down")) test_lock_down(ns, ctx);
-  std::printf("%d passed, %d failed\n", g_pass, g_fail);
   delete ctx;
-  return g_fail ? 1 : 0;
+  return unit::summary("tg_demap");
 }

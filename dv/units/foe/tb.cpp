@@ -2,6 +2,8 @@
 // fine loop pull-in and tracking, disagreement and bubble independence.
 #include <verilated.h>
 
+#include "unit_bench.h"
+
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
@@ -18,23 +20,14 @@
 
 namespace {
 
+using namespace unit;
+
 int g_ns = 8;
 int g_nsym = 4;
-int g_passed = 0;
-int g_failed = 0;
 int g_seed = 1;
 
 const int kKappa = 16763;  // 14.5 GHz at 34.13 GBd
 const double kTurn24 = 16777216.0;
-
-void report(const std::string& group, bool ok, const std::string& detail) {
-  std::printf("%-28s %s  %s\n", group.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    ++g_passed;
-  } else {
-    ++g_failed;
-  }
-}
 
 struct Symbol {
   int re;
@@ -554,6 +547,5 @@ int main(int argc, char** argv) {
   if (test == "all" || test == "bubbles") test_bubbles();
   if (test == "all" || test == "reset") test_reset_state();
 
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed == 0 ? 0 : 1;
+  return unit::summary("tg_foe");
 }

@@ -8,61 +8,12 @@
 #include <vector>
 
 #include "Vtg_frm.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
 
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((words[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
-
-template <std::size_t N>
-void put(VlWide<N>& sig, int lsb, int width, uint64_t value) {
-  put_bits(sig.data(), lsb, width, value);
-}
-template <std::size_t N>
-uint64_t get(const VlWide<N>& sig, int lsb, int width) {
-  return get_bits(sig.data(), lsb, width);
-}
-template <typename T>
-void put(T& sig, int lsb, int width, uint64_t value) {
-  const T mask = static_cast<T>(((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb);
-  sig = static_cast<T>((sig & ~mask) | ((value << lsb) & mask));
-}
-template <typename T>
-uint64_t get(const T& sig, int lsb, int width) {
-  return (static_cast<uint64_t>(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
-}
-
-// Two-bit lane fields of a hex string, lane 0 in the lowest digit
-std::vector<int> lanes_of_hex(const std::string& hex, int lanes) {
-  std::vector<int> out(lanes, 0);
-  for (int lane = 0; lane < lanes; ++lane) {
-    const int digit = lane / 2;
-    if (digit >= static_cast<int>(hex.size())) break;
-    const char ch = hex[hex.size() - 1 - digit];
-    const int value = (ch >= 'a') ? ch - 'a' + 10 : ch - '0';
-    out[lane] = (value >> (2 * (lane % 2))) & 3;
-  }
-  return out;
-}
+using namespace unit;
 
 struct Bench {
   Vtg_frm* dut;
@@ -77,18 +28,6 @@ struct Bench {
   }
 };
 
-std::vector<std::string> read_lines(const std::string& path) {
-  std::vector<std::string> lines;
-  std::ifstream in(path);
-  std::string line;
-  while (std::getline(in, line)) {
-    if (!line.empty()) lines.push_back(line);
-  }
-  return lines;
-}
-
-int g_pass = 0;
-int g_fail = 0;
 
 bool run_case(Bench& b, const std::string& name, int nsym) {
   const auto stim = read_lines("frm_" + name + ".stim");
@@ -212,14 +151,13 @@ int main(int argc, char** argv) {
   for (const auto& name : names) {
     if (!only.empty() && name.find(only) == std::string::npos) continue;
     if (run_case(b, name, ns / 2)) {
-      g_pass++;
+      ++score.passed;
     } else {
-      g_fail++;
+      ++score.failed;
     }
   }
   b.dut->final();
-  std::printf("%d passed, %d failed\n", g_pass, g_fail);
   delete b.dut;
   delete ctx;
-  return g_fail ? 1 : 0;
+  return unit::summary("tg_frm");
 }

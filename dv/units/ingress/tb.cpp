@@ -11,58 +11,14 @@
 #include <vector>
 
 #include "Vtg_ingress.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
 
+using namespace unit;
+
 int g_ns = 8;
-int g_passed = 0;
-int g_failed = 0;
-
-void report(const std::string& name, bool ok, const std::string& detail) {
-  std::printf("%-24s %s  %s\n", name.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    g_passed++;
-  } else {
-    g_failed++;
-  }
-}
-
-// Port access for any Verilator port width
-template <typename T>
-uint32_t* words_of(T& port) {
-  return reinterpret_cast<uint32_t*>(&port);
-}
-template <std::size_t N>
-uint32_t* words_of(VlWide<N>& port) {
-  return port.data();
-}
-
-template <typename T>
-void put_bits(T& port, int lsb, int width, int64_t value) {
-  uint32_t* words = words_of(port);
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename T>
-int64_t get_signed(T& port, int lsb, int width) {
-  uint32_t* words = words_of(port);
-  int64_t value = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    value |= int64_t((words[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  if (value >> (width - 1)) value -= int64_t(1) << width;
-  return value;
-}
 
 int64_t floor_shift(int64_t value, int shift) {
   return shift >= 0 ? (value >> shift) : (value << -shift);
@@ -284,10 +240,10 @@ struct Harness {
   void drive(bool valid, const std::vector<int> adc[4]) {
     dut->s_adc_valid = valid;
     for (int n = 0; n < g_ns; n++) {
-      put_bits(dut->s_adc_xi_data, n * 8, 8, adc[0][n]);
-      put_bits(dut->s_adc_xq_data, n * 8, 8, adc[1][n]);
-      put_bits(dut->s_adc_yi_data, n * 8, 8, adc[2][n]);
-      put_bits(dut->s_adc_yq_data, n * 8, 8, adc[3][n]);
+      put(dut->s_adc_xi_data, n * 8, 8, adc[0][n]);
+      put(dut->s_adc_xq_data, n * 8, 8, adc[1][n]);
+      put(dut->s_adc_yi_data, n * 8, 8, adc[2][n]);
+      put(dut->s_adc_yq_data, n * 8, 8, adc[3][n]);
     }
   }
 
@@ -744,6 +700,5 @@ int main(int argc, char** argv) {
   if (want("reset")) test_reset(dut, seed);
   dut->final();
   delete dut;
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed ? 1 : 0;
+  return unit::summary("tg_ingress");
 }

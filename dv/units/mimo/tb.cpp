@@ -15,87 +15,18 @@
 
 #include "Vtg_mimo.h"
 #include "Vtg_mimo___024root.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
+
+using namespace unit;
 
 constexpr int kTaps = 15;
 constexpr int kCoef = 4 * kTaps * 2;
 constexpr int kAccBits = 24;
 constexpr int kFrac = 10;
 constexpr int kLatency = 5;
-
-int g_passed = 0;
-int g_failed = 0;
-
-void report(const std::string& name, bool ok, const std::string& detail) {
-  std::printf("%-22s %s  %s\n", name.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    g_passed++;
-  } else {
-    g_failed++;
-  }
-}
-
-std::string format(const char* fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
-
-template <typename T>
-std::vector<T> load(const std::string& name) {
-  std::ifstream file(name, std::ios::binary | std::ios::ate);
-  if (!file) {
-    std::fprintf(stderr, "missing %s\n", name.c_str());
-    std::exit(2);
-  }
-  std::streamsize size = file.tellg();
-  file.seekg(0);
-  std::vector<T> data(size / sizeof(T));
-  file.read(reinterpret_cast<char*>(data.data()), size);
-  return data;
-}
-
-std::map<std::string, long> load_params() {
-  std::map<std::string, long> params;
-  std::ifstream file("mimo_params.txt");
-  std::string key;
-  long value;
-  while (file >> key >> value) params[key] = value;
-  return params;
-}
-
-int64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  if ((value >> (width - 1)) & 1) value |= ~((uint64_t(1) << width) - 1);
-  return static_cast<int64_t>(value);
-}
-
-void set_bits(uint32_t* words, int lsb, int width, int64_t value) {
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-int64_t sign_extend(int64_t value, int width) {
-  value &= (int64_t(1) << width) - 1;
-  if (value >> (width - 1)) value -= int64_t(1) << width;
-  return value;
-}
 
 // One input vector: [pol][lane][re, im]
 struct Vector {
@@ -166,10 +97,10 @@ class Bench {
       const uint32_t* x = top_->out_x_data.data();
       const uint32_t* y = top_->out_y_data.data();
       for (int n = 0; n < nsym_; n++) {
-        out.data[(0 * nsym_ + n) * 2] = int(get_bits(x, n * 24, 12));
-        out.data[(0 * nsym_ + n) * 2 + 1] = int(get_bits(x, n * 24 + 12, 12));
-        out.data[(1 * nsym_ + n) * 2] = int(get_bits(y, n * 24, 12));
-        out.data[(1 * nsym_ + n) * 2 + 1] = int(get_bits(y, n * 24 + 12, 12));
+        out.data[(0 * nsym_ + n) * 2] = int(get_signed_bits(x, n * 24, 12));
+        out.data[(0 * nsym_ + n) * 2 + 1] = int(get_signed_bits(x, n * 24 + 12, 12));
+        out.data[(1 * nsym_ + n) * 2] = int(get_signed_bits(y, n * 24, 12));
+        out.data[(1 * nsym_ + n) * 2 + 1] = int(get_signed_bits(y, n * 24 + 12, 12));
       }
       out.suspect = top_->out_suspect;
       out.lock = top_->mimo_lock;
@@ -461,7 +392,7 @@ int main(int argc, char** argv) {
     if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
   }
   auto want = [&](const char* name) { return test == "all" || test == name; };
-  auto params = load_params();
+  auto params = load_params("mimo_params.txt");
   auto stim = load<int16_t>("mimo_cma_in.bin");
   const int stim_vectors = int(params["vectors"]);
   const int nsym = ns / 2;
@@ -891,6 +822,5 @@ int main(int argc, char** argv) {
            format("%d pulses, %d accumulators at a limit", bench.saturations(), at_limit));
   }
 
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed == 0 ? 0 : 1;
+  return summary("tg_mimo");
 }

@@ -1,5 +1,6 @@
 // tg_seq unit testbench: lock inputs driven directly, expected behaviour from the specification
 #include "Vtg_seq.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 #include <cstdarg>
@@ -11,6 +12,8 @@
 #include <string>
 
 namespace {
+
+using namespace unit;
 
 enum State {
   IDLE = 0,
@@ -40,10 +43,6 @@ constexpr int kUnit = 64;
 VerilatedContext* context;
 Vtg_seq* dut;
 uint64_t cycle;
-int groups_passed;
-int groups_failed;
-int group_errors;
-std::string group_first;
 
 struct Locks {
   bool los = false;
@@ -95,32 +94,6 @@ void tick() {
   if (trace && dut->state != before) {
     printf("  %8llu %s -> %s\n", (unsigned long long)cycle, kStateName[before],
            kStateName[dut->state]);
-  }
-}
-
-void check(bool ok, const char* fmt, ...) {
-  if (ok) return;
-  char text[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(text, sizeof text, fmt, args);
-  va_end(args);
-  if (group_errors == 0) group_first = text;
-  ++group_errors;
-}
-
-void begin_group() {
-  group_errors = 0;
-  group_first.clear();
-}
-
-void end_group(const char* name) {
-  if (group_errors == 0) {
-    ++groups_passed;
-    printf("%-22s pass\n", name);
-  } else {
-    ++groups_failed;
-    printf("%-22s FAIL (%d errors, first: %s)\n", name, group_errors, group_first.c_str());
   }
 }
 
@@ -751,12 +724,11 @@ int main(int argc, char** argv) {
   if (want("reset_mid")) test_reset_mid();
   if (want("random")) test_random(seed);
 
-  printf("%d passed, %d failed\n", groups_passed, groups_failed);
   dut->final();
 #if VM_COVERAGE
   context->coveragep()->write("coverage.dat");
 #endif
   delete dut;
   delete context;
-  return groups_failed ? 1 : 0;
+  return unit::summary("tg_seq");
 }

@@ -13,80 +13,17 @@
 
 #include "Vtg_srcmon.h"
 #include "Vtg_srcmon___024root.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
+
+using namespace unit;
 
 constexpr int kLags = 7;
 constexpr int kSkip = 8;
 constexpr int kDecision = 11;
 constexpr int kReport = 6;
-
-int g_passed = 0;
-int g_failed = 0;
-
-void report(const std::string& name, bool ok, const std::string& detail) {
-  std::printf("%-22s %s  %s\n", name.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    g_passed++;
-  } else {
-    g_failed++;
-  }
-}
-
-std::string format(const char* fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
-
-template <typename T>
-std::vector<T> load(const std::string& name) {
-  std::ifstream file(name, std::ios::binary | std::ios::ate);
-  if (!file) {
-    std::fprintf(stderr, "missing %s\n", name.c_str());
-    std::exit(2);
-  }
-  std::streamsize size = file.tellg();
-  file.seekg(0);
-  std::vector<T> data(size / sizeof(T));
-  file.read(reinterpret_cast<char*>(data.data()), size);
-  return data;
-}
-
-std::map<std::string, long> load_params() {
-  std::map<std::string, long> params;
-  std::ifstream file("srcmon_params.txt");
-  std::string key;
-  long value;
-  while (file >> key >> value) params[key] = value;
-  return params;
-}
-
-int64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  if ((value >> (width - 1)) & 1) value |= ~((uint64_t(1) << width) - 1);
-  return static_cast<int64_t>(value);
-}
-
-void set_bits(uint32_t* words, int lsb, int width, int64_t value) {
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
 
 // Scaled window results: c(d) re/im for d = -3..3, then px, py
 struct Window {
@@ -128,7 +65,7 @@ class Bench {
       if (top_->rootp->tg_srcmon__DOT__scaled_valid_reg) {
         Window w;
         const uint32_t* corr = top_->mucma_corr.data();
-        for (int i = 0; i < 2 * kLags; i++) w.values.push_back(double(get_bits(corr, i * 16, 16)));
+        for (int i = 0; i < 2 * kLags; i++) w.values.push_back(double(get_signed_bits(corr, i * 16, 16)));
         w.values.push_back(double(top_->rootp->tg_srcmon__DOT__power_x_reg));
         w.values.push_back(double(top_->rootp->tg_srcmon__DOT__power_y_reg));
         windows_.push_back(w);
@@ -232,7 +169,7 @@ int main(int argc, char** argv) {
     if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
   }
   auto want = [&](const char* name) { return test == "all" || test == name; };
-  auto params = load_params();
+  auto params = load_params("srcmon_params.txt");
   const int vectors = int(params["vectors"]);
   Bench bench(context.get(), ns);
 
@@ -328,10 +265,9 @@ int main(int argc, char** argv) {
     bench.restart();
     bool cleared = bench.top()->src_ok;
     const uint32_t* corr = bench.top()->mucma_corr.data();
-    for (int i = 0; i < 2 * kLags; i++) cleared = cleared && get_bits(corr, i * 16, 16) == 0;
+    for (int i = 0; i < 2 * kLags; i++) cleared = cleared && get_signed_bits(corr, i * 16, 16) == 0;
     report("restart_clears", cleared, format("src_ok %d after seq_restart", int(bench.top()->src_ok)));
   }
 
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed == 0 ? 0 : 1;
+  return summary("tg_srcmon");
 }

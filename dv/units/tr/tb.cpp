@@ -12,61 +12,18 @@
 #include <vector>
 
 #include "Vtg_tr.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 namespace {
+
+using namespace unit;
 
 int g_ns = 8;
 int g_kp = 6;
 int g_ki = -1;
 int g_lock_on = 32768;
 int g_lock_off = 16384;
-int g_passed = 0;
-int g_failed = 0;
-
-void report(const std::string& name, bool ok, const std::string& detail) {
-  std::printf("%-26s %s  %s\n", name.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
-  if (ok) {
-    g_passed++;
-  } else {
-    g_failed++;
-  }
-}
-
-template <typename T>
-uint32_t* words_of(T& port) {
-  return reinterpret_cast<uint32_t*>(&port);
-}
-template <std::size_t N>
-uint32_t* words_of(VlWide<N>& port) {
-  return port.data();
-}
-
-template <typename T>
-void put_bits(T& port, int lsb, int width, int64_t value) {
-  uint32_t* words = words_of(port);
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename T>
-int64_t get_signed(T& port, int lsb, int width) {
-  uint32_t* words = words_of(port);
-  int64_t value = 0;
-  for (int b = 0; b < width; b++) {
-    int bit = lsb + b;
-    value |= int64_t((words[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  if (value >> (width - 1)) value -= int64_t(1) << width;
-  return value;
-}
 
 int64_t clamp(int64_t value, int64_t lo, int64_t hi) { return value < lo ? lo : (value > hi ? hi : value); }
 
@@ -372,10 +329,10 @@ struct Harness {
     for (int k = 0; k < g_ns; k++) {
       int64_t xi = v ? v->x[k].i : 0x155, xq = v ? v->x[k].q : 0x2AA;
       int64_t yi = v ? v->y[k].i : 0x3C3, yq = v ? v->y[k].q : 0x0F0;
-      put_bits(dut->in_x_data, k * 24, 12, xi);
-      put_bits(dut->in_x_data, k * 24 + 12, 12, xq);
-      put_bits(dut->in_y_data, k * 24, 12, yi);
-      put_bits(dut->in_y_data, k * 24 + 12, 12, yq);
+      put(dut->in_x_data, k * 24, 12, xi);
+      put(dut->in_x_data, k * 24 + 12, 12, xq);
+      put(dut->in_y_data, k * 24, 12, yi);
+      put(dut->in_y_data, k * 24 + 12, 12, yq);
     }
   }
 
@@ -865,6 +822,5 @@ int main(int argc, char** argv) {
   if (test == "overflow") test_overflow(dut, plus);
   dut->final();
   delete dut;
-  std::printf("%d passed, %d failed\n", g_passed, g_failed);
-  return g_failed ? 1 : 0;
+  return unit::summary("tg_tr");
 }
