@@ -28,12 +28,16 @@ module tg_srcmon #(
   localparam NLAG = `TG_SRC_LAGS;
   localparam MAXLAG = 3;
   localparam PW = 24;
-  localparam TW = 32;
   localparam AW = 48;
   localparam NTERM = 2 * NSYM;
   localparam NSUM = NLAG * 2 + 2;
   localparam SKIP = 8;
   localparam SCALE_BIAS = LOG2_NSYM + 5;
+  localparam SPLIT = 12;
+  localparam HIGH_W = PW - SPLIT;
+  localparam LOW_W = SPLIT + 1;
+  localparam HIGH_SUM_W = HIGH_W + $clog2(NTERM);
+  localparam LOW_SUM_W = SPLIT + $clog2(NTERM);
   localparam [AW-1:0] NSYM_W = 48'd1 << LOG2_NSYM;
 
   // Registered advance and restart
@@ -151,37 +155,60 @@ module tg_srcmon #(
   end
 
   // Lane sums, three stages with eight terms in the first, so that the input register costs no
-  // vector of latency
-  wire [NSUM*TW-1:0] lane_sum;
+  // vector of latency. Each product is summed as a signed high half and an unsigned low half in
+  // two trees, because one tree as wide as the whole sum misses the clock in its last stage.
+  wire [NSUM*HIGH_SUM_W-1:0] high_sum;
+  wire [ NSUM*LOW_SUM_W-1:0] low_sum;
 
   genvar g;
+  genvar t;
   generate
     for (g = 0; g < NSUM; g = g + 1) begin : g_sum
+      wire [NTERM*HIGH_W-1:0] high_terms;
+      wire [ NTERM*LOW_W-1:0] low_terms;
+
+      for (t = 0; t < NTERM; t = t + 1) begin : g_split
+        assign high_terms[t*HIGH_W+:HIGH_W] = prod_reg[(g*NTERM+t)*PW+SPLIT+:HIGH_W];
+        assign low_terms[t*LOW_W+:LOW_W] = {1'b0, prod_reg[(g*NTERM+t)*PW+:SPLIT]};
+      end
+
       tg_mimo_tree #(
           .N     (NTERM),
-          .IW    (PW),
-          .OW    (TW),
+          .IW    (HIGH_W),
+          .OW    (HIGH_SUM_W),
           .STAGES(3),
           .FIRST (8)
-      ) u_tree (
+      ) u_high (
           .clk     (gclk),
-          .in_terms(prod_reg[g*NTERM*PW+:NTERM*PW]),
-          .out_sum (lane_sum[g*TW+:TW])
+          .in_terms(high_terms),
+          .out_sum (high_sum[g*HIGH_SUM_W+:HIGH_SUM_W])
+      );
+
+      tg_mimo_tree #(
+          .N     (NTERM),
+          .IW    (LOW_W),
+          .OW    (LOW_SUM_W),
+          .STAGES(3),
+          .FIRST (8)
+      ) u_low (
+          .clk     (gclk),
+          .in_terms(low_terms),
+          .out_sum (low_sum[g*LOW_SUM_W+:LOW_SUM_W])
       );
     end
   endgenerate
 
   // Window position of each sample as it is read, carried beside the lane sums
-  localparam FLAGS = 7;
+  localparam FLAGS = 6;
   reg     [      3:0] skip_reg;
   reg     [     14:0] wpos_reg;
   reg     [      3:0] wlog_reg;
-  reg     [FLAGS-1:0] flag_pipe_reg                                                           [0:4];
+  reg     [FLAGS-1:0] flag_pipe_reg                                              [0:4];
   wire                sample_measure = skip_reg == SKIP[3:0];
   wire                sample_first = wpos_reg == 15'd0;
   wire    [      3:0] sample_wlog = sample_first ? win_log2_q : wlog_reg;
   wire                sample_last = wpos_reg == ((15'd1 << sample_wlog) - 15'd1);
-  wire    [FLAGS-1:0] sample_flags = {sample_measure, sample_first, sample_last, sample_wlog};
+  wire    [FLAGS-1:0] sample_flags = {sample_measure, sample_last, sample_wlog};
 
   integer             d;
 
@@ -212,8 +239,7 @@ module tg_srcmon #(
   reg        [NSUM*AW-1:0] snap_reg;
   reg        [        3:0] snap_log_reg;
   reg                      snap_valid_reg;
-  wire                     measure = flag_pipe_reg[4][6];
-  wire                     first = flag_pipe_reg[4][5];
+  wire                     measure = flag_pipe_reg[4][5];
   wire                     last = flag_pipe_reg[4][4];
   wire       [        3:0] wlog = flag_pipe_reg[4][3:0];
 
@@ -224,8 +250,10 @@ module tg_srcmon #(
   // The imaginary lag sums carry NSYM inverted products
   always @* begin
     for (s = 0; s < NSUM; s = s + 1) begin
-      total = first ? {AW{1'b0}} : acc_reg[s*AW+:AW];
-      total = total + {{(AW - TW) {lane_sum[s*TW+TW-1]}}, lane_sum[s*TW+:TW]};
+      total = acc_reg[s*AW+:AW];
+      total = total + {{(AW - HIGH_SUM_W - SPLIT) {high_sum[s*HIGH_SUM_W+HIGH_SUM_W-1]}},
+                       high_sum[s*HIGH_SUM_W+:HIGH_SUM_W], {SPLIT{1'b0}}};
+      total = total + {{(AW - LOW_SUM_W) {1'b0}}, low_sum[s*LOW_SUM_W+:LOW_SUM_W]};
       if (s < 2 * NLAG && s % 2 == 1) begin
         total = total + NSYM_W;
       end
@@ -233,13 +261,16 @@ module tg_srcmon #(
     end
   end
 
+  // The sums are cleared after the last sample of a window rather than ignored at the first,
+  // which keeps the clear off the front of the long add
   always @(posedge gclk) begin
     if (!rst_n || restart_q) begin
+      acc_reg        <= {NSUM * AW{1'b0}};
       snap_valid_reg <= 1'b0;
     end else if (adv_q) begin
       snap_valid_reg <= 1'b0;
       if (measure) begin
-        acc_reg <= sum_next;
+        acc_reg <= last ? {NSUM * AW{1'b0}} : sum_next;
         if (last) begin
           snap_reg       <= sum_next;
           snap_log_reg   <= wlog;
