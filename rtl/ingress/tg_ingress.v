@@ -268,27 +268,16 @@ module tg_ingress #(
   end
 
   // Matrix products, two stages
-  reg                      valid4_reg;
-  reg                      valid5_reg;
-  reg                      last4_reg;
-  reg                      last5_reg;
-  reg                      start_susp4_reg;
-  reg                      start_susp5_reg;
-
-  wire signed [COEF_W-1:0] use_m11         [0:1];
-  wire signed [COEF_W-1:0] use_m21         [0:1];
-  wire signed [COEF_W-1:0] use_m22         [0:1];
-
-  assign use_m11[0] = cfg_gsop_en ? m11_reg[0] : FIXED_GAIN;
-  assign use_m21[0] = cfg_gsop_en ? m21_reg[0] : 16'sd0;
-  assign use_m22[0] = cfg_gsop_en ? m22_reg[0] : FIXED_GAIN;
-  assign use_m11[1] = cfg_gsop_en ? m11_reg[1] : FIXED_GAIN;
-  assign use_m21[1] = cfg_gsop_en ? m21_reg[1] : 16'sd0;
-  assign use_m22[1] = cfg_gsop_en ? m22_reg[1] : FIXED_GAIN;
+  reg             valid4_reg;
+  reg             valid5_reg;
+  reg             last4_reg;
+  reg             last5_reg;
+  reg             start_susp4_reg;
+  reg             start_susp5_reg;
 
   reg             valid6_reg;
   reg             susp6_reg;
-  reg [NS*DW-1:0] out6_reg   [0:LANES-1];
+  reg [NS*DW-1:0] out6_reg        [0:LANES-1];
 
   genvar pol;
   generate
@@ -308,10 +297,12 @@ module tg_ingress #(
         wire signed [PROD_W+1:0] scaled_i = sum_i >>> 10;
         wire signed [PROD_W+1:0] scaled_q = sum_q >>> 10;
 
+        // The GSOP enable picks between products rather than coefficients, so that the
+        // port reaches no multiplier
         always @(posedge clk) begin
-          p11_4_reg <= sample_i * use_m11[pol];
-          p21_4_reg <= sample_i * use_m21[pol];
-          p22_4_reg <= sample_q * use_m22[pol];
+          p11_4_reg <= cfg_gsop_en ? sample_i * m11_reg[pol] : sample_i * FIXED_GAIN;
+          p21_4_reg <= cfg_gsop_en ? sample_i * m21_reg[pol] : $signed({PROD_W{1'b0}});
+          p22_4_reg <= cfg_gsop_en ? sample_q * m22_reg[pol] : sample_q * FIXED_GAIN;
           p11_5_reg <= p11_4_reg;
           p21_5_reg <= p21_4_reg;
           p22_5_reg <= p22_4_reg;
