@@ -81,6 +81,7 @@ module tg_frm_lock #(
   ) u_table_x (
       .clk        (clk),
       .rst_n      (rst_n),
+      .step       (step),
       .decide     (table_decide),
       .clear      (clear),
       .slot       (slot),
@@ -100,6 +101,7 @@ module tg_frm_lock #(
   ) u_table_y (
       .clk        (clk),
       .rst_n      (rst_n),
+      .step       (step),
       .decide     (table_decide),
       .clear      (clear),
       .slot       (slot),

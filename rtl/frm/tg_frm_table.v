@@ -2,12 +2,15 @@
 
 // Hunt table of one polarization. Each of the 64 slots of a superframe remembers the header
 // position last hit there and for how many superframes in a row it repeated. The updated entry
-// of the current slot and the stored entry of the slot before it go to the pair check.
+// of the current slot and the stored entry of the slot before it go to the pair check. Both
+// entries are read into registers a step ahead, so the decision starts from flops rather than
+// from a 64-way read.
 module tg_frm_table #(
     parameter NS = 128
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
+    input  wire                      step,
     input  wire                      decide,
     input  wire                      clear,
     input  wire [               5:0] slot,
@@ -32,15 +35,19 @@ module tg_frm_table #(
   reg [1:0] entry_mask_reg[0:SLOTS-1];
   reg [3:0] entry_count_reg[0:SLOTS-1];
 
-  // Entry of this slot
-  wire [LANE_W-1:0] entry_offset = entry_offset_reg[slot];
-  wire entry_seed = entry_seed_reg[slot];
-  wire [1:0] entry_mask = entry_mask_reg[slot];
-  wire [3:0] entry_count = entry_count_reg[slot];
+  // Entries of this slot and the one before, as the table holds them
+  reg [LANE_W-1:0] slot_offset_reg;
+  reg slot_seed_reg;
+  reg [1:0] slot_mask_reg;
+  reg [3:0] slot_count_reg;
+  reg [LANE_W-1:0] prev_offset_reg;
+  reg prev_seed_reg;
+  reg [1:0] prev_mask_reg;
+  reg [3:0] prev_count_reg;
 
-  wire [1:0] entry_hits = hits[{entry_offset, entry_seed, 1'b0}+:2];
-  wire [1:0] entry_keep = entry_hits & entry_mask;
-  wire entry_repeats = (entry_count != 4'd0) && (entry_keep != 2'd0);
+  wire [1:0] entry_hits = hits[{slot_offset_reg, slot_seed_reg, 1'b0}+:2];
+  wire [1:0] entry_keep = entry_hits & slot_mask_reg;
+  wire entry_repeats = (slot_count_reg != 4'd0) && (entry_keep != 2'd0);
 
   // First hit in offset-then-seed order, a tree of 2:1 picks that prefers the lower half
   localparam LOG_PAIRS = LANE_W + 1;
@@ -81,13 +88,13 @@ module tg_frm_table #(
   reg [3:0] next_count;
 
   always @* begin
-    next_offset = entry_offset;
-    next_seed   = entry_seed;
-    next_mask   = entry_mask;
+    next_offset = slot_offset_reg;
+    next_seed   = slot_seed_reg;
+    next_mask   = slot_mask_reg;
     next_count  = 4'd0;
     if (entry_repeats) begin
       next_mask  = entry_keep;
-      next_count = (entry_count == 4'd15) ? 4'd15 : entry_count + 4'd1;
+      next_count = (slot_count_reg == 4'd15) ? 4'd15 : slot_count_reg + 4'd1;
     end else if (first_any) begin
       next_offset = first_pair[LANE_W:1];
       next_seed   = first_pair[0];
@@ -116,15 +123,41 @@ module tg_frm_table #(
     end
   end
 
-  wire [5:0] prev_slot = slot - 6'd1;
+  // Read ahead. The slot moves on every step, and a step writes only the slot it leaves, whose
+  // updated entry becomes the one before. A clear empties both copies like the table.
+  wire [5:0] slot_next = slot + 6'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_count_reg <= 4'd0;
+      prev_count_reg <= 4'd0;
+    end else if (step) begin
+      slot_count_reg <= clear ? 4'd0 : entry_count_reg[slot_next];
+      prev_count_reg <= clear ? 4'd0 : decide ? next_count : slot_count_reg;
+    end else if (clear) begin
+      slot_count_reg <= 4'd0;
+      prev_count_reg <= 4'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step) begin
+      slot_offset_reg <= entry_offset_reg[slot_next];
+      slot_seed_reg   <= entry_seed_reg[slot_next];
+      slot_mask_reg   <= entry_mask_reg[slot_next];
+      prev_offset_reg <= decide ? next_offset : slot_offset_reg;
+      prev_seed_reg   <= decide ? next_seed : slot_seed_reg;
+      prev_mask_reg   <= decide ? next_mask : slot_mask_reg;
+    end
+  end
 
   assign cur_offset  = next_offset;
   assign cur_seed    = next_seed;
   assign cur_mask    = next_mask;
   assign cur_count   = next_count;
-  assign prev_offset = entry_offset_reg[prev_slot];
-  assign prev_seed   = entry_seed_reg[prev_slot];
-  assign prev_mask   = entry_mask_reg[prev_slot];
-  assign prev_count  = entry_count_reg[prev_slot];
+  assign prev_offset = prev_offset_reg;
+  assign prev_seed   = prev_seed_reg;
+  assign prev_mask   = prev_mask_reg;
+  assign prev_count  = prev_count_reg;
 
 endmodule
