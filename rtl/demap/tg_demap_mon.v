@@ -163,17 +163,53 @@ module tg_demap_mon #(
     end
   end
 
-  // Sums of four groups, then block sums
-  localparam QUAD = 4;
-  localparam QUADS = (GROUPS + QUAD - 1) / QUAD;
-  localparam QSUM_W = GSUM_W + 2;
+  // Sums of two groups, then of two pairs, then block sums. The four groups of a quad are added
+  // in two stages, because one four-input add at this width misses the clock.
+  localparam PAIR = 2;
+  localparam PAIRS = (GROUPS + PAIR - 1) / PAIR;
+  localparam PSUM_W = GSUM_W + 1;
+  localparam QUAD = 2;
+  localparam QUADS = (PAIRS + QUAD - 1) / QUAD;
+  localparam QSUM_W = PSUM_W + 1;
+  reg [PSUM_W-1:0] pair_next[0:PAIRS*5-1];
+  reg [PSUM_W-1:0] pair_reg[0:PAIRS*5-1];
   reg [QSUM_W-1:0] quad_next[0:QUADS*5-1];
+  integer pair;
+  integer pair_member;
+  integer pair_index;
   integer quad;
   integer field;
   integer quad_member;
   integer quad_index;
   integer block_field;
   integer block_quad;
+
+  always @* begin
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      for (field = 0; field < 5; field = field + 1) begin
+        pair_next[pair*5+field] = {PSUM_W{1'b0}};
+      end
+      for (
+          pair_member = pair * PAIR; pair_member < pair * PAIR + PAIR; pair_member = pair_member + 1
+      ) begin
+        if (pair_member < GROUPS) begin
+          pair_next[pair*5]   = pair_next[pair*5] + {1'd0, group_p_reg[pair_member]};
+          pair_next[pair*5+1] = pair_next[pair*5+1] + {1'd0, group_e_reg[pair_member]};
+          pair_next[pair*5+2] = pair_next[pair*5+2] + {1'd0, group_y_reg[pair_member]};
+          pair_next[pair*5+3] = pair_next[pair*5+3] + {1'd0, group_s1_reg[pair_member]};
+          pair_next[pair*5+4] = pair_next[pair*5+4] + {1'd0, group_s2_reg[pair_member]};
+        end
+      end
+    end
+  end
+
+  reg valid_p_reg;
+
+  always @(posedge clk) begin
+    for (pair_index = 0; pair_index < PAIRS * 5; pair_index = pair_index + 1) begin
+      pair_reg[pair_index] <= pair_next[pair_index];
+    end
+  end
 
   always @* begin
     for (quad = 0; quad < QUADS; quad = quad + 1) begin
@@ -183,12 +219,10 @@ module tg_demap_mon #(
       for (
           quad_member = quad * QUAD; quad_member < quad * QUAD + QUAD; quad_member = quad_member + 1
       ) begin
-        if (quad_member < GROUPS) begin
-          quad_next[quad*5]   = quad_next[quad*5] + {2'd0, group_p_reg[quad_member]};
-          quad_next[quad*5+1] = quad_next[quad*5+1] + {2'd0, group_e_reg[quad_member]};
-          quad_next[quad*5+2] = quad_next[quad*5+2] + {2'd0, group_y_reg[quad_member]};
-          quad_next[quad*5+3] = quad_next[quad*5+3] + {2'd0, group_s1_reg[quad_member]};
-          quad_next[quad*5+4] = quad_next[quad*5+4] + {2'd0, group_s2_reg[quad_member]};
+        if (quad_member < PAIRS) begin
+          for (field = 0; field < 5; field = field + 1) begin
+            quad_next[quad*5+field] = quad_next[quad*5+field] + {1'd0, pair_reg[quad_member*5+field]};
+          end
         end
       end
     end
@@ -252,6 +286,7 @@ module tg_demap_mon #(
       valid_1_reg     <= 1'b0;
       valid_2_reg     <= 1'b0;
       valid_3_reg     <= 1'b0;
+      valid_p_reg     <= 1'b0;
       valid_4_reg     <= 1'b0;
       valid_5_reg     <= 1'b0;
       block_count_reg <= 17'd0;
@@ -265,7 +300,8 @@ module tg_demap_mon #(
       valid_1_reg   <= in_valid;
       valid_2_reg   <= valid_1_reg;
       valid_3_reg   <= valid_2_reg;
-      valid_4_reg   <= valid_3_reg;
+      valid_p_reg   <= valid_3_reg;
+      valid_4_reg   <= valid_p_reg;
       valid_5_reg   <= valid_4_reg;
       win_valid_reg <= window_end;
       if (window_end) begin
