@@ -68,21 +68,27 @@ Every symbol ``r = I + jQ`` is reduced to its quadrant ``q(r) = {sq, si ^ sq}`` 
 ``K_k`` is the header followed by the pilot of block 1, ``NSYM+1`` symbols, and its differences
 are ``h_k[m] = (q(K_k[m]) - q(K_k[m-1])) mod 4`` for ``m = 1..NSYM``.
 
-For vector ``t`` the hunter of each input polarization computes, for every lane offset
-``o = 0..NSYM-1``, seed ``k`` and conjugation ``c``, the count
+The hunt compares the first ``L = min(NSYM, 16)`` differences of the header. For vector ``t`` the
+hunter of each input polarization computes, for every lane offset ``o = 0..NSYM-1``, seed ``k``
+and conjugation ``c``, the count
 
 .. code-block:: text
 
-   C(t, o, k, c) = sum over m = 1..NSYM of [ d[(t-1)*NSYM + o + m] == (c ? -h_k[m] : h_k[m]) mod 4 ]
+   C(t, o, k, c) = sum over m = 1..L of [ d[(t-1)*NSYM + o + m] == (c ? -h_k[m] : h_k[m]) mod 4 ]
 
-This tests a header that starts at lane ``o`` of vector ``t-1``. Every symbol it needs, the pilot
-of block 1 included, lies in vectors ``t-1`` and ``t``. The largest count is ``NSYM`` (64 at
-``NS = 128``, 4 at ``NS = 8``). After reset the hunter takes the symbols before the first vector
-as quadrant 0. The pilot term matters at small sizes: at ``NS = 8`` the X header is four equal
+This tests a header that starts at lane ``o`` of vector ``t-1``. Every symbol it needs lies in
+vectors ``t-1`` and ``t``. The largest count is ``L`` (16 at ``NS = 128``, 4 at ``NS = 8``), and
+the hunter compares the scaled count ``S = C * NSYM / L`` with the threshold, so that
+``cfg_hunt_thresh`` keeps its meaning of matches out of ``NSYM`` at every size. For example, the
+default of 56 at ``NS = 128`` asks for 14 of the 16 differences. After reset the hunter takes the
+symbols before the first vector as quadrant 0.
+
+Up to ``NS = 32`` the hunt length is the whole header and the last difference reaches the pilot
+of block 1. The pilot term matters at small sizes: at ``NS = 8`` the X header is four equal
 symbols and pilot 1 is equal to them too, and without it the header would match one symbol late
 in every superframe.
 
-The triple ``(o, k, c)`` is a hit when ``C >= cfg_hunt_thresh``. For each ``(o, k)`` the hunter
+The triple ``(o, k, c)`` is a hit when ``S >= cfg_hunt_thresh``. For each ``(o, k)`` the hunter
 forms a two-bit conjugation mask ``M(o, k) = {hit(c=1), hit(c=0)}``. Conjugation is kept as a
 mask until the pair is checked, because a header can be its own conjugate (again the X header at
 ``NS = 8``).
@@ -136,7 +142,7 @@ conjugated differences match ``-h_k`` (``conj = 1``)
 ========== ==================================================================
 
 In lock each input polarization ``P`` checks its own header at slot ``s_a - e_P``: the check is a
-hit when ``C(t, o_P, k_P, conj) >= cfg_hunt_thresh``, with ``k_x = swap`` and ``k_y = 1 - swap``.
+hit when ``S(t, o_P, k_P, conj) >= cfg_hunt_thresh``, with ``k_x = swap`` and ``k_y = 1 - swap``.
 A miss adds one to the miss counter of ``P`` and a hit clears it. When either counter reaches
 ``max(cfg_loss_misses, 1)`` the frame is lost: ``frm_lock`` falls, the counters and the tables are
 cleared and the hunt starts again. ``seq_hunt_en`` low clears the lock state, ``frm_hypothesis``
@@ -157,7 +163,11 @@ neighbors on a quarter of them, and the hunt table keeps the first hit in lane o
 a new lane offset (after a dropped symbol or a cold start, for example) can then align a
 polarization one symbol off. Its header checks keep passing, so the frame stays locked while
 lane 0 of every block holds a data symbol, most blocks are reported as slips and the rest leave
-unflagged in the wrong quadrant. At ``NS = 128`` the header has no such near match.
+unflagged in the wrong quadrant. At ``NS = 128`` the first 16 differences of either header
+match no other alignment of the known sequences, or the conjugate of the other header, in more
+than 12 places. A neighboring offset that overlaps the header in part then needs the random
+symbols to make up the rest, and at the default threshold that happens on about 3 in 100,000
+superframes. Such a hit does not repeat, so the table does not keep it.
 
 Alignment
 ---------
@@ -254,10 +264,19 @@ tg_frm_lock             pair check, lock state and loss counting
 tg_frm_pilot            hold stage, quadrant offsets, rotation and slip detection
 ======================= ==============================================================
 
-The hunter splits the ``NSYM`` comparisons of each count into two halves, registers the
-partial sums and adds them with the threshold compare in the next stage, so no stage has more
-than a 32-input population count at ``NS = 128``. The tables are flops (64 x 13 bits per
-polarization at ``NS = 128``).
+The hunter decodes every position of its two-vector window once into a one-hot quadrant, which
+all offsets and hypotheses share, so a comparison with a known difference is the selection of
+one bit. Each count is then a population count of ``L`` selected bits, split into two halves
+whose partial sums are registered and added with the scaling and the threshold compare in the
+next stage. Per polarization and vector the hunt takes ``4 NSYM L`` selected bits into
+``4 NSYM`` counts (4,096 bits in 256 counts at ``NS = 128``), so it grows linearly with ``NS``.
+The full-length hunt it replaces took ``4 NSYM^2`` two-bit compares (16,384 at ``NS = 128``).
+
+The tables are flops (64 x 13 bits per polarization at ``NS = 128``). Each table reads the entry
+of the next slot into registers one step ahead and keeps the updated entry of the slot it
+leaves as the entry before. The decision then starts from flops and not from two 64-way reads of
+the table. A step writes only the slot it leaves, so the entry read ahead is never stale, and a
+clear empties the registered copies with the table.
 
 Each lane rotator moves the block start from lane ``o_P`` of its two-vector window to lane 0 in
 ``log2(NSYM)`` stages of 2:1 lane multiplexers, stage ``s`` shifting by ``2^s`` lanes when bit
@@ -266,12 +285,6 @@ multiplexer at ``NS = 128``, with no register inside, followed by the swap and t
 negation of the conjugation in the same cycle. The first hit of the hunt table is a tree of
 ``log2(2 NSYM)`` levels of 2:1 picks that prefers the lower pair. Both polarizations use the same
 rotator module with the same parameters.
-
-The hunter's comparisons grow as ``NSYM^2``: ``4 NSYM^2`` two-bit compares per polarization and
-vector (16,384 at ``NS = 128``), because every lane offset and hypothesis is tested on every
-vector. This is the cost of finding a header at any offset within one superframe, and it is
-kept. A hunt that tests a share of the offsets per superframe would cut it by that share and
-lengthen the hunt by as many superframes.
 
 Every variable index stays inside its vector. The known lane-0 symbol of block ``j`` is read
 from a 64-entry table (the header symbol, then the 63 pilots) with the 6-bit block index.
@@ -304,6 +317,8 @@ suspect_hunt_off      in-band suspect flags and a short drop of ``seq_hunt_en``
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on
 the last one, no output on a bubble, slips only on flagged data blocks and a stable hypothesis
-while locked. The cases pass at ``NS = 8`` and ``NS = 16`` on seeds 1 to 6 and at ``NS = 128`` on seed 1 (six
+while locked. ``tg_frm_hunt_checker`` asserts that no partial count of the hunt exceeds ``L/2``,
+so no count exceeds ``L``. The cases pass at ``NS = 8`` and ``NS = 16`` on seeds 1 to 6, and at
+``NS = 64`` on seed 1, the smallest size at which the hunt covers only part of the header (six
 sampled offsets there). A run at ``NS = 128`` takes about ten minutes, most of it in the Python
 step model, so it is not part of the regular runs.

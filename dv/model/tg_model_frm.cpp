@@ -45,21 +45,24 @@ const Sample& FrmModel::symbol(long n, int pol) const {
   return pol ? in.y[n % nsym_] : in.x[n % nsym_];
 }
 
+// Counts run over the first hunt_length differences and are scaled up to NSYM
 FrmModel::Masks FrmModel::hunt(int pol) const {
   Masks masks(nsym_);
   long base = (step_ - 1) * nsym_;
+  int length = std::min(nsym_, kHuntLength);
+  int scale = nsym_ / length;
   for (int o = 0; o < nsym_; ++o) {
     for (int k = 0; k < 2; ++k) {
       int count[2] = {0, 0};
-      for (int m = 1; m <= nsym_; ++m) {
+      for (int m = 1; m <= length; ++m) {
         long n = base + o + m;
         int d = (quadrant_of(symbol(n, pol)) - quadrant_of(symbol(n - 1, pol))) & 3;
         if (d == header_diff_[k][m]) ++count[0];
         if (d == ((-header_diff_[k][m]) & 3)) ++count[1];
       }
       int mask = 0;
-      if (count[0] >= config_.hunt_thresh) mask |= 1;
-      if (count[1] >= config_.hunt_thresh) mask |= 2;
+      if (count[0] * scale >= config_.hunt_thresh) mask |= 1;
+      if (count[1] * scale >= config_.hunt_thresh) mask |= 2;
       masks[o][k] = mask;
     }
   }

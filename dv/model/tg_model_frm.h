@@ -24,6 +24,9 @@ inline int quadrant_of_bits(int b0, int b1) { return (b1 << 1) | (b0 ^ b1); }
 Sample derotate_quadrant(const Sample& s, int u);
 Sample conjugate_saturating(const Sample& s);
 
+// Differences that the hunt compares at every offset, at most
+constexpr int kHuntLength = 16;
+
 struct FrmConfig {
   int hunt_thresh = 0;
   int lock_hits = 1;

@@ -1,10 +1,10 @@
 `include "tg_defs.vh"
 
 // Differential header hunt of one polarization. For every lane offset, seed and conjugation it
-// counts the differential quadrants of a two-vector window that match the known header, and
-// it flags a hit where the count reaches the threshold. The window also covers the pilot of
-// block 1, so a header is compared on NSYM differences. The pipeline advances on valid input
-// vectors only, so hits for vector t leave after step t+2.
+// counts the differential quadrants of a two-vector window that match the first HUNT_LEN known
+// differences, and it flags a hit where the count, scaled to NSYM, reaches the threshold. Each
+// window position is decoded once into a one-hot quadrant that every offset shares. The pipeline
+// advances on valid input vectors only, so hits for vector t leave after step t+2.
 module tg_frm_hunt #(
     parameter NS = 128
 ) (
@@ -17,8 +17,12 @@ module tg_frm_hunt #(
 );
 
   localparam NSYM = `TG_NSYM(NS);
-  localparam HALF = NSYM / 2;
-  localparam COUNT_W = $clog2(NSYM) + 1;
+  localparam HUNT_LEN = (NSYM < 16) ? NSYM : 16;
+  localparam HALF = HUNT_LEN / 2;
+  localparam SPAN = NSYM + HUNT_LEN - 1;
+  localparam SCALE_LOG2 = $clog2(NSYM / HUNT_LEN);
+  localparam COUNT_W = $clog2(HUNT_LEN) + 1;
+  localparam TOTAL_W = COUNT_W + SCALE_LOG2 + 1;
   localparam HYPS = 4;
 
   wire [NSYM*2-1:0] header_x;
@@ -46,7 +50,8 @@ module tg_frm_hunt #(
   );
 
   // Known differences, index m = 1..NSYM, for hypothesis h = {seed, conj}. The last one
-  // reaches from the final header symbol to the pilot of block 1.
+  // reaches from the final header symbol to the pilot of block 1, and only a hunt length of
+  // NSYM uses it.
   wire [NSYM*2+1:0] known_x = {pilots_x[1:0], header_x};
   wire [NSYM*2+1:0] known_y = {pilots_y[1:0], header_y};
   reg [NSYM*2+1:0] target[0:HYPS-1];
@@ -109,57 +114,71 @@ module tg_frm_hunt #(
     end
   end
 
-  // Partial counts over the two halves of the header
+  // One-hot quadrant of every window position that an offset reaches
   wire [NSYM*4-1:0] window = {diff_cur_reg, diff_prev_reg};
-  reg [COUNT_W-1:0] part_a[0:NSYM*HYPS-1];
-  reg [COUNT_W-1:0] part_b[0:NSYM*HYPS-1];
-  reg [COUNT_W-1:0] part_a_reg[0:NSYM*HYPS-1];
-  reg [COUNT_W-1:0] part_b_reg[0:NSYM*HYPS-1];
+  reg [SPAN*4+3:0] window_is;
+  integer position;
+
+  always @* begin
+    window_is[3:0] = 4'd0;
+    for (position = 1; position <= SPAN; position = position + 1) begin
+      window_is[4*position+:4] = 4'd1 << window[2*position+:2];
+    end
+  end
+
+  // Partial counts over the two halves of the hunt length
+  reg [NSYM*HYPS*COUNT_W-1:0] part_a;
+  reg [NSYM*HYPS*COUNT_W-1:0] part_b;
+  reg [NSYM*HYPS*COUNT_W-1:0] part_a_reg;
+  reg [NSYM*HYPS*COUNT_W-1:0] part_b_reg;
+  reg [COUNT_W-1:0] count_a;
+  reg [COUNT_W-1:0] count_b;
+  reg [3:0] is_at;
+  reg match;
   integer offset;
 
   always @* begin
     for (offset = 0; offset < NSYM; offset = offset + 1) begin
       for (h = 0; h < HYPS; h = h + 1) begin
-        part_a[offset*HYPS+h] = {COUNT_W{1'b0}};
-        part_b[offset*HYPS+h] = {COUNT_W{1'b0}};
-        for (m = 1; m <= NSYM; m = m + 1) begin
-          if (window[2*(offset+m)+:2] == target[h][2*m+:2]) begin
-            if (m <= HALF) begin
-              part_a[offset*HYPS+h] = part_a[offset*HYPS+h] + 1'b1;
-            end else begin
-              part_b[offset*HYPS+h] = part_b[offset*HYPS+h] + 1'b1;
-            end
+        count_a = {COUNT_W{1'b0}};
+        count_b = {COUNT_W{1'b0}};
+        for (m = 1; m <= HUNT_LEN; m = m + 1) begin
+          is_at = window_is[4*(offset+m)+:4];
+          match = is_at[target[h][2*m+:2]];
+          if (m <= HALF) begin
+            count_a = count_a + {{(COUNT_W - 1) {1'b0}}, match};
+          end else begin
+            count_b = count_b + {{(COUNT_W - 1) {1'b0}}, match};
           end
         end
+        part_a[(offset*HYPS+h)*COUNT_W+:COUNT_W] = count_a;
+        part_b[(offset*HYPS+h)*COUNT_W+:COUNT_W] = count_b;
       end
     end
   end
-
-  integer index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (index = 0; index < NSYM * HYPS; index = index + 1) begin
-        part_a_reg[index] <= {COUNT_W{1'b0}};
-        part_b_reg[index] <= {COUNT_W{1'b0}};
-      end
+      part_a_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
+      part_b_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
     end else if (step) begin
-      for (index = 0; index < NSYM * HYPS; index = index + 1) begin
-        part_a_reg[index] <= part_a[index];
-        part_b_reg[index] <= part_b[index];
-      end
+      part_a_reg <= part_a;
+      part_b_reg <= part_b;
     end
   end
 
-  // Threshold compare, hit bit (offset*4 + seed*2 + conj)
-  reg [ NSYM*4-1:0] hits_reg;
-  reg [ NSYM*4-1:0] hits_next;
-  reg [COUNT_W+7:0] total;
+  // Threshold compare on the count scaled to NSYM, hit bit (offset*4 + seed*2 + conj)
+  reg [NSYM*4-1:0] hits_reg;
+  reg [NSYM*4-1:0] hits_next;
+  reg [TOTAL_W-1:0] total;
+  integer index;
 
   always @* begin
     for (index = 0; index < NSYM * HYPS; index = index + 1) begin
-      total = {8'd0, part_a_reg[index]} + {8'd0, part_b_reg[index]};
-      hits_next[index] = (total >= {{COUNT_W{1'b0}}, cfg_hunt_thresh});
+      total = {{(TOTAL_W - COUNT_W) {1'b0}}, part_a_reg[index*COUNT_W+:COUNT_W]} +
+          {{(TOTAL_W - COUNT_W) {1'b0}}, part_b_reg[index*COUNT_W+:COUNT_W]};
+      total = total << SCALE_LOG2;
+      hits_next[index] = ({8'd0, total} >= {{TOTAL_W{1'b0}}, cfg_hunt_thresh});
     end
   end
 

@@ -8,6 +8,7 @@ BLOCKS = 64
 SEED_X = 0x0001
 SEED_Y = 0x7ACE
 LEVEL = 512
+HUNT_LEN = 16
 
 
 def known_bits(seed, nsym):
@@ -86,6 +87,7 @@ class Model:
     def __init__(self, nsym, thresh, lock_hits, loss_misses):
         self.nsym = nsym
         self.thresh = thresh
+        self.hunt_len = min(nsym, HUNT_LEN)
         self.lock_hits = max(lock_hits, 1)
         self.loss_misses = max(loss_misses, 1)
         self.known = {0: known_bits(SEED_X, nsym), 1: known_bits(SEED_Y, nsym)}
@@ -126,8 +128,8 @@ class Model:
                 mask = 0
                 for c in (0, 1):
                     target = self.targets[(k, c)]
-                    count = sum(1 for m in range(1, self.nsym + 1) if window[o + m] == target[m])
-                    if count >= self.thresh:
+                    count = sum(1 for m in range(1, self.hunt_len + 1) if window[o + m] == target[m])
+                    if count * (self.nsym // self.hunt_len) >= self.thresh:
                         mask |= 1 << c
                 masks[(o, k)] = mask
         return masks
