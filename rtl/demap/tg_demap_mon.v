@@ -31,7 +31,9 @@ module tg_demap_mon #(
   localparam GROUP = 8;
   localparam GROUPS = (COMPS + GROUP - 1) / GROUP;
   localparam ACC_W = 48;
-  localparam SQ_W = 28;
+  // Every square is at most 2048^2, so 23 bits hold it and the sums above are no wider than
+  // their largest value
+  localparam SQ_W = 23;
   localparam LOG_NC_BASE = $clog2(NSYM) + 1;
   localparam MAX_WIN = 16;
   localparam LEVEL_QPSK = `TG_QPSK_LEVEL;
