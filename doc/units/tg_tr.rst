@@ -291,9 +291,11 @@ it does when we sample late, so it adds with the sign of a late Gardner error. A
 37 gives one sample of centroid offset the same weight as one sample of timing error in the
 Gardner S-curve at the nominal level in mode 0. ``mimo_centroid``, ``mimo_lock`` and
 ``cfg_centroid_weight`` are registered on the core clock as they arrive from other units, and
-those registers are sampled when vector v + 17 arrives. The term enters ``err_v``, which is
-formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
-``err_v`` when vector v + 19 arrives.
+those registers are sampled when vector v + 17 arrives. The term of ``err_v`` therefore uses the
+values the three inputs had in the clock cycle before the one in which vector v + 17 arrives,
+which need not be a vector cycle (after a reset the registers read 0, and ``seq_restart`` does not
+clear them). The term enters ``err_v``, which is formed when vector v + 18 arrives.
+``cfg_kp_shift`` and ``cfg_ki_shift`` apply to ``err_v`` when vector v + 19 arrives.
 
 Loop filter
 -----------
