@@ -310,6 +310,17 @@ module tg_tr #(
     end
   endgenerate
 
+  // Detector select, registered with the vectors because it fans out to every slot of stage 12
+  reg [1:0] ted_select_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      ted_select_reg <= 2'd0;
+    end else begin
+      ted_select_reg <= seq_ted_select;
+    end
+  end
+
   // Stages 12 to 17: detector
   wire               ted_live;
   wire signed [35:0] ted_sum;
@@ -322,7 +333,7 @@ module tg_tr #(
       .gclk       (gclk),
       .clear      (clear),
       .in_live    (live_reg[11]),
-      .ted_select (seq_ted_select),
+      .ted_select (ted_select_reg),
       .count      (count_reg[11]),
       .pairs      (pairs11),
       .out_live   (ted_live),

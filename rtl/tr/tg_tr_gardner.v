@@ -112,39 +112,43 @@ module tg_tr_gardner #(
     end
   endgenerate
 
-  // Last symbol of the previous vector
-  reg [4*CH_W-1:0] last_sym_reg;
-  reg [4*CH_W-1:0] last_mid_reg;
+  // Last pair of the previous vector. It is kept as samples and projected with the select of
+  // the vector that uses it, so that slot 0 sees the same channels as the other slots.
+  reg [PAIR_W-1:0] last_pair_reg;
   reg last_valid_reg;
 
   // The count is one of NSYM - 1, NSYM and NSYM + 1, so the last slot is one of three
-  wire [4*CH_W-1:0] last_sym = (count == COUNT_LONG) ? sym_ch[NSYM] :
-      (count == COUNT_NOMINAL) ? sym_ch[NSYM-1] : sym_ch[NSYM-2];
-  wire [4*CH_W-1:0] last_mid = (count == COUNT_LONG) ? mid_ch[NSYM] :
-      (count == COUNT_NOMINAL) ? mid_ch[NSYM-1] : mid_ch[NSYM-2];
+  wire [PAIR_W-1:0] last_pair = (count == COUNT_LONG) ? pairs[NSYM*PAIR_W+:PAIR_W] :
+      (count == COUNT_NOMINAL) ? pairs[(NSYM-1)*PAIR_W+:PAIR_W] : pairs[(NSYM-2)*PAIR_W+:PAIR_W];
 
   always @(posedge gclk) begin
     if (clear) begin
       last_valid_reg <= 1'b0;
     end else if (in_live) begin
-      last_sym_reg   <= last_sym;
-      last_mid_reg   <= last_mid;
+      last_pair_reg  <= last_pair;
       last_valid_reg <= 1'b1;
     end
   end
 
+  wire [4*CH_W-1:0] last_sym = channels(
+      ted_select, last_pair_reg[0*CW+:CW], last_pair_reg[2*CW+:CW]
+  );
+  wire [4*CH_W-1:0] last_mid = channels(
+      ted_select, last_pair_reg[1*CW+:CW], last_pair_reg[3*CW+:CW]
+  );
+
   // Stage 12: differences, midpoints and L1 amplitudes
-  reg [4*DIFF_W-1:0] diff12_reg   [0:SLOTS-1];
-  reg [  4*CH_W-1:0] mid12_reg    [0:SLOTS-1];
-  reg                mask12_reg   [0:SLOTS-1];
-  reg                used12_reg   [0:SLOTS-1];
-  reg [    L1_W-1:0] sym_l1_12_reg[0:SLOTS-1];
-  reg [    L1_W-1:0] mid_l1_12_reg[0:SLOTS-1];
+  reg [4*DIFF_W-1:0] diff12_reg[0:SLOTS-1];
+  reg [4*CH_W-1:0] mid12_reg[0:SLOTS-1];
+  reg mask12_reg[0:SLOTS-1];
+  reg used12_reg[0:SLOTS-1];
+  reg [L1_W-1:0] sym_l1_12_reg[0:SLOTS-1];
+  reg [L1_W-1:0] mid_l1_12_reg[0:SLOTS-1];
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_stage12
-      wire [4*CH_W-1:0] before_sym = (i == 0) ? last_sym_reg : sym_ch[(i==0)?0 : i-1];
-      wire [4*CH_W-1:0] before_mid = (i == 0) ? last_mid_reg : mid_ch[(i==0)?0 : i-1];
+      wire [4*CH_W-1:0] before_sym = (i == 0) ? last_sym : sym_ch[(i==0)?0 : i-1];
+      wire [4*CH_W-1:0] before_mid = (i == 0) ? last_mid : mid_ch[(i==0)?0 : i-1];
       genvar c;
       for (c = 0; c < 4; c = c + 1) begin : g_component
         wire signed [DIFF_W-1:0] now_value = {
