@@ -420,8 +420,8 @@ power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is ofte
 the ratio of two such numbers drops the lock at random.
 
 ``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
-products with ``dm`` is formed as two byte products and their sum over the two stages after
-the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
+products with ``dm`` is formed as four nibble products, two byte sums and the full sum over the
+three stages after the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
 ``Qs``, ``Ps`` and ``Ds`` as they were after vector n - 22 was added (the sums are complete 18
 vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
 restart or the last loss (saturating at 256, and counted after the decision):

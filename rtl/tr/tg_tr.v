@@ -441,7 +441,8 @@ module tg_tr #(
   reg [3:0] metric_live_reg;
   reg signed [METRIC_W-1:0] qm19_reg;
   reg [16:0] pm19_reg;
-  reg [METRIC_W-1:0] dm19_reg;
+  reg [METRIC_W+3:0] on_nibble19_reg[0:3];
+  reg [METRIC_W+3:0] off_nibble19_reg[0:3];
   reg signed [METRIC_W+17:0] q_scaled20_reg;
   reg [15:0] lock_on_reg;
   reg [15:0] lock_off_reg;
@@ -501,7 +502,8 @@ module tg_tr #(
     end
   end
 
-  // Thresholds are registered, and each product takes two stages: byte products, then their sum
+  // Thresholds are registered. Each product takes three stages: nibble products, byte sums,
+  // then the full sum. A whole byte product in one stage missed the clock.
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_on_reg  <= 16'd0;
@@ -512,16 +514,20 @@ module tg_tr #(
     end
   end
 
+  integer nibble;
   always @(posedge clk) begin
     if (advance) begin
       qm19_reg <= qm_full;
       pm19_reg <= pm_full;
-      dm19_reg <= dm_full;
+      for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+        on_nibble19_reg[nibble]  <= dm_full * lock_on_reg[4*nibble+:4];
+        off_nibble19_reg[nibble] <= dm_full * lock_off_reg[4*nibble+:4];
+      end
       q_scaled20_reg <= {{2{qm19_reg[METRIC_W-1]}}, qm19_reg, 16'd0};
-      on_high20_reg <= dm19_reg * lock_on_reg[15:8];
-      on_low20_reg <= dm19_reg * lock_on_reg[7:0];
-      off_high20_reg <= dm19_reg * lock_off_reg[15:8];
-      off_low20_reg <= dm19_reg * lock_off_reg[7:0];
+      on_high20_reg <= {on_nibble19_reg[3], 4'd0} + {4'd0, on_nibble19_reg[2]};
+      on_low20_reg <= {on_nibble19_reg[1], 4'd0} + {4'd0, on_nibble19_reg[0]};
+      off_high20_reg <= {off_nibble19_reg[3], 4'd0} + {4'd0, off_nibble19_reg[2]};
+      off_low20_reg <= {off_nibble19_reg[1], 4'd0} + {4'd0, off_nibble19_reg[0]};
       power_ok20_reg <= pm19_reg >= MIN_POWER;
       q_scaled21_reg <= q_scaled20_reg;
       on21_reg <= {on_high20_reg, 8'd0} + {8'd0, on_low20_reg};
