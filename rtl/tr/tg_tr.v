@@ -391,12 +391,16 @@ module tg_tr #(
   wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
       (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
 
+  // Each cross product is formed from a signed high byte product and an unsigned low byte
+  // product, and summed in the next stage, because a full 16 x 16 product missed the clock
   reg signed [TONE_W-1:0] sin18_reg;
   reg signed [TONE_W-1:0] cos18_reg;
   reg signed [TONE_W-1:0] sin_prev18_reg;
   reg signed [TONE_W-1:0] cos_prev18_reg;
-  reg signed [FD_W-2:0] cross19_a_reg;
-  reg signed [FD_W-2:0] cross19_b_reg;
+  reg signed [TONE_W+7:0] high19_a_reg;
+  reg signed [TONE_W+8:0] low19_a_reg;
+  reg signed [TONE_W+7:0] high19_b_reg;
+  reg signed [TONE_W+8:0] low19_b_reg;
   reg signed [FD_W-2:0] cross20_a_reg;
   reg signed [FD_W-2:0] cross20_b_reg;
   reg signed [FD_W-1:0] fd21_reg;
@@ -407,8 +411,10 @@ module tg_tr #(
       cos18_reg <= {TONE_W{1'b0}};
       sin_prev18_reg <= {TONE_W{1'b0}};
       cos_prev18_reg <= {TONE_W{1'b0}};
-      cross19_a_reg <= {(FD_W - 1) {1'b0}};
-      cross19_b_reg <= {(FD_W - 1) {1'b0}};
+      high19_a_reg <= {(TONE_W + 8) {1'b0}};
+      low19_a_reg <= {(TONE_W + 9) {1'b0}};
+      high19_b_reg <= {(TONE_W + 8) {1'b0}};
+      low19_b_reg <= {(TONE_W + 9) {1'b0}};
       cross20_a_reg <= {(FD_W - 1) {1'b0}};
       cross20_b_reg <= {(FD_W - 1) {1'b0}};
       fd21_reg <= {FD_W{1'b0}};
@@ -417,10 +423,14 @@ module tg_tr #(
       cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
       sin_prev18_reg <= sin18_reg;
       cos_prev18_reg <= cos18_reg;
-      cross19_a_reg <= sin18_reg * cos_prev18_reg;
-      cross19_b_reg <= cos18_reg * sin_prev18_reg;
-      cross20_a_reg <= cross19_a_reg;
-      cross20_b_reg <= cross19_b_reg;
+      high19_a_reg <= sin18_reg * $signed(cos_prev18_reg[TONE_W-1:8]);
+      low19_a_reg <= sin18_reg * $signed({1'b0, cos_prev18_reg[7:0]});
+      high19_b_reg <= cos18_reg * $signed(sin_prev18_reg[TONE_W-1:8]);
+      low19_b_reg <= cos18_reg * $signed({1'b0, sin_prev18_reg[7:0]});
+      cross20_a_reg <= ({{(FD_W - TONE_W - 9) {high19_a_reg[TONE_W+7]}}, high19_a_reg} <<< 8) +
+          {{(FD_W - TONE_W - 10) {low19_a_reg[TONE_W+8]}}, low19_a_reg};
+      cross20_b_reg <= ({{(FD_W - TONE_W - 9) {high19_b_reg[TONE_W+7]}}, high19_b_reg} <<< 8) +
+          {{(FD_W - TONE_W - 10) {low19_b_reg[TONE_W+8]}}, low19_b_reg};
       fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};
     end
   end
