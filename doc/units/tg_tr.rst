@@ -179,8 +179,10 @@ component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index 
 
 Each ``x * h`` product is 12 x 16 bits. It is formed as two 12 x 8 halves, on the signed high
 byte and the unsigned low byte of ``h_k``, and the next stage adds the eight halves of a point
-together with the rounding constant. The division by 6 is split the same way
-(``43691 = 170 * 256 + 171``). The sum is 30 bits and cannot overflow. At ``mu = 0`` the taps
+together with the rounding constant. The division by 6 is split over two stages as
+``43691 = 85 * 514 + 1``, with the product by 85 in the first and
+``(N*85 << 9) + (N*85 << 1) + N`` with the rounding constant in the second. The sum of a point is
+30 bits and cannot overflow. At ``mu = 0`` the taps
 are exactly (0, 16384, 0, 0), so the interpolator returns the input sample. Against a
 double-precision cubic Lagrange interpolator at the same ``mu`` the error is within 1 LSB, and the
 truncation of ``mu`` adds at most 2^-10 sample of position error.

@@ -26,8 +26,7 @@ module tg_tr_farrow (
   localparam N_W = 24;
   localparam NPART_W = N_W + 9;
   localparam NPROD_W = N_W + 18;
-  localparam signed [8:0] K_SIXTH_HIGH = 9'sd170;
-  localparam signed [8:0] K_SIXTH_LOW = 9'sd171;
+  localparam signed [8:0] K_SIXTH_85 = 9'sd85;
   localparam H_W = 16;
   localparam H_HALF = 8;
   localparam XH_HIGH_W = DW + H_HALF;
@@ -97,11 +96,12 @@ module tg_tr_farrow (
     taps6_reg <= taps5_reg;
   end
 
-  // Stages 7 and 8: division by 6 as the constant product 43691 = 170 * 256 + 171, split in two
-  // halves so that each stage holds one short product or one sum, then rounding to Q1.14
-  reg signed [ NPART_W-1:0] np_high7_reg[0:3];
-  reg signed [ NPART_W-1:0] np_low7_reg [0:3];
-  reg signed [     H_W-1:0] h8_reg      [0:3];
+  // Stages 7 and 8: division by 6 as the constant product 43691 = 257 * 170 + 1 with
+  // 170 = 2 * 85, so that stage 7 holds the product by 85 and stage 8 one sum, then rounding to
+  // Q1.14. A product by 171 in stage 7 missed the clock at NS = 128.
+  reg signed [ NPART_W-1:0] np85_7_reg[0:3];
+  reg signed [     N_W-1:0] n7_reg    [0:3];
+  reg signed [     H_W-1:0] h8_reg    [0:3];
   reg        [REALS*DW-1:0] taps7_reg;
   reg        [REALS*DW-1:0] taps8_reg;
 
@@ -109,15 +109,16 @@ module tg_tr_farrow (
     for (k = 0; k < 4; k = k + 1) begin : g_taps
       // The rounding drops the low 24 bits, and a tap never exceeds 16 bits
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [NPROD_W-1:0] rounded = ($signed(
-          {{(NPROD_W - NPART_W) {np_high7_reg[k][NPART_W-1]}}, np_high7_reg[k]}
-      ) <<< 8) + {{(NPROD_W - NPART_W) {np_low7_reg[k][NPART_W-1]}}, np_low7_reg[k]} +
-          (42'sd1 <<< 23);
+      wire signed [NPROD_W-1:0] np85 = {
+        {(NPROD_W - NPART_W) {np85_7_reg[k][NPART_W-1]}}, np85_7_reg[k]
+      };
+      wire signed [NPROD_W-1:0] rounded = (np85 <<< 9) + (np85 <<< 1) +
+          {{(NPROD_W - N_W) {n7_reg[k][N_W-1]}}, n7_reg[k]} + (42'sd1 <<< 23);
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge gclk) begin
-        np_high7_reg[k] <= n6_reg[k] * K_SIXTH_HIGH;
-        np_low7_reg[k]  <= n6_reg[k] * K_SIXTH_LOW;
-        h8_reg[k]       <= rounded[24+H_W-1:24];
+        np85_7_reg[k] <= n6_reg[k] * K_SIXTH_85;
+        n7_reg[k]     <= n6_reg[k];
+        h8_reg[k]     <= rounded[24+H_W-1:24];
       end
     end
   endgenerate
