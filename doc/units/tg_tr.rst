@@ -179,8 +179,10 @@ component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index 
 
 Each ``x * h`` product is 12 x 16 bits. It is formed as two 12 x 8 halves, on the signed high
 byte and the unsigned low byte of ``h_k``, and the next stage adds the eight halves of a point
-together with the rounding constant. The division by 6 is split the same way
-(``43691 = 170 * 256 + 171``). The sum is 30 bits and cannot overflow. At ``mu = 0`` the taps
+together with the rounding constant. The division by 6 is split over two stages as
+``43691 = 85 * 514 + 1``, with the product by 85 in the first and
+``(N*85 << 9) + (N*85 << 1) + N`` with the rounding constant in the second. The sum of a point is
+30 bits and cannot overflow. At ``mu = 0`` the taps
 are exactly (0, 16384, 0, 0), so the interpolator returns the input sample. Against a
 double-precision cubic Lagrange interpolator at the same ``mu`` the error is within 1 LSB, and the
 truncation of ``mu`` adds at most 2^-10 sample of position error.
@@ -254,8 +256,10 @@ With this sign ``ted`` is positive when we sample late. For raised-cosine QPSK w
 and has a slope of about 2,300 per sample at the origin. The projections in modes 2 and 3
 exist because at half-symbol DGD at 45 degrees the S-curves of the two polarizations cancel in
 the sum while one projection keeps at least 58% of it. The sequencer steps through modes 1 to 3
-after a timing timeout. ``seq_ted_select`` is sampled when vector v + 12 arrives, which is when
-the detector terms of vector v are formed.
+after a timing timeout. ``seq_ted_select`` fans out to every slot, so it is registered with the
+vectors. The detector terms of vector v are formed when vector v + 12 arrives, with the value the
+select had when vector v + 11 arrived. This holds for slot 0 as well, because the last pair of the
+previous vector is kept as samples and projected together with the slots of vector v.
 
 Carrier offset
 ~~~~~~~~~~~~~~
@@ -291,20 +295,23 @@ it does when we sample late, so it adds with the sign of a late Gardner error. A
 37 gives one sample of centroid offset the same weight as one sample of timing error in the
 Gardner S-curve at the nominal level in mode 0. ``mimo_centroid``, ``mimo_lock`` and
 ``cfg_centroid_weight`` are registered on the core clock as they arrive from other units, and
-those registers are sampled when vector v + 17 arrives. The term enters ``err_v``, which is
-formed when vector v + 18 arrives. ``cfg_kp_shift`` and ``cfg_ki_shift`` apply to
-``err_v`` when vector v + 19 arrives.
+those registers are sampled when vector v + 17 arrives. The term of ``err_v`` therefore uses the
+values the three inputs had in the clock cycle before the one in which vector v + 17 arrives,
+which need not be a vector cycle (after a reset the registers read 0, and ``seq_restart`` does not
+clear them). The term enters ``err_v``, which is formed when vector v + 18 arrives.
+``cfg_kp_shift`` and ``cfg_ki_shift`` apply to ``err_v`` when vector v + 19 arrives.
 
 Loop filter
 -----------
 
 The loop error of vector v reaches the NCO with a loop delay of ``D = 20`` vectors. The filter
 input of vector v is ``u_v = err_{v-20}``, and ``u_v = 0`` for v < 20. With ``fw_v`` the holdover
-state (below) as it is when vector v arrives:
+state (below) and ``sf_v`` the value of ``seq_freewheel``, both as they are when vector v
+arrives:
 
 .. code-block:: text
 
-   prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
+   prop_v  = sf_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
    d_v     = fd_{v-22} >>> 12
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
@@ -320,7 +327,7 @@ pipeline behind the delay is: NCO (1 vector), slot products and positions (2), t
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
 over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
 are registered, and so are the step candidates with and without ``prop`` together with
-``fw_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``sf_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
 ``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
@@ -337,13 +344,14 @@ Acquisition frequency detector
 
 The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
 the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
-product of two consecutive vectors measures how fast:
+product of two consecutive vectors measures how fast. The sine leaves out slot 0:
 
 .. code-block:: text
 
-   s_w  = sat(ted_w, -32767, 32767)
+   I_w  = sum over 1 <= i < count_w of e_i(A) + e_i(B)     36-bit signed, cannot overflow
+   s_w  = sat(I_w >>> (L + 6), -32767, 32767)
    c_w  = sat(Q_w >>> L, -32767, 32767)
-   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
+   fd_w = s_w * c_{w-1} - c_w * s_{w-1}                     33-bit signed, s_{-1} = c_{-1} = 0
 
 ``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
@@ -353,24 +361,26 @@ the tone 16 times slower, and the detector only speeds up the pull-in. The error
 enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
 reaches the integrator when vector w + 22 arrives.
 
-In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
-w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
-until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
-the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
-with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
-rest.
+Slot 0 is left out because it would bias ``fd``. Its term is formed from the last symbol and
+midpoint of vector w - 1, which are also in ``c_{w-1}``, so with slot 0 the product
+``s_w c_{w-1}`` would contain the product of those samples' own amplitude fluctuations (noise,
+ISI and polarization mixing) with themselves, while ``c_w s_{w-1}`` shares no sample. That
+product does not average out. It gives ``fd`` a negative mean that pushes ``f`` up whatever the
+sign of the clock offset, and its size does not depend on the tone. Without slot 0 the two
+products of ``fd`` are formed from disjoint samples, and only the turning of the tone gives
+``fd`` a mean. The wanted part of ``fd`` grows with the square of the tone, so the bias
+decides where the tone is weak. For example, on the top-level operating channels at 12 dB and
++-1.5 GHz (``make top-test NS=8 TEST=operating_pos``, ``TEST=operating_neg``) the contrast
+``qm`` sits near 130 at +200 ppm and near 330 at -200 ppm. With slot 0 in ``s`` the detector
+drove ``f`` up to +3,800 before the first lock at +200 ppm, and to the +8,192 limit within 500
+cycles of a later cold start, where the clock needs about -6,700. Without it ``f`` falls to
+-7,500 to -9,000 within 500 cycles of a cold start, and the -200 ppm channel still locks with
+``f`` between +6,200 and +7,600.
 
-On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
-``f`` up before lock at either sign of the clock offset, which helps at -200 ppm and at +200 ppm
-drives ``f`` toward +8,000, far from the -6,700 that the clock needs. Crossing vectors two apart
-(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, and so does a
-sine that leaves out slot 0 (the pairs of one vector only). With either, the +200 ppm case pulls
-``f`` below zero, but both lose the lock of the -200 ppm case, which the bias had been helping.
-The bias only decides these cases because the clock tone reaching us is weak (see Carrier offset
-above). With the tone intact, the sine without slot 0 holds ``f`` near -6,600 (samples from
--5,200 to -9,900) at +200 ppm and +1.5 GHz, and the lock then lasts until the sequencer's next
-cold restart 32,800 cycles later. The detector is unchanged until the tone is restored ahead of
-tg_tr, because on its own the change loses the -200 ppm case.
+The detector may still push ``f`` outward only up to 8,192 (250 ppm), which covers the supported
+200 ppm with margin. Beyond that it can only pull ``f`` back toward zero, and Gardner alone pulls
+in the rest. This keeps a detector that sees no tone (a dead input before the lock falls) from
+walking ``f`` into its limit.
 
 Lock detector
 -------------
@@ -416,8 +426,8 @@ power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is ofte
 the ratio of two such numbers drops the lock at random.
 
 ``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
-products with ``dm`` is formed as two byte products and their sum over the two stages after
-the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
+products with ``dm`` is formed as four nibble products, two byte sums and the full sum over the
+three stages after the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
 ``Qs``, ``Ps`` and ``Ds`` as they were after vector n - 22 was added (the sums are complete 18
 vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
 restart or the last loss (saturating at 256, and counted after the decision):
@@ -446,9 +456,23 @@ Holdover
 ``fw_v = seq_freewheel | hold``. ``hold`` is set when ``tr_lock`` falls and on a re-packer
 overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``seq_restart``. An
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
-or not a vector arrives. In holdover the integrator is frozen and the proportional path is muted,
-so the NCO keeps its last frequency and the interpolator keeps producing pairs, which leave
-flagged suspect.
+or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
+frequency, and the interpolator keeps producing pairs, which leave flagged suspect.
+``seq_freewheel`` also mutes the proportional path, so the sequencer's freewheel lets the NCO run
+on untouched. Our own ``hold`` does not. The proportional path alone then keeps the sampling
+phase on the tone at the held frequency, which is a first-order loop with the error of the
+held frequency as its only offset, and the lock can rise again wherever the tone stood when the
+signal came back.
+
+This matters after a loss of signal. The sequencer holds ``seq_freewheel`` in LOS_HOLD, and the
+dead input drops the lock and sets ``hold``. When the signal returns the sequencer restarts warm
+from TIMING and releases ``seq_freewheel``, but the timing phase has drifted by an arbitrary amount
+during the loss (the held frequency is only accurate to a few ppm). With the proportional path
+muted as well, the lock could only rise if the tone happened to stand within about a quarter
+cycle of the symbol instants, and otherwise TIMING timed out to a cold start. On the top-level
+loss-of-signal test (``make top-test NS=8 TEST=los_warm``) the tone came back at the midpoints
+(``qm`` near -1,100). With the proportional path live the lock rises about 100 cycles after
+TIMING is entered.
 
 Re-packer
 ---------

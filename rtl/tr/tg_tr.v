@@ -131,9 +131,11 @@ module tg_tr #(
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
   // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
-  // proportional step. Each candidate is one sum. The holdover state of the vector is
+  // proportional step. Each candidate is one sum. The sequencer's freewheel of the vector is
   // registered beside them and picks the muted set in the NCO update, so seq_freewheel starts no
-  // adder. Synthesis would otherwise fold a select in front of the registers into the sums.
+  // adder. Synthesis would otherwise fold a select in front of the registers into the sums. Our
+  // own hold only freezes the integrator, so that the proportional path can pull the phase back
+  // onto the tone with the held frequency.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
   wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
@@ -195,7 +197,7 @@ module tg_tr #(
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
       step_more_reg <= step_more;
-      step_hold_reg <= freewheel;
+      step_hold_reg <= seq_freewheel;
       move_less_reg <= move_less;
       move_mid_reg <= move_mid;
       move_more_reg <= move_more;
@@ -310,11 +312,23 @@ module tg_tr #(
     end
   endgenerate
 
+  // Detector select, registered with the vectors because it fans out to every slot of stage 12
+  reg [1:0] ted_select_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      ted_select_reg <= 2'd0;
+    end else begin
+      ted_select_reg <= seq_ted_select;
+    end
+  end
+
   // Stages 12 to 17: detector
   wire               ted_live;
   wire signed [35:0] ted_sum;
   wire signed [22:0] quality_sum;
   wire        [22:0] power_sum;
+  wire signed [35:0] inner_sum;
 
   tg_tr_gardner #(
       .NS(NS)
@@ -322,13 +336,14 @@ module tg_tr #(
       .gclk       (gclk),
       .clear      (clear),
       .in_live    (live_reg[11]),
-      .ted_select (seq_ted_select),
+      .ted_select (ted_select_reg),
       .count      (count_reg[11]),
       .pairs      (pairs11),
       .out_live   (ted_live),
       .ted_sum    (ted_sum),
       .quality_sum(quality_sum),
-      .power_sum  (power_sum)
+      .power_sum  (power_sum),
+      .inner_sum  (inner_sum)
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
@@ -373,19 +388,25 @@ module tg_tr #(
   // cosine of the clock-tone phase, so the cross product of consecutive vectors measures how fast
   // that phase turns. At NS = 128 and 200 ppm the tone turns a quarter cycle within the loop
   // delay, where the Gardner loop alone pulls the wrong way, so this term drives the integrator
-  // until the lock detector declares lock.
+  // until the lock detector declares lock. The sine leaves out slot 0, whose samples are also in
+  // the previous vector's contrast and would bias the cross product.
   wire signed [35:0] tone_cos_full = $signed({{13{quality_sum[22]}}, quality_sum}) >>> LOG_NSYM;
-  wire signed [TONE_W-1:0] tone_sin = (ted_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
-      (ted_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : ted_scaled[TONE_W-1:0];
+  wire signed [35:0] inner_scaled = inner_sum >>> TED_SHIFT;
+  wire signed [TONE_W-1:0] tone_sin = (inner_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
+      (inner_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : inner_scaled[TONE_W-1:0];
   wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
       (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
 
+  // Each cross product is formed from a signed high byte product and an unsigned low byte
+  // product, and summed in the next stage, because a full 16 x 16 product missed the clock
   reg signed [TONE_W-1:0] sin18_reg;
   reg signed [TONE_W-1:0] cos18_reg;
   reg signed [TONE_W-1:0] sin_prev18_reg;
   reg signed [TONE_W-1:0] cos_prev18_reg;
-  reg signed [FD_W-2:0] cross19_a_reg;
-  reg signed [FD_W-2:0] cross19_b_reg;
+  reg signed [TONE_W+7:0] high19_a_reg;
+  reg signed [TONE_W+8:0] low19_a_reg;
+  reg signed [TONE_W+7:0] high19_b_reg;
+  reg signed [TONE_W+8:0] low19_b_reg;
   reg signed [FD_W-2:0] cross20_a_reg;
   reg signed [FD_W-2:0] cross20_b_reg;
   reg signed [FD_W-1:0] fd21_reg;
@@ -396,8 +417,10 @@ module tg_tr #(
       cos18_reg <= {TONE_W{1'b0}};
       sin_prev18_reg <= {TONE_W{1'b0}};
       cos_prev18_reg <= {TONE_W{1'b0}};
-      cross19_a_reg <= {(FD_W - 1) {1'b0}};
-      cross19_b_reg <= {(FD_W - 1) {1'b0}};
+      high19_a_reg <= {(TONE_W + 8) {1'b0}};
+      low19_a_reg <= {(TONE_W + 9) {1'b0}};
+      high19_b_reg <= {(TONE_W + 8) {1'b0}};
+      low19_b_reg <= {(TONE_W + 9) {1'b0}};
       cross20_a_reg <= {(FD_W - 1) {1'b0}};
       cross20_b_reg <= {(FD_W - 1) {1'b0}};
       fd21_reg <= {FD_W{1'b0}};
@@ -406,10 +429,14 @@ module tg_tr #(
       cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
       sin_prev18_reg <= sin18_reg;
       cos_prev18_reg <= cos18_reg;
-      cross19_a_reg <= sin18_reg * cos_prev18_reg;
-      cross19_b_reg <= cos18_reg * sin_prev18_reg;
-      cross20_a_reg <= cross19_a_reg;
-      cross20_b_reg <= cross19_b_reg;
+      high19_a_reg <= sin18_reg * $signed(cos_prev18_reg[TONE_W-1:8]);
+      low19_a_reg <= sin18_reg * $signed({1'b0, cos_prev18_reg[7:0]});
+      high19_b_reg <= cos18_reg * $signed(sin_prev18_reg[TONE_W-1:8]);
+      low19_b_reg <= cos18_reg * $signed({1'b0, sin_prev18_reg[7:0]});
+      cross20_a_reg <= ({{(FD_W - TONE_W - 9) {high19_a_reg[TONE_W+7]}}, high19_a_reg} <<< 8) +
+          {{(FD_W - TONE_W - 10) {low19_a_reg[TONE_W+8]}}, low19_a_reg};
+      cross20_b_reg <= ({{(FD_W - TONE_W - 9) {high19_b_reg[TONE_W+7]}}, high19_b_reg} <<< 8) +
+          {{(FD_W - TONE_W - 10) {low19_b_reg[TONE_W+8]}}, low19_b_reg};
       fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};
     end
   end
@@ -430,7 +457,8 @@ module tg_tr #(
   reg [3:0] metric_live_reg;
   reg signed [METRIC_W-1:0] qm19_reg;
   reg [16:0] pm19_reg;
-  reg [METRIC_W-1:0] dm19_reg;
+  reg [METRIC_W+3:0] on_nibble19_reg[0:3];
+  reg [METRIC_W+3:0] off_nibble19_reg[0:3];
   reg signed [METRIC_W+17:0] q_scaled20_reg;
   reg [15:0] lock_on_reg;
   reg [15:0] lock_off_reg;
@@ -490,7 +518,8 @@ module tg_tr #(
     end
   end
 
-  // Thresholds are registered, and each product takes two stages: byte products, then their sum
+  // Thresholds are registered. Each product takes three stages: nibble products, byte sums,
+  // then the full sum. A whole byte product in one stage missed the clock.
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_on_reg  <= 16'd0;
@@ -501,16 +530,20 @@ module tg_tr #(
     end
   end
 
+  integer nibble;
   always @(posedge clk) begin
     if (advance) begin
       qm19_reg <= qm_full;
       pm19_reg <= pm_full;
-      dm19_reg <= dm_full;
+      for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+        on_nibble19_reg[nibble]  <= dm_full * lock_on_reg[4*nibble+:4];
+        off_nibble19_reg[nibble] <= dm_full * lock_off_reg[4*nibble+:4];
+      end
       q_scaled20_reg <= {{2{qm19_reg[METRIC_W-1]}}, qm19_reg, 16'd0};
-      on_high20_reg <= dm19_reg * lock_on_reg[15:8];
-      on_low20_reg <= dm19_reg * lock_on_reg[7:0];
-      off_high20_reg <= dm19_reg * lock_off_reg[15:8];
-      off_low20_reg <= dm19_reg * lock_off_reg[7:0];
+      on_high20_reg <= {on_nibble19_reg[3], 4'd0} + {4'd0, on_nibble19_reg[2]};
+      on_low20_reg <= {on_nibble19_reg[1], 4'd0} + {4'd0, on_nibble19_reg[0]};
+      off_high20_reg <= {off_nibble19_reg[3], 4'd0} + {4'd0, off_nibble19_reg[2]};
+      off_low20_reg <= {off_nibble19_reg[1], 4'd0} + {4'd0, off_nibble19_reg[0]};
       power_ok20_reg <= pm19_reg >= MIN_POWER;
       q_scaled21_reg <= q_scaled20_reg;
       on21_reg <= {on_high20_reg, 8'd0} + {8'd0, on_low20_reg};

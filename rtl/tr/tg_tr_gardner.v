@@ -17,7 +17,8 @@ module tg_tr_gardner #(
     output wire                                out_live,
     output wire signed [                 35:0] ted_sum,
     output wire signed [                 22:0] quality_sum,
-    output wire        [                 22:0] power_sum
+    output wire        [                 22:0] power_sum,
+    output wire signed [                 35:0] inner_sum
 );
 
   localparam NSYM = NS / 2;
@@ -112,39 +113,43 @@ module tg_tr_gardner #(
     end
   endgenerate
 
-  // Last symbol of the previous vector
-  reg [4*CH_W-1:0] last_sym_reg;
-  reg [4*CH_W-1:0] last_mid_reg;
+  // Last pair of the previous vector. It is kept as samples and projected with the select of
+  // the vector that uses it, so that slot 0 sees the same channels as the other slots.
+  reg [PAIR_W-1:0] last_pair_reg;
   reg last_valid_reg;
 
   // The count is one of NSYM - 1, NSYM and NSYM + 1, so the last slot is one of three
-  wire [4*CH_W-1:0] last_sym = (count == COUNT_LONG) ? sym_ch[NSYM] :
-      (count == COUNT_NOMINAL) ? sym_ch[NSYM-1] : sym_ch[NSYM-2];
-  wire [4*CH_W-1:0] last_mid = (count == COUNT_LONG) ? mid_ch[NSYM] :
-      (count == COUNT_NOMINAL) ? mid_ch[NSYM-1] : mid_ch[NSYM-2];
+  wire [PAIR_W-1:0] last_pair = (count == COUNT_LONG) ? pairs[NSYM*PAIR_W+:PAIR_W] :
+      (count == COUNT_NOMINAL) ? pairs[(NSYM-1)*PAIR_W+:PAIR_W] : pairs[(NSYM-2)*PAIR_W+:PAIR_W];
 
   always @(posedge gclk) begin
     if (clear) begin
       last_valid_reg <= 1'b0;
     end else if (in_live) begin
-      last_sym_reg   <= last_sym;
-      last_mid_reg   <= last_mid;
+      last_pair_reg  <= last_pair;
       last_valid_reg <= 1'b1;
     end
   end
 
+  wire [4*CH_W-1:0] last_sym = channels(
+      ted_select, last_pair_reg[0*CW+:CW], last_pair_reg[2*CW+:CW]
+  );
+  wire [4*CH_W-1:0] last_mid = channels(
+      ted_select, last_pair_reg[1*CW+:CW], last_pair_reg[3*CW+:CW]
+  );
+
   // Stage 12: differences, midpoints and L1 amplitudes
-  reg [4*DIFF_W-1:0] diff12_reg   [0:SLOTS-1];
-  reg [  4*CH_W-1:0] mid12_reg    [0:SLOTS-1];
-  reg                mask12_reg   [0:SLOTS-1];
-  reg                used12_reg   [0:SLOTS-1];
-  reg [    L1_W-1:0] sym_l1_12_reg[0:SLOTS-1];
-  reg [    L1_W-1:0] mid_l1_12_reg[0:SLOTS-1];
+  reg [4*DIFF_W-1:0] diff12_reg[0:SLOTS-1];
+  reg [4*CH_W-1:0] mid12_reg[0:SLOTS-1];
+  reg mask12_reg[0:SLOTS-1];
+  reg used12_reg[0:SLOTS-1];
+  reg [L1_W-1:0] sym_l1_12_reg[0:SLOTS-1];
+  reg [L1_W-1:0] mid_l1_12_reg[0:SLOTS-1];
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_stage12
-      wire [4*CH_W-1:0] before_sym = (i == 0) ? last_sym_reg : sym_ch[(i==0)?0 : i-1];
-      wire [4*CH_W-1:0] before_mid = (i == 0) ? last_mid_reg : mid_ch[(i==0)?0 : i-1];
+      wire [4*CH_W-1:0] before_sym = (i == 0) ? last_sym : sym_ch[(i==0)?0 : i-1];
+      wire [4*CH_W-1:0] before_mid = (i == 0) ? last_mid : mid_ch[(i==0)?0 : i-1];
       genvar c;
       for (c = 0; c < 4; c = c + 1) begin : g_component
         wire signed [DIFF_W-1:0] now_value = {
@@ -264,27 +269,54 @@ module tg_tr_gardner #(
     end
   endgenerate
 
+  // The first group once more without slot 0, for the frequency detector. Slot 0 reuses the
+  // last pair of the previous vector, which would correlate this sum with that vector's contrast.
+  integer                inner_slot;
+  reg signed [SUM_W-1:0] inner_total;
+  reg signed [SUM_W-1:0] group16_inner_reg;
+
+  always @(*) begin
+    inner_total = {SUM_W{1'b0}};
+    for (inner_slot = 1; inner_slot < 8; inner_slot = inner_slot + 1) begin
+      if (inner_slot < SLOTS) begin
+        inner_total = inner_total +
+            {{(SUM_W - TERM_W) {term15_reg[inner_slot][TERM_W-1]}}, term15_reg[inner_slot]};
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    group16_inner_reg <= inner_total;
+  end
+
   reg signed [SUM_W-1:0] ted17_reg;
+  reg signed [SUM_W-1:0] inner17_reg;
   reg signed [ QP_W-1:0] quality17_reg;
   reg        [ QP_W-1:0] power17_reg;
 
   integer                g;
   reg signed [SUM_W-1:0] ted_all;
+  reg signed [SUM_W-1:0] inner_all;
   reg signed [ QP_W-1:0] quality_all;
   reg        [ QP_W-1:0] power_all;
   always @(*) begin
     ted_all = {SUM_W{1'b0}};
+    inner_all = group16_inner_reg;
     quality_all = {QP_W{1'b0}};
     power_all = {QP_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       ted_all = ted_all + group16_ted_reg[g];
+      if (g > 0) begin
+        inner_all = inner_all + group16_ted_reg[g];
+      end
       quality_all = quality_all + group16_quality_reg[g];
-      power_all = power_all + group16_power_reg[g];
+      power_all   = power_all + group16_power_reg[g];
     end
   end
 
   always @(posedge gclk) begin
     ted17_reg <= ted_all;
+    inner17_reg <= inner_all;
     quality17_reg <= quality_all;
     power17_reg <= power_all;
   end
@@ -301,6 +333,7 @@ module tg_tr_gardner #(
 
   assign out_live = live_reg[5];
   assign ted_sum = ted17_reg;
+  assign inner_sum = inner17_reg;
   assign quality_sum = quality17_reg;
   assign power_sum = power17_reg;
 
