@@ -13,12 +13,13 @@ ACCEPT_RUNS := $(shell awk -F' *[|] *' -v only="$(ACCEPT_ONLY)" -v set="$(ACCEPT
 	'!/^\#/ && NF > 1 && (only == "" || $$2 == only) && (set == "full" || $$5 == set) {print $$1}' $(ACCEPT_TABLE))
 ACCEPT_RESULTS := $(ACCEPT_RUNS:%=$(ACCEPT_DIR)/%.result)
 
-# Bit-true chain model, run in each run folder after the double-precision one once it covers the chain
+# Symbol-by-symbol comparison of the design's beats with the bit-true model, run in the run folder.
+# It writes bittrue.txt, and a run without it fails.
 ACCEPT_CHAIN_MODEL ?=
 
 accept_field = $$(awk -F' *[|] *' -v run=$* '$$1 == run {print $$$(1)}' $(CURDIR)/$(ACCEPT_TABLE))
 
-.PHONY: accept accept-ci accept-summary accept-clean $(addprefix accept-,$(ACCEPT_TARGETS))
+.PHONY: accept accept-ci accept-summary accept-prepare accept-clean $(addprefix accept-,$(ACCEPT_TARGETS))
 
 # Product size
 accept:
@@ -38,17 +39,38 @@ accept-summary:
 	@$(PYTHON) dv/accept/judge.py summary --ns $(NS) $(ACCEPT_RESULTS) > $(ACCEPT_DIR)/summary$(ACCEPT_ONLY:%=_%).txt; \
 		status=$$?; cat $(ACCEPT_DIR)/summary$(ACCEPT_ONLY:%=_%).txt; exit $$status
 
-$(ACCEPT_DIR)/%.result: $(ACCEPT_BIN)
-	@rm -rf $(ACCEPT_DIR)/$* && mkdir -p $(ACCEPT_DIR)/$*
-	@case=$(CURDIR)/dv/tests/cases/$(call accept_field,3).json; seed=$(call accept_field,4); \
-	cd $(ACCEPT_DIR)/$* && { \
-		$(PYTHON) $(CURDIR)/dv/py/channel.py --case $$case --ns $(NS) --seed $$seed --out . $(call accept_field,6) && \
-		if [ "$$($(case_field) $$case model False)" = True ]; then $(PYTHON) $(CURDIR)/dv/py/refchain.py .; fi && \
-		$(if $(ACCEPT_CHAIN_MODEL),$(ACCEPT_CHAIN_MODEL) . &&) \
-		/usr/bin/time -f "wall %e s" timeout $(ACCEPT_TIMEOUT) $(abspath $(ACCEPT_BIN)) +verilator+rand+reset+2 \
-			+verilator+seed+$$seed +verilator+error+limit+50 +test=$$($(case_field) $$case bench none) +stim=. +seed=$$seed; \
-	} > run.log 2>&1; echo "status $$?" > exit.txt
+# Every step of a run appends its name, exit status, wall time and peak memory to a steps file, and
+# each runs whatever the steps before it gave, so that the judge sees every part that failed
+accept_step = /usr/bin/time -a -o $(2) -f "$(1) %x %e %M"
+
+# One thread per Python step, because runs already share the cores between them
+ACCEPT_PYTHON := OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(PYTHON)
+accept_case = $(CURDIR)/dv/tests/cases/$(call accept_field,3).json
+
+# Stimulus and the double-precision model, kept when the design part is run again. The marker is
+# left only when both succeeded.
+.PRECIOUS: $(ACCEPT_DIR)/%/prepared
+$(ACCEPT_DIR)/%/prepared: $(ACCEPT_TABLE) $(wildcard dv/tests/cases/accept_*.json dv/py/*.py)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@cd $(@D) && { \
+		$(call accept_step,generator,prepare.steps) $(ACCEPT_PYTHON) $(CURDIR)/dv/py/channel.py --case $(accept_case) --ns $(NS) \
+			--seed $(call accept_field,4) --out . $(call accept_field,6) && \
+		$(call accept_step,model,prepare.steps) $(ACCEPT_PYTHON) $(CURDIR)/dv/py/refchain.py . && touch prepared; \
+	} > prepare.log 2>&1; true
+
+$(ACCEPT_DIR)/%.result: $(ACCEPT_DIR)/%/prepared $(ACCEPT_BIN)
+	@cd $(ACCEPT_DIR)/$* && rm -f beats.bin accept.txt bittrue.txt && \
+		{ cat prepare.steps > steps.txt 2>/dev/null || true > steps.txt; } && { \
+		$(call accept_step,design,steps.txt) timeout $(ACCEPT_TIMEOUT) $(abspath $(ACCEPT_BIN)) +verilator+rand+reset+2 \
+			+verilator+seed+$(call accept_field,4) +verilator+error+limit+50 \
+			+test=$$($(case_field) $(accept_case) bench none) +stim=. +seed=$(call accept_field,4); \
+		$(if $(ACCEPT_CHAIN_MODEL),$(call accept_step,bittrue,steps.txt) $(ACCEPT_CHAIN_MODEL) .,echo "bittrue none" >> steps.txt); \
+	} > run.log 2>&1; true
 	@$(PYTHON) dv/accept/judge.py run $(ACCEPT_DIR)/$* $@ --name $* --target $(call accept_field,2) --ns $(NS)
+
+# Stimulus and model of the selected runs alone, which needs no testbench build
+accept-prepare:
+	-@$(MAKE) --no-print-directory -k $(ACCEPT_RUNS:%=$(ACCEPT_DIR)/%/prepared)
 
 # Results are kept until removed, so that an interrupted set resumes where it stopped
 accept-clean:

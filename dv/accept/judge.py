@@ -23,6 +23,7 @@ STEP_SYMBOLS = 128
 STEP_HORIZON = 512
 STEP_SHARE = 0.95
 SOURCE_LOSSES = 1
+SWEEP_CASES = 40
 STEPS_PER_RUN = 20
 
 # A quarter turn leaves about half of a block's bits wrong, noise at these SNRs a few in 1,000
@@ -171,43 +172,125 @@ class Run:
         return True
 
 
+STEPS = ("generator", "model", "design", "bittrue")
+
+
+# Name, exit status, wall seconds and peak KB of every step that steps.txt records. The timer
+# reports a step killed by a signal with status 0 after a line of its own, so that line counts.
+def read_steps(folder):
+    steps = {}
+    signal = None
+    path = os.path.join(folder, "steps.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                parts = line.split()
+                if line.startswith("Command terminated by signal"):
+                    signal = parts[-1]
+                elif parts and parts[0] in STEPS:
+                    steps[parts[0]] = ([f"signal{signal}"] + parts[2:]) if signal else parts[1:]
+                    signal = None
+    return steps
+
+
+def step_problems(steps):
+    problems = []
+    for name in STEPS:
+        fields = steps.get(name)
+        if fields is None:
+            problems.append(f"{name} step did not run")
+        elif fields == ["none"]:
+            problems.append(f"{name} step has no command")
+        elif fields[0] != "0":
+            problems.append(f"{name} step exit status {fields[0]}, see run.log")
+    return problems
+
+
+# Cycles simulated and the testbench's own rate, from its closing line
+def simulation_rate(folder):
+    path = os.path.join(folder, "run.log")
+    if not os.path.exists(path):
+        return None
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if line.startswith("rate: "):
+                words = line.split()
+                return int(words[1]), float(words[4]), float(words[6])
+    return None
+
+
+# Sequencer state at a cycle from the testbench's state list, None when the list does not reach it
+def state_at(folder, cycle):
+    path = os.path.join(folder, "run.log")
+    if not os.path.exists(path):
+        return None
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if line.startswith("link: states after cycle "):
+                state = None
+                for word in line.split(":", 2)[2].split():
+                    if word == "...":
+                        return None
+                    name, entered = word.split("@")
+                    if int(entered) > cycle:
+                        return state
+                    state = name
+                return state
+    return None
+
+
+# Bit-true comparison: symbols compared and how many differ
+def bittrue_problems(folder):
+    values = key_values(os.path.join(folder, "bittrue.txt"))
+    if "symbols" not in values or "mismatches" not in values:
+        return ["no bit-true comparison result"]
+    if int(values["symbols"]) == 0:
+        return ["bit-true comparison covered no symbol"]
+    if int(values["mismatches"]):
+        return [f"bit-true model differs on {values['mismatches']} of {values['symbols']} symbols, "
+                f"first at cycle {values.get('first_cycle', '?')}"]
+    return []
+
+
 def judge(args):
     scale = 128 // args.ns
-    status = key_values(os.path.join(args.folder, "exit.txt")).get("status", "missing")
+    steps = read_steps(args.folder)
     lines = {"run": args.name, "target": args.target, "ns": args.ns}
-    problems = [] if status == "0" else [f"testbench exit status {status}, see tb.log"]
+    problems = step_problems(steps)
+    figure_problems = []
+    if "bittrue" in steps and steps["bittrue"] != ["none"]:
+        problems += bittrue_problems(args.folder)
     try:
         run = Run(args.folder)
         result = run.result
         track = int(result.get("track", 0))
+        model = key_values(os.path.join(args.folder, "model.txt"))
         problems += run.invariants(unmatched_allowed=args.target == "sweep")
         if args.target == "q":
-            model = key_values(os.path.join(args.folder, "model.txt"))
             after = max(track, int(0.25 * int(run.channel["cycles"])))
             bits, errors = run.bit_errors(after)
             model_ber = float(model.get("bit_errors", 0)) / max(1.0, float(model.get("bits", 0)))
             checks = (("no model result", not model), ("model BER 0 or above 0.1", not 0 < model_ber < 0.1),
                       ("no TRACK", not track), ("no delivered bits", not bits), ("no bit errors", not errors))
             missing = [text for text, absent in checks if absent]
+            lines.update(figure="none", limit=f"within {Q_MARGIN_DB} dB of the model", unit="dB")
             if missing:
-                problems.append("Q not measurable: " + ", ".join(missing))
-                lines.update(figure="none", limit=f"within {Q_MARGIN_DB} dB of the model", unit="dB")
+                figure_problems.append("Q not measurable: " + ", ".join(missing))
             else:
                 design = q_db(errors / bits)
                 reference = float(model["q_ber_db"])
-                lines.update(figure=f"{design - reference:+.2f}", unit="dB",
-                             limit=f"within {Q_MARGIN_DB} dB of the model",
+                lines.update(figure=f"{design - reference:+.2f}",
                              note=f"design Q {design:.2f} dB ({errors} errors in {bits} bits), model Q {reference:.2f} dB")
                 if abs(design - reference) > Q_MARGIN_DB:
-                    problems.append("Q outside the margin")
+                    figure_problems.append("Q outside the margin")
         elif args.target == "acquire":
             limit = ACQUIRE_CYCLES * scale
             figure = track - int(result["enable"]) if track else None
             lines.update(figure=figure if figure is not None else "none", limit=limit, unit="cycles")
             if figure is None:
-                problems.append(f"no TRACK in the {run.channel['cycles']} cycles simulated")
+                figure_problems.append(f"no TRACK in the {run.channel['cycles']} cycles simulated")
             elif figure > limit:
-                problems.append("acquisition too slow")
+                figure_problems.append("acquisition too slow")
         elif args.target == "sweep":
             window = [sf for sf in run.superframes if sf["end"] >= int(result["end"]) - 2048]
             shares = [sf["errors"][~sf["flagged"]].sum(axis=0) / max(1, (~sf["flagged"]).sum() * (run.nsym - 1) * run.bps)
@@ -215,22 +298,46 @@ def judge(args):
             lost = not track or len(window) < 16 or any((share > SOURCE_SHARE).any() for share in shares)
             lines.update(figure=int(lost), limit="source loss in at most 1 of 40", unit="source loss",
                          note=f"Y restarts {result.get('y_restarts')}, last superframes matched {len(window)}")
+            if lost:
+                figure_problems.append("source loss")
         elif args.target == "slips":
-            steps = sum(1 for key in run.events if key.startswith("at"))
-            corrected = sum(run.step_corrected(number) for number in range(steps))
-            lines.update(figure=f"{corrected}/{steps}", limit="95% of the steps", unit="steps corrected")
+            count = sum(1 for key in run.events if key.startswith("at"))
+            corrected = sum(run.step_corrected(number) for number in range(count))
+            lines.update(figure=f"{corrected}/{count}", limit="95% of the steps", unit="steps corrected")
+            if corrected < STEP_SHARE * count:
+                figure_problems.append("fewer than 95% of this run's steps corrected")
         elif args.target == "los":
             limit = LOS_CYCLES * scale
+            event = int(result["event"])
             back = int(result["back"])
             track_back = int(result["track_back"])
             figure = track_back - back if track_back else None
             colds = int(result["colds_between"])
+            before = state_at(args.folder, event)
             lines.update(figure=figure if figure is not None else "none", limit=limit, unit="cycles",
-                         note=f"{colds} cold starts between the loss and TRACK")
+                         note=f"state {before} as the signal was lost, {colds} cold starts between the loss and TRACK")
+            # A link that first locks after the loss would time a cold acquisition, not a warm restart
+            if not track or track >= event or before != "TRACK":
+                figure_problems.append("not in TRACK when the signal was lost")
             if figure is None or figure > limit or colds:
-                problems.append("no warm restart to TRACK within the bound")
+                figure_problems.append("no warm restart to TRACK within the bound")
+        if model:
+            lines["model"] = (f"BER {model.get('bit_errors')}/{model.get('bits')}, "
+                              f"Q {model.get('q_ber_db')} dB, suspect blocks {model.get('suspect_blocks')}")
     except (OSError, ValueError, KeyError, IndexError) as error:
-        problems.append(f"result not readable: {error!r}")
+        figure_problems.append(f"result not readable: {error!r}")
+        lines.setdefault("figure", "none")
+    rate = simulation_rate(args.folder)
+    if rate:
+        lines.update(cycles=rate[0], sim_s=f"{rate[1]:.1f}", rate=f"{rate[2]:.0f}")
+    for name in STEPS:
+        fields = steps.get(name, [])
+        if len(fields) >= 3:
+            lines[f"{name}_s"] = fields[1]
+            lines[f"{name}_kb"] = fields[2]
+    lines["figure_verdict"] = "FAIL" if figure_problems else "PASS"
+    lines["checks"] = "FAIL" if problems else "PASS"
+    problems = figure_problems + problems
     lines["verdict"] = "FAIL" if problems else "PASS"
     lines["reason"] = "; ".join(problems) if problems else "-"
     temporary = args.result + ".tmp"
@@ -238,7 +345,8 @@ def judge(args):
         for key, value in lines.items():
             handle.write(f"{key} {value}\n")
     os.replace(temporary, args.result)
-    print(f"{args.name}: {lines.get('figure')} {lines.get('unit', '')} (target {lines.get('limit')}) {lines['verdict']}")
+    print(f"{args.name}: {lines.get('figure')} {lines.get('unit', '')} (target {lines.get('limit')}) "
+          f"figure {lines['figure_verdict']}, run {lines['verdict']}")
 
 
 def summary(args):
@@ -248,35 +356,44 @@ def summary(args):
         values = key_values(path)
         if values.get("verdict") not in ("PASS", "FAIL") or "figure" not in values:
             values = {"target": args.targets.get(name, "?"), "figure": "none", "verdict": "FAIL",
-                      "reason": "result missing or unreadable"}
+                      "figure_verdict": "FAIL", "checks": "FAIL", "reason": "result missing or unreadable"}
         runs[name] = values
     failed = False
+    cycles = seconds = 0.0
     print(f"Acceptance at NS = {args.ns}" + ("" if args.ns == 128 else " (not product figures)"))
     for target in TARGET_ORDER:
         members = {name: values for name, values in runs.items() if args.targets.get(name) == target}
         if not members:
             continue
-        print(f"\n{'run':16s} {'figure':>10s}  {'target':32s} result")
+        print(f"\n{'run':16s} {'figure':>10s}  {'target':32s} {'figure':6s} {'checks':6s} {'cycles/s':>8s}")
         for name, values in members.items():
-            print(f"{name:16s} {values['figure']:>10s}  {values.get('limit', '-'):32s} {values['verdict']}"
+            print(f"{name:16s} {values['figure']:>10s}  {values.get('limit', '-'):32s} "
+                  f"{values.get('figure_verdict', 'FAIL'):6s} {values.get('checks', 'FAIL'):6s} {values.get('rate', '-'):>8s}"
                   + ("" if values["verdict"] == "PASS" else f"  {values.get('reason', '')}"))
-        verdict = all(values["verdict"] == "PASS" for values in members.values())
+            if "cycles" in values and "sim_s" in values:
+                cycles += float(values["cycles"])
+                seconds += float(values["sim_s"])
+        figures = all(values.get("figure_verdict") == "PASS" for values in members.values())
         if target == "sweep":
             losses = sum(values["figure"] != "0" for values in members.values())
-            verdict = verdict and losses <= SOURCE_LOSSES
-            line = f"source loss in {losses} of {len(members)} cases, target at most {SOURCE_LOSSES}"
+            figures = losses <= SOURCE_LOSSES
+            line = f"source loss in {losses} of {len(members)} cases, target at most {SOURCE_LOSSES} of {SWEEP_CASES}"
         elif target == "slips":
             corrected = steps = 0
             for values in members.values():
                 done, total = values["figure"].split("/") if "/" in values["figure"] else ("0", STEPS_PER_RUN)
                 corrected, steps = corrected + int(done), steps + int(total)
-            verdict = verdict and steps > 0 and corrected >= STEP_SHARE * steps
+            figures = steps > 0 and corrected >= STEP_SHARE * steps
             line = f"{corrected} of {steps} steps corrected within {STEP_SYMBOLS} symbols, target 95%"
         else:
-            passed = sum(values["verdict"] == "PASS" for values in members.values())
-            line = f"{passed} of {len(members)} runs pass"
+            passed = sum(values.get("figure_verdict") == "PASS" for values in members.values())
+            line = f"figure met in {passed} of {len(members)} runs"
+        clean = sum(values.get("checks") == "PASS" for values in members.values())
+        verdict = figures and clean == len(members)
         failed = failed or not verdict
-        print(f"{target}: {line}: {'PASS' if verdict else 'FAIL'}")
+        print(f"{target}: {line}; other checks passed in {clean} of {len(members)} runs: {'PASS' if verdict else 'FAIL'}")
+    if seconds:
+        print(f"\nsimulated {cycles:.0f} cycles in {seconds:.0f} s of testbench time, {cycles / seconds:.0f} cycles/s")
     return 1 if failed else 0
 
 

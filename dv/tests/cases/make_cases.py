@@ -119,7 +119,8 @@ for name, sweep in SWEEP.items():
 # Acceptance cases. Per-run choices (offsets, clock, the sweep point) come from accept_runs.tsv,
 # which dv/accept/draw.py writes. At NS = 8 every bound and event keeps its length in symbols, so
 # the NS = 8 stimulus of the acquisition and sweep runs covers only the lock times seen so far and
-# not the scaled 960,000-cycle bound.
+# not the scaled 960,000-cycle bound. At NS = 128 the acquisition stimulus leaves room for the
+# 60,000-cycle bound after the coefficient load, about 3,100 cycles.
 ACCURACY = {
     "linewidth_hz": 500e3,
     "rotation": "random",
@@ -138,13 +139,13 @@ PHASE_STEPS = [{"type": "phase_step", "at": EVENT_AT + 512 * step, "place": "dat
 CASES.update({
     "accept_q_qam16": dict(ACCURACY, mode="16qam", snr_db=17.0),
     "accept_q_qpsk": dict(ACCURACY, mode="qpsk", snr_db=12.0),
-    "accept_acquire": dict(ACCURACY, snr_db=12.0, model=False, bench="accept_acquire", cycles=100000,
-                           ns128={"cd_ps_nm": 10000.0, "cycles": 64000}),
+    "accept_acquire": dict(ACCURACY, snr_db=12.0, bench="accept_acquire", cycles=100000,
+                           ns128={"cd_ps_nm": 10000.0, "cycles": 66000}),
     "accept_sweep": dict(QUIET, freq_offset_hz=1e9, linewidth_hz=1e6, rotation="angle", bench="accept_sweep",
-                         cycles=100000, ns128={"cycles": 64000}),
-    "accept_slips": dict(QUIET, cycles=32000, events=PHASE_STEPS, bench="accept_slips"),
+                         cycles=100000, model=True, ns128={"cycles": 64000}),
+    "accept_slips": dict(QUIET, cycles=32000, events=PHASE_STEPS, bench="accept_slips", model=True),
     "accept_los": dict(QUIET, cycles=268000, events=[{"type": "los", "at": EVENT_AT, "symbols": 341312}],
-                       bench="accept_los", ns128={"cycles": 38000}),
+                       bench="accept_los", model=True, ns128={"cycles": 38000}),
 })
 
 if __name__ == "__main__":
