@@ -246,9 +246,9 @@ def align(signal, pol, frame, start, reach=8):
     template[frame.pilot_index] = frame.known[pol]["pilots"]
     best = (0.0, start)
     for shift in range(-reach, reach + 1):
-        if start + shift < 0:
-            continue
         window = signal[start + shift:start + shift + frame.length]
+        if start + shift < 0 or len(window) < frame.length:
+            continue
         decided = np.exp(1j * (np.pi / 4 + np.pi / 2 * np.floor(np.angle(window) / (np.pi / 2))))
         score = abs(np.sum(decided * np.conj(template)))
         best = max(best, (score, start + shift))
