@@ -138,6 +138,12 @@ TrModel::Slots TrModel::interpolate(const TrCycleInput& in) {
   return slots;
 }
 
+void TrModel::register_inputs(const TrCycleInput& in) {
+  centroid_in_ = in.mimo_centroid;
+  mimo_lock_in_ = in.mimo_lock;
+  centroid_weight_in_ = in.config.centroid_weight;
+}
+
 TrModel::Detector TrModel::detect(long v, int select) {
   Detector d;
   const Slots& now = slots_.at(v);
@@ -184,7 +190,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   // Detector terms and pairs of the vector twelve back
   if (n >= kWriteDelay) {
     long v = n - kWriteDelay;
-    Detector d = detect(v, in.ted_select);
+    Detector d = detect(v, select_);
     ted_[v] = d.ted;
 
     int64_t s = clamp(d.ted, -32767, 32767);
@@ -206,7 +212,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   // Loop error with the centroid term
   if (n >= kCentroidDelay) {
     long v = n - kCentroidDelay;
-    int64_t centroid = in.mimo_lock ? (int64_t(in.mimo_centroid) * cfg.centroid_weight) * 4 : 0;
+    int64_t centroid = mimo_lock_in_ ? (int64_t(centroid_in_) * centroid_weight_in_) * 4 : 0;
     error_[v] = clamp(ted_.at(v) + centroid, -((1 << 23) - 1), (1 << 23) - 1);
   }
 
@@ -251,6 +257,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     }
   }
 
+  select_ = in.ted_select;
+
   // History that is no longer needed
   long keep = n - kFrequencyDelay - 2;
   slots_.erase(slots_.begin(), slots_.lower_bound(n - kWriteDelay - 1));
@@ -266,12 +274,14 @@ TrCycleOutput TrModel::cycle(const TrCycleInput& in) {
   TrCycleOutput out;
   if (in.restart) {
     clear();
+    register_inputs(in);
     out.fill = 0;
     return out;
   }
 
   std::vector<Pair> write;
   if (in.valid) process(in, write);
+  register_inputs(in);
 
   // An error pulse of the previous cycle drops the lock at the end of this one
   if (drop_lock_) {

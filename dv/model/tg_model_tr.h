@@ -92,6 +92,12 @@ class TrModel {
   std::map<long, int64_t> fd_;
   bool have_last_slot_ = false;
   Pair last_slot_;
+  int select_ = 0;  // detector select as it stood at the previous vector
+
+  // Inputs from other units, registered every cycle and kept through a restart
+  int centroid_in_ = 0;
+  bool mimo_lock_in_ = false;
+  int centroid_weight_in_ = 0;
 
   // Lock detector
   int64_t qs_ = 0, ps_ = 0, ds_ = 0, qb_ = 0;
@@ -115,6 +121,7 @@ class TrModel {
   int max_fill_ = 0;
 
   void clear();
+  void register_inputs(const TrCycleInput& in);
   void process(const TrCycleInput& in, std::vector<Pair>& write);
   Slots interpolate(const TrCycleInput& in);
   Detector detect(long v, int select);
