@@ -79,13 +79,17 @@ $(BUILD)/mcheck_$(1)_ns$$(NS)/Vtg_$(1): $$(wildcard rtl/*/*.v rtl/include/*.vh d
 	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS) -GNS=$$(NS) -Mdir $$(@D) --top-module tg_$(1) -o Vtg_$(1) \
 		-f $$(RTL_F) $$(MACROS) $$(if $$(wildcard $$(SVA_F)),-f $$(SVA_F)) \
+		$$(if $$(filter $(1),$$(MCHECK_BLOCKS)),$$(wildcard rtl/*/tg_$(1).v)) \
 		dv/mcheck/$(1).cpp $$(wildcard dv/model/*.cpp) > $$(@D).log 2>&1 \
 		|| (tail -40 $$(@D).log; exit 1)
 
 mcheck-$(1): $(BUILD)/mcheck_$(1)_ns$$(NS)/Vtg_$(1)
 	cd $(BUILD)/mcheck_$(1)_ns$$(NS) && ./Vtg_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) +ns=$$(NS) $$(ARGS)
 endef
-$(foreach u,$(UNITS),$(eval $(call mcheck_rule,$(u))))
+# Blocks with a model check of their own but no unit testbench
+MCHECK_BLOCKS := foe_prerotator
+
+$(foreach u,$(UNITS) $(MCHECK_BLOCKS),$(eval $(call mcheck_rule,$(u))))
 
 clean:
 	rm -rf $(BUILD)

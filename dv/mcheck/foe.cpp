@@ -24,6 +24,8 @@ struct Scenario {
   double ratio = 1.0;         // spectrum power ratio P+/P-
   bool holds = false;
   long rerun_at = -1;         // coarse run dropped for a few cycles here
+  long restart_at = -1;       // seq_restart high for a few cycles here
+  int front_gap = 0;          // bubbles of the pre-rotator's input, counted by the estimator hold
   bool pilots = false;
   bool quiet_rise = true;     // zero symbols where the rising vector's error is measured
 };
@@ -57,18 +59,22 @@ void run(Bench<Vtg_foe>& bench, const Args& args, const Scenario& sc, uint64_t s
     dut.seq_coarse_run = in.coarse_run;
     dut.seq_fine_en = in.fine_en;
     dut.seq_freq_hold = in.freq_hold;
+    dut.seq_restart = in.restart;
+    dut.front_valid = in.front_valid;
   };
   drive();
   bench.reset();
 
   tgm::FoeModel model(args.ns);
   ValidPattern valid(seed + 2, sc.bubble_gap);
+  ValidPattern front(seed + 3, sc.front_gap);
   double phase[2] = {0.0, 1.0};
   long vectors = 0, since_spec = 0;
   int hold_left = 0;
 
-  Reporter data, flags, status;
-  long data_compared = 0, flag_compared = 0, status_compared = 0, locked = 0;
+  Reporter data, flags, status, word;
+  long data_compared = 0, flag_compared = 0, status_compared = 0, locked = 0, word_changes = 0;
+  int32_t last_word = 0;
 
   for (long c = 0; c < sc.cycles; ++c) {
     in.valid = valid.next();
@@ -105,7 +111,9 @@ void run(Bench<Vtg_foe>& bench, const Args& args, const Scenario& sc, uint64_t s
       in.spec_pos = static_cast<uint32_t>(std::max(0.0, base * std::sqrt(sc.ratio)));
       in.spec_neg = static_cast<uint32_t>(std::max(0.0, base / std::sqrt(sc.ratio)));
     }
-    in.coarse_run = c >= 10 && !(sc.rerun_at >= 0 && c >= sc.rerun_at && c < sc.rerun_at + 5);
+    in.restart = sc.restart_at >= 0 && c >= sc.restart_at && c < sc.restart_at + 8;
+    in.front_valid = front.next();
+    in.coarse_run = c >= 10 && !(sc.rerun_at >= 0 && c >= sc.rerun_at && c < sc.rerun_at + 5) && !in.restart;
     in.pilot_valid = sc.pilots;
     in.pilot_lane_x = sc.pilots ? 1 % nsym : 0;
     in.pilot_lane_y = sc.pilots ? 2 % nsym : 0;
@@ -143,14 +151,22 @@ void run(Bench<Vtg_foe>& bench, const Args& args, const Scenario& sc, uint64_t s
       status.mismatch("cycle %ld: coarse_done/fine_lock/disagree/foe_freq model %d %d %d %08x rtl %d %d %d %08x", c,
                       exp.coarse_done, exp.fine_lock, exp.disagree, exp.foe_freq, dut.coarse_done, dut.fine_lock,
                       dut.disagree, dut.foe_freq);
+
+    int32_t rtl_word = static_cast<int32_t>(tgm::sign_extend(dut.coarse_word, 24));
+    if (exp.coarse_word != rtl_word)
+      word.mismatch("cycle %ld: coarse_word model %d rtl %d", c, exp.coarse_word, rtl_word);
+    word_changes += exp.coarse_word != last_word;
+    last_word = exp.coarse_word;
   }
 
-  char note[96];
-  std::snprintf(note, sizeof(note), "(%ld coarse estimates, %ld loads, %ld locked cycles in the model)",
-                model.estimates(), model.loads(), locked);
+  char note[128];
+  std::snprintf(note, sizeof(note), "(%ld coarse estimates, %ld loads, %ld transfers, %ld locked cycles in the model)",
+                model.estimates(), model.loads(), model.transfers(), locked);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " status", status_compared, status.count());
+  std::snprintf(note, sizeof(note), "(%ld word changes in the model)", word_changes);
+  score.group(sc.name + " coarse word", status_compared, word.count(), note);
 }
 
 }  // namespace
@@ -180,6 +196,8 @@ int main(int argc, char** argv) {
   bubbles.offset = -0.05;
   bubbles.ratio = 0.7;
   bubbles.rerun_at = cycles / 2;
+  bubbles.restart_at = cycles * 3 / 4;
+  bubbles.front_gap = 9;
   run(bench, args, bubbles, args.seed * 5 + 2, score);
 
   Scenario qam = qpsk;

@@ -19,6 +19,7 @@ namespace tgm {
 struct FrontCycleInput {
   bool adc_valid = false;
   AdcVector adc;
+  int32_t coarse_word = 0;  // tg_foe's W during this cycle
   IngressConfig ingress;
   CdcCycleInput cdc;  // controls and coefficient port; the vector comes from tg_ingress
   TrCycleInput tr;    // controls and configuration; the vector comes from tg_cdc
@@ -26,15 +27,16 @@ struct FrontCycleInput {
 
 struct FrontCycleOutput {
   IngressCycleOutput ingress;
+  PreRotatorOutput prerotator;
   CdcCycleOutput cdc;
   TrCycleOutput tr;
 };
 
-// tg_ingress, tg_cdc and tg_tr, one clock cycle at a time. Every unit takes the outputs that the
+// tg_ingress, the pre-rotator, tg_cdc and tg_tr, one clock cycle at a time. Every unit takes the outputs that the
 // unit before it showed after the previous edge, as the registered ports do in the design.
 class FrontModel {
  public:
-  explicit FrontModel(int ns) : ns_(ns), ingress_(ns), cdc_(ns), tr_(ns) {}
+  explicit FrontModel(int ns) : ns_(ns), ingress_(ns), prerotator_(ns), cdc_(ns), tr_(ns) {}
 
   FrontCycleOutput cycle(const FrontCycleInput& in) {
     FrontCycleOutput out;
@@ -50,11 +52,21 @@ class FrontModel {
     out.tr = tr_.cycle(t);
 
     CdcCycleInput c = in.cdc;
-    c.valid = last_.ingress.valid;
-    c.suspect = last_.ingress.vector.suspect;
-    c.x = last_.ingress.vector.samples.x;
-    c.y = last_.ingress.vector.samples.y;
+    c.valid = last_.prerotator.valid;
+    c.suspect = last_.prerotator.suspect;
+    c.x = last_.prerotator.x;
+    c.y = last_.prerotator.y;
+    c.x.resize(ns_);
+    c.y.resize(ns_);
     out.cdc = cdc_.cycle(c);
+
+    PreRotatorInput p;
+    p.valid = last_.ingress.valid;
+    p.suspect = last_.ingress.vector.suspect;
+    p.x = last_.ingress.vector.samples.x;
+    p.y = last_.ingress.vector.samples.y;
+    p.word = in.coarse_word;
+    out.prerotator = prerotator_.cycle(p);
 
     out.ingress = ingress_.cycle(in.adc_valid, in.adc, in.ingress);
     last_ = out;
@@ -64,6 +76,7 @@ class FrontModel {
  private:
   int ns_;
   IngressCycleModel ingress_;
+  PreRotatorModel prerotator_;
   CdcModel cdc_;
   TrModel tr_;
   FrontCycleOutput last_;
@@ -88,6 +101,8 @@ struct ChainInput {
   bool freq_hold = false;
   bool cpr_restart = false;
   bool hunt_enable = true;
+  bool restart = false;      // tr_restart, clears the coarse word
+  bool front_valid = false;  // the pre-rotator's input valid in this cycle
 
   // Spectrum sums from tg_cdc, in the cycle they arrive
   bool spec_valid = false;
@@ -105,6 +120,7 @@ struct ChainOutput {
   bool fine_lock = false;
   bool disagree = false;
   uint32_t foe_freq = 0;
+  int32_t coarse_word = 0;
   bool cpr_lock = false;
 };
 
@@ -214,6 +230,8 @@ class ChainModel {
     o.coarse_run = in.coarse_run;
     o.fine_en = in.fine_en;
     o.freq_hold = in.freq_hold;
+    o.restart = in.restart;
+    o.front_valid = in.front_valid;
     o.config = config_.foe;
     return o;
   }
@@ -223,6 +241,7 @@ class ChainModel {
     out.fine_lock = rotated.fine_lock;
     out.disagree = rotated.disagree;
     out.foe_freq = rotated.foe_freq;
+    out.coarse_word = rotated.coarse_word;
   }
 };
 

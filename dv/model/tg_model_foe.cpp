@@ -34,6 +34,12 @@ int foe_log2(uint64_t s) {
 
 FoeModel::FoeModel(int ns) : ns_(ns), nsym_(ns / 2) { loop_delay_ = 12 + ceil_half_log2(ns) + 12; }
 
+void FoeModel::start_hold() {
+  hold_ = true;
+  hold_vectors_ = 0;
+  hold_after_ = -1;
+}
+
 FoeModel::Measured FoeModel::measure(const Rotated& now, const Rotated& before, bool have_before,
                                      const FoeCycleInput& in) const {
   int64_t zr_sum = 0, zi_sum = 0;
@@ -85,8 +91,9 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
   const long t = cycle_;
 
   // Registered on clk from the state of this cycle
-  bool disagree_next = coarse_done_ && loaded_ &&
-                       std::llabs(f_est_ - (f_coarse_ + f_fine_)) > 256 * int64_t(cfg.disagree_bound);
+  bool disagree_next = coarse_done_ && loaded_ && !hold_ &&
+                       std::llabs(f_est_ - f_fine_) > 256 * int64_t(cfg.disagree_bound);
+  bool load = false;
 
   // Coarse estimate that shows in this cycle's successor
   auto ready = pending_estimate_.find(t);
@@ -99,7 +106,7 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
     long n = count_;
 
     // Rotator
-    int64_t f = f_coarse_ + f_fine_;
+    int64_t f = f_fine_;
     Rotated r;
     r.suspect = in.suspect;
     for (int p = 0; p < 2; ++p) {
@@ -117,8 +124,16 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
     last_output_ = r;
     have_last_ = true;
 
+    // Word transfer with the lock and fine term as they stood before this vector
+    load = coarse_done_ && !loaded_ && !in.freq_hold;
+    bool first_fine = in.fine_en && !fine_seen_;
+    if (in.fine_en && !in.freq_hold && n >= 32 && lock_ && !load && !first_fine) {
+      word_ = std::max<int64_t>(-(1 << 22), std::min<int64_t>((1 << 22) - 1, word_ + transfer_));
+      ++transfers_;
+    }
+    transfer_ = round_shift(f_fine_, cfg.fine_shift + 7);
+
     // Loop and lock
-    bool load = coarse_done_ && !loaded_ && !in.freq_hold;
     if (!in.fine_en) {
       lock_ = false;
       lock_run_ = 0;
@@ -153,7 +168,7 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
       fine_seen_ = true;
     }
     if (load) {
-      f_coarse_ = f_est_;
+      word_ = std::max<int64_t>(-(1 << 22), std::min<int64_t>((1 << 22) - 1, word_ + f_est_));
       f_fine_ = 0;
       error_ = 1 << 20;
       magnitude_ = 1 << 22;
@@ -180,14 +195,15 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
     ++count_;
   }
 
-  // Coarse estimator on clk
-  if (!in.coarse_run) {
+  // Coarse estimator on clk. The hold clears it as a low coarse_run does, but keeps the load flag
+  // so that a run still loads only once.
+  if (!in.coarse_run || hold_) {
     ring_pos_.clear();
     ring_neg_.clear();
     sum_pos_ = sum_neg_ = 0;
     blocks_ = 0;
     coarse_done_ = false;
-    loaded_ = false;
+    if (!in.coarse_run) loaded_ = false;
     pending_estimate_.clear();
   } else {
     if (estimate_now) {
@@ -218,14 +234,50 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
     }
   }
 
+  // Hold count: front vectors from the cycle after the start, then 64 cycles past the ninth
+  if (hold_ && !load && !in.restart) {
+    if (hold_after_ >= 0) {
+      ++hold_after_;
+    } else if (in.front_valid && ++hold_vectors_ == 9) {
+      hold_after_ = 0;
+    }
+    if (hold_after_ >= 64) hold_ = false;
+  }
+  if (load || in.restart) start_hold();
+  if (in.restart) word_ = 0;
+
   disagree_ = disagree_next;
 
   out.coarse_done = coarse_done_;
   out.fine_lock = lock_;
   out.disagree = disagree_;
-  out.foe_freq = (static_cast<uint32_t>((f_coarse_ >> 8) & 0xFFFF) << 16) | static_cast<uint32_t>((f_fine_ >> 8) & 0xFFFF);
+  out.foe_freq = (static_cast<uint32_t>((word_ >> 8) & 0xFFFF) << 16) | static_cast<uint32_t>((f_fine_ >> 8) & 0xFFFF);
+  out.coarse_word = static_cast<int32_t>(word_);
   ++cycle_;
   return out;
+}
+
+PreRotatorOutput PreRotatorModel::cycle(const PreRotatorInput& in) {
+  PreRotatorOutput stage;
+  if (in.valid) {
+    stage.valid = true;
+    stage.suspect = in.suspect;
+    for (int p = 0; p < 2; ++p) {
+      const Vector& v = p ? in.y : in.x;
+      Vector& dest = p ? stage.y : stage.x;
+      for (int k = 0; k < ns_; ++k) {
+        int64_t theta = (phase_ + k * word_) & 0x1FFFFFF;
+        dest.push_back(derotate16(v[k], theta >> 9));
+      }
+    }
+    phase_ = (phase_ + ns_ * word_) & 0x1FFFFFF;
+    ++vectors_;
+  }
+  word_ = in.word;
+
+  pipe_.push_back(stage);
+  if (static_cast<int>(pipe_.size()) > kDelay) pipe_.pop_front();
+  return static_cast<int>(pipe_.size()) == kDelay ? pipe_.front() : PreRotatorOutput();
 }
 
 }  // namespace tgm

@@ -1,4 +1,4 @@
-// Frequency offset estimation: power-ratio coarse term, fourth-power fine loop and NCO rotator
+// Frequency offset estimation: power-ratio coarse word for the pre-rotator, fourth-power fine loop and NCO rotator
 #pragma once
 
 #include <cstdint>
@@ -32,6 +32,8 @@ struct FoeCycleInput {
   bool coarse_run = false;
   bool fine_en = false;
   bool freq_hold = false;
+  bool restart = false;
+  bool front_valid = false;  // the pre-rotator's input valid, counted by the estimator hold
   FoeConfig config;
 };
 
@@ -46,6 +48,7 @@ struct FoeCycleOutput {
   bool fine_lock = false;
   bool disagree = false;
   uint32_t foe_freq = 0;
+  int32_t coarse_word = 0;
 };
 
 // log2 with 10 fractional bits, as the coarse estimator takes it
@@ -59,8 +62,9 @@ class FoeModel {
 
   long loads() const { return loads_; }
   long estimates() const { return estimates_; }
+  long transfers() const { return transfers_; }
   int64_t fine_term() const { return f_fine_; }
-  int64_t coarse_term() const { return f_coarse_; }
+  int64_t coarse_word() const { return word_; }
 
  private:
   struct Rotated {
@@ -84,9 +88,15 @@ class FoeModel {
   bool coarse_done_ = false;
   bool loaded_ = false;
 
+  // Estimator hold after a load, a restart or reset, until 64 cycles after the ninth front vector
+  bool hold_ = true;
+  int hold_vectors_ = 0;
+  int hold_after_ = -1;
+
   // Vector loop
   int64_t phi0_ = 0;
-  int64_t f_coarse_ = 0;
+  int64_t word_ = 0;
+  int64_t transfer_ = 0;
   int64_t f_fine_ = 0;
   int64_t error_ = 0;
   int64_t magnitude_ = 0;
@@ -104,8 +114,45 @@ class FoeModel {
   bool disagree_ = false;
   long loads_ = 0;
   long estimates_ = 0;
+  long transfers_ = 0;
+
+  void start_hold();
 
   Measured measure(const Rotated& now, const Rotated& before, bool have_before, const FoeCycleInput& in) const;
+};
+
+struct PreRotatorInput {
+  bool valid = false;
+  bool suspect = false;
+  Vector x;  // NS samples per polarization
+  Vector y;
+  int32_t word = 0;  // tg_foe's W during this cycle
+};
+
+struct PreRotatorOutput {
+  bool valid = false;
+  bool suspect = false;
+  Vector x;
+  Vector y;
+};
+
+// Sample-rate rotator ahead of tg_cdc. Outputs are those shown after the cycle's clock edge.
+class PreRotatorModel {
+ public:
+  static constexpr int kDelay = 6;
+
+  explicit PreRotatorModel(int ns) : ns_(ns) {}
+
+  PreRotatorOutput cycle(const PreRotatorInput& in);
+
+  long vectors() const { return vectors_; }
+
+ private:
+  int ns_;
+  int64_t word_ = 0;
+  int64_t phase_ = 0;
+  long vectors_ = 0;
+  std::deque<PreRotatorOutput> pipe_;
 };
 
 }  // namespace tgm
