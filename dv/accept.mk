@@ -44,7 +44,7 @@ accept-summary:
 accept_step = /usr/bin/time -a -o $(2) -f "$(1) %x %e %M"
 
 # One thread per Python step, because runs already share the cores between them
-ACCEPT_PYTHON := OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(PYTHON)
+ACCEPT_PYTHON := env OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(PYTHON)
 accept_case = $(CURDIR)/dv/tests/cases/$(call accept_field,3).json
 
 # Stimulus and the double-precision model, kept when the design part is run again. The marker is
