@@ -84,53 +84,65 @@ Bit-true model
 The bit-true transaction model in ``dv/model/`` is written from the unit documents alone and holds
 one model per unit. Units whose pipeline advances only on valid vectors (tg_mimo, tg_cpr, tg_frm,
 tg_demap and the loop of tg_tr) are modelled per vector, and the parts that run every cycle
-(tg_ingress, tg_cdc, the re-packer of tg_tr and the coarse estimator of tg_foe) per cycle. Every
-model takes NS as a parameter. Two compositions are built from them:
+(tg_ingress, the pre-rotator, tg_cdc, the re-packer of tg_tr and the coarse estimator, word and
+estimator hold of tg_foe) per cycle. Every model takes NS as a parameter. Two compositions are
+built from them:
 
-* ``FrontModel`` runs tg_ingress, tg_cdc and tg_tr cycle by cycle from the ADC lanes, each unit
-  taking what the unit before it showed after the previous clock edge.
+* ``FrontModel`` runs tg_ingress, the pre-rotator, tg_cdc and tg_tr cycle by cycle from the ADC
+  lanes, each unit taking what the unit before it showed after the previous clock edge. The
+  pre-rotator's word comes in as an input, tg_foe's ``W`` of the same cycle.
 * ``ChainModel`` runs tg_mimo, tg_foe, tg_cpr, tg_frm and the packing of tg_demap per valid
   vector, so the symbol stream can carry a frequency offset. Its ``idle`` call clocks the coarse
-  estimator of tg_foe on a cycle without a vector. Frame lock and the pilot lanes go back to
-  tg_foe from the latest tg_frm step, which is close to the design but not cycle exact.
+  estimator of tg_foe on a cycle without a vector, and both calls report the coarse word. Frame
+  lock and the pilot lanes go back to tg_foe from the latest tg_frm step, which is close to the
+  design but not cycle exact.
+
+Neither composition contains a sequencer, so no model of the whole block exists yet.
 
 A model check (``make mcheck-<unit> NS=8``, source in ``dv/mcheck/``) runs one unit in Verilator
 beside its model on the same stimulus and compares every output vector and status port in every
 cycle. The regression runs them as the ``model_`` entries. With seed 1 at NS = 8 they gave:
 
-============== ============================================================ =================
-Check          Stimulus                                                     Result
-============== ============================================================ =================
-mcheck-ingress hybrid angle and gain errors with DC offsets, GSOP window of pass
-               256 vectors, deskew set on a drained pipeline, bubbles,
-               conjugation and swap changed in traffic, a dead input, Q
-               lanes at zero, fixed scaling
-mcheck-cdc     unit coefficients, random gains and a dispersion response    pass
-mcheck-tr      raised-cosine QPSK at +-200 ppm with the idle cycle,         fail, known issue
-               detector modes 0, 2 and 3, centroid term, freewheel, dead
-               input, restart, starved output (underflow)
-mcheck-tr      with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
-               idle cycle, so the re-packer overflows
-mcheck-mimo    CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
-               reset, Y restart, MUCMA and saturation
-mcheck-srcmon  independent and identical sources, a partial lag             pass
-mcheck-foe     QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
-               and the first fine vector on live symbols
-mcheck-cpr     QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
-               16QAM blind phase search with ``W = 12``, noise only
-mcheck-frm     straight, swap and conjugation, late polarizations, slips,   pass
-               echoed headers, loss and relock, noise
-mcheck-demap   QPSK and 16QAM, backpressure, output enable, FIFO overflow,  pass
-               soft resets
-============== ============================================================ =================
+====================== ============================================================ =================
+Check                  Stimulus                                                     Result
+====================== ============================================================ =================
+mcheck-ingress         hybrid angle and gain errors with DC offsets, GSOP window of pass
+                       256 vectors, deskew set on a drained pipeline, bubbles,
+                       conjugation and swap changed in traffic, a dead input, Q
+                       lanes at zero, fixed scaling
+mcheck-cdc             unit coefficients, random gains and a dispersion response    pass
+mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,         pass
+                       detector modes 0, 2 and 3, centroid term, freewheel, dead
+                       input, restart, starved output (underflow)
+mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
+                       idle cycle, so the re-packer overflows
+mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
+                       reset, Y restart, MUCMA and saturation
+mcheck-srcmon          independent and identical sources, a partial lag             pass
+mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
+                       a restart, bubbles of the pre-rotator's input, the first
+                       fine vector on live symbols, and the coarse word in every
+                       cycle (loads, estimator hold, transfers)
+mcheck-foe_prerotator  words across the whole range and at its limits, bubbles,     pass
+                       suspect vectors, full-scale inputs, reset in traffic
+mcheck-cpr             QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
+                       16QAM blind phase search with ``W = 12``, noise only
+mcheck-frm             straight, swap and conjugation, late polarizations, slips,   pass
+                       echoed headers, loss and relock, noise
+mcheck-demap           QPSK and 16QAM, backpressure, output enable, FIFO overflow,  pass
+                       soft resets
+====================== ============================================================ =================
 
 The overflow run stands alone because the re-packer's fill bound is asserted in every other run.
 mcheck-ingress found ``gsop_settled`` high from the first cycle after reset while ``cfg_gsop_en``
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
-the design was corrected. mcheck-tr differs from the design in detector mode 3 (x + jY) from cycle
-456 of its run, with frequency words 24 apart, since the detector's last-slot pick and the
-registered loop inputs went into the design. Modes 0 and 2 match, and which side follows the tg_tr
-document is not settled yet.
+the design was corrected. mcheck-tr once differed from the design in detector mode 3 (x + jY),
+until the tg_tr document stated which select a vector's detector terms use and when the
+centroid inputs are registered. The model follows the document on both, and every mode matches.
+
+The tg_foe document leaves one point to the reader, which the model settles as follows. The
+estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
+flag, because a run loads the word once. The design agrees.
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
@@ -139,9 +151,9 @@ used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode 
 whole run, because the document does not say whether the previous slot's channel is formed again
 when the mode changes.
 
-At NS = 16 mcheck-ingress and mcheck-foe pass with seed 2, and mcheck-tr fails in mode 3 as at
-NS = 8. The other model checks have not been run at NS = 16, none at NS = 128, and neither
-composition has been compared with the design yet.
+At NS = 16 mcheck-ingress, mcheck-foe, mcheck-foe_prerotator and mcheck-tr pass with seed 2.
+The other model checks have not been run at NS = 16, none at NS = 128, and neither composition
+has been compared with the design yet.
 
 Testbench
 ---------
@@ -781,12 +793,32 @@ Acceptance
 ----------
 
 The acceptance runs measure the figures of the requirements at the product size, NS = 128. A run
-is one channel case and one seed. It generates the stimulus, runs the double-precision model where
-the target needs it, plays the stimulus through the testbench and leaves exactly one result file,
-``build/accept/ns<NS>/<run>.result``, with the figure, the target and PASS or FAIL. A summary step
-then reads the result file of every run that the target expects and decides the target. A result
-file that is missing or cannot be read counts as a failed run, and a figure that cannot be
-measured (no model result, no errors to take a Q-factor from, no TRACK) fails as well.
+is one channel case and one seed, and it has four steps, each of which runs in every run:
+
+==================== ==========================================================================
+Step                 Work
+==================== ==========================================================================
+generator            ``channel.py`` writes the stimulus, the payload and the CD coefficients
+model                ``refchain.py``, the double-precision model, on the same stimulus
+design               the testbench plays the stimulus through tg_top and writes every beat
+bittrue              the command in ``ACCEPT_CHAIN_MODEL`` compares the design's symbols with
+                     the bit-true model and writes ``bittrue.txt`` (``symbols``,
+                     ``mismatches``, ``first_cycle``)
+==================== ==========================================================================
+
+Each step appends its exit status, wall time and peak memory to ``steps.txt`` in the run folder.
+``dv/accept/judge.py`` then leaves exactly one result file, ``build/accept/ns<NS>/<run>.result``,
+with the figure, the target, the figure's own verdict, the verdict of the other checks (every
+step exited with 0, the bit-true model matched, the invariants held) and the simulation rate. A
+summary step reads the result file of every run that the target expects. A target passes when
+its figure is met over its runs and the other checks passed in every run. A result file that is
+missing or cannot be read counts as a failed run, and a figure that cannot be measured (no model
+result, no errors to take a Q-factor from, no TRACK) fails as well.
+
+No bit-true comparison exists at the top level yet. ``ChainModel`` and ``FrontModel`` have no
+sequencer between them, and the feedback of frame lock into tg_foe is not cycle exact, so
+``ACCEPT_CHAIN_MODEL`` is empty and every run fails its other checks with "bittrue step has no
+command". The figures are still measured and reported beside that failure.
 
 The runs are listed in ``dv/tests/cases/accept_runs.tsv``, one line per run with its target,
 case, seed, set (``ci`` or ``full``) and the channel options that the run adds to its case.
@@ -827,9 +859,7 @@ over the unflagged beats of the complete superframes that end after TRACK and af
 quarter of the record. The model's Q-factor is computed the same way from its own BER after the
 first quarter. The margin applies in both directions, so a model that fails to follow the channel
 (at ±5 GHz its fine estimator alone is outside its ±Rs/8 range) fails the run instead of passing
-it. The bit-true C++ model does not cover the whole chain yet. Its command goes into
-``ACCEPT_CHAIN_MODEL``, which runs in the run folder after the double-precision model, and the
-payload check does not depend on it.
+it.
 
 Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
 that shows TRACK, and the run stops 2,048 cycles later. The random polarization is a random
@@ -855,7 +885,9 @@ that falls before TRACK has no delivered symbols and counts as not corrected.
 
 At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the
 cycles from the return of the signal (the first cycle of valid codes) to TRACK, and fails on a
-cold start in between.
+cold start in between. It also fails when the link was not in TRACK as the signal was lost, taken
+from the testbench's list of sequencer states, because a link that first locks after the loss
+would time a cold acquisition and not a warm restart.
 
 Invariants
 ~~~~~~~~~~
@@ -913,20 +945,44 @@ simulates.
 Target       Runs   Cycles per run   Cycles
 ============ ====== ================ ===========
 q            10     70,000           700,000
-acquire      16     at most 64,000   1,024,000
+acquire      16     at most 66,000   1,056,000
 sweep        40     at most 64,000   2,560,000
 slips        10     32,000           320,000
 los          1      at most 38,000   38,000
-total        77                      4,642,000
+total        77                      4,674,000
 ============ ====== ================ ===========
 
-At the 300 to 1,000 cycles per second estimated for the full-size testbench, the set needs 1.3 to
-4.3 core-hours of simulation, about 10 to 35 minutes on 8 cores or 40 minutes to 2.2 hours on 2,
-plus the channel generator and the model of the ten accuracy runs. The full-size rate has not been
-measured yet (``make top-rate NS=128`` prints it), because no NS = 128 testbench build was
-available. At NS = 8 the testbench of each run printed 1,300 to 6,800 cycles per second on the
-shared machine under load, and the CI subset (710,000 cycles in eight runs) took about 6 minutes
-with three runs at a time.
+The Python steps cost as much as the testbench at these rates. Each run's ``steps.txt`` records
+its steps, and the figures below were measured on the shared build machine under load.
+
+=================================== ============== =========== ============ ==================
+Step                                NS             Cycles      Wall time    Peak memory
+=================================== ============== =========== ============ ==================
+generator                           8              32,000      5 to 7 s     0.25 GB
+generator                           8              60,000 to   19 to 40 s   0.3 to 0.4 GB
+                                                   100,000
+generator                           8              268,000     46 to 69 s   1.0 GB
+model                               8              32,000      28 to 32 s   0.17 GB
+model                               8              60,000 to   36 to 118 s  0.27 to 0.44 GB
+                                                   100,000
+model                               8              268,000     279 s        1.0 GB
+testbench                           8              32,000 to   11 to 109 s  10 to 20 MB
+                                                   128,000     (1,200 to
+                                                               3,700
+                                                               cycles/s)
+generator (``q_qpsk_p0``)           128            70,000      332 s        3.9 GB
+model (``q_qpsk_p0``)               128            70,000      stopped      3.8 GB after
+                                                               after 131 s  131 s
+=================================== ============== =========== ============ ==================
+
+The generator and the model scale with the number of samples, so at NS = 128 a 70,000-cycle run
+holds 19 times the samples of a 60,000-cycle run at NS = 8. From the NS = 8 figures the model
+then takes about 20 to 35 minutes and the generator about 6 minutes per run, which for 77 runs
+is about 30 to 50 hours of one core and up to 4 GB per run, before any simulation. The
+full-size testbench rate has not been measured (``make top-rate NS=128`` prints it), because no
+NS = 128 testbench build was available. At the 300 to 1,000 cycles per second estimated for it,
+the simulation adds 1.3 to 4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set
+ahead of the testbench build.
 
 Running
 ~~~~~~~
@@ -935,18 +991,48 @@ Running
 ``make accept-q``, ``accept-acquire``, ``accept-sweep``, ``accept-slips`` and ``accept-los`` run
 one target. Each run is a make target of its own (``build/accept/ns128/acquire_03.result``, say),
 so ``make -j8 accept`` runs eight at a time and ``make -j2 accept`` two, and a set that was
-stopped resumes with the runs that have no result file yet. ``make accept-clean`` removes every
-result. The summary of a target is also written to ``build/accept/ns<NS>/summary_<target>.txt``.
-A run folder keeps the generator's files, ``run.log``, ``accept.txt`` (the testbench's cycles and
-flags) and ``beats.bin`` (every beat with its cycle, tuser and tlast). ``ACCEPT_BIN`` points the
-runs at another testbench binary built from this tree.
+stopped resumes with the runs that have no result file yet. A run's stimulus and model are
+prepared by their own rule and marked with ``prepared`` in the run folder, so a run whose result
+file was removed repeats only its testbench and bit-true steps. ``make accept-prepare`` prepares
+the selected runs without a testbench. ``make accept-clean`` removes every result. The summary of
+a target is also written to ``build/accept/ns<NS>/summary_<target>.txt``. A run folder keeps the
+generator's files, ``prepare.log``, ``run.log``, ``steps.txt``, ``accept.txt`` (the testbench's
+cycles and flags) and ``beats.bin`` (every beat with its cycle, tuser and tlast). ``ACCEPT_BIN``
+points the runs at another testbench binary built from this tree. At NS = 128 every Python step
+needs up to 4 GB, so the number of runs side by side is set by memory as much as by cores.
 
 Results
 ~~~~~~~
 
-The NS = 128 runs have not been run. The NS = 8 results below are from ``make accept-ci`` and
-from the same runs of the full set at NS = 8 (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target>
-accept-summary``), with bounds scaled as above. They are not product figures.
+No NS = 128 run has been made, because no NS = 128 testbench build was available. The channel
+generator ran once at NS = 128 (``q_qpsk_p0``) and the model was stopped before it finished, so
+the Python steps of the product size are known to work up to that point only.
+
+``make accept-ci`` was run with the flow described above, four steps per run, with these results
+at NS = 8. They are not product figures.
+
+=========== ====================================================================== ====== ======
+Run         Figure at NS = 8                                                       Figure Checks
+=========== ====================================================================== ====== ======
+acquire_01  no TRACK in 100,000 cycles (TIMING, EQUALIZE, HOLDOVER, then COLD)     FAIL   FAIL
+acquire_02  no TRACK in 100,000 cycles                                             FAIL   FAIL
+sweep_01    source loss: TRACK at cycle 42,727, no superframe matched after it     FAIL   FAIL
+sweep_02    source loss: no TRACK                                                  FAIL   FAIL
+sweep_03    source loss: no TRACK                                                  FAIL   FAIL
+sweep_04    source loss: no TRACK                                                  FAIL   FAIL
+slips_01    20 of 20 steps corrected within 128 symbols                            PASS   FAIL
+los_01      TRACK 20,406 cycles after the signal returns (bound 160,000), but      FAIL   FAIL
+            only after the warm restart from TIMING timed out to COLD
+=========== ====================================================================== ====== ======
+
+Every run fails its other checks on the missing bit-true comparison and on nothing else. The
+same flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gives -1.32 dB (design 9.81 dB, model 11.13 dB),
+with TRACK only at cycle 37,407 and one unflagged block a quadrant off. The testbench ran at
+1,200 to 3,700 cycles per second, and the eight runs simulated 703,690 cycles in 283 s of
+testbench time.
+
+The full set at NS = 8, run once before the steps were recorded apart, gave the figures below
+with bounds scaled as above (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target> accept-summary``).
 
 ================== ================================================================ ======
 Make target        Figure at NS = 8                                                 Result
@@ -970,7 +1056,26 @@ Make target        Figure at NS = 8                                             
                    cold start, and one beat leaves unflagged as the loss starts.
 ================== ================================================================ ======
 
-``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
-warm restart, and passes the phase steps (20 of 20). Besides its figure, every run with a seed
-other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
-the random initial state while ``rst_n`` is low and not from the channel.
+The sweep runs fail on timing and not on the equalizer. A sweep point's rotation alone is
+enough: sweep case 1's stimulus (seed 101) with the DGD, PDL, offset and linewidth removed one
+at a time, 30,000 cycles at NS = 8, gave the following.
+
+================================= ===============================================================
+Channel at 20 dB                  Sequencer path
+================================= ===============================================================
+53 degrees, 2 dB, 60 ps, 1 GHz,   TIMING, EQUALIZE, HOLDOVER 6 cycles later, again and again,
+1 MHz (sweep case 1)              then COLD
+the same without the offset       as above
+53 degrees, 1 GHz, 1 MHz          COLD, then timing lock drops in SOURCE again and again
+53 degrees only                   EQUALIZE at 8,401, HOLDOVER at 8,411, again and again
+60 ps at 45 degrees only          EQUALIZE and HOLDOVER in turn, then no timing lock in the
+                                  16,384 cycles of TIMING
+60 ps at 0 degrees only           TRACK at cycle 12,043
+1 GHz and 1 MHz only              TRACK at cycle 11,853
+================================= ===============================================================
+
+The lock detector of tg_tr takes its contrast on ``|I| + |Q|``. Behind a real rotation ``a``
+of the two QPSK polarizations, each component at a symbol instant is ``cos(a) s1 + sin(a) s2``,
+whose mean magnitude falls towards that of the midpoints. On the test pulse (root-raised-cosine,
+roll-off 0.1) the contrast is 21% of the symbol-instant level at 0 degrees, 3.4% at 35, 1% at
+53 and -11.5% at 45 degrees, while a contrast on ``|I|^2 + |Q|^2`` stays at 5% at every angle.

@@ -48,8 +48,8 @@ The status of each feature is kept in the known-issues list below.
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree |
 | `make unit-<unit> NS=8`, `make mcheck-<unit> NS=8` | one unit testbench, one unit against its bit-true model |
 | `make top-test NS=8 TEST=<case> SEED=1` | one top-level test on its channel case `dv/tests/cases/<case>.json` |
-| `make accept`, `make accept-<target>` | the acceptance targets at NS = 128, one resumable run per seed or case (outside CI) |
-| `make accept-ci` | the acceptance subset at NS = 8 |
+| `make accept`, `make accept-<target>` | the acceptance targets at NS = 128 (`q`, `acquire`, `sweep`, `slips`, `los`), one resumable run per seed or case, each with the channel generator, the double-precision model, the testbench and the bit-true comparison (outside CI) |
+| `make accept-ci` | the fixed CI subset of the acceptance runs at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4, one run of 20 phase steps and the loss of signal, with bounds kept in symbols (not product figures) |
 | `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area and slack (outside CI) |
 | `make full-top`, `make full-rate` | the testbench at NS = 128 on the clean 10,000 ps/nm channel, and its simulation rate (outside CI) |
 | `make unit-cdc NS=128` | the tg_cdc testbench at full size (outside CI) |
@@ -75,7 +75,8 @@ run at that size yet (see the known issues).
 | backpressure inside and outside the tready contract | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | detection and recovery tests | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
 | format, frequency and impairment tests | 9 of 33 pass | the same |
-| acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start | `make accept-ci` |
+| acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start; every run fails the bit-true comparison, which has no command yet | `make accept-ci` |
+| acceptance targets at NS = 128 | not run: no NS = 128 testbench build was available; the channel generator took 332 s and 3.9 GB for one 70,000-cycle run | `make accept` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
 | Verilator lint of tg_top at NS = 128 | 850 s wall, 398 s CPU, 4.2 GB, on a loaded machine | `make lint` |
@@ -149,11 +150,24 @@ regression reads, each with its reason. The main causes behind them are these.
   5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
   of signal (`top_los_warm`) fail.
-- MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`), and
-  the sweep cases of the acceptance subset end in source loss.
+- MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`).
+- The sweep cases of the acceptance subset end in source loss because timing lock keeps
+  dropping. tg_tr's lock detector takes its contrast on |I| + |Q|, which a polarization rotation
+  ahead of the receiver shrinks from 21% of the symbol-instant level to 1% at 53 degrees and turns
+  negative at 45. A 53-degree rotation alone, with no DGD, PDL or offset, makes tr_lock drop
+  within 10 cycles of every entry into EQUALIZE at NS = 8, while 60 ps of DGD or a 1 GHz offset
+  alone reach TRACK. On the test pulse a contrast on |I|^2 + |Q|^2 stays at 5% of the power
+  whatever the rotation.
+- No bit-true model of the whole block exists (there is no sequencer model), so no acceptance run
+  can compare the design with it symbol for symbol, and every acceptance run fails that check.
+- The Python steps of the full-size acceptance runs cost more than their simulation: at NS = 128
+  the channel generator took 332 s and 3.9 GB for one 70,000-cycle run, and the double-precision
+  model is expected to take 20 to 35 minutes per run, about 30 to 50 core-hours for the 77 runs.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
-- The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
+- The tg_tr and tg_foe model checks follow the current unit specifications (the detector select
+  registered with the vectors, the coarse word and the pre-rotator), and they fail against a
+  design that does not have those yet (`model_tr_*`, `model_foe_*`, `model_prerotator_*`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
   tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
