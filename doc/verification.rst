@@ -975,14 +975,15 @@ model (``q_qpsk_p0``)               128            70,000      stopped      3.8 
                                                                after 131 s  131 s
 =================================== ============== =========== ============ ==================
 
-The generator and the model scale with the number of samples, so at NS = 128 a 70,000-cycle run
-holds 19 times the samples of a 60,000-cycle run at NS = 8. From the NS = 8 figures the model
-then takes about 20 to 35 minutes and the generator about 6 minutes per run, which for 77 runs
-is about 30 to 50 hours of one core and up to 4 GB per run, before any simulation. The
-full-size testbench rate has not been measured (``make top-rate NS=128`` prints it), because no
-NS = 128 testbench build was available. At the 300 to 1,000 cycles per second estimated for it,
-the simulation adds 1.3 to 4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set
-ahead of the testbench build.
+At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8. The
+generator grew about that much, so the 77 runs need about 6 core-hours of it and up to 4 GB each.
+The model spends most of its NS = 8 time in the per-vector loop of its Gardner recovery, whose cost
+grows with the number of vectors more than with their width, so its NS = 128 time cannot be
+scaled from these figures and has to be measured. The full-size testbench rate has not been
+measured either (``make top-rate NS=128`` prints it), because no NS = 128 testbench build was
+available. At the 300 to 1,000 cycles per second estimated for it, the simulation adds 1.3 to
+4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set ahead of the testbench
+build.
 
 Running
 ~~~~~~~

@@ -160,9 +160,10 @@ regression reads, each with its reason. The main causes behind them are these.
   whatever the rotation.
 - No bit-true model of the whole block exists (there is no sequencer model), so no acceptance run
   can compare the design with it symbol for symbol, and every acceptance run fails that check.
-- The Python steps of the full-size acceptance runs cost more than their simulation: at NS = 128
-  the channel generator took 332 s and 3.9 GB for one 70,000-cycle run, and the double-precision
-  model is expected to take 20 to 35 minutes per run, about 30 to 50 core-hours for the 77 runs.
+- The Python steps of the full-size acceptance runs are a large part of their budget: at
+  NS = 128 the channel generator took 332 s and 3.9 GB for one 70,000-cycle run, about 6
+  core-hours for the 77 runs, and the double-precision model's time at that size has not been
+  measured.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
 - The tg_foe model checks follow the current tg_foe specification (the coarse word and the
