@@ -1080,3 +1080,29 @@ of the two QPSK polarizations, each component at a symbol instant is ``cos(a) s1
 whose mean magnitude falls towards that of the midpoints. On the test pulse (root-raised-cosine,
 roll-off 0.1) the contrast is 21% of the symbol-instant level at 0 degrees, 3.4% at 35, 1% at
 53 and -11.5% at 45 degrees, while a contrast on ``|I|^2 + |Q|^2`` stays at 5% at every angle.
+
+The bit-true model of tg_tr behaves the same way, so the fault lies in the specified detector and
+not in its RTL. ``make accept-front RUN=<run folder>`` runs the front of the model (tg_ingress,
+the pre-rotator, tg_cdc and tg_tr) on a run folder with the register reset values and the
+commands of one cold start, and reports how often ``tr_lock`` rose. ``OFFSET_HZ`` sets the
+pre-rotator's word to a given offset, as a settled coarse correction would. The rotation-only
+stimuli are the sweep case with the other impairments removed, for example
+``python3 dv/py/channel.py --case dv/tests/cases/accept_sweep.json --ns 8 --seed 101 --cycles
+12000 --rotation-deg 45 --pdl-db 0 --dgd-ps 0 --freq-offset-hz 0 --linewidth-hz 0 --out <folder>``.
+
+====================================== ========= ===================================================
+Stimulus at NS = 8                     Cycles    ``tr_lock`` in the model
+====================================== ========= ===================================================
+rotation 0 or 30 degrees only          12,000    rises once at cycle 534 and holds
+rotation 40 or 45 degrees only         12,000    never rises
+rotation 53 degrees only               30,000    rises 80 times, high in 22% of the cycles
+60 ps at 0 degrees only                30,000    rises once and holds
+sweep case 1 at 30,000 cycles          30,000    rises 22 times
+sweep cases 1 to 4, 1 GHz removed      100,000   rises 69 to 215 times
+acquisition seeds 1 and 2              100,000   rises 92 and 192 times
+the same, offset removed               100,000   rises once and 5 times, high in 99.5% and 98.4%
+====================================== ========= ===================================================
+
+The acquisition seeds also lose their clock tone to the carrier offset at the CD filter, which the
+pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
+sweep cases keep dropping it.

@@ -19,7 +19,7 @@ ACCEPT_CHAIN_MODEL ?=
 
 accept_field = $$(awk -F' *[|] *' -v run=$* '$$1 == run {print $$$(1)}' $(CURDIR)/$(ACCEPT_TABLE))
 
-.PHONY: accept accept-ci accept-summary accept-prepare accept-clean $(addprefix accept-,$(ACCEPT_TARGETS))
+.PHONY: accept accept-ci accept-summary accept-prepare accept-front accept-clean $(addprefix accept-,$(ACCEPT_TARGETS))
 
 # Product size
 accept:
@@ -71,6 +71,17 @@ $(ACCEPT_DIR)/%.result: $(ACCEPT_DIR)/%/prepared $(ACCEPT_BIN)
 # Stimulus and model of the selected runs alone, which needs no testbench build
 accept-prepare:
 	-@$(MAKE) --no-print-directory -k $(ACCEPT_RUNS:%=$(ACCEPT_DIR)/%/prepared)
+
+# The front of the bit-true model (tg_ingress to tg_tr) on one run folder, with the commands of a
+# cold start and the register reset values: make accept-front RUN=<folder> [OFFSET_HZ=<removed offset>]
+ACCEPT_FRONT := $(BUILD)/accept/front_model
+
+$(ACCEPT_FRONT): dv/accept/front_model.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
+	@mkdir -p $(@D)
+	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
+
+accept-front: $(ACCEPT_FRONT)
+	$(ACCEPT_FRONT) $(RUN) $(OFFSET_HZ)
 
 # Results are kept until removed, so that an interrupted set resumes where it stopped
 accept-clean:
