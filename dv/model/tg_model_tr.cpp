@@ -86,6 +86,7 @@ void TrModel::clear() {
   slots_.clear();
   contrast_.clear();
   ted_.clear();
+  sine_.clear();
   error_.clear();
   fd_.clear();
   qs_ = ps_ = ds_ = qb_ = 0;
@@ -150,19 +151,24 @@ TrModel::Detector TrModel::detect(long v, int select) {
   bool have_before = v > 0;
   Pair before = have_before ? slots_.at(v - 1).pairs.back() : Pair();
 
-  int64_t sum = 0;
+  int64_t sum = 0, rest = 0;
+  int slot = 0;
   for (const Pair& pair : now.pairs) {
     if (have_before) {
       Channel a, b, a0, b0, am, bm;
       channels(select, pair.x, pair.y, a, b);
       channels(select, before.x, before.y, a0, b0);
       channels(select, before.xm, before.ym, am, bm);
-      sum += gardner(a, a0, am) + gardner(b, b0, bm);
+      int64_t term = gardner(a, a0, am) + gardner(b, b0, bm);
+      sum += term;
+      if (slot > 0) rest += term;
     }
     before = pair;
     have_before = true;
+    ++slot;
   }
   d.ted = clamp(sum >> (levels_ + 6), -((1 << 23) - 1), (1 << 23) - 1);
+  d.sine = clamp(rest >> (levels_ + 6), -32767, 32767);
   return d;
 }
 
@@ -192,12 +198,13 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     long v = n - kWriteDelay;
     Detector d = detect(v, select_);
     ted_[v] = d.ted;
+    sine_[v] = d.sine;
 
-    int64_t s = clamp(d.ted, -32767, 32767);
+    int64_t s = d.sine;
     int64_t c = clamp(contrast_.at(v) >> levels_, -32767, 32767);
     int64_t s_before = 0, c_before = 0;
     if (v > 0) {
-      s_before = clamp(ted_.at(v - 1), -32767, 32767);
+      s_before = sine_.at(v - 1);
       c_before = clamp(contrast_.at(v - 1) >> levels_, -32767, 32767);
     }
     fd_[v] = s * c_before - c * s_before;
@@ -218,7 +225,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
 
   // Loop filter
   int64_t u = n >= kLoopDelay ? error_.at(n - kLoopDelay) : 0;
-  int64_t prop = freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  // The sequencer's freewheel mutes the proportional path, the unit's own hold does not
+  int64_t prop = in.freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
   int64_t detector = n >= kFrequencyDelay ? (fd_.at(n - kFrequencyDelay) >> 12) : 0;
   bool outward = (detector < 0 && freq_ >= 8192) || (detector >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : detector;
@@ -264,6 +272,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   slots_.erase(slots_.begin(), slots_.lower_bound(n - kWriteDelay - 1));
   contrast_.erase(contrast_.begin(), contrast_.lower_bound(n - kWriteDelay - 1));
   ted_.erase(ted_.begin(), ted_.lower_bound(keep));
+  sine_.erase(sine_.begin(), sine_.lower_bound(keep));
   error_.erase(error_.begin(), error_.lower_bound(keep));
   fd_.erase(fd_.begin(), fd_.lower_bound(keep));
   metric_.erase(metric_.begin(), metric_.lower_bound(keep));

@@ -72,6 +72,7 @@ class TrModel {
 
   struct Detector {
     int64_t ted = 0;
+    int64_t sine = 0;  // the frequency detector's sine, slot 0 left out
   };
 
   int ns_;
@@ -88,6 +89,7 @@ class TrModel {
   std::map<long, Slots> slots_;
   std::map<long, int64_t> contrast_;
   std::map<long, int64_t> ted_;
+  std::map<long, int64_t> sine_;
   std::map<long, int64_t> error_;
   std::map<long, int64_t> fd_;
   bool have_last_slot_ = false;
