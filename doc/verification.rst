@@ -1098,11 +1098,11 @@ Stimulus at NS = 8                     Cycles    ``tr_lock`` in the model
 ====================================== ========= ===================================================
 rotation 0 or 30 degrees only          12,000    rises once at cycle 534 and holds
 rotation 40 or 45 degrees only         12,000    never rises
-rotation 53 degrees only               30,000    rises 80 times, high in 22% of the cycles
+rotation 53 degrees only               30,000    rises 81 times, high in 23% of the cycles
 60 ps at 0 degrees only                30,000    rises once and holds
-sweep case 1 at 30,000 cycles          30,000    rises 22 times
-sweep cases 1 to 4, 1 GHz removed      100,000   rises 69 to 215 times
-acquisition seeds 1 and 2              100,000   rises 92 and 192 times
+sweep case 1 at 30,000 cycles          30,000    rises 23 times
+sweep cases 1 to 4, 1 GHz removed      100,000   rises 69 to 226 times
+acquisition seeds 1 and 2              100,000   rises 77 and 203 times
 the same, offset removed               100,000   rises once and 5 times, high in 99.5% and 98.4%
 ====================================== ========= ===================================================
 
