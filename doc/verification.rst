@@ -861,8 +861,7 @@ The Q-factor of the design is taken from its bit error ratio, Q = 20 log10(sqrt(
 over the unflagged beats of the complete superframes that end after TRACK and after the first
 quarter of the record. The model's Q-factor is computed the same way from its own BER after the
 first quarter. The margin applies in both directions, so a model that fails to follow the channel
-(at ±5 GHz its fine estimator alone is outside its ±Rs/8 range) fails the run instead of passing
-it.
+fails the run instead of passing it.
 
 Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
 that shows TRACK, and the run stops 2,048 cycles later. The random polarization is a random
