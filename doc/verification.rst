@@ -975,17 +975,20 @@ testbench                           8              32,000 to   11 to 109 s  10 t
 generator (``q_qpsk_p0``)           128            70,000      332 s        3.9 GB
 model (``q_qpsk_p0``)               128            70,000      stopped      3.8 GB after
                                                                after 131 s  131 s
+generator (``accept_q_qpsk``)       128            6,000       12.5 s       0.4 GB
+model (``accept_q_qpsk``)           128            6,000       11 s         0.4 GB
 =================================== ============== =========== ============ ==================
 
-At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8. The
-generator grew about that much, so the 77 runs need about 6 core-hours of it and up to 4 GB each.
-The model spends most of its NS = 8 time in the per-vector loop of its Gardner recovery, whose cost
-grows with the number of vectors more than with their width, so its NS = 128 time cannot be
-scaled from these figures and has to be measured. The full-size testbench rate has not been
-measured either (``make top-rate NS=128`` prints it), because no NS = 128 testbench build was
-available. At the 300 to 1,000 cycles per second estimated for it, the simulation adds 1.3 to
-4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set ahead of the testbench
-build.
+At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8, and the
+generator grew about that much. The model spends most of its NS = 8 time in the per-vector loop of
+its Gardner recovery, which costs about the same per vector at any width, and on a 6,000-cycle
+record at NS = 128 it took about as long as the generator. Scaled by the number of cycles, the 4.7
+million cycles of the full set need roughly 3 to 6 core-hours of generator and about 2.5 of model,
+with up to 5 GB per run at 70,000 cycles, which limits how many runs share the machine. The
+full-size testbench rate has not been measured (``make top-rate NS=128`` prints it), because no NS
+= 128 testbench build was available. At the 300 to 1,000 cycles per second estimated for it, the
+simulation adds 1.3 to 4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set ahead
+of the testbench build.
 
 Running
 ~~~~~~~

@@ -161,9 +161,9 @@ regression reads, each with its reason. The main causes behind them are these.
 - No bit-true model of the whole block exists (there is no sequencer model), so no acceptance run
   can compare the design with it symbol for symbol, and every acceptance run fails that check.
 - The Python steps of the full-size acceptance runs are a large part of their budget: at
-  NS = 128 the channel generator took 332 s and 3.9 GB for one 70,000-cycle run, about 6
-  core-hours for the 77 runs, and the double-precision model's time at that size has not been
-  measured.
+  NS = 128 the channel generator took 332 s and 3.9 GB for one 70,000-cycle run on the loaded
+  machine, and the generator and the model each took about 12 s for 6,000 cycles. Scaled by the
+  cycles, the 77 runs need roughly 5 to 9 core-hours of Python before any simulation.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
 - The tg_foe and tg_tr model checks follow the current unit specifications (the coarse word and
