@@ -1106,8 +1106,12 @@ sweep case 1 at 30,000 cycles          30,000    rises 23 times
 sweep cases 1 to 4, 1 GHz removed      100,000   rises 69 to 226 times
 acquisition seeds 1 and 2              100,000   rises 77 and 203 times
 the same, offset removed               100,000   rises once and 5 times, high in 99.5% and 98.4%
+at NS = 128, rotation 0 degrees only   10,000    rises once and holds
+at NS = 128, rotation 45 degrees only  10,000    never rises
+at NS = 128, rotation 53 degrees only  10,000    rises once and falls 2 cycles later
 ====================================== ========= ===================================================
 
-The acquisition seeds also lose their clock tone to the carrier offset at the CD filter, which the
-pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
+At NS = 128 a block of the lock detector holds 64 slots, and the rotation still removes the
+contrast. The acquisition seeds also lose their clock tone to the carrier offset at the CD filter,
+which the pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
 sweep cases keep dropping it.
