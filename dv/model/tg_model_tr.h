@@ -72,6 +72,7 @@ class TrModel {
 
   struct Detector {
     int64_t ted = 0;
+    int64_t sine = 0;  // the frequency detector's sine, slot 0 left out
   };
 
   int ns_;
@@ -88,10 +89,17 @@ class TrModel {
   std::map<long, Slots> slots_;
   std::map<long, int64_t> contrast_;
   std::map<long, int64_t> ted_;
+  std::map<long, int64_t> sine_;
   std::map<long, int64_t> error_;
   std::map<long, int64_t> fd_;
   bool have_last_slot_ = false;
   Pair last_slot_;
+  int select_ = 0;  // detector select as it stood at the previous vector
+
+  // Inputs from other units, registered every cycle and kept through a restart
+  int centroid_in_ = 0;
+  bool mimo_lock_in_ = false;
+  int centroid_weight_in_ = 0;
 
   // Lock detector
   int64_t qs_ = 0, ps_ = 0, ds_ = 0, qb_ = 0;
@@ -115,6 +123,7 @@ class TrModel {
   int max_fill_ = 0;
 
   void clear();
+  void register_inputs(const TrCycleInput& in);
   void process(const TrCycleInput& in, std::vector<Pair>& write);
   Slots interpolate(const TrCycleInput& in);
   Detector detect(long v, int select);
