@@ -131,8 +131,10 @@ block enters the output register.
 Adaptation
 ----------
 
-Gradients are taken on the symbol lanes ``n = 4j`` for ``j = 0 .. NSYM/4 - 1`` (lanes 0, 4, 8,
-and so on, one lane at NS = 8). For each such lane of output block ``u`` and each output
+Gradients are taken on the symbol lanes ``n = 4j + r`` for ``j = 0 .. NSYM/4 - 1``, one lane
+per block at NS = 8. For output block ``u``, ``r = u mod 4`` when ``cfg_mode`` selects RDE and
+``seq_mucma_en`` is low, both as presented with vector ``u + 1`` (lanes 0, 4, 8 and so on for
+block 0, lanes 1, 5, 9 for block 1), and ``r = 0`` otherwise. For each such lane and each output
 polarization ``p`` with symbol ``y = out_p[n]``:
 
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
@@ -147,6 +149,18 @@ polarization ``p`` with symbol ``y = out_p[n]``:
 
 ``cfg_mode``, ``cfg_cma_r2`` and ``cfg_rde_r2`` are read for block ``u`` at input vector ``u + 8``
 (see the pipeline table below).
+
+The lane steps with the block because the pilots of a superframe sit on one lane of every block
+(lane 0 to 3 at NS = 8, depending on where the frame starts). With a fixed lane at NS = 8 the
+gradient would see either data only or pilots only. On pilots only, RDE in 16QAM adapts to the
+QPSK pilots on the inner ring, where the noise term of ``E{(R1 - |y|^2) |y|^2} = 0`` is large
+and the gain settles about 12% low at 17 dB SNR (0.88 in normalized units on the top-level
+channel, against 0.96 with data lanes). The taps still equalize the channel, but the fixed
+decision levels of tg_demap then cost its monitors about 1 dB of SNR and 1 to 2 dB of Q-factor.
+Stepping the lane gives every position the same weight in each update. CMA keeps lane 0,
+because QPSK pilots are data symbols to it. MUCMA keeps lane 0 too, because its lags reach three
+symbols to either side and the next block is not there yet. It runs only during acquisition,
+where the gain does not matter.
 
 The gradients of the lanes are summed exactly per block, and four consecutive blocks form one
 update. Update ``j`` (``j >= 1``) sums blocks ``4j .. 4j+3`` into ``S_f[k]`` (32 bits, never
@@ -212,8 +226,9 @@ With ``seq_mucma_en`` high, the Y outputs' ``z`` is replaced by ``z' = clip_12(z
    g_d = clip_14(rnd_9(gamma_code * c_d))    per component, c_d from mucma_corr, d = -3..3
    m   = clip_12(rnd_12(sum over d of conj(g_d) * x_out[n+d]))   per component
 
-``x_out[n+d]`` is X output symbol ``n + d`` of the same block, or of the previous block
-(lane ``NSYM + n + d``) when ``n + d < 0``. This is the gradient of ``gamma * sum |c(d)|^2`` with
+``x_out[n+d]`` is X output symbol ``n + d`` of the same block, of the previous block
+(lane ``NSYM + n + d``) when ``n + d < 0``, and zero when ``n + d >= NSYM``. The last case only
+arises in RDE mode, in the blocks whose lane was chosen before ``seq_mucma_en`` rose. This is the gradient of ``gamma * sum |c(d)|^2`` with
 respect to the Y filters, since ``c(d) = E{x[n] y*[n-d]}`` depends on the conjugate Y taps
 through ``y*[n-d]``. With tg_srcmon's scaling (``c = 16384`` for identical QPSK outputs),
 ``gamma_code = 64`` is the reference document's gamma of 0.5. The term for block ``u`` uses
@@ -241,7 +256,9 @@ u + 13   lane sums, three adder stages to u + 15
 u + 16   block accumulated into ``S``
 ======== ====================================================================
 
-The window samples of the gradient lanes are carried along in eleven delay registers.
+The window samples of the gradient lanes are carried along in eleven delay registers. They are
+selected at vector ``u + 1``, with ``r`` from the count of valid vectors since the restart, and
+``r`` follows in a delay line to select the symbols at ``u + 6``.
 
 Tap centering and centroid
 --------------------------
@@ -333,7 +350,8 @@ Update loop        17 vectors from the last gradient block to its first use (19 
 MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s gradient
 ================== ==============================================================
 
-Every multiplier has registered inputs and a registered product. The MUCMA weight product
+Every multiplier has a registered product, and all but the gradient path's squares and MUCMA
+products have registered inputs. Those take the output register through the 4:1 lane select. The MUCMA weight product
 ``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
@@ -394,7 +412,8 @@ Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gam
 gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
 noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
 correlation noise of 64-symbol windows meanwhile spreads the Y taps towards the ends of the filter.
-The failing runs end with a smeared, mixed Y output.
+The failing runs end with a smeared, mixed Y output. In the RDE part of ``rde`` the generator's
+reference steps its gradient lane as the design does.
 
 We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
 window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds

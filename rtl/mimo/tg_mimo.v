@@ -240,6 +240,7 @@ module tg_mimo #(
       .mucma_corr     (mucma_corr),
       .mucma_en       (mucma_en_q),
       .block_first    (block_first),
+      .vector_phase   (count_reg[1:0]),
       .delta          (delta),
       .block_sum      (block_sum),
       .err_power      (err_power)

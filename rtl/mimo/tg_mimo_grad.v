@@ -1,9 +1,10 @@
 `include "tg_defs.vh"
 
 // CMA/RDE gradient path of the equalizer. It takes the error on every fourth output symbol,
-// adds the MUCMA decorrelation term to the Y outputs, correlates with the input window that
-// produced the symbol and sums the result over the lanes and over blocks of four vectors. The
-// window samples are carried along in a delay line so they meet their own output symbol.
+// starting in RDE mode at a lane that steps with the block number, adds the MUCMA term to the
+// Y outputs, correlates with the input window that produced the symbol and sums the result over
+// the lanes and over blocks of four vectors. The window samples are carried along in a delay line
+// so they meet their own output symbol.
 module tg_mimo_grad #(
     parameter NS = 128
 ) (
@@ -20,6 +21,7 @@ module tg_mimo_grad #(
     input  wire [  `TG_SRC_LAGS*2*16-1:0] mucma_corr,
     input  wire                           mucma_en,
     input  wire                           block_first,
+    input  wire [                    1:0] vector_phase,
     output wire [    4*`TG_NTAP*2*32-1:0] delta,
     output wire [    4*`TG_NTAP*2*32-1:0] block_sum,
     output wire [                   31:0] err_power
@@ -57,7 +59,22 @@ module tg_mimo_grad #(
     end
   endfunction
 
-  // Window delay line, lanes 4j only
+  // In RDE mode block u takes lanes 4j + (u mod 4), so that the pilots of the inner ring do not
+  // set the gain alone. CMA and MUCMA keep lanes 4j, the latter so that its lags stay inside the
+  // block. The window of block u is here at vector u + 1 and its symbols five vectors later.
+  wire [1:0] window_lane = (mucma_en || cfg_mode == `TG_MODE_QPSK) ? 2'd0 : vector_phase - 2'd1;
+  reg [1:0] lane_delay_reg[0:4];
+  wire [1:0] symbol_lane = lane_delay_reg[4];
+  integer lane_stage;
+
+  always @(posedge clk) begin
+    lane_delay_reg[0] <= window_lane;
+    for (lane_stage = 1; lane_stage < 5; lane_stage = lane_stage + 1) begin
+      lane_delay_reg[lane_stage] <= lane_delay_reg[lane_stage-1];
+    end
+  end
+
+  // Window delay line, gradient lanes only
   reg  [SUBW-1:0] delay_reg  [0:DEPTH-1];
   wire [SUBW-1:0] window_sub;
 
@@ -66,8 +83,14 @@ module tg_mimo_grad #(
   generate
     for (gj = 0; gj < LANES; gj = gj + 1) begin : g_sub_lane
       for (gk = 0; gk < NTAP; gk = gk + 1) begin : g_sub_tap
-        assign window_sub[((gj*2+0)*NTAP+gk)*CW+:CW] = win_x[(8*gj+14-gk)*CW+:CW];
-        assign window_sub[((gj*2+1)*NTAP+gk)*CW+:CW] = win_y[(8*gj+14-gk)*CW+:CW];
+        assign window_sub[((gj*2+0)*NTAP+gk)*CW+:CW] =
+            (window_lane == 2'd0) ? win_x[(8*gj+14-gk)*CW+:CW] :
+            (window_lane == 2'd1) ? win_x[(8*gj+16-gk)*CW+:CW] :
+            (window_lane == 2'd2) ? win_x[(8*gj+18-gk)*CW+:CW] : win_x[(8*gj+20-gk)*CW+:CW];
+        assign window_sub[((gj*2+1)*NTAP+gk)*CW+:CW] =
+            (window_lane == 2'd0) ? win_y[(8*gj+14-gk)*CW+:CW] :
+            (window_lane == 2'd1) ? win_y[(8*gj+16-gk)*CW+:CW] :
+            (window_lane == 2'd2) ? win_y[(8*gj+18-gk)*CW+:CW] : win_y[(8*gj+20-gk)*CW+:CW];
       end
     end
   endgenerate
@@ -130,6 +153,8 @@ module tg_mimo_grad #(
   integer                           j;
   integer                           p;
   integer                           idx;
+  reg        [              CW-1:0] symbol;
+  reg        [              CW-1:0] lag;
   reg signed [              DW-1:0] sym_re;
   reg signed [              DW-1:0] sym_im;
   reg signed [              DW-1:0] lag_re;
@@ -143,16 +168,21 @@ module tg_mimo_grad #(
   reg signed [              PW-1:0] square_re;
   reg signed [              PW-1:0] square_im;
 
+  // X outputs around the gradient lanes: the last three of the previous block, this block, and
+  // zeros past its end
+  wire       [     (NSYM+6)*CW-1:0] lag_x = {{(3 * CW) {1'b0}}, out_x, x_prev_reg};
+
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
-        if (p == 0) begin
-          sym_re = out_x[(4*j)*CW+:DW];
-          sym_im = out_x[(4*j)*CW+DW+:DW];
-        end else begin
-          sym_re = out_y[(4*j)*CW+:DW];
-          sym_im = out_y[(4*j)*CW+DW+:DW];
-        end
+        case (symbol_lane)
+          2'd0: symbol = (p == 0) ? out_x[(4*j)*CW+:CW] : out_y[(4*j)*CW+:CW];
+          2'd1: symbol = (p == 0) ? out_x[(4*j+1)*CW+:CW] : out_y[(4*j+1)*CW+:CW];
+          2'd2: symbol = (p == 0) ? out_x[(4*j+2)*CW+:CW] : out_y[(4*j+2)*CW+:CW];
+          default: symbol = (p == 0) ? out_x[(4*j+3)*CW+:CW] : out_y[(4*j+3)*CW+:CW];
+        endcase
+        sym_re = symbol[DW-1:0];
+        sym_im = symbol[CW-1:DW];
         square_re = sym_re * sym_re;
         square_im = sym_im * sym_im;
         sym1_next[(j*2+p)*CW+:CW] = {sym_im, sym_re};
@@ -160,14 +190,14 @@ module tg_mimo_grad #(
         square_next[((j*2+p)*2+1)*PW+:PW] = square_im;
       end
       for (l = 0; l < NLAG; l = l + 1) begin
-        idx = 4 * j + l - 3;
-        if (idx < 0) begin
-          lag_re = x_prev_reg[(idx+3)*CW+:DW];
-          lag_im = x_prev_reg[(idx+3)*CW+DW+:DW];
-        end else begin
-          lag_re = out_x[idx*CW+:DW];
-          lag_im = out_x[idx*CW+DW+:DW];
-        end
+        case (symbol_lane)
+          2'd0: lag = lag_x[(4*j+l)*CW+:CW];
+          2'd1: lag = lag_x[(4*j+l+1)*CW+:CW];
+          2'd2: lag = lag_x[(4*j+l+2)*CW+:CW];
+          default: lag = lag_x[(4*j+l+3)*CW+:CW];
+        endcase
+        lag_re = lag[DW-1:0];
+        lag_im = lag[CW-1:DW];
         w_re = weight_reg[(2*l)*GW+:GW];
         w_im = weight_reg[(2*l+1)*GW+:GW];
         mprod_a = w_re * lag_re;

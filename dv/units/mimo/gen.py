@@ -106,11 +106,13 @@ def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, ste
             continue
         if u % 4 == 0:
             grad[:] = 0
-        e = ring_error(np.abs(out[:, lanes]) ** 2, rde, cma_r2)
-        z = e * out[:, lanes]
+        # In RDE mode the block's gradient lanes start at lane u mod 4
+        block_lanes = lanes + (u % 4 if rde_from is not None and u + 1 >= rde_from else 0)
+        e = ring_error(np.abs(out[:, block_lanes]) ** 2, rde, cma_r2)
+        z = e * out[:, block_lanes]
         for f in range(4):
             p, q = f >> 1, f & 1
-            grad[f] += np.sum(z[p][:, None] * np.conj(win[q][lanes]), axis=0)
+            grad[f] += np.sum(z[p][:, None] * np.conj(win[q][block_lanes]), axis=0)
         if u % 4 == 3:
             if steps is None:
                 pending[u + delay] = step * grad.copy()
