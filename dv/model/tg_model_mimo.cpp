@@ -98,10 +98,11 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
     }
   }
 
-  // Error and error times output on the gradient lanes
+  // Error and error times output on the gradient lanes, 4j + (u mod 4) in RDE mode without MUCMA
   const MimoConfig& cfg = now.config;
+  b.lane = (after.mucma_en || after.config.mode != Mode::qam16) ? 0 : lane_offset(relative);
   for (int p = 0; p < 2; ++p) {
-    for (int n = 0; n < nsym_; n += 4) {
+    for (int n = b.lane; n < nsym_; n += 4) {
       const Sample& y = b.out[p][n];
       int64_t q = int64_t(y.i) * y.i + int64_t(y.q) * y.q;
       int64_t radius = cfg.cma_r2;
@@ -128,7 +129,7 @@ void MimoModel::accumulate_gradient(long relative, bool mucma_en) {
 
   for (int p = 0; p < 2; ++p) {
     for (int lane = 0; lane * 4 < nsym_; ++lane) {
-      int n = lane * 4;
+      int n = lane * 4 + b.lane;
       Sample z = b.z[p][lane];
 
       // MUCMA decorrelation on the Y gradient
@@ -141,7 +142,9 @@ void MimoModel::accumulate_gradient(long relative, bool mucma_en) {
           int64_t gr = clip(rnd(gamma * c.i, 9), 14);
           int64_t gi = clip(rnd(gamma * c.q, 9), 14);
           Sample xo;
-          if (n + d >= 0) {
+          if (n + d >= nsym_) {
+            xo = Sample{};
+          } else if (n + d >= 0) {
             xo = b.out[0][n + d];
           } else {
             auto prev = blocks_.find(it->first - 1);

@@ -75,6 +75,7 @@ class MimoModel {
     bool suspect = false;
     bool defined = false;
     long relative = -1;             // restart-relative index, -1 before the restart
+    int lane = 0;                   // first gradient lane
     std::vector<int> error[2];      // per gradient lane
     std::vector<Sample> z[2];
   };
@@ -110,6 +111,9 @@ class MimoModel {
                       const MimoInput& after) const;
   void accumulate_gradient(long relative, bool mucma_en);
   int compute_centroid() const;
+
+  // First gradient lane of block u, so that every lane position is sampled alike
+  static int lane_offset(long relative) { return static_cast<int>(((relative % 4) + 4) % 4); }
 };
 
 }  // namespace tgm
