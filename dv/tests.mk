@@ -22,12 +22,12 @@ TOP_CASE := dv/tests/cases/$(TEST).json
 
 .PHONY: top-build top-test top-tests top-rate model-check full-top full-rate
 
-$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt sw/*.h)
+$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.sv dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt sw/*.h)
 	@mkdir -p $(@D)
 	@ulimit -v $(TOP_MEMORY_KB); /usr/bin/time -v -o $(@D).time \
 		$(VERILATOR) $(VFLAGS) $(TOP_HIER) -GNS=$(NS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
 		-f $(RTL_F) $(MACROS) $(if $(wildcard $(SVA_F)),-f $(SVA_F)) $(TOP_CHECKER) \
-		dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -40 $(@D).log; tail -20 $(@D).time; exit 1; }
+		dv/tb/tg_top_dump.sv dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -40 $(@D).log; tail -20 $(@D).time; exit 1; }
 	@echo "top-build NS=$(NS):"; grep -h "Elapsed\|Maximum resident" $(@D).time
 
 top-build: $(TOP_BIN)
