@@ -591,16 +591,17 @@ Results
 Every test above was run with seed 1 at NS = 8 on the shared build machine, and the times are
 wall-clock including the generator and the model (``..`` where the latest regression was the only
 timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
-the hunt threshold and the coarse range changed. Together they take about
+the hunt threshold and the coarse range changed. The 16QAM rows were run again after
+tg_mimo's gradient lane began to step with the block in RDE mode. Together they take about
 50 minutes in sequence, most of it in the model and the generator. The failures are listed as
 known issues.
 
 =================== ====== ===== ================================================================================================================
 Test                Result Time  Seen
 =================== ====== ===== ================================================================================================================
-qam16_clean         fail   75 s  every bit right, monitors 4.9 dB (SNR) to 4.5 dB (Q) below the model
-qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
-qam16_operating_neg fail   129 s as qam16_operating_pos
+qam16_clean         fail   103 s every bit right, monitors 3.0 dB below the model, for the DC line of X (see below)
+qam16_operating_pos fail   125 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
+qam16_operating_neg fail   134 s as qam16_operating_pos
 qpsk_monitors       fail   94 s  BER and monitors within margin, 28 header bit errors against 14 allowed
 mode_change         pass   ..    every bit right, both changes taken through the commit
 freq_qpsk_m5000     fail   123 s no frame lock, TIMING to HOLDOVER
@@ -610,7 +611,7 @@ freq_qpsk_p2500     fail   118 s no frame lock, TIMING to HOLDOVER
 freq_qpsk_p5000     fail   117 s no frame lock, TIMING to HOLDOVER
 freq_qam16_m5000    fail   114 s no frame lock, TIMING to HOLDOVER
 freq_qam16_m2500    fail   156 s no frame lock, TIMING to HOLDOVER
-freq_qam16_0        fail   120 s frame lock, then a slip in nearly every block
+freq_qam16_0        fail   134 s frame lock, 964 slips, BER 7.4e-3 against 2.4e-3, monitors 1.1 dB below the model
 freq_qam16_p2500    fail   123 s no frame lock, TIMING to HOLDOVER
 freq_qam16_p5000    fail   117 s no frame lock, TIMING to HOLDOVER
 edge_qpsk_pos_held  fail   101 s no frame lock, TIMING to HOLDOVER
@@ -625,8 +626,8 @@ imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB
 imp_combined        pass   ..    BER within the margin
 imp_hybrid          pass   77 s  no error, monitors within 0.33 dB
 imp_deskew          fail   63 s  frame lock, then a slip in nearly every block
-swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
-qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
+swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model, for the DC line of X
+qam16_swap_conj     fail   102 s every bit right, hypothesis right, monitors 3.0 dB below the model
 header_bubble       pass   ..    frame lock held through the bubble, every bit right
 cd_bank_swap        pass   106 s six swaps, every bit right, frame lock held
 cd_parity           fail   6 s   cannot run (no parity inject)
@@ -635,9 +636,10 @@ step_adapt          fail   119 s clamped: no frame lock; adapting: lock at cycle
 
 Beside the list, three channels were run once to narrow the slip failures: lane skews of 0, 2, 5
 and 7 samples recover every bit (with the monitors 2.3 dB low, as in ``swap_conj``), the Y lanes alone 4 samples late fail like ``imp_deskew``,
-and +100 ppm at a random frame position fails like ``header_bubble``. The 16QAM tests that lock
-(``qam16_clean``, ``qam16_swap_conj``) ran at 28 dB only, because no 16QAM channel at 17 dB locked
-with a working frame. Seeds other than 1 and NS = 128 were not run.
+and +100 ppm at a random frame position fails like ``header_bubble``. Of the 16QAM channels at 17 dB only
+``freq_qam16_0`` reaches frame lock. With seed 2 it, and with seeds 2 and 3 the 16QAM operating
+channel without a clock offset, keep losing timing lock as ``qam16_operating_neg`` does. Other seeds and NS = 128 were
+not run.
 
 Running
 -------
@@ -652,6 +654,34 @@ simulation rate. Extra plusargs go in ``ARGS`` (``+lock_limit=``, ``+watchdog=``
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``--keep-dc`` leaves the lane
 means in place.
 
+With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
+``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
+finishes each stage with the model's later stages and prints, per polarization, the monitor
+results at the nominal levels, the gain and the SNR after a least-squares gain, with the model's
+own chain below them. A loss shows first at the stage that causes it.
+
+Signal quality per stage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+SNR after the least-squares gain at the tg_mimo and tg_cpr outputs, from frame lock on, with
+seed 1 at NS = 8. Each design stage is finished with the model's frequency and phase recovery.
+
+================================ ===== ============= ============= ==============
+Run                              Pol   tg_mimo       tg_cpr        model
+================================ ===== ============= ============= ==============
+qam16_clean, 28 dB, 0 Hz         X     20.8 dB       20.8 dB       25.3 dB
+qam16_clean, 28 dB, 0 Hz         Y     25.3 dB       25.1 dB       25.4 dB
+freq_qam16_0, 17 dB, 0 Hz        X     14.6 dB       14.5 dB       15.7 dB
+freq_qam16_0, 17 dB, 0 Hz        Y     15.5 dB       15.4 dB       15.9 dB
+================================ ===== ============= ============= ==============
+
+tg_foe and tg_cpr each cost 0.1 dB or less against the model's estimators. The loss on X is
+already at the tg_tr output (20.9 dB against 25.2 dB on Y at 28 dB): it is the DC line of the
+known symbols that the ingress removes and the model keeps (see the limitations). With the means
+removed in the model too, ``qam16_clean`` gives 23.3 dB SNR, 16.3 dB Q and -23.3 dB EVM in the
+model and 23.4, 16.4 and -23.4 dB in the design. With the line moved to 200 MHz by a carrier
+offset, the design reads 26.0, 19.0 and -25.9 dB against the model's 26.5, 19.5 and -26.5 dB.
+
 Limitations
 -----------
 
@@ -659,7 +689,9 @@ Limitations
   header opens with identical symbols and the 63 pilots are a quarter of the symbols), so a
   channel without frequency offset carries a DC line that the ingress DC removal takes out. The
   model shows a BER of 1.5e-2 on the clean channel with DC removal and none without it. At
-  NS = 128 the mean is 0.017 of the amplitude.
+  NS = 128 the mean is 0.017 of the amplitude. The monitors of the clean channels without an
+  offset are therefore compared with a model that keeps a line the design removes, which costs
+  X 4.4 dB at 28 dB SNR and 1 dB at 17 dB.
 * The model's timing loop gains are set by hand for NS = 8. It has no tap centering, so a long
   run with many timing slips in one direction can walk its equalizer off the taps.
 * The double-precision model removes the coarse offset ahead of CD only above Rs/16 and loses the
