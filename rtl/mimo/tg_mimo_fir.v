@@ -15,144 +15,22 @@ module tg_mimo_fir #(
 );
 
   localparam NSYM = `TG_NSYM(NS);
-  localparam DW = `TG_DW;
-  localparam TW = `TG_TW;
+  localparam CW = `TG_CW;
   localparam NTAP = `TG_NTAP;
-  localparam PW = TW + DW;
-  localparam NTERM = 2 * NTAP * 2;
-  localparam AW = 32;
-  localparam OUT_MAX = 2047;
-  localparam [11:0] OUT_MAX_NEG = 12'h801;
 
-  // Inverted products of the real sums each lack a +1
-  localparam [AW-1:0] ROUND_RE = 2048 + 2 * NTAP;
-  localparam [AW-1:0] ROUND_IM = 2048;
-
-  // Products, one set per output symbol and polarization
-  reg        [NSYM*2*NTERM*PW-1:0] prod_re_reg;
-  reg        [NSYM*2*NTERM*PW-1:0] prod_im_reg;
-  reg        [NSYM*2*NTERM*PW-1:0] prod_re_next;
-  reg        [NSYM*2*NTERM*PW-1:0] prod_im_next;
-  wire       [      NSYM*2*AW-1:0] sum_re;
-  wire       [      NSYM*2*AW-1:0] sum_im;
-  reg        [    NSYM*`TG_CW-1:0] out_x_reg;
-  reg        [    NSYM*`TG_CW-1:0] out_y_reg;
-  reg        [    NSYM*`TG_CW-1:0] out_x_next;
-  reg        [    NSYM*`TG_CW-1:0] out_y_next;
-
-  integer                          n;
-  integer                          p;
-  integer                          f;
-  integer                          k;
-  integer                          term;
-  integer                          widx;
-  integer                          tidx;
-  reg signed [             TW-1:0] tap_re;
-  reg signed [             TW-1:0] tap_im;
-  reg signed [             DW-1:0] smp_re;
-  reg signed [             DW-1:0] smp_im;
-  reg signed [             PW-1:0] prod_rr;
-  reg signed [             PW-1:0] prod_ii;
-  reg signed [             PW-1:0] prod_ri;
-  reg signed [             PW-1:0] prod_ir;
-
-  always @* begin
-    for (n = 0; n < NSYM; n = n + 1) begin
-      for (p = 0; p < 2; p = p + 1) begin
-        for (f = 0; f < 2; f = f + 1) begin
-          for (k = 0; k < NTAP; k = k + 1) begin
-            tidx   = ((2 * p + f) * NTAP + k) * 2;
-            tap_re = taps[tidx*TW+:TW];
-            tap_im = taps[(tidx+1)*TW+:TW];
-            widx   = 2 * n + 14 - k;
-            if (f == 0) begin
-              smp_re = win_x[widx*`TG_CW+:DW];
-              smp_im = win_x[widx*`TG_CW+DW+:DW];
-            end else begin
-              smp_re = win_y[widx*`TG_CW+:DW];
-              smp_im = win_y[widx*`TG_CW+DW+:DW];
-            end
-            prod_rr = tap_re * smp_re;
-            prod_ii = tap_im * smp_im;
-            prod_ri = tap_re * smp_im;
-            prod_ir = tap_im * smp_re;
-            term = ((n * 2 + p) * NTERM) + (f * NTAP + k) * 2;
-            prod_re_next[term*PW+:PW] = prod_rr;
-            prod_re_next[(term+1)*PW+:PW] = ~prod_ii;
-            prod_im_next[term*PW+:PW] = prod_ri;
-            prod_im_next[(term+1)*PW+:PW] = prod_ir;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    prod_re_reg <= prod_re_next;
-    prod_im_reg <= prod_im_next;
-  end
-
-  // Adder trees
-  genvar gn;
+  // One slice per output symbol, each over its own 15 window samples
+  genvar n;
   generate
-    for (gn = 0; gn < 2 * NSYM; gn = gn + 1) begin : g_sum
-      tg_mimo_tree #(
-          .N     (NTERM),
-          .IW    (PW),
-          .OW    (AW),
-          .STAGES(3)
-      ) u_tree_re (
-          .clk     (clk),
-          .in_terms(prod_re_reg[gn*NTERM*PW+:NTERM*PW]),
-          .out_sum (sum_re[gn*AW+:AW])
-      );
-      tg_mimo_tree #(
-          .N     (NTERM),
-          .IW    (PW),
-          .OW    (AW),
-          .STAGES(3)
-      ) u_tree_im (
-          .clk     (clk),
-          .in_terms(prod_im_reg[gn*NTERM*PW+:NTERM*PW]),
-          .out_sum (sum_im[gn*AW+:AW])
+    for (n = 0; n < NSYM; n = n + 1) begin : g_symbol
+      tg_mimo_fir_symbol u_symbol (
+          .clk  (clk),
+          .win_x(win_x[2*n*CW+:NTAP*CW]),
+          .win_y(win_y[2*n*CW+:NTAP*CW]),
+          .taps (taps),
+          .out_x(out_x[n*CW+:CW]),
+          .out_y(out_y[n*CW+:CW])
       );
     end
   endgenerate
-
-  // Round and clip
-  function [DW-1:0] round_clip;
-    input [AW-1:0] sum;
-    input [AW-1:0] offset;
-    reg signed [AW-1:0] total;
-    reg signed [AW-1:0] scaled;
-    begin
-      total  = sum + offset;
-      scaled = total >>> 12;
-      if (scaled > OUT_MAX) begin
-        round_clip = OUT_MAX;
-      end else if (scaled < -OUT_MAX) begin
-        round_clip = OUT_MAX_NEG;
-      end else begin
-        round_clip = scaled[DW-1:0];
-      end
-    end
-  endfunction
-
-  always @* begin
-    for (n = 0; n < NSYM; n = n + 1) begin
-      out_x_next[n*`TG_CW+:DW] = round_clip(sum_re[(2*n)*AW+:AW], ROUND_RE);
-      out_x_next[n*`TG_CW+DW+:DW] = round_clip(sum_im[(2*n)*AW+:AW], ROUND_IM);
-      out_y_next[n*`TG_CW+:DW] = round_clip(sum_re[(2*n+1)*AW+:AW], ROUND_RE);
-      out_y_next[n*`TG_CW+DW+:DW] = round_clip(sum_im[(2*n+1)*AW+:AW], ROUND_IM);
-    end
-  end
-
-  always @(posedge clk) begin
-    out_x_reg <= out_x_next;
-    out_y_reg <= out_y_next;
-  end
-
-  assign out_x = out_x_reg;
-  assign out_y = out_y_reg;
 
 endmodule

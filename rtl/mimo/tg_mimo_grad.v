@@ -57,8 +57,7 @@ module tg_mimo_grad #(
     end
   endfunction
 
-  // Window delay line, lanes 4j only
-  reg  [SUBW-1:0] delay_reg  [0:DEPTH-1];
+  // Window samples of the gradient lanes, lanes 4j only
   wire [SUBW-1:0] window_sub;
 
   genvar gj;
@@ -76,15 +75,6 @@ module tg_mimo_grad #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_window = &{1'b0, win_x, win_y};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  integer d;
-
-  always @(posedge clk) begin
-    delay_reg[0] <= window_sub;
-    for (d = 1; d < DEPTH; d = d + 1) begin
-      delay_reg[d] <= delay_reg[d-1];
-    end
-  end
 
   // MUCMA weights
   reg [NLAG*2*PW-1:0] weight_prod_reg;
@@ -341,50 +331,29 @@ module tg_mimo_grad #(
       .out_sum (err_power)
   );
 
-  // Stage 7: gradient products
-  reg        [NCOEF*GTERM*PW-1:0] grad_prod_reg;
-  reg        [NCOEF*GTERM*PW-1:0] grad_prod_next;
-  wire       [      NCOEF*AW-1:0] grad_sum;
-  integer                         f;
-  integer                         k;
-  integer                         q;
-  integer                         tap_idx;
-  reg signed [            DW-1:0] z_re;
-  reg signed [            DW-1:0] z_im;
-  reg signed [            DW-1:0] v_re;
-  reg signed [            DW-1:0] v_im;
-  reg signed [            PW-1:0] gprod_a;
-  reg signed [            PW-1:0] gprod_b;
-  reg signed [            PW-1:0] gprod_c;
-  reg signed [            PW-1:0] gprod_d;
+  // Stage 7: window delay and gradient products, one slice per lane
+  wire [NCOEF*GTERM*PW-1:0] grad_prod;
+  wire [      NCOEF*AW-1:0] grad_sum;
 
-  always @* begin
-    for (f = 0; f < 4; f = f + 1) begin
-      for (k = 0; k < NTAP; k = k + 1) begin
-        for (j = 0; j < LANES; j = j + 1) begin
-          p = f / 2;
-          q = f % 2;
-          z_re = z6_reg[(j*4+p*2)*DW+:DW];
-          z_im = z6_reg[(j*4+p*2+1)*DW+:DW];
-          v_re = delay_reg[DEPTH-1][((j*2+q)*NTAP+k)*CW+:DW];
-          v_im = delay_reg[DEPTH-1][((j*2+q)*NTAP+k)*CW+DW+:DW];
-          gprod_a = z_re * v_re;
-          gprod_b = z_im * v_im;
-          gprod_c = z_im * v_re;
-          gprod_d = z_re * v_im;
-          tap_idx = (f * NTAP + k) * 2;
-          grad_prod_next[(tap_idx*GTERM+2*j)*PW+:PW] = gprod_a;
-          grad_prod_next[(tap_idx*GTERM+2*j+1)*PW+:PW] = gprod_b;
-          grad_prod_next[((tap_idx+1)*GTERM+2*j)*PW+:PW] = gprod_c;
-          grad_prod_next[((tap_idx+1)*GTERM+2*j+1)*PW+:PW] = ~gprod_d;
-        end
+  generate
+    for (gj = 0; gj < LANES; gj = gj + 1) begin : g_lane
+      wire [NCOEF*2*PW-1:0] products;
+
+      tg_mimo_grad_lane #(
+          .DEPTH(DEPTH),
+          .PW   (PW)
+      ) u_lane (
+          .clk     (clk),
+          .window  (window_sub[gj*2*NTAP*CW+:2*NTAP*CW]),
+          .z       (z6_reg[gj*4*DW+:4*DW]),
+          .products(products)
+      );
+
+      for (gk = 0; gk < NCOEF; gk = gk + 1) begin : g_coef
+        assign grad_prod[(gk*GTERM+2*gj)*PW+:2*PW] = products[gk*2*PW+:2*PW];
       end
     end
-  end
-
-  always @(posedge clk) begin
-    grad_prod_reg <= grad_prod_next;
-  end
+  endgenerate
 
   genvar gc;
   generate
@@ -396,7 +365,7 @@ module tg_mimo_grad #(
           .STAGES(3)
       ) u_tree (
           .clk     (clk),
-          .in_terms(grad_prod_reg[gc*GTERM*PW+:GTERM*PW]),
+          .in_terms(grad_prod[gc*GTERM*PW+:GTERM*PW]),
           .out_sum (grad_sum[gc*AW+:AW])
       );
     end
