@@ -7,11 +7,31 @@ import sys
 RESULT = re.compile(r"\[FLOW-040\] ([\d,]+) cells, ([\d,]+) of them registers, area ([\d.,]+); "
                     r"the clock of (\d+) ps is (met with|missed by) ([\d.,]+) ps")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]")
-PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$")
+ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
+STARTPOINT = re.compile(r"^Startpoint (\S+),")
+ELAPSED = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)")
+RESIDENT = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 
 
 def number(text):
     return float(text.replace(",", ""))
+
+
+def seconds(text):
+    total = 0.0
+    for part in text.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def read_usage(folder):
+    with open(os.path.join(folder, "time.txt")) as handle:
+        text = handle.read()
+    elapsed = ELAPSED.search(text)
+    resident = RESIDENT.search(text)
+    if not elapsed or not resident:
+        raise ValueError("no wall time or peak memory in time.txt")
+    return seconds(elapsed.group(1)), int(resident.group(1)) / 1e6
 
 
 def read_block(folder):
@@ -24,15 +44,23 @@ def read_block(folder):
     slack = number(slack) if verdict == "met with" else -number(slack)
     latest = LATEST.search(text)
     missing = []
-    with open(os.path.join(folder, "estimate.txt")) as handle:
+    with open(os.path.join(folder, "checks.txt")) as handle:
+        end = None
         for line in handle:
-            path = PATH.match(line.strip())
-            if path and float(path.group(3)) < 0:
-                missing.append((path.group(1), path.group(2), float(path.group(3))))
+            found_end = ENDPOINT.match(line.strip())
+            found_start = STARTPOINT.match(line.strip())
+            if found_end:
+                end = (found_end.group(1), float(found_end.group(2)))
+            elif found_start and end:
+                if end[1] < 0:
+                    missing.append((found_start.group(1), end[0], end[1]))
+                end = None
     missing.sort(key=lambda row: row[2])
+    wall, memory = read_usage(folder)
     return {
         "cells": number(cells), "registers": number(registers), "area": number(area), "slack": slack,
         "latest": latest.groups() if latest else ("?", "?"), "missing": missing,
+        "wall": wall, "memory": memory,
     }
 
 
@@ -46,18 +74,26 @@ def main():
             failed.append(block)
             print(f"{block}: no result ({error})")
 
-    print(f"{'block':12s} {'cells':>12s} {'registers':>11s} {'area um2':>12s} {'slack ps':>9s}  latest path")
+    print(f"{'block':12s} {'cells':>12s} {'registers':>11s} {'area um2':>12s} {'slack ps':>9s} "
+          f"{'wall s':>7s} {'peak GB':>7s}  latest path")
     for block, row in rows.items():
         print(f"{block:12s} {row['cells']:12,.0f} {row['registers']:11,.0f} {row['area']:12,.1f} "
-              f"{row['slack']:+9.0f}  {row['latest'][0]} -> {row['latest'][1]}")
-    if rows and not failed:
-        total = {key: sum(row[key] for row in rows.values()) for key in ("cells", "registers", "area")}
-        worst = min(row["slack"] for row in rows.values())
-        print(f"{'whole':12s} {total['cells']:12,.0f} {total['registers']:11,.0f} {total['area']:12,.1f} "
-              f"{worst:+9.0f}  units and top-level logic, each against the port budgets")
+              f"{row['slack']:+9.0f} {row['wall']:7.0f} {row['memory']:7.1f}  "
+              f"{row['latest'][0]} -> {row['latest'][1]}")
 
-    # The estimate times each module that is built once on its own, against a guess of the times
-    # at its ports, so we list its paths only for a block that misses as a whole
+    # The whole is the sum of the unit stages and the top-level stage, whose units are black
+    # boxes, so each cell is counted once. Its wall time is that of the stages one after another.
+    if rows and not failed:
+        total = {key: sum(row[key] for row in rows.values())
+                 for key in ("cells", "registers", "area", "wall")}
+        worst = min(row["slack"] for row in rows.values())
+        peak = max(row["memory"] for row in rows.values())
+        print(f"{'whole':12s} {total['cells']:12,.0f} {total['registers']:11,.0f} {total['area']:12,.1f} "
+              f"{worst:+9.0f} {total['wall']:7.0f} {peak:7.1f}  sum of the stages, each against the "
+              f"port budgets")
+
+    # Paths of the timing of the whole, with ideal clocks and wires by fan-out, for each block
+    # that misses by the estimate
     for block, row in rows.items():
         if row["slack"] >= 0:
             continue
