@@ -89,14 +89,38 @@ module tg_cdc_coef #(
   // datapath read, bank taken at the boundary
   wire read_bank = (read_cyc == 2'd0) ? (active_reg ^ pending_reg) : active_reg;
 
+  // Each lane reads its four entries at constant indexes and picks one by block cycle. A
+  // read at {read_cyc, lane} would be built as a full read port of the array in every lane.
   genvar lane;
   generate
     for (lane = 0; lane < P; lane = lane + 1) begin : g_lane
-      localparam [LOG_P-1:0] LANE = lane;
-      wire [IDX_W-1:0] slot = {read_cyc, LANE};
+      reg [ENTRY_W-1:0] entry0;
+      reg [ENTRY_W-1:0] entry1;
+
+      always @* begin
+        case (read_cyc)
+          2'd0: begin
+            entry0 = bank0_reg[lane];
+            entry1 = bank1_reg[lane];
+          end
+          2'd1: begin
+            entry0 = bank0_reg[P+lane];
+            entry1 = bank1_reg[P+lane];
+          end
+          2'd2: begin
+            entry0 = bank0_reg[2*P+lane];
+            entry1 = bank1_reg[2*P+lane];
+          end
+          default: begin
+            entry0 = bank0_reg[3*P+lane];
+            entry1 = bank1_reg[3*P+lane];
+          end
+        endcase
+      end
+
       always @(posedge clk) begin
-        if (read_bank) read_data[lane*ENTRY_W+:ENTRY_W] <= bank1_reg[slot];
-        else read_data[lane*ENTRY_W+:ENTRY_W] <= bank0_reg[slot];
+        if (read_bank) read_data[lane*ENTRY_W+:ENTRY_W] <= entry1;
+        else read_data[lane*ENTRY_W+:ENTRY_W] <= entry0;
       end
     end
   endgenerate

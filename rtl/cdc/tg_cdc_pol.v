@@ -43,14 +43,11 @@ module tg_cdc_pol #(
   // still fits when a coefficient exceeds 1.0.
   localparam WI = WF + GUARD + 1;
   localparam ACC_W = WI + 2;
-  localparam PROD_W = WB + 3;
   localparam KEEP = 6 * NS;
   localparam signed [ACC_W-1:0] DATA_MAX = (1 <<< (DW - 1)) - 1;
   localparam signed [ACC_W-1:0] DATA_MIN = -(1 <<< (DW - 1));
   localparam signed [ACC_W-1:0] ACC_ROUND = 1 <<< (GUARD + 1);
   localparam signed [WF-1:0] BIN_ROUND = 1 <<< (SB - 1);
-  localparam signed [PROD_W-1:0] PROD_MAX = (1 <<< (WB - 1)) - 1;
-  localparam signed [PROD_W-1:0] PROD_MIN = -(1 <<< (WB - 1));
 
   // history and block capture
   reg     [VECTOR_W-1:0] history_reg  [0:HIST-1];
@@ -209,33 +206,21 @@ module tg_cdc_pol #(
   wire [P*2*WI-1:0] inverse_in;
   generate
     for (lane = 0; lane < P; lane = lane + 1) begin : g_coef
-      wire [2*PROD_W-1:0] product;
-      reg  [    2*WB-1:0] scaled_reg;
+      wire [2*WB-1:0] scaled;
 
-      tg_cdc_cmul #(
-          .AW   (WB),
-          .BW   (TW),
-          .SHIFT(12),
-          .OW   (PROD_W)
-      ) u_mul (
-          .clk(clk),
-          .a  (bins_reg[lane*2*WB+:2*WB]),
-          .b  (coef[lane*2*TW+:2*TW]),
-          .p  (product)
+      tg_cdc_scale #(
+          .WB(WB)
+      ) u_scale (
+          .clk   (clk),
+          .bin   (bins_reg[lane*2*WB+:2*WB]),
+          .coef  (coef[lane*2*TW+:2*TW]),
+          .scaled(scaled)
       );
 
       genvar part;
       for (part = 0; part < 2; part = part + 1) begin : g_part
-        wire signed [PROD_W-1:0] value = $signed(product[part*PROD_W+:PROD_W]);
-        wire high = value > PROD_MAX;
-        wire low = value < PROD_MIN;
-        always @(posedge clk) begin
-          if (high) scaled_reg[part*WB+:WB] <= {1'b0, {(WB - 1) {1'b1}}};
-          else if (low) scaled_reg[part*WB+:WB] <= {1'b1, {(WB - 1) {1'b0}}};
-          else scaled_reg[part*WB+:WB] <= value[WB-1:0];
-        end
         assign inverse_in[lane*2*WI+part*WI+:WI] = {
-          scaled_reg[part*WB+WB-1], scaled_reg[part*WB+:WB], {(SB + GUARD) {1'b0}}
+          scaled[part*WB+WB-1], scaled[part*WB+:WB], {(SB + GUARD) {1'b0}}
         };
       end
     end

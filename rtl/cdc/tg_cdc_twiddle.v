@@ -72,25 +72,14 @@ module tg_cdc_twiddle #(
         localparam [TW_W-1:0] RE3 = RE3_VALUE[TW_W-1:0];
         localparam integer IM3_VALUE = twiddle_im(3 * lane, L, INV);
         localparam [TW_W-1:0] IM3 = IM3_VALUE[TW_W-1:0];
-        reg [2*TW_W-1:0] factor;
-        always @* begin
-          case (cyc)
-            2'd0: factor = {IM0, RE0};
-            2'd1: factor = {IM1, RE1};
-            2'd2: factor = {IM2, RE2};
-            default: factor = {IM3, RE3};
-          endcase
-        end
-        tg_cdc_cmul #(
-            .AW   (W),
-            .BW   (TW_W),
-            .SHIFT(14),
-            .OW   (W)
-        ) u_mul (
-            .clk(clk),
-            .a  (lane_in),
-            .b  (factor),
-            .p  (lane_out)
+        tg_cdc_cross_lane #(
+            .W(W)
+        ) u_lane (
+            .clk     (clk),
+            .cyc     (cyc),
+            .factors ({IM3, RE3, IM2, RE2, IM1, RE1, IM0, RE0}),
+            .in_data (lane_in),
+            .out_data(lane_out)
         );
       end else if (EXPONENT == 0) begin : g_unit
         reg [2*W-1:0] delay_reg[0:1];
