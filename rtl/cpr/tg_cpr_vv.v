@@ -20,9 +20,6 @@ module tg_cpr_vv #(
 
   localparam NSYM = `TG_NSYM(NS);
   localparam CW = `TG_CW;
-  localparam DW = `TG_DW;
-  localparam PROD_W = 2 * DW;
-  localparam EXT_W = PROD_W + 2;
   localparam V_W = 16;
   localparam SUM_W = 21;
   localparam MAG_W = SUM_W + 2;
@@ -36,101 +33,21 @@ module tg_cpr_vv #(
   genvar k;
   generate
     for (k = 0; k < NSYM; k = k + 1) begin : g_power
-      wire signed [DW-1:0] re = in_data[k*CW+:DW];
-      wire signed [DW-1:0] im = in_data[k*CW+DW+:DW];
-      reg signed [PROD_W-1:0] aa_reg;
-      reg signed [PROD_W-1:0] bb_reg;
-      reg signed [PROD_W-1:0] ab_reg;
-      wire signed [DW-1:0] u_re;
-      wire signed [DW-1:0] u_im;
-      reg signed [DW-1:0] u_re_reg;
-      reg signed [DW-1:0] u_im_reg;
-      reg signed [PROD_W-1:0] rr_reg;
-      reg signed [PROD_W-1:0] ii_reg;
-      reg signed [PROD_W-1:0] ri_reg;
-      wire signed [V_W-1:0] v_re;
-      wire signed [V_W-1:0] v_im;
-      // The magnitude is never negative, so its sign bit drops out.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [V_W:0] v_mag;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [V_W-1:0] v_re_reg;
-      reg signed [V_W-1:0] v_im_reg;
-      reg [V_W-1:0] v_mag_reg;
+      wire [V_W-1:0] v_re;
+      wire [V_W-1:0] v_im;
+      wire [V_W-1:0] v_mag;
 
-      // first squaring
-      always @(posedge clk) begin
-        aa_reg <= re * re;
-        bb_reg <= im * im;
-        ab_reg <= re * im;
-      end
-
-      tg_round_sat #(
-          .IN_W (EXT_W),
-          .SHIFT(11),
-          .OUT_W(DW)
-      ) u_square_re (
-          .in_value ({{2{aa_reg[PROD_W-1]}}, aa_reg} - {{2{bb_reg[PROD_W-1]}}, bb_reg}),
-          .out_value(u_re)
+      tg_cpr_power u_power (
+          .clk      (clk),
+          .in_data  (in_data[k*CW+:CW]),
+          .power_re (v_re),
+          .power_im (v_im),
+          .power_mag(v_mag)
       );
 
-      tg_round_sat #(
-          .IN_W (EXT_W),
-          .SHIFT(10),
-          .OUT_W(DW)
-      ) u_square_im (
-          .in_value ({{2{ab_reg[PROD_W-1]}}, ab_reg}),
-          .out_value(u_im)
-      );
-
-      always @(posedge clk) begin
-        u_re_reg <= u_re;
-        u_im_reg <= u_im;
-      end
-
-      // second squaring
-      always @(posedge clk) begin
-        rr_reg <= u_re_reg * u_re_reg;
-        ii_reg <= u_im_reg * u_im_reg;
-        ri_reg <= u_re_reg * u_im_reg;
-      end
-
-      tg_round_sat #(
-          .IN_W (EXT_W),
-          .SHIFT(7),
-          .OUT_W(V_W)
-      ) u_fourth_re (
-          .in_value ({{2{rr_reg[PROD_W-1]}}, rr_reg} - {{2{ii_reg[PROD_W-1]}}, ii_reg}),
-          .out_value(v_re)
-      );
-
-      tg_round_sat #(
-          .IN_W (EXT_W),
-          .SHIFT(6),
-          .OUT_W(V_W)
-      ) u_fourth_im (
-          .in_value ({{2{ri_reg[PROD_W-1]}}, ri_reg}),
-          .out_value(v_im)
-      );
-
-      tg_round_sat #(
-          .IN_W (EXT_W),
-          .SHIFT(7),
-          .OUT_W(V_W + 1)
-      ) u_fourth_mag (
-          .in_value ({{2{rr_reg[PROD_W-1]}}, rr_reg} + {{2{ii_reg[PROD_W-1]}}, ii_reg}),
-          .out_value(v_mag)
-      );
-
-      always @(posedge clk) begin
-        v_re_reg  <= v_re;
-        v_im_reg  <= v_im;
-        v_mag_reg <= v_mag[V_W-1:0];
-      end
-
-      assign terms_re[k*SUM_W+:SUM_W]  = {{(SUM_W - V_W) {v_re_reg[V_W-1]}}, v_re_reg};
-      assign terms_im[k*SUM_W+:SUM_W]  = {{(SUM_W - V_W) {v_im_reg[V_W-1]}}, v_im_reg};
-      assign terms_mag[k*SUM_W+:SUM_W] = {{(SUM_W - V_W) {1'b0}}, v_mag_reg};
+      assign terms_re[k*SUM_W+:SUM_W]  = {{(SUM_W - V_W) {v_re[V_W-1]}}, v_re};
+      assign terms_im[k*SUM_W+:SUM_W]  = {{(SUM_W - V_W) {v_im[V_W-1]}}, v_im};
+      assign terms_mag[k*SUM_W+:SUM_W] = {{(SUM_W - V_W) {1'b0}}, v_mag};
     end
   endgenerate
 
