@@ -42,11 +42,7 @@ module tg_cdc_pol #(
   // One bit over the unit-gain bound, so a saturated Y rotated by 45 degrees
   // still fits when a coefficient exceeds 1.0.
   localparam WI = WF + GUARD + 1;
-  localparam ACC_W = WI + 2;
   localparam KEEP = 6 * NS;
-  localparam signed [ACC_W-1:0] DATA_MAX = (1 <<< (DW - 1)) - 1;
-  localparam signed [ACC_W-1:0] DATA_MIN = -(1 <<< (DW - 1));
-  localparam signed [ACC_W-1:0] ACC_ROUND = 1 <<< (GUARD + 1);
   localparam signed [WF-1:0] BIN_ROUND = 1 <<< (SB - 1);
 
   // history and block capture
@@ -256,77 +252,25 @@ module tg_cdc_pol #(
   );
 
   // cross-cycle accumulation of the kept samples
-  reg [KEEP*CW-1:0] keep_reg;
+  wire [KEEP*CW-1:0] kept;
   genvar sample;
   generate
     for (sample = NS; sample < 7 * NS; sample = sample + 1) begin : g_acc
       localparam CHUNK = sample / P;
       localparam POINT = sample % P;
       localparam [1:0] CHUNK_INDEX = CHUNK[1:0];
-      wire signed [ACC_W-1:0] z_re = $signed(
-          {{(ACC_W - WI) {inverse_twiddled[POINT*2*WI+WI-1]}}, inverse_twiddled[POINT*2*WI+:WI]}
+
+      tg_cdc_acc #(
+          .WI   (WI),
+          .GUARD(GUARD)
+      ) u_acc (
+          .clk      (clk),
+          .acc_valid(acc_valid),
+          .acc_cyc  (acc_cyc),
+          .chunk    (CHUNK_INDEX),
+          .in_data  (inverse_twiddled[POINT*2*WI+:2*WI]),
+          .out_data (kept[(sample-NS)*CW+:CW])
       );
-      wire signed [ACC_W-1:0] z_im = $signed(
-          {
-            {(ACC_W - WI) {inverse_twiddled[POINT*2*WI+2*WI-1]}},
-            inverse_twiddled[POINT*2*WI+WI+:WI]
-          }
-      );
-      wire [1:0] turn = CHUNK_INDEX * acc_cyc;
-      reg signed [ACC_W-1:0] term_re;
-      reg signed [ACC_W-1:0] term_im;
-      reg signed [ACC_W-1:0] acc_re_reg;
-      reg signed [ACC_W-1:0] acc_im_reg;
-
-      always @* begin
-        case (turn)
-          2'd0: begin
-            term_re = z_re;
-            term_im = z_im;
-          end
-          2'd1: begin
-            term_re = -z_im;
-            term_im = z_re;
-          end
-          2'd2: begin
-            term_re = -z_re;
-            term_im = -z_im;
-          end
-          default: begin
-            term_re = z_im;
-            term_im = -z_re;
-          end
-        endcase
-      end
-
-      // Saturation keeps DW bits, the rest only feed the range compare.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ACC_W-1:0] final_re = (acc_re_reg + term_re) >>> (GUARD + 2);
-      wire signed [ACC_W-1:0] final_im = (acc_im_reg + term_im) >>> (GUARD + 2);
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [DW-1:0] out_re = (final_re > DATA_MAX) ? DATA_MAX[DW-1:0] :
-          (final_re < DATA_MIN) ? DATA_MIN[DW-1:0] : final_re[DW-1:0];
-      wire [DW-1:0] out_im = (final_im > DATA_MAX) ? DATA_MAX[DW-1:0] :
-          (final_im < DATA_MIN) ? DATA_MIN[DW-1:0] : final_im[DW-1:0];
-
-      // The rounding constant of the final shift is loaded with the first term.
-      always @(posedge clk) begin
-        if (acc_valid) begin
-          if (acc_cyc == 2'd0) begin
-            acc_re_reg <= term_re + ACC_ROUND;
-            acc_im_reg <= term_im + ACC_ROUND;
-          end else begin
-            acc_re_reg <= acc_re_reg + term_re;
-            acc_im_reg <= acc_im_reg + term_im;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (acc_valid && acc_cyc == 2'd3) begin
-          keep_reg[(sample-NS)*CW+:CW] <= {out_im, out_re};
-        end
-      end
     end
   endgenerate
 
@@ -336,7 +280,7 @@ module tg_cdc_pol #(
   generate
     for (slot = 0; slot < 8; slot = slot + 1) begin : g_slot
       if (slot < 6) begin : g_kept
-        assign slot_data[slot] = keep_reg[slot*VECTOR_W+:VECTOR_W];
+        assign slot_data[slot] = kept[slot*VECTOR_W+:VECTOR_W];
       end else begin : g_spare
         assign slot_data[slot] = {VECTOR_W{1'b0}};
       end

@@ -28,10 +28,7 @@ module tg_cdc_spec #(
   localparam IDX_W = LOG_N;
   localparam SB = LOG_N / 2 - 2;
   localparam PS = LOG_N - 2 * SB;
-  localparam LOW_W = BIN_W / 2;
-  localparam HIGH_W = BIN_W - LOW_W;
-  localparam SQ_W = 2 * BIN_W;
-  localparam POWER_W = SQ_W - PS;
+  localparam POWER_W = 2 * BIN_W - PS;
   localparam TERMS = 2 * P;
   localparam LEVELS = $clog2(TERMS);
   localparam SUM_W = POWER_W + LEVELS;
@@ -89,64 +86,20 @@ module tg_cdc_spec #(
     for (term = 0; term < TERMS; term = term + 1) begin : g_term
       localparam integer LANE_INDEX = term % P;
       localparam [LOG_P-1:0] LANE = LANE_INDEX[LOG_P-1:0];
-      wire [IDX_W-1:0] positive = bin_index(bin_cyc, LANE);
-      wire [IDX_W-1:0] negative = -positive;
-      reg pos_mask_reg;
-      reg neg_mask_reg;
-      reg pos_take_reg;
-      reg neg_take_reg;
-      reg [POWER_W-1:0] power_reg;
-      reg signed [2*HIGH_W-1:0] high_reg[0:1];
-      reg signed [HIGH_W+LOW_W:0] cross_reg[0:1];
-      reg [2*LOW_W-1:0] low_reg[0:1];
 
-      always @(posedge clk) begin
-        pos_mask_reg <= positive >= cfg_spec_lo && positive <= cfg_spec_hi;
-        neg_mask_reg <= negative >= cfg_spec_lo && negative <= cfg_spec_hi;
-      end
-
-      genvar part;
-      for (part = 0; part < 2; part = part + 1) begin : g_part
-        wire [BIN_W-1:0] value = all_bins[term*2*BIN_W+part*BIN_W+:BIN_W];
-        wire signed [2*HIGH_W-1:0] high = $signed({{HIGH_W{value[BIN_W-1]}}, value[BIN_W-1:LOW_W]});
-        wire signed [HIGH_W+LOW_W:0] high_wide = $signed(
-            {{(LOW_W + 1) {value[BIN_W-1]}}, value[BIN_W-1:LOW_W]}
-        );
-        wire signed [HIGH_W+LOW_W:0] low_wide = $signed({{(HIGH_W + 1) {1'b0}}, value[LOW_W-1:0]});
-        wire [2*LOW_W-1:0] low = {{LOW_W{1'b0}}, value[LOW_W-1:0]};
-        always @(posedge clk) begin
-          high_reg[part]  <= high * high;
-          cross_reg[part] <= high_wide * low_wide;
-          low_reg[part]   <= low * low;
-        end
-      end
-
-      // v^2 = h^2 2^(2L) + 2 h l 2^L + l^2. The sum is never negative, and
-      // its low PS bits are dropped by the definition of the bin power.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SQ_W:0] square_sum = ($signed(
-          {{(SQ_W + 1 - 2 * HIGH_W) {high_reg[0][2*HIGH_W-1]}}, high_reg[0]}
-      ) <<< (2 * LOW_W)) + ($signed(
-          {{(SQ_W + 1 - 2 * HIGH_W) {high_reg[1][2*HIGH_W-1]}}, high_reg[1]}
-      ) <<< (2 * LOW_W)) + ($signed(
-          {{(SQ_W - HIGH_W - LOW_W) {cross_reg[0][HIGH_W+LOW_W]}}, cross_reg[0]}
-      ) <<< (LOW_W + 1)) + ($signed(
-          {{(SQ_W - HIGH_W - LOW_W) {cross_reg[1][HIGH_W+LOW_W]}}, cross_reg[1]}
-      ) <<< (LOW_W + 1)) + $signed(
-          {{(SQ_W + 1 - 2 * LOW_W) {1'b0}}, low_reg[0]}
-      ) + $signed(
-          {{(SQ_W + 1 - 2 * LOW_W) {1'b0}}, low_reg[1]}
+      tg_cdc_spec_term #(
+          .BIN_W(BIN_W),
+          .IDX_W(IDX_W),
+          .PS   (PS)
+      ) u_term (
+          .clk        (clk),
+          .positive   (bin_index(bin_cyc, LANE)),
+          .cfg_spec_lo(cfg_spec_lo),
+          .cfg_spec_hi(cfg_spec_hi),
+          .bin        (all_bins[term*2*BIN_W+:2*BIN_W]),
+          .pos_term   (pos_terms[term*POWER_W+:POWER_W]),
+          .neg_term   (neg_terms[term*POWER_W+:POWER_W])
       );
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk) begin
-        pos_take_reg <= pos_mask_reg;
-        neg_take_reg <= neg_mask_reg;
-        power_reg    <= $unsigned(square_sum[SQ_W-1:PS]);
-      end
-
-      assign pos_terms[term*POWER_W+:POWER_W] = pos_take_reg ? power_reg : {POWER_W{1'b0}};
-      assign neg_terms[term*POWER_W+:POWER_W] = neg_take_reg ? power_reg : {POWER_W{1'b0}};
     end
   endgenerate
 
