@@ -175,16 +175,20 @@ module tg_mimo #(
   wire [NCOEF*`TG_TW-1:0] taps;
   wire [NSYM*CW-1:0] fir_x;
   wire [NSYM*CW-1:0] fir_y;
+  wire [NSYM*CW-1:0] fir_grad_x;
+  wire [NSYM*CW-1:0] fir_grad_y;
 
   tg_mimo_fir #(
       .NS(NS)
   ) u_fir (
-      .clk  (data_clk),
-      .win_x(win_x),
-      .win_y(win_y),
-      .taps (taps),
-      .out_x(fir_x),
-      .out_y(fir_y)
+      .clk   (data_clk),
+      .win_x (win_x),
+      .win_y (win_y),
+      .taps  (taps),
+      .out_x (fir_x),
+      .out_y (fir_y),
+      .grad_x(fir_grad_x),
+      .grad_y(fir_grad_y)
   );
 
   // Suspect flag beside the filter pipeline
@@ -228,8 +232,8 @@ module tg_mimo #(
       .NS(NS)
   ) u_grad (
       .clk            (data_clk),
-      .out_x          (fir_x),
-      .out_y          (fir_y),
+      .out_x          (fir_grad_x),
+      .out_y          (fir_grad_y),
       .win_x          (win_x),
       .win_y          (win_y),
       .cfg_mode       (mode_q),

@@ -11,7 +11,9 @@ module tg_mimo_fir #(
     input  wire [     (NS+13)*`TG_CW-1:0] win_y,
     input  wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
     output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_x,
-    output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y
+    output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y,
+    output wire [`TG_NSYM(NS)*`TG_CW-1:0] grad_x,
+    output wire [`TG_NSYM(NS)*`TG_CW-1:0] grad_y
 );
 
   localparam NSYM = `TG_NSYM(NS);
@@ -23,12 +25,14 @@ module tg_mimo_fir #(
   generate
     for (n = 0; n < NSYM; n = n + 1) begin : g_symbol
       tg_mimo_fir_symbol u_symbol (
-          .clk  (clk),
-          .win_x(win_x[2*n*CW+:NTAP*CW]),
-          .win_y(win_y[2*n*CW+:NTAP*CW]),
-          .taps (taps),
-          .out_x(out_x[n*CW+:CW]),
-          .out_y(out_y[n*CW+:CW])
+          .clk   (clk),
+          .win_x (win_x[2*n*CW+:NTAP*CW]),
+          .win_y (win_y[2*n*CW+:NTAP*CW]),
+          .taps  (taps),
+          .out_x (out_x[n*CW+:CW]),
+          .out_y (out_y[n*CW+:CW]),
+          .grad_x(grad_x[n*CW+:CW]),
+          .grad_y(grad_y[n*CW+:CW])
       );
     end
   endgenerate

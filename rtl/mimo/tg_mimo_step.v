@@ -50,7 +50,10 @@ module tg_mimo_step (
       ({cfg_mu_shift, 3'd0} > level_max) ? level_max : {cfg_mu_shift, 3'd0};
 
   reg [LW-1:0] level_reg[0:NCOEF-1];
-  reg fresh_reg;
+
+  // One copy of the fresh flag per component, kept apart, because a single flag that selects
+  // every level ahead of the step products is late at full size
+  (* keep *) reg [NCOEF-1:0] fresh_reg;
 
   // The levels start at the first update after a restart, with that vector's settings, so a
   // reset that clears the registered settings cannot leave them at zero
@@ -59,7 +62,7 @@ module tg_mimo_step (
   genvar g;
   generate
     for (g = 0; g < NCOEF; g = g + 1) begin : g_level
-      assign level_now[g] = fresh_reg ? level_start : level_reg[g];
+      assign level_now[g] = fresh_reg[g] ? level_start : level_reg[g];
     end
   endgenerate
 
@@ -93,9 +96,9 @@ module tg_mimo_step (
 
   always @(posedge ctrl_clk) begin
     if (!rst_n || restart) begin
-      fresh_reg <= 1'b1;
+      fresh_reg <= {NCOEF{1'b1}};
     end else if (update) begin
-      fresh_reg <= 1'b0;
+      fresh_reg <= {NCOEF{1'b0}};
     end
     for (i = 0; i < NCOEF; i = i + 1) begin
       if (!rst_n || restart) begin
