@@ -62,4 +62,7 @@ write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
-report_checks -path_count 5 > $out_dir/checks.txt
+
+# No report_checks: above 4 million cells it times the whole flat netlist, which ran tg_cdc out
+# of memory after synthesis had finished. FLOW-040 and the estimate hold the slack of each
+# module instead.

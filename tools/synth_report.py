@@ -7,8 +7,8 @@ import sys
 RESULT = re.compile(r"\[FLOW-040\] ([\d,]+) cells, ([\d,]+) of them registers, area ([\d.,]+); "
                     r"the clock of (\d+) ps is (met with|missed by) ([\d.,]+) ps")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]")
-ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
-STARTPOINT = re.compile(r"^Startpoint (\S+),")
+MODULE = re.compile(r"^Module (\S+):")
+PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$")
 ELAPSED = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)")
 RESIDENT = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 
@@ -44,18 +44,16 @@ def read_block(folder):
     slack = number(slack) if verdict == "met with" else -number(slack)
     latest = LATEST.search(text)
     missing = []
-    with open(os.path.join(folder, "checks.txt")) as handle:
-        end = None
+    module = None
+    with open(os.path.join(folder, "estimate.txt")) as handle:
         for line in handle:
-            found_end = ENDPOINT.match(line.strip())
-            found_start = STARTPOINT.match(line.strip())
-            if found_end:
-                end = (found_end.group(1), float(found_end.group(2)))
-            elif found_start and end:
-                if end[1] < 0:
-                    missing.append((found_start.group(1), end[0], end[1]))
-                end = None
-    missing.sort(key=lambda row: row[2])
+            found_module = MODULE.match(line)
+            path = PATH.match(line.strip())
+            if found_module:
+                module = found_module.group(1)
+            elif path and float(path.group(3)) < 0:
+                missing.append((module, path.group(1), path.group(2), float(path.group(3))))
+    missing.sort(key=lambda row: row[3])
     wall, memory = read_usage(folder)
     return {
         "cells": number(cells), "registers": number(registers), "area": number(area), "slack": slack,
@@ -92,13 +90,13 @@ def main():
               f"{worst:+9.0f} {total['wall']:7.0f} {peak:7.1f}  sum of the stages, each against the "
               f"port budgets")
 
-    # Paths of the timing of the whole, with ideal clocks and wires by fan-out, for each block
-    # that misses by the estimate
+    # The estimate times each module that is built apart against a share of the period at its
+    # ports, so a path may be listed in two modules, each with the share it was given
     for block, row in rows.items():
         if row["slack"] >= 0:
             continue
-        for start, end, slack in row["missing"][:5]:
-            print(f"missed: {block} {start} -> {end} {slack:+.1f} ps")
+        for module, start, end, slack in row["missing"][:6]:
+            print(f"missed: {block} in {module}: {start} -> {end} {slack:+.1f} ps")
 
     if failed:
         print("stages without a result: " + " ".join(failed))
