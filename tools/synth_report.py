@@ -6,7 +6,7 @@ import sys
 
 RESULT = re.compile(r"\[FLOW-040\] ([\d,]+) cells, ([\d,]+) of them registers, area ([\d.,]+); "
                     r"the clock of (\d+) ps is (met with|missed by) ([\d.,]+) ps")
-LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]")
+LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?:[,;]| in module)")
 MODULE = re.compile(r"^Module (\S+):")
 PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$")
 ELAPSED = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)")
