@@ -170,26 +170,99 @@ Synthesis at full size
 ``make synth`` runs one synthesis stage for each unit at ``NS = 128`` and one for the top-level
 logic of tg_top, in which the units are black boxes. Each stage writes its netlist, its reports
 and a one-line result below ``build/synth_ns128/<block>/``, and make skips a stage whose result is
-newer than its sources. A stage that was stopped (or a machine that was switched off) therefore
-costs only that stage, and ``make synth`` can be called again on another machine with 8 or 2
-cores (``SYNTH_THREADS``, 4 by default). A stage that fails or leaves no result makes the table
-fail. Every stage runs under a memory limit of 12 GB (``SYNTH_MEMORY_KB``).
+newer than its sources, the constraints, the list of repeated modules and the synthesis script. A
+stage that was stopped therefore costs only that stage, and ``make synth`` can be called again on
+another machine. A stage that fails or leaves no result makes the table fail. The stages run one
+after the other, each under a memory limit (``SYNTH_MEMORY_KB``, 12 GB unless given) and with
+``SYNTH_THREADS`` threads (4 unless given).
 
-Modules with many identical places, listed in ``syn/repeated_modules.txt``, keep their ports and
-are built once, however many places they have. These are the two polarization slices of tg_cdc,
-tg_cpr, tg_demap and tg_frm, the 65 Farrow interpolator slots of tg_tr, and the per-lane window
-trees, arctangents, derotators and counters.
-Each is timed for the least time that any of its places leaves it. A module that is fed
-constants (the twiddle multipliers of the FFT, or the sine table of a fixed test phase) is not in
-the list, because constants do not pass into a module that is built once.
+Repeated modules
+~~~~~~~~~~~~~~~~
+
+Modules listed in ``syn/repeated_modules.txt`` keep their ports and are built once, however many
+places they have. The cell report of a stage (``cells.txt``) lists each of them once, with its
+number of places in the module above it, so it shows directly that nothing was built twice. At
+full size the large loops of the datapath are lane slices with the same parameters in every
+place:
+
+.. list-table:: Lane slices built once at NS = 128
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Places
+     - Contents
+   * - tg_cdc
+     - tg_cdc_pol
+     - 2
+     - the overlap-save datapath of one polarization
+   * - tg_cdc
+     - tg_cdc_scale
+     - 256 in each polarization
+     - coefficient product and saturation of one bin
+   * - tg_cdc
+     - tg_cdc_cross_lane
+     - 256 in each cross-stage twiddle
+     - twiddle multiply of one lane, the factor picked by block cycle
+   * - tg_cdc
+     - tg_cdc_acc
+     - 768 in each polarization
+     - accumulation, rounding and saturation of one kept output sample
+   * - tg_cdc
+     - tg_cdc_spec_term
+     - 512
+     - power and range masks of one bin
+   * - tg_mimo
+     - tg_mimo_fir_symbol
+     - 64
+     - one output symbol of the four-filter butterfly, X and Y
+   * - tg_mimo
+     - tg_mimo_grad_lane
+     - 16
+     - window delay line and gradient products of one gradient lane
+   * - tg_cpr
+     - tg_cpr_vv, tg_cpr_bps
+     - 2 each
+     - the fourth-power and blind phase search estimators of one polarization
+   * - tg_cpr
+     - tg_cpr_power, tg_cpr_bps_lane
+     - 64 in each estimator
+     - fourth power, or the 32 test-phase distances, of one symbol
+   * - tg_tr
+     - tg_tr_farrow
+     - 65
+     - one interpolator slot
+
+The window sums, argmin trees, derotators and counters of the list are built once in the same way.
+The butterfly and twiddle stages of the transforms and the spectrum sums of tg_cdc are in the
+list as well, although each stage has only one place in a polarization. Built apart, no single
+build holds a whole polarization, which is what ran tg_cdc out of memory at 11 GB in its first
+full-size runs. A twiddle stage keeps its fixed factors inside it, because constants do not pass
+into a module that is built apart. A multiplier by a constant is therefore never a lane slice.
+
+Adder trees, the arctangent and the phase unwrap are not in the list. Their ports sit in the
+middle of a path within one clock, and a module built apart gets only a guessed share of that
+clock at its ports. In the first full-size runs such borders missed by up to 40 ps in tg_cpr
+(arctangent and unwrap) and 15 ps in tg_mimo (adder tree outputs), on paths that are short as a
+whole.
+
+Results
+~~~~~~~
 
 The figures are the estimate of the layout at the slow corner, with the port budgets of the SDC
-at every unit. The whole is the sum of the units and the top-level logic, and its slack is the
-worst of theirs. Paths between units are therefore timed against the port budgets, not end to
-end. The CPU time is that of four threads, and the wall time that of a shared machine under a load
-of 25 to 60.
+at every unit. The whole is the sum of the unit stages and of the top-level stage. The units are
+black boxes in the top-level stage, so every cell is counted exactly once. The slack of the whole
+is the worst of the stages, and paths between units are timed against the port budgets, not end
+to end. Above 4 million cells (tg_cdc, tg_mimo and tg_cpr) synthesis times each module that is
+built apart on its own, against its share of the period at its ports, and does not time paths
+across those borders.
 
-.. list-table:: Units at NS = 128 (``make synth``)
+Wall time and peak memory are those of each stage, measured on a shared 8-core machine under a
+load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
+(``SYNTH_MEMORY_KB=11000000``). The wall time of the whole is the sum of the stages, which is what
+``make synth`` takes when it runs every stage.
+
+.. list-table:: Stages at NS = 128 (``make synth``)
    :header-rows: 1
 
    * - Block
@@ -197,100 +270,173 @@ of 25 to 60.
      - Registers
      - Area (um2)
      - Worst slack (ps)
-     - CPU (s)
+     - Wall time
      - Peak memory
    * - tg_seq
      - 595
      - 72
      - 74
      - +235
-     - 1
+     - 0:01
      - 0.1 GB
    * - tg_csr
-     - 15,234
+     - 15,050
      - 3,936
-     - 2,166
-     - +17
-     - 4
-     - 0.2 GB
+     - 2,168
+     - +2
+     - 0:06
+     - 0.1 GB
    * - tg_frm
-     - 244,282
+     - 259,610
      - 24,267
-     - 30,956
-     - -95
-     - 131
-     - 0.9 GB
-   * - tg_demap
-     - 269,835
-     - 35,133
-     - 41,618
-     - -36
-     - 35
+     - 32,634
+     - -57
+     - 2:56
      - 0.7 GB
+   * - tg_demap
+     - 271,824
+     - 35,133
+     - 41,783
+     - -59
+     - 0:52
+     - 0.6 GB
    * - tg_ingress
-     - 467,352
-     - 69,334
-     - 67,301
-     - -73
-     - 180
-     - 1.9 GB
-   * - tg_srcmon
-     - 674,854
-     - 70,491
-     - 97,745
-     - -368
-     - 179
-     - 2.0 GB
-   * - tg_foe
-     - 918,341
-     - 82,856
-     - 118,889
-     - -346
-     - 188
+     - 474,052
+     - 69,626
+     - 68,024
+     - -8
+     - 3:46
      - 1.8 GB
+   * - tg_srcmon
+     - 619,264
+     - 64,445
+     - 95,404
+     - +50
+     - 4:50
+     - 2.1 GB
+   * - tg_foe
+     - 919,012
+     - 82,825
+     - 118,930
+     - -365
+     - 3:13
+     - 1.8 GB
+   * - tg_cdc
+     - 11,747,542
+     - 1,840,073
+     - 1,700,437
+     - -38
+     - 16:45
+     - 8.5 GB
+   * - tg_tr
+     - 1,588,878
+     - 289,764
+     - 241,350
+     - -73
+     - 3:07
+     - 1.3 GB
+   * - tg_mimo
+     - 8,224,372
+     - 877,785
+     - 1,169,696
+     - -54
+     - 5:26
+     - 5.2 GB
+   * - tg_cpr
+     - 4,554,100
+     - 886,386
+     - 644,135
+     - -40
+     - 1:52
+     - 3.3 GB
    * - top-level logic
-     - 16
+     - 18
      - 1
      - 1
-     - +112
-     - 4
+     - +11
+     - 0:04
      - 0.2 GB
+   * - whole
+     - 28,674,317
+     - 4,174,313
+     - 4,114,636
+     - -365
+     - 42:58
+     - 8.5 GB
 
-tg_cdc, tg_tr, tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
-because its coefficient banks are arrays of 29,696 bits and synthesis refuses an array of more
-than 4,096 bits as a memory unless told to build it from flops, which the architecture intends.
-The synthesis script now allows that. The first run of tg_tr was killed after 452 s of CPU at
-4.2 GB, when the shared machine ran out of memory, not at the stage's own limit. It runs again
-with the 65 Farrow slots built once. tg_mimo and tg_cpr were still running when this table was
-written, so the whole has no total yet. The seven units above took 12 minutes of CPU together,
-and their peak memory stayed under 2 GB. The time for the whole on a quiet machine is therefore
-set by tg_cdc, tg_tr, tg_mimo and tg_cpr, whose NS = 8 builds were already the largest.
+The stages of tg_cdc, tg_mimo and tg_cpr above come from the first run that finished with the
+present lane slices. The tg_cdc stage ended in the timing of the whole flat netlist, which ran out
+of memory after synthesis had finished and written its netlist and estimate, so its figures are
+those of its log. The script no longer runs that timing. tg_mimo and tg_cpr were run before the
+fixes of the next section and before the adder trees, the arctangent and the unwrap left the list
+of repeated modules.
 
-The latest paths at NS = 128 are these. All of them run from a unit input or from a wide bank of
-registers into a product, a wide compare or a long sum, which is the kind of path listed under
-"Failing paths" below.
+All stages together took 43 minutes (2,578 s) in one call of ``make synth``, and the largest
+stage, tg_cdc, took 17 minutes at a peak of 8.5 GB. The earlier runs of tg_cdc, with only the
+polarization and a few lane modules built once, ran out of memory at 11 GB after 6 and 19
+minutes.
 
-.. list-table:: Latest paths at NS = 128 (``make synth``)
+Paths that miss at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every miss is listed with its slack by the estimate. A path that is called a border runs between
+two modules that are built apart, and its slack is that of the share of the period that synthesis
+gave one side. Such a path holds a clock-to-output, a wire and one multiplier stage as a whole.
+
+.. list-table:: Paths that miss at NS = 128 (``make synth``)
    :header-rows: 1
 
    * - Unit
      - Start and end
      - Slack (ps)
-   * - tg_frm
-     - ``u_hunt_y/diff_prev_reg[19]`` to ``u_hunt_y/part_a_reg[0][3]``, inside the header hunt
-     - -95
-   * - tg_demap
-     - ``in_x_data[145]`` (input) to the monitor's ``u_mon.error_reg[20][10]``
-     - -36
-   * - tg_ingress
-     - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[0].g_sample[104].p22_4_reg``
-     - -73
-   * - tg_srcmon
-     - ``in_y_data[1515]`` (input) to the correlation product ``prod_reg[21478]``
-     - -368
+     - Cause
    * - tg_foe
-     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_pos_reg[37]``
-     - -346
+     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_neg_reg[37]``
+     - -365
+     - a unit input into a long sum, not fixed yet
+   * - tg_tr
+     - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[63][12]``
+     - -73
+     - the detector select, as at NS = 8 (see "Failing paths"), not fixed yet
+   * - tg_demap
+     - ``u_mon.group_s2_reg[3][1]`` to ``u_mon.quad_reg[2][26]``
+     - -59
+     - the monitor's group sums, not fixed yet
+   * - tg_frm
+     - ``u_hunt_y/diff_prev_reg[38]`` to ``u_hunt_y/part_a_reg[61][4]``, inside the header hunt
+     - -57
+     - the hunt's compare and partial count, not fixed yet
+   * - tg_cdc
+     - ``u_spec`` adder tree, ``g_level[4].g_node.g_add[6].neg_reg[0]`` to
+       ``g_level[5].g_node.g_add[3].neg_reg[38]``
+     - -38
+     - one 39-bit add per stage, which synthesis built as a chain of full adders. A faster
+       stage needs the tree in carry-save form with its last add split over two stages, which
+       keeps the latency but has not been done
+   * - tg_cdc
+     - ``u_coef.read_data`` to the coefficient port of ``u_pol_x``
+     - -34
+     - a border: the coefficient register drives both polarizations and the first multiplier
+       stage of every ``tg_cdc_scale``, and the register side of the border got 136 ps
+   * - tg_cdc
+     - a butterfly output register to the next twiddle stage, and ``bins_reg`` to
+       ``tg_cdc_scale``
+     - -25 and -17
+     - borders between stages that are built apart, each in front of a multiplier
+   * - tg_ingress
+     - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[1].g_sample[0].p11_4_reg``
+     - -8
+     - a unit input into a product, not fixed yet
+
+These were fixed in the RTL after the runs above, without a change of cycle behaviour. In tg_mimo
+a FIR output register drove both the unit output and the MUCMA products of the gradient path
+(-54 ps to ``u_grad.mucma_re_reg``, and -17 ps to ``out_y_data``). Each FIR symbol now has a second,
+kept copy of its output register for the gradient path. The one fresh flag of the step adaptation
+selected every step level ahead of the step products (-49 ps from ``u_step.fresh_reg`` to
+``u_step.part_reg``). Each of the 120 step components now has its own kept copy of the flag. In
+tg_cpr the arctangent's output (-17 ps) and the unwrap's input (-40 ps) were borders of modules
+built apart, and in tg_mimo the adder tree outputs (-15 ps). These modules are now built with their
+callers.
 
 Layout of the units
 -------------------
@@ -661,9 +807,9 @@ size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and t
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
 
-At full size, ``make synth`` finished for seven of the eleven units and the top-level logic.
-tg_cdc, tg_tr, tg_mimo and tg_cpr were still being synthesized, so the whole has no total and no
-worst slack yet. The testbench build at ``NS = 128`` had not finished, so neither the clean
+At full size, ``make synth`` has run every stage, but the fixes of tg_mimo and tg_cpr described
+under "Paths that miss at full size" have not been measured by a second run of those stages, so
+their figures above are of the earlier RTL. The testbench build at ``NS = 128`` had not finished, so neither the clean
 full-size test (``make full-top``) nor the simulation rate (``make full-rate``) has been
 measured. ``make lint`` was not timed as a
 whole at ``NS = 128``, and tg_mimo and tg_cpr were not linted alone.

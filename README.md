@@ -50,7 +50,7 @@ The status of each feature is kept in the known-issues list below.
 | `make top-test NS=8 TEST=<case> SEED=1` | one top-level test on its channel case `dv/tests/cases/<case>.json` |
 | `make accept`, `make accept-<target>` | the acceptance targets at NS = 128, one resumable run per seed or case (outside CI) |
 | `make accept-ci` | the acceptance subset at NS = 8 |
-| `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area and slack (outside CI) |
+| `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area, slack, wall time and peak memory (outside CI) |
 | `make full-top`, `make full-rate` | the testbench at NS = 128 on the clean 10,000 ps/nm channel, and its simulation rate (outside CI) |
 | `make unit-cdc NS=128` | the tg_cdc testbench at full size (outside CI) |
 | `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8 |
@@ -81,18 +81,27 @@ run at that size yet (see the known issues).
 | Verilator lint of tg_top at NS = 128 | 850 s wall, 398 s CPU, 4.2 GB, on a loaded machine | `make lint` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
-Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). tg_cdc, tg_tr,
-tg_mimo and tg_cpr have not finished yet, so the whole has no total.
+Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). The whole is
+the sum of the unit stages and the top-level stage, whose units are black boxes, and its wall time
+is that of all stages in one call of make on a shared 8-core machine with two threads per stage.
+tg_mimo and tg_cpr are figures of the RTL before their last timing fixes, which have not been
+measured again (see the implementation document, "Synthesis at full size").
 
-| unit | cells | registers | area (um2) | worst slack (ps) |
-|---|---|---|---|---|
-| tg_seq | 595 | 72 | 74 | +235 |
-| tg_csr | 15,234 | 3,936 | 2,166 | +17 |
-| tg_frm | 244,282 | 24,267 | 30,956 | -95 |
-| tg_demap | 269,835 | 35,133 | 41,618 | -36 |
-| tg_ingress | 467,352 | 69,334 | 67,301 | -73 |
-| tg_srcmon | 674,854 | 70,491 | 97,745 | -368 |
-| tg_foe | 918,341 | 82,856 | 118,889 | -346 |
+| block | cells | registers | area (um2) | worst slack (ps) | wall time | peak memory |
+|---|---|---|---|---|---|---|
+| tg_seq | 595 | 72 | 74 | +235 | 0:01 | 0.1 GB |
+| tg_csr | 15,050 | 3,936 | 2,168 | +2 | 0:06 | 0.1 GB |
+| tg_frm | 259,610 | 24,267 | 32,634 | -57 | 2:56 | 0.7 GB |
+| tg_demap | 271,824 | 35,133 | 41,783 | -59 | 0:52 | 0.6 GB |
+| tg_ingress | 474,052 | 69,626 | 68,024 | -8 | 3:46 | 1.8 GB |
+| tg_srcmon | 619,264 | 64,445 | 95,404 | +50 | 4:50 | 2.1 GB |
+| tg_foe | 919,012 | 82,825 | 118,930 | -365 | 3:13 | 1.8 GB |
+| tg_cdc | 11,747,542 | 1,840,073 | 1,700,437 | -38 | 16:45 | 8.5 GB |
+| tg_tr | 1,588,878 | 289,764 | 241,350 | -73 | 3:07 | 1.3 GB |
+| tg_mimo | 8,224,372 | 877,785 | 1,169,696 | -54 | 5:26 | 5.2 GB |
+| tg_cpr | 4,554,100 | 886,386 | 644,135 | -40 | 1:52 | 3.3 GB |
+| top-level logic | 18 | 1 | 1 | +11 | 0:04 | 0.2 GB |
+| whole | 28,674,317 | 4,174,313 | 4,114,636 | -365 | 42:58 | 8.5 GB |
 
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
 
@@ -155,10 +164,11 @@ regression reads, each with its reason. The main causes behind them are these.
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
 - The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
-- Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
-  tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
-  misses by 30 ps at NS = 8 from the sequencer's detector select into the detector sums.
-  tg_cdc, tg_tr, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
+- Timing at full size: the whole misses the clock by 365 ps. tg_foe misses by 365 ps and tg_tr by
+  73 ps at a unit input that feeds a long sum or the detector, tg_demap by 59 ps and tg_frm by
+  57 ps inside their monitors and header hunt, and tg_cdc by 38 ps in its spectrum adder tree and
+  by up to 34 ps at the borders of its lane slices. tg_mimo and tg_cpr missed by 54 ps and 40 ps
+  before their last fixes, which have not been measured again.
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
