@@ -135,10 +135,10 @@ regression reads, each with its reason. The main causes behind them are these.
   testbench build at NS = 128 with hierarchical blocks ran out of memory on a shared machine
   after about 90 minutes, so the full-size clean run, its lock time and the simulation rate are
   not measured, and no acceptance target has been run at NS = 128.
-- Timing on the +200 ppm, 12 dB channel (`top_operating_pos`) fails. The acquisition frequency
-  detector of tg_tr now leaves out slot 0, which biased it, and averages over blocks of about 64
-  slots, so the clock frequency is pulled the right way and the frame locks, but the clock tone is
-  weak on this channel and the timing lock still drops in TRACK.
+- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. The
+  acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last symbol of
+  the vector before. Leaving slot 0 out corrects the sign but loses the -200 ppm channel, so it is
+  not in the design.
 - At carrier offsets of 2.5 GHz and more the CD coefficients used by the testbench, which carry
   the matched filter centred at 0 Hz, cut one band edge ahead of the frequency correction and
   remove the Gardner clock tone. Timing then never holds (`top_freq_*`, `top_edge_*`,
@@ -148,24 +148,17 @@ regression reads, each with its reason. The main causes behind them are these.
 - DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
   5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
-  of signal (`top_los_warm`) fail. In the warm restart tg_ingress applies GSOP results from the
-  noise during the loss, so the signal comes back at about 3.4 times its level until a clean
-  window is applied, and the timing loop is unstable meanwhile.
+  of signal (`top_los_warm`) fail.
 - MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`), and
   the sweep cases of the acceptance subset end in source loss.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
-- The tg_tr model and the reference in the tg_tr testbench do not yet follow the tg_tr document
-  (`model_tr_ns8`, `model_tr_ns16`, `tr_ns8`). The model takes the centroid inputs of the
-  vector's own cycle instead of their registers, which was the difference in the x + jY run, and
-  neither has the registered detector select, the block frequency detector or the holdover that
-  keeps the proportional path.
+- The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
   tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
-  meets the clock at NS = 8 with 33 ps to spare. At NS = 128 it missed by 73 ps in the
-  interpolator's division by 6, which has been shortened since and not synthesized again.
-  tg_cdc, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
+  misses by 30 ps at NS = 8 from the sequencer's detector select into the detector sums.
+  tg_cdc, tg_tr, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
