@@ -344,51 +344,38 @@ Acquisition frequency detector
 
 The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
 the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
-product of two consecutive blocks measures how fast. The blocks are those of the lock detector
-(``B = 2^K`` vectors, one vector at NS = 128 and 16 at NS = 8), so each holds about 64 slots.
-Block b holds the vectors ``w = bB`` to ``bB + B - 1``, counted from 0 after reset or restart.
-The sine leaves out slot 0:
+product of two consecutive vectors measures how fast. The sine leaves out slot 0:
 
 .. code-block:: text
 
    I_w  = sum over 1 <= i < count_w of e_i(A) + e_i(B)     36-bit signed, cannot overflow
    s_w  = sat(I_w >>> (L + 6), -32767, 32767)
    c_w  = sat(Q_w >>> L, -32767, 32767)
-   S_b  = (sum over the vectors w of block b of s_w) >>> K
-   C_b  = (sum over the vectors w of block b of c_w) >>> K
-   fd_w = S_b * C_{b-1} - C_b * S_{b-1}    for the last vector of block b, w = bB + B - 1
-   fd_w = 0                                for every other vector
-                                            33-bit signed, S_{-1} = C_{-1} = 0
+   fd_w = s_w * c_{w-1} - c_w * s_{w-1}                     33-bit signed, s_{-1} = c_{-1} = 0
 
 ``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
 the tone by a quarter cycle within the 20-vector loop delay, and at that phase lag the Gardner
 loop alone pulls the integrator the wrong way, out to its limit. At NS = 8 the same offset moves
-the tone 16 times slower per vector, and the detector only speeds up the pull-in. The error of
-vector w enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and
-``fd_w`` reaches the integrator when vector w + 22 arrives.
-
-The blocks keep the noise of ``fd`` in proportion to the tone's turning at every NS. With a
-vector of only four slots, as at NS = 8, ``s_w`` and ``c_w`` carry the pattern noise of four
-symbols, and the product of two such values has a spread of several hundred LSB of ``f`` per
-vector while the turning of the tone at 200 ppm adds well under one. Applied every vector, this
-walked ``f`` by 7,000 to 10,000 within 200 vectors of a cold start even at 0 ppm. Over a block of
-64 slots the tone turns as far as it does in one vector at NS = 128, and the noise is that of
-NS = 128.
+the tone 16 times slower, and the detector only speeds up the pull-in. The error of vector w
+enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
+reaches the integrator when vector w + 22 arrives.
 
 Slot 0 is left out because it would bias ``fd``. Its term is formed from the last symbol and
-midpoint of vector w - 1, which are also in ``c_{w-1}``, so with slot 0 the product of ``s`` with
-the previous cosine would contain the product of those samples' own amplitude fluctuations
-(noise, ISI and polarization mixing) with themselves, while the other product shares no sample.
-That product does not average out. It gives ``fd`` a negative mean that pushes ``f`` up whatever
-the sign of the clock offset, and its size does not depend on the tone. Without slot 0 the two
+midpoint of vector w - 1, which are also in ``c_{w-1}``, so with slot 0 the product
+``s_w c_{w-1}`` would contain the product of those samples' own amplitude fluctuations (noise,
+ISI and polarization mixing) with themselves, while ``c_w s_{w-1}`` shares no sample. That
+product does not average out. It gives ``fd`` a negative mean that pushes ``f`` up whatever the
+sign of the clock offset, and its size does not depend on the tone. Without slot 0 the two
 products of ``fd`` are formed from disjoint samples, and only the turning of the tone gives
-``fd`` a mean. The wanted part of ``fd`` grows with the square of the tone, so the bias decides
-where the tone is weak. For example, on the top-level operating channels at 12 dB and +-1.5 GHz
-(``make top-test NS=8 TEST=operating_pos``, ``TEST=operating_neg``) the contrast ``qm`` sits near
-130 at +200 ppm and near 330 at -200 ppm, and with slot 0 in ``s`` the detector drove ``f`` up to
-+3,800 before the first lock at +200 ppm, and to the +8,192 limit within 500 cycles of a later
-cold start, where the clock needs about -6,700.
+``fd`` a mean. The wanted part of ``fd`` grows with the square of the tone, so the bias
+decides where the tone is weak. For example, on the top-level operating channels at 12 dB and
++-1.5 GHz (``make top-test NS=8 TEST=operating_pos``, ``TEST=operating_neg``) the contrast
+``qm`` sits near 130 at +200 ppm and near 330 at -200 ppm. With slot 0 in ``s`` the detector
+drove ``f`` up to +3,800 before the first lock at +200 ppm, and to the +8,192 limit within 500
+cycles of a later cold start, where the clock needs about -6,700. Without it ``f`` falls to
+-7,500 to -9,000 within 500 cycles of a cold start, and the -200 ppm channel still locks with
+``f`` between +6,200 and +7,600.
 
 The detector may still push ``f`` outward only up to 8,192 (250 ppm), which covers the supported
 200 ppm with margin. Beyond that it can only pull ``f`` back toward zero, and Gardner alone pulls

@@ -73,7 +73,6 @@ module tg_tr #(
   localparam BLOCK_W = (BLOCK_LOG > 0) ? BLOCK_LOG : 1;
   localparam COHERENCE_SHIFT = 6 - BLOCK_LOG;
   localparam BLOCK_Q_W = 24;
-  localparam TONE_ACC_W = TONE_W + BLOCK_W;
   // The contrast is a few percent of the power, so it keeps more bits than the power check
   localparam METRIC_SHIFT = 6;
   localparam METRIC_W = QS_W - METRIC_SHIFT;
@@ -398,89 +397,47 @@ module tg_tr #(
   wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
       (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
 
-  // Below NS = 128 the sine and cosine are averaged over blocks of about 64 slots, as in the lock
-  // detector, and the cross product is formed once per block. With only a few slots per vector
-  // their noise would otherwise walk the integrator by thousands before lock.
-  reg [BLOCK_W-1:0] tone_index_reg;
-  reg signed [TONE_ACC_W-1:0] sin_acc_reg;
-  reg signed [TONE_ACC_W-1:0] cos_acc_reg;
-
-  wire tone_first = (BLOCK_LOG == 0) || (tone_index_reg == {BLOCK_W{1'b0}});
-  wire tone_last = (BLOCK_LOG == 0) || (&tone_index_reg);
-  wire signed [TONE_ACC_W-1:0] sin_total = (tone_first ? {TONE_ACC_W{1'b0}} : sin_acc_reg) +
-      {{(TONE_ACC_W - TONE_W) {tone_sin[TONE_W-1]}}, tone_sin};
-  wire signed [TONE_ACC_W-1:0] cos_total = (tone_first ? {TONE_ACC_W{1'b0}} : cos_acc_reg) +
-      {{(TONE_ACC_W - TONE_W) {tone_cos[TONE_W-1]}}, tone_cos};
-  // A mean of values within +-32767 needs only the low 16 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [TONE_ACC_W-1:0] sin_mean = sin_total >>> BLOCK_LOG;
-  wire signed [TONE_ACC_W-1:0] cos_mean = cos_total >>> BLOCK_LOG;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Each cross product is formed from a signed high byte product and an unsigned low byte
   // product, and summed in the next stage, because a full 16 x 16 product missed the clock
   reg signed [TONE_W-1:0] sin18_reg;
   reg signed [TONE_W-1:0] cos18_reg;
   reg signed [TONE_W-1:0] sin_prev18_reg;
   reg signed [TONE_W-1:0] cos_prev18_reg;
-  reg block18_reg;
   reg signed [TONE_W+7:0] high19_a_reg;
   reg signed [TONE_W+8:0] low19_a_reg;
   reg signed [TONE_W+7:0] high19_b_reg;
   reg signed [TONE_W+8:0] low19_b_reg;
-  reg block19_reg;
   reg signed [FD_W-2:0] cross20_a_reg;
   reg signed [FD_W-2:0] cross20_b_reg;
-  reg block20_reg;
   reg signed [FD_W-1:0] fd21_reg;
 
   always @(posedge gclk) begin
     if (clear) begin
-      tone_index_reg <= {BLOCK_W{1'b0}};
-      sin_acc_reg <= {TONE_ACC_W{1'b0}};
-      cos_acc_reg <= {TONE_ACC_W{1'b0}};
       sin18_reg <= {TONE_W{1'b0}};
       cos18_reg <= {TONE_W{1'b0}};
       sin_prev18_reg <= {TONE_W{1'b0}};
       cos_prev18_reg <= {TONE_W{1'b0}};
-      block18_reg <= 1'b0;
       high19_a_reg <= {(TONE_W + 8) {1'b0}};
       low19_a_reg <= {(TONE_W + 9) {1'b0}};
       high19_b_reg <= {(TONE_W + 8) {1'b0}};
       low19_b_reg <= {(TONE_W + 9) {1'b0}};
-      block19_reg <= 1'b0;
       cross20_a_reg <= {(FD_W - 1) {1'b0}};
       cross20_b_reg <= {(FD_W - 1) {1'b0}};
-      block20_reg <= 1'b0;
       fd21_reg <= {FD_W{1'b0}};
     end else begin
-      block18_reg <= ted_live && tone_last;
-      if (ted_live) begin
-        if (BLOCK_LOG > 0) begin
-          tone_index_reg <= tone_index_reg + 1'b1;
-        end
-        sin_acc_reg <= sin_total;
-        cos_acc_reg <= cos_total;
-        if (tone_last) begin
-          sin18_reg <= sin_mean[TONE_W-1:0];
-          cos18_reg <= cos_mean[TONE_W-1:0];
-          sin_prev18_reg <= sin18_reg;
-          cos_prev18_reg <= cos18_reg;
-        end
-      end
+      sin18_reg <= ted_live ? tone_sin : {TONE_W{1'b0}};
+      cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
+      sin_prev18_reg <= sin18_reg;
+      cos_prev18_reg <= cos18_reg;
       high19_a_reg <= sin18_reg * $signed(cos_prev18_reg[TONE_W-1:8]);
       low19_a_reg <= sin18_reg * $signed({1'b0, cos_prev18_reg[7:0]});
       high19_b_reg <= cos18_reg * $signed(sin_prev18_reg[TONE_W-1:8]);
       low19_b_reg <= cos18_reg * $signed({1'b0, sin_prev18_reg[7:0]});
-      block19_reg <= block18_reg;
       cross20_a_reg <= ({{(FD_W - TONE_W - 9) {high19_a_reg[TONE_W+7]}}, high19_a_reg} <<< 8) +
           {{(FD_W - TONE_W - 10) {low19_a_reg[TONE_W+8]}}, low19_a_reg};
       cross20_b_reg <= ({{(FD_W - TONE_W - 9) {high19_b_reg[TONE_W+7]}}, high19_b_reg} <<< 8) +
           {{(FD_W - TONE_W - 10) {low19_b_reg[TONE_W+8]}}, low19_b_reg};
-      block20_reg <= block19_reg;
-      fd21_reg <= block20_reg ?
-          {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg} :
-          {FD_W{1'b0}};
+      fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};
     end
   end
 
