@@ -306,12 +306,11 @@ Loop filter
 
 The loop error of vector v reaches the NCO with a loop delay of ``D = 20`` vectors. The filter
 input of vector v is ``u_v = err_{v-20}``, and ``u_v = 0`` for v < 20. With ``fw_v`` the holdover
-state (below) and ``sf_v`` the value of ``seq_freewheel``, both as they are when vector v
-arrives:
+state (below) as it is when vector v arrives:
 
 .. code-block:: text
 
-   prop_v  = sf_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
+   prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
    d_v     = fd_{v-22} >>> 12
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
@@ -327,7 +326,7 @@ pipeline behind the delay is: NCO (1 vector), slot products and positions (2), t
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
 over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
 are registered, and so are the step candidates with and without ``prop`` together with
-``sf_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``fw_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
 ``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
@@ -456,23 +455,9 @@ Holdover
 ``fw_v = seq_freewheel | hold``. ``hold`` is set when ``tr_lock`` falls and on a re-packer
 overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``seq_restart``. An
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
-or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
-frequency, and the interpolator keeps producing pairs, which leave flagged suspect.
-``seq_freewheel`` also mutes the proportional path, so the sequencer's freewheel lets the NCO run
-on untouched. Our own ``hold`` does not. The proportional path alone then keeps the sampling
-phase on the tone at the held frequency, which is a first-order loop with the error of the
-held frequency as its only offset, and the lock can rise again wherever the tone stood when the
-signal came back.
-
-This matters after a loss of signal. The sequencer holds ``seq_freewheel`` in LOS_HOLD, and the
-dead input drops the lock and sets ``hold``. When the signal returns the sequencer restarts warm
-from TIMING and releases ``seq_freewheel``, but the timing phase has drifted by an arbitrary amount
-during the loss (the held frequency is only accurate to a few ppm). With the proportional path
-muted as well, the lock could only rise if the tone happened to stand within about a quarter
-cycle of the symbol instants, and otherwise TIMING timed out to a cold start. On the top-level
-loss-of-signal test (``make top-test NS=8 TEST=los_warm``) the tone came back at the midpoints
-(``qm`` near -1,100). With the proportional path live the lock rises about 100 cycles after
-TIMING is entered.
+or not a vector arrives. In holdover the integrator is frozen and the proportional path is muted,
+so the NCO keeps its last frequency and the interpolator keeps producing pairs, which leave
+flagged suspect.
 
 Re-packer
 ---------
