@@ -343,14 +343,13 @@ Acquisition frequency detector
 
 The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
 the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
-product of two consecutive vectors measures how fast. The sine leaves out slot 0:
+product of two consecutive vectors measures how fast:
 
 .. code-block:: text
 
-   I_w  = sum over 1 <= i < count_w of e_i(A) + e_i(B)     36-bit signed, cannot overflow
-   s_w  = sat(I_w >>> (L + 6), -32767, 32767)
+   s_w  = sat(ted_w, -32767, 32767)
    c_w  = sat(Q_w >>> L, -32767, 32767)
-   fd_w = s_w * c_{w-1} - c_w * s_{w-1}                     33-bit signed, s_{-1} = c_{-1} = 0
+   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
 
 ``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
@@ -360,26 +359,24 @@ the tone 16 times slower, and the detector only speeds up the pull-in. The error
 enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
 reaches the integrator when vector w + 22 arrives.
 
-Slot 0 is left out because it would bias ``fd``. Its term is formed from the last symbol and
-midpoint of vector w - 1, which are also in ``c_{w-1}``, so with slot 0 the product
-``s_w c_{w-1}`` would contain the product of those samples' own amplitude fluctuations (noise,
-ISI and polarization mixing) with themselves, while ``c_w s_{w-1}`` shares no sample. That
-product does not average out. It gives ``fd`` a negative mean that pushes ``f`` up whatever the
-sign of the clock offset, and its size does not depend on the tone. Without slot 0 the two
-products of ``fd`` are formed from disjoint samples, and only the turning of the tone gives
-``fd`` a mean. The wanted part of ``fd`` grows with the square of the tone, so the bias
-decides where the tone is weak. For example, on the top-level operating channels at 12 dB and
-+-1.5 GHz (``make top-test NS=8 TEST=operating_pos``, ``TEST=operating_neg``) the contrast
-``qm`` sits near 130 at +200 ppm and near 330 at -200 ppm. With slot 0 in ``s`` the detector
-drove ``f`` up to +3,800 before the first lock at +200 ppm, and to the +8,192 limit within 500
-cycles of a later cold start, where the clock needs about -6,700. Without it ``f`` falls to
--7,500 to -9,000 within 500 cycles of a cold start, and the -200 ppm channel still locks with
-``f`` between +6,200 and +7,600.
+In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
+w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
+until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
+the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
+with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
+rest.
 
-The detector may still push ``f`` outward only up to 8,192 (250 ppm), which covers the supported
-200 ppm with margin. Beyond that it can only pull ``f`` back toward zero, and Gardner alone pulls
-in the rest. This keeps a detector that sees no tone (a dead input before the lock falls) from
-walking ``f`` into its limit.
+On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
+``f`` up before lock at either sign of the clock offset, which helps at -200 ppm and at +200 ppm
+drives ``f`` toward +8,000, far from the -6,700 that the clock needs. Crossing vectors two apart
+(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, and so does a
+sine that leaves out slot 0 (the pairs of one vector only). With either, the +200 ppm case pulls
+``f`` below zero, but both lose the lock of the -200 ppm case, which the bias had been helping.
+The bias only decides these cases because the clock tone reaching us is weak (see Carrier offset
+above). With the tone intact, the sine without slot 0 holds ``f`` near -6,600 (samples from
+-5,200 to -9,900) at +200 ppm and +1.5 GHz, and the lock then lasts until the sequencer's next
+cold restart 32,800 cycles later. The detector is unchanged until the tone is restored ahead of
+tg_tr, because on its own the change loses the -200 ppm case.
 
 Lock detector
 -------------

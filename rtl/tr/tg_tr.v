@@ -326,7 +326,6 @@ module tg_tr #(
   wire signed [35:0] ted_sum;
   wire signed [22:0] quality_sum;
   wire        [22:0] power_sum;
-  wire signed [35:0] inner_sum;
 
   tg_tr_gardner #(
       .NS(NS)
@@ -340,8 +339,7 @@ module tg_tr #(
       .out_live   (ted_live),
       .ted_sum    (ted_sum),
       .quality_sum(quality_sum),
-      .power_sum  (power_sum),
-      .inner_sum  (inner_sum)
+      .power_sum  (power_sum)
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
@@ -386,12 +384,10 @@ module tg_tr #(
   // cosine of the clock-tone phase, so the cross product of consecutive vectors measures how fast
   // that phase turns. At NS = 128 and 200 ppm the tone turns a quarter cycle within the loop
   // delay, where the Gardner loop alone pulls the wrong way, so this term drives the integrator
-  // until the lock detector declares lock. The sine leaves out slot 0, whose samples are also in
-  // the previous vector's contrast and would bias the cross product.
+  // until the lock detector declares lock.
   wire signed [35:0] tone_cos_full = $signed({{13{quality_sum[22]}}, quality_sum}) >>> LOG_NSYM;
-  wire signed [35:0] inner_scaled = inner_sum >>> TED_SHIFT;
-  wire signed [TONE_W-1:0] tone_sin = (inner_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
-      (inner_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : inner_scaled[TONE_W-1:0];
+  wire signed [TONE_W-1:0] tone_sin = (ted_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
+      (ted_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : ted_scaled[TONE_W-1:0];
   wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
       (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
 

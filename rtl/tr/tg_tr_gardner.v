@@ -17,8 +17,7 @@ module tg_tr_gardner #(
     output wire                                out_live,
     output wire signed [                 35:0] ted_sum,
     output wire signed [                 22:0] quality_sum,
-    output wire        [                 22:0] power_sum,
-    output wire signed [                 35:0] inner_sum
+    output wire        [                 22:0] power_sum
 );
 
   localparam NSYM = NS / 2;
@@ -269,54 +268,27 @@ module tg_tr_gardner #(
     end
   endgenerate
 
-  // The first group once more without slot 0, for the frequency detector. Slot 0 reuses the
-  // last pair of the previous vector, which would correlate this sum with that vector's contrast.
-  integer                inner_slot;
-  reg signed [SUM_W-1:0] inner_total;
-  reg signed [SUM_W-1:0] group16_inner_reg;
-
-  always @(*) begin
-    inner_total = {SUM_W{1'b0}};
-    for (inner_slot = 1; inner_slot < 8; inner_slot = inner_slot + 1) begin
-      if (inner_slot < SLOTS) begin
-        inner_total = inner_total +
-            {{(SUM_W - TERM_W) {term15_reg[inner_slot][TERM_W-1]}}, term15_reg[inner_slot]};
-      end
-    end
-  end
-
-  always @(posedge gclk) begin
-    group16_inner_reg <= inner_total;
-  end
-
   reg signed [SUM_W-1:0] ted17_reg;
-  reg signed [SUM_W-1:0] inner17_reg;
   reg signed [ QP_W-1:0] quality17_reg;
   reg        [ QP_W-1:0] power17_reg;
 
   integer                g;
   reg signed [SUM_W-1:0] ted_all;
-  reg signed [SUM_W-1:0] inner_all;
   reg signed [ QP_W-1:0] quality_all;
   reg        [ QP_W-1:0] power_all;
   always @(*) begin
     ted_all = {SUM_W{1'b0}};
-    inner_all = group16_inner_reg;
     quality_all = {QP_W{1'b0}};
     power_all = {QP_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       ted_all = ted_all + group16_ted_reg[g];
-      if (g > 0) begin
-        inner_all = inner_all + group16_ted_reg[g];
-      end
       quality_all = quality_all + group16_quality_reg[g];
-      power_all   = power_all + group16_power_reg[g];
+      power_all = power_all + group16_power_reg[g];
     end
   end
 
   always @(posedge gclk) begin
     ted17_reg <= ted_all;
-    inner17_reg <= inner_all;
     quality17_reg <= quality_all;
     power17_reg <= power_all;
   end
@@ -333,7 +305,6 @@ module tg_tr_gardner #(
 
   assign out_live = live_reg[5];
   assign ted_sum = ted17_reg;
-  assign inner_sum = inner17_reg;
   assign quality_sum = quality17_reg;
   assign power_sum = power17_reg;
 
