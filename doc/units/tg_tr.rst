@@ -367,16 +367,20 @@ with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner a
 rest.
 
 On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
-``f`` up before lock at either sign of the clock offset, which helps at -200 ppm and at +200 ppm
-drives ``f`` toward +8,000, far from the -6,700 that the clock needs. Crossing vectors two apart
-(``s_w c_{w-2} - c_w s_{w-2}``) shares no slot and turns ``f`` the right way there, and so does a
-sine that leaves out slot 0 (the pairs of one vector only). With either, the +200 ppm case pulls
-``f`` below zero, but both lose the lock of the -200 ppm case, which the bias had been helping.
-The bias only decides these cases because the clock tone reaching us is weak (see Carrier offset
-above). With the tone intact, the sine without slot 0 holds ``f`` near -6,600 (samples from
--5,200 to -9,900) at +200 ppm and +1.5 GHz, and the lock then lasts until the sequencer's next
-cold restart 32,800 cycles later. The detector is unchanged until the tone is restored ahead of
-tg_tr, because on its own the change loses the -200 ppm case.
+``f`` up before lock at either sign of the clock offset. At +200 ppm, where the clock needs about
+-6,700, it drove ``f`` to +3,800 before the first lock and to the +8,192 limit within 500 cycles
+of a later cold start. The bias only decides there because the clock tone reaching us is weak
+(``qm`` near 130, against 330 on the -200 ppm channel, see Carrier offset above). At NS = 8 the
+detector has a second fault. A vector holds only four slots, so ``s_w`` and ``c_w`` carry the
+pattern noise of four symbols, and ``fd`` spreads by several hundred LSB of ``f`` per vector
+while the turning of the tone at 200 ppm adds well under one. Before lock this walked ``f`` by
+7,000 to 10,000 within 200 vectors of a cold start even at 0 ppm. A sine without slot 0, with
+both values averaged over blocks of 64 slots as in the lock detector and the cross product formed
+once per block, removes both. On that channel it holds ``f`` between -6,000 and -7,500 from the
+first lock and the frame locks at cycle 13,704, and the -200 ppm channel still locks. It is not
+in the design yet, because it changes the acquisition path of every test and the 16QAM mode
+change test (``TEST=mode_change``) then sees two unflagged bit errors in 466,000, where it sees
+none with the present detector.
 
 Lock detector
 -------------
@@ -455,6 +459,14 @@ overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after th
 or not a vector arrives. In holdover the integrator is frozen and the proportional path is muted,
 so the NCO keeps its last frequency and the interpolator keeps producing pairs, which leave
 flagged suspect.
+
+Note that after a long loss of signal the timing phase is arbitrary, and with the proportional
+path muted by ``hold`` the lock can only rise again where the tone happens to stand within about a
+quarter cycle of the symbol instants. On the top-level loss-of-signal test
+(``make top-test NS=8 TEST=los_warm``) it came back at the midpoints (``qm`` near -1,100), and
+the lock took about 1,800 cycles to rise. Leaving the proportional path on in the unit's own ``hold``, with only
+``seq_freewheel`` muting it, lets the lock rise about 100 cycles after the warm restart. That
+change has not been through the full regression yet and is not in the design.
 
 Re-packer
 ---------
