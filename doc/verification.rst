@@ -127,17 +127,17 @@ mcheck-demap   QPSK and 16QAM, backpressure, output enable, FIFO overflow,  pass
 The overflow run stands alone because the re-packer's fill bound is asserted in every other run.
 mcheck-ingress found ``gsop_settled`` high from the first cycle after reset while ``cfg_gsop_en``
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
-the design was corrected. mcheck-tr differs from the design in detector mode 3 (x + jY) from cycle
-456 of its run, with frequency words 24 apart, since the detector's last-slot pick and the
-registered loop inputs went into the design. Modes 0 and 2 match, and which side follows the tg_tr
-document is not settled yet.
+the design was corrected. mcheck-tr differs from the design from cycle 456 of its x + jY run, with
+frequency words 24 apart. The cause is the centroid term of that run, not the detector mode. The
+design takes the registered centroid inputs, as the tg_tr document states, and the model the
+inputs of the vector's own cycle, so the model is to be corrected.
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
 ``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
 used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
-whole run, because the document does not say whether the previous slot's channel is formed again
-when the mode changes.
+whole run. The tg_tr document now states that the previous vector's last pair is projected with
+the mode of the vector that uses it, so a change of mode can be added to the check.
 
 At NS = 16 mcheck-ingress and mcheck-foe pass with seed 2, and mcheck-tr fails in mode 3 as at
 NS = 8. The other model checks have not been run at NS = 16, none at NS = 128, and neither

@@ -135,10 +135,12 @@ regression reads, each with its reason. The main causes behind them are these.
   testbench build at NS = 128 with hierarchical blocks ran out of memory on a shared machine
   after about 90 minutes, so the full-size clean run, its lock time and the simulation rate are
   not measured, and no acceptance target has been run at NS = 128.
-- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. The
-  acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last symbol of
-  the vector before. Leaving slot 0 out corrects the sign but loses the -200 ppm channel, so it is
-  not in the design.
+- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. Before lock
+  the acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last pair of
+  the vector before, and at NS = 8 it is mostly noise. Leaving slot 0 out and averaging over
+  blocks of 64 slots pulls the clock frequency the right way and the frame locks, but the timing
+  lock still drops in TRACK on this weak-tone channel, and the change costs the 16QAM mode change
+  test two bit errors, so it is not in the design.
 - At carrier offsets of 2.5 GHz and more the CD coefficients used by the testbench, which carry
   the matched filter centred at 0 Hz, cut one band edge ahead of the frequency correction and
   remove the Gardner clock tone. Timing then never holds (`top_freq_*`, `top_edge_*`,
@@ -148,17 +150,21 @@ regression reads, each with its reason. The main causes behind them are these.
 - DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
   5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
-  of signal (`top_los_warm`) fail.
+  of signal (`top_los_warm`) fail. The warm restart fails because tg_ingress applies GSOP results
+  from the noise during the loss and because tg_tr's own hold mutes the proportional path.
 - MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`), and
   the sweep cases of the acceptance subset end in source loss.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
-- The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
+- The tg_tr model check differs from the design (`model_tr_ns8`) because the model does not
+  take the centroid inputs and the detector select through their registers.
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
   tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
-  misses by 30 ps at NS = 8 from the sequencer's detector select into the detector sums.
-  tg_cdc, tg_tr, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
+  no longer misses from the sequencer's detector select, which is now registered. Its latest run
+  at NS = 8 misses by 61 ps in the lock threshold products (an earlier run of the same products met
+  with 33 ps to spare), and at NS = 128 it misses by 62 ps in the interpolator's division by 6.
+  tg_cdc, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
