@@ -151,8 +151,8 @@ In tg_ingress the delay of a lane has no stated switching point and the deskew h
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
 ``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
 used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
-whole run, because the document does not say whether the previous slot's channel is formed again
-when the mode changes.
+whole run. The tg_tr document now states that the previous vector's last pair is projected with
+the mode of the vector that uses it, so a change of mode can be added to the check.
 
 At NS = 16 mcheck-ingress, mcheck-foe, mcheck-foe_prerotator and mcheck-tr pass with seed 2.
 The other model checks have not been run at NS = 16, none at NS = 128, and neither composition

@@ -306,12 +306,11 @@ Loop filter
 
 The loop error of vector v reaches the NCO with a loop delay of ``D = 20`` vectors. The filter
 input of vector v is ``u_v = err_{v-20}``, and ``u_v = 0`` for v < 20. With ``fw_v`` the holdover
-state (below) and ``sf_v`` the value of ``seq_freewheel``, both as they are when vector v
-arrives:
+state (below) as it is when vector v arrives:
 
 .. code-block:: text
 
-   prop_v  = sf_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
+   prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
    d_v     = fd_{v-22} >>> 12
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
@@ -327,7 +326,7 @@ pipeline behind the delay is: NCO (1 vector), slot products and positions (2), t
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
 over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
 are registered, and so are the step candidates with and without ``prop`` together with
-``sf_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``fw_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
 ``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
@@ -344,14 +343,13 @@ Acquisition frequency detector
 
 The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
 the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
-product of two consecutive vectors measures how fast. The sine leaves out slot 0:
+product of two consecutive vectors measures how fast:
 
 .. code-block:: text
 
-   I_w  = sum over 1 <= i < count_w of e_i(A) + e_i(B)     36-bit signed, cannot overflow
-   s_w  = sat(I_w >>> (L + 6), -32767, 32767)
+   s_w  = sat(ted_w, -32767, 32767)
    c_w  = sat(Q_w >>> L, -32767, 32767)
-   fd_w = s_w * c_{w-1} - c_w * s_{w-1}                     33-bit signed, s_{-1} = c_{-1} = 0
+   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
 
 ``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
@@ -361,26 +359,28 @@ the tone 16 times slower, and the detector only speeds up the pull-in. The error
 enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
 reaches the integrator when vector w + 22 arrives.
 
-Slot 0 is left out because it would bias ``fd``. Its term is formed from the last symbol and
-midpoint of vector w - 1, which are also in ``c_{w-1}``, so with slot 0 the product
-``s_w c_{w-1}`` would contain the product of those samples' own amplitude fluctuations (noise,
-ISI and polarization mixing) with themselves, while ``c_w s_{w-1}`` shares no sample. That
-product does not average out. It gives ``fd`` a negative mean that pushes ``f`` up whatever the
-sign of the clock offset, and its size does not depend on the tone. Without slot 0 the two
-products of ``fd`` are formed from disjoint samples, and only the turning of the tone gives
-``fd`` a mean. The wanted part of ``fd`` grows with the square of the tone, so the bias
-decides where the tone is weak. For example, on the top-level operating channels at 12 dB and
-+-1.5 GHz (``make top-test NS=8 TEST=operating_pos``, ``TEST=operating_neg``) the contrast
-``qm`` sits near 130 at +200 ppm and near 330 at -200 ppm. With slot 0 in ``s`` the detector
-drove ``f`` up to +3,800 before the first lock at +200 ppm, and to the +8,192 limit within 500
-cycles of a later cold start, where the clock needs about -6,700. Without it ``f`` falls to
--7,500 to -9,000 within 500 cycles of a cold start, and the -200 ppm channel still locks with
-``f`` between +6,200 and +7,600.
+In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
+w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
+until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
+the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
+with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
+rest.
 
-The detector may still push ``f`` outward only up to 8,192 (250 ppm), which covers the supported
-200 ppm with margin. Beyond that it can only pull ``f`` back toward zero, and Gardner alone pulls
-in the rest. This keeps a detector that sees no tone (a dead input before the lock falls) from
-walking ``f`` into its limit.
+On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
+``f`` up before lock at either sign of the clock offset. At +200 ppm, where the clock needs about
+-6,700, it drove ``f`` to +3,800 before the first lock and to the +8,192 limit within 500 cycles
+of a later cold start. The bias only decides there because the clock tone reaching us is weak
+(``qm`` near 130, against 330 on the -200 ppm channel, see Carrier offset above). At NS = 8 the
+detector has a second fault. A vector holds only four slots, so ``s_w`` and ``c_w`` carry the
+pattern noise of four symbols, and ``fd`` spreads by several hundred LSB of ``f`` per vector
+while the turning of the tone at 200 ppm adds well under one. Before lock this walked ``f`` by
+7,000 to 10,000 within 200 vectors of a cold start even at 0 ppm. A sine without slot 0, with
+both values averaged over blocks of 64 slots as in the lock detector and the cross product formed
+once per block, removes both. On that channel it holds ``f`` between -6,000 and -7,500 from the
+first lock and the frame locks at cycle 13,704, and the -200 ppm channel still locks. It is not
+in the design yet, because it changes the acquisition path of every test and the 16QAM mode
+change test (``TEST=mode_change``) then sees two unflagged bit errors in 466,000, where it sees
+none with the present detector.
 
 Lock detector
 -------------
@@ -456,23 +456,17 @@ Holdover
 ``fw_v = seq_freewheel | hold``. ``hold`` is set when ``tr_lock`` falls and on a re-packer
 overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``seq_restart``. An
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
-or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
-frequency, and the interpolator keeps producing pairs, which leave flagged suspect.
-``seq_freewheel`` also mutes the proportional path, so the sequencer's freewheel lets the NCO run
-on untouched. Our own ``hold`` does not. The proportional path alone then keeps the sampling
-phase on the tone at the held frequency, which is a first-order loop with the error of the
-held frequency as its only offset, and the lock can rise again wherever the tone stood when the
-signal came back.
+or not a vector arrives. In holdover the integrator is frozen and the proportional path is muted,
+so the NCO keeps its last frequency and the interpolator keeps producing pairs, which leave
+flagged suspect.
 
-This matters after a loss of signal. The sequencer holds ``seq_freewheel`` in LOS_HOLD, and the
-dead input drops the lock and sets ``hold``. When the signal returns the sequencer restarts warm
-from TIMING and releases ``seq_freewheel``, but the timing phase has drifted by an arbitrary amount
-during the loss (the held frequency is only accurate to a few ppm). With the proportional path
-muted as well, the lock could only rise if the tone happened to stand within about a quarter
-cycle of the symbol instants, and otherwise TIMING timed out to a cold start. On the top-level
-loss-of-signal test (``make top-test NS=8 TEST=los_warm``) the tone came back at the midpoints
-(``qm`` near -1,100). With the proportional path live the lock rises about 100 cycles after
-TIMING is entered.
+Note that after a long loss of signal the timing phase is arbitrary, and with the proportional
+path muted by ``hold`` the lock can only rise again where the tone happens to stand within about a
+quarter cycle of the symbol instants. On the top-level loss-of-signal test
+(``make top-test NS=8 TEST=los_warm``) it came back at the midpoints (``qm`` near -1,100), and
+the lock took about 1,800 cycles to rise. Leaving the proportional path on in the unit's own ``hold``, with only
+``seq_freewheel`` muting it, lets the lock rise about 100 cycles after the warm restart. That
+change has not been through the full regression yet and is not in the design.
 
 Re-packer
 ---------

@@ -131,11 +131,9 @@ module tg_tr #(
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
   // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
-  // proportional step. Each candidate is one sum. The sequencer's freewheel of the vector is
+  // proportional step. Each candidate is one sum. The holdover state of the vector is
   // registered beside them and picks the muted set in the NCO update, so seq_freewheel starts no
-  // adder. Synthesis would otherwise fold a select in front of the registers into the sums. Our
-  // own hold only freezes the integrator, so that the proportional path can pull the phase back
-  // onto the tone with the held frequency.
+  // adder. Synthesis would otherwise fold a select in front of the registers into the sums.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
   wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
@@ -197,7 +195,7 @@ module tg_tr #(
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
       step_more_reg <= step_more;
-      step_hold_reg <= seq_freewheel;
+      step_hold_reg <= freewheel;
       move_less_reg <= move_less;
       move_mid_reg <= move_mid;
       move_more_reg <= move_more;
@@ -328,7 +326,6 @@ module tg_tr #(
   wire signed [35:0] ted_sum;
   wire signed [22:0] quality_sum;
   wire        [22:0] power_sum;
-  wire signed [35:0] inner_sum;
 
   tg_tr_gardner #(
       .NS(NS)
@@ -342,8 +339,7 @@ module tg_tr #(
       .out_live   (ted_live),
       .ted_sum    (ted_sum),
       .quality_sum(quality_sum),
-      .power_sum  (power_sum),
-      .inner_sum  (inner_sum)
+      .power_sum  (power_sum)
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
@@ -388,12 +384,10 @@ module tg_tr #(
   // cosine of the clock-tone phase, so the cross product of consecutive vectors measures how fast
   // that phase turns. At NS = 128 and 200 ppm the tone turns a quarter cycle within the loop
   // delay, where the Gardner loop alone pulls the wrong way, so this term drives the integrator
-  // until the lock detector declares lock. The sine leaves out slot 0, whose samples are also in
-  // the previous vector's contrast and would bias the cross product.
+  // until the lock detector declares lock.
   wire signed [35:0] tone_cos_full = $signed({{13{quality_sum[22]}}, quality_sum}) >>> LOG_NSYM;
-  wire signed [35:0] inner_scaled = inner_sum >>> TED_SHIFT;
-  wire signed [TONE_W-1:0] tone_sin = (inner_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
-      (inner_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : inner_scaled[TONE_W-1:0];
+  wire signed [TONE_W-1:0] tone_sin = (ted_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
+      (ted_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : ted_scaled[TONE_W-1:0];
   wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
       (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
 

@@ -145,10 +145,12 @@ regression reads, each with its reason. The main causes behind them are these.
   testbench build at NS = 128 with hierarchical blocks ran out of memory on a shared machine
   after about 90 minutes, so the full-size clean run, its lock time and the simulation rate are
   not measured, and no acceptance target has been run at NS = 128.
-- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. The
-  acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last symbol of
-  the vector before. Leaving slot 0 out corrects the sign but loses the -200 ppm channel, so it is
-  not in the design.
+- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. Before lock
+  the acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last pair of
+  the vector before, and at NS = 8 it is mostly noise. Leaving slot 0 out and averaging over
+  blocks of 64 slots pulls the clock frequency the right way and the frame locks, but the timing
+  lock still drops in TRACK on this weak-tone channel, and the change costs the 16QAM mode change
+  test two bit errors, so it is not in the design.
 - At carrier offsets of 2.5 GHz and more the CD coefficients used by the testbench, which carry
   the matched filter centred at 0 Hz, cut one band edge ahead of the frequency correction and
   remove the Gardner clock tone. Timing then never holds (`top_freq_*`, `top_edge_*`,
@@ -158,7 +160,8 @@ regression reads, each with its reason. The main causes behind them are these.
 - DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
   5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
-  of signal (`top_los_warm`) fail.
+  of signal (`top_los_warm`) fail. The warm restart fails because tg_ingress applies GSOP results
+  from the noise during the loss and because tg_tr's own hold mutes the proportional path.
 - MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`).
 - The sweep cases of the acceptance subset end in source loss because timing lock keeps
   dropping. tg_tr's lock detector takes its contrast on |I| + |Q|, which a polarization rotation
@@ -184,7 +187,8 @@ regression reads, each with its reason. The main causes behind them are these.
   73 ps at a unit input that feeds a long sum or the detector, tg_demap by 59 ps and tg_frm by
   57 ps inside their monitors and header hunt, and tg_cdc by 38 ps in its spectrum adder tree and
   by up to 34 ps at the borders of its lane slices. tg_mimo and tg_cpr missed by 54 ps and 40 ps
-  before their last fixes, which have not been measured again.
+  before their last fixes, which have not been measured again. tg_tr at NS = 8 misses by 61 ps in
+  the lock threshold products (an earlier run of the same products met with 33 ps to spare).
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
