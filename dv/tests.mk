@@ -4,11 +4,18 @@ TOP_DIR := $(BUILD)/top_ns$(NS)
 TOP_BIN := $(TOP_DIR)/Vtg_top
 TOP_CHECKER := $(if $(shell grep -s tg_top_checker $(SVA_F)),,dv/sva/tg_top_checker.sv)
 TOP_TIMEOUT ?= 3600
-TOP_MEMORY_KB ?= 12000000
+TOP_MEMORY_KB ?= 10000000
 
-# At full size the units and the polarization slices are hierarchical blocks, each verilated and
-# compiled on its own and once for all of its identical places
-TOP_HIER ?= $(if $(filter 128,$(NS)),--hierarchical dv/tb/full_size.vlt)
+# The model is translated first and compiled by its own make, so that the translator's memory
+# is freed before the compilers start. At full size the design is built flat, in C++ units of a
+# few megabytes, with the evaluation code at -O1 and the one-time set-up at -O0, which compiles
+# several times faster. Verilator would otherwise group the 800 MB of C++ into one unit per job,
+# which at -O1 needs several gigabytes and most of an hour each. Hierarchical blocks are not used,
+# because Verilator 5.052 still inlined every unit into the top level and so built each twice.
+TOP_JOBS ?= $(if $(filter 128,$(NS)),$(shell n=$(JOBS); echo $$((n < 6 ? n : 6))),$(JOBS))
+TOP_SPLIT ?= $(if $(filter 128,$(NS)),--output-split 20000 --output-split-cfuncs 20000 --output-groups 96)
+TOP_OPT ?= $(if $(filter 128,$(NS)),OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+TOP_VFLAGS := $(filter-out --build -j $(JOBS),$(if $(TOP_OPT),$(subst "-O1 ,",$(VFLAGS)),$(VFLAGS))) $(TOP_SPLIT)
 
 # Tests that CI runs, at NS=8
 TOP_TESTS := clean operating_pos operating_neg resets registers backpressure_in backpressure_out
@@ -22,12 +29,13 @@ TOP_CASE := dv/tests/cases/$(TEST).json
 
 .PHONY: top-build top-test top-tests top-rate model-check full-top full-rate
 
-$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt sw/*.h)
+$(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.cpp dv/tb/*.h sw/*.h)
 	@mkdir -p $(@D)
-	@ulimit -v $(TOP_MEMORY_KB); /usr/bin/time -v -o $(@D).time \
-		$(VERILATOR) $(VFLAGS) $(TOP_HIER) -GNS=$(NS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
-		-f $(RTL_F) $(MACROS) $(if $(wildcard $(SVA_F)),-f $(SVA_F)) $(TOP_CHECKER) \
-		dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -40 $(@D).log; tail -20 $(@D).time; exit 1; }
+	@ulimit -S -v $(TOP_MEMORY_KB); /usr/bin/time -v -o $(@D).time sh -c '\
+		$(VERILATOR) $(TOP_VFLAGS) -GNS=$(NS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
+			-f $(RTL_F) $(MACROS) $(if $(wildcard $(SVA_F)),-f $(SVA_F)) $(TOP_CHECKER) dv/tb/tb_top.cpp && \
+		$(MAKE) -C $(@D) -f Vtg_top.mk -j $(TOP_JOBS) $(TOP_OPT)' > $(@D).log 2>&1 \
+		|| { tail -40 $(@D).log; tail -20 $(@D).time; exit 1; }
 	@echo "top-build NS=$(NS):"; grep -h "Elapsed\|Maximum resident" $(@D).time
 
 top-build: $(TOP_BIN)
