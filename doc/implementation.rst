@@ -462,40 +462,41 @@ other units were laid out with 20 ps and have not been run again with 5 ps.
 Simulation at full size
 -----------------------
 
-At ``NS = 128`` the testbench is built with the units and the polarization slices of tg_cdc and
-tg_cpr as hierarchical blocks of the simulator (``dv/tb/full_size.vlt``). Each block is translated
-and compiled on its own, in parallel with the others, and once for all of its identical places.
-tg_demap stays inline, because the top-level checker reads two of its internal signals. The
-build runs under a memory limit of 12 GB for each process (``TOP_MEMORY_KB``), and make prints its
-wall time and peak memory. At ``NS = 8`` the same blocks gave the same result on the clean test
-as the flat build, at about the same rate per CPU second.
+The testbench is built in two steps. Verilator translates tg_top with the bound checkers and the
+C++ testbench, and then the model is compiled by its own make, so the 4.3 GB of the translator are
+freed before the compilers start. At ``NS = 128`` the design is built flat. The C++ is split into
+files of at most 20,000 statements, each compiled on its own, with the evaluation code at -O1 and
+the one-time set-up and settle code at -O0. At most six compilers run at a time (``TOP_JOBS``,
+fewer where ``nproc`` gives fewer), and every process runs under a limit of 10 GB of virtual
+memory (``TOP_MEMORY_KB``). make prints the wall time and the peak memory of the largest process.
 
-.. list-table:: Testbench builds and runs
+Two earlier forms of the build did not fit. With the units and the polarization slices as
+hierarchical blocks, Verilator 5.052 translated and compiled each block, but the translation of
+the top level still inlined every unit, so each unit was built twice. At ``NS = 8`` that top
+level alone came to 44 MB of C++, more than the 32 MB of the whole flat model. Its makefile also
+writes the rule that translates a nested block with two targets, so a parallel make translated
+tg_cdc_pol, tg_cpr_vv and tg_cpr_bps twice at the same time. The flat build with Verilator's own
+grouping joined the C++ into one file per job, six files of 41 to 65 MB at -O1 and six of 21 to
+34 MB at -O0. After 11 minutes of compiling, those compilers and the translator held 13.6 GB
+together, so that build was stopped.
+
+.. list-table:: Testbench builds and runs at NS = 128
    :header-rows: 1
 
    * - Make target
      - Result
-   * - ``make top-test NS=8 TEST=clean TOP_HIER="--hierarchical dv/tb/full_size.vlt"``
-     - clean test passed, 40,000 cycles in 6.2 s of CPU (about 6,400 cycles per CPU second),
-       lock at cycle 11,142
    * - ``make top-build NS=128``
-     - not finished in the time available (see below)
-   * - ``make full-top`` and ``make full-rate``
-     - not run, because the build had not finished
+     - translation 599 s (520 s of CPU, 4.3 GB, 480 MB of C++ in 377 files), compile not
+       finished when this was written
+   * - ``make full-rate``
+     - not run yet, because the build had not finished
+   * - ``make full-top``
+     - not run yet, because the build had not finished
    * - ``make unit-cdc NS=128``
      - all 17 checks passed, among them ``fft_bins`` (max 3.17 LSB of the 20-bit bins),
        ``unit_reproduce`` (178,688 samples within 1 LSB, 178,075 exact), ``cd_filter`` (max
        1.24 LSB) and ``bank_swap`` under traffic, in 17 minutes of CPU for build and run
        together (49 minutes of wall time), with a peak of 1.2 GB
-
-The full-size build translated every block in parallel and had compiled tg_ingress, tg_tr,
-tg_mimo, tg_srcmon, tg_foe and tg_frm after one hour on the shared machine, with no process above
-2.4 GB. The blocks left were the polarization slices of tg_cdc and tg_cpr, above all the blind
-phase search (``tg_cpr_bps``, 143 C++ files), and then tg_cdc, tg_cpr and the top level. Its
-processes had a small share of the CPU throughout, so the hour says little about a quiet machine
-with 8 cores. Note that Verilator 5.052 writes the rule that translates a block with two targets,
-so a parallel make translates each block twice at the same time. That doubles the memory of the
-translation (tg_cpr took 3.9 GB twice) and is the first thing to remove from this build.
 
 ``make full-top`` builds the testbench at ``NS = 128`` and runs the clean DP-QPSK channel at
 20 dB with 10,000 ps/nm of CD (case ``clean_cd``) through the product framing. It checks frame
@@ -506,6 +507,11 @@ prints the cycle of the first beat. ``make full-rate`` runs the 8,192-cycle smok
 ``make unit-cdc NS=128`` builds the tg_cdc unit testbench at full size and runs all of its
 checks, against numpy.fft on the 1,024-point transforms. It is not in the regression list,
 because its build and run take 17 minutes of CPU, more than CI can spare.
+
+The full-size build was measured on the shared machine at a load of 30 to 40 on 8 cores, where
+each of the six compilers got an eighth of a core or less. The files compiled at about 4.5 MB a
+minute in all, so the compile alone would take close to two hours there. The figure that carries
+over to a quiet machine is the CPU time, which ``top_ns128.time`` holds beside the build folder.
 
 Lint and elaboration at full size
 ---------------------------------
@@ -554,10 +560,49 @@ The machine ran at a load of 25 to 60 on its 8 cores during these runs, so the w
 several times the CPU times and are good for comparing units, not for the budget of CI. At
 ``NS = 8`` the Verilator lint of tg_top took 38 s of CPU in 142 s of wall time, and slang 6 s
 (``make lint-verilator-8 lint-slang-8``). tg_foe costs both tools far more than its size
-suggests, and tg_cdc costs Verilator most of all. tg_mimo and tg_cpr were not measured in the time
-available, and neither was ``make lint`` as a whole at ``NS = 128``. Verilator's hierarchical
-blocks do not shorten its lint. With ``--hierarchical`` and the blocks of ``dv/tb/full_size.vlt``
-the lint of tg_top at ``NS = 8`` took the same CPU time (37 s), so ``make lint`` does not use them.
+suggests, and tg_cdc costs Verilator most of all. tg_mimo and tg_cpr were not measured alone.
+
+``make lint`` as a whole was then timed once at ``NS = 128``, again at a load of about 25.
+
+.. list-table:: make lint on tg_top, measured on the shared machine
+   :header-rows: 1
+
+   * - Run
+     - Wall (s)
+     - CPU (s)
+     - Peak memory
+   * - Verilator, ``NS = 128``
+     - 775
+     - 402
+     - 4.2 GB
+   * - Verilator, ``NS = 8``
+     - 82
+     - 33
+     - 0.4 GB
+   * - slang, ``NS = 128``
+     - 14
+     - 3
+     - 0.6 GB
+   * - slang, ``NS = 8``
+     - 4
+     - 1
+     - 0.1 GB
+   * - ``make lint`` (the four side by side)
+     - 776
+     -
+     -
+
+The target took 12.9 minutes, over its budget of 10, and all of it waits on the Verilator run at
+full size. That run is one thread and got about half a core under the load, so on a quiet machine
+the target takes about its CPU time, 6.7 minutes. The cost comes from Verilator itself. With
+``--lint-only`` Verilator 5.052 still runs its optimization and scheduling passes, because the
+loop warning (UNOPTFLAT) is found there, so a lint costs about as much as translating the model
+for simulation (the ``NS = 8`` lint spends its time in the DFG, scheduling and emit stages, as
+``--stats`` shows). No option shortens it without weakening it. ``-fno-dfg`` saves 14% at
+``NS = 8`` but leaves eight lane-rotator and adder-tree vectors that it no longer splits, which
+then fail as UNOPTFLAT. Hierarchical blocks do not help either (the ``NS = 8`` lint took the same
+37 s of CPU with them). The lint budget therefore holds only on a machine with a free core for
+the full-size run.
 
 ``make elab`` fails on a read that can pass the end of a vector, which is x in simulation and any value in the netlist. On the current RTL it stops at ``NS = 8`` with ten
 such reads: the lane deskew of tg_ingress, the Gardner channel selects and ``wr_pairs`` of tg_tr,
