@@ -78,7 +78,8 @@ run at that size yet (see the known issues).
 | acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start | `make accept-ci` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
-| Verilator lint of tg_top at NS = 128 | 850 s wall, 398 s CPU, 4.2 GB, on a loaded machine | `make lint` |
+| lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
+| testbench build at NS = 128 (flat) | translation 599 s wall, 520 s CPU, 4.3 GB; compile not finished on the loaded machine | `make top-build NS=128` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). tg_cdc, tg_tr,
@@ -132,9 +133,13 @@ Tests that fail today stay in the regression and are listed in `dv/known_issues.
 regression reads, each with its reason. The main causes behind them are these.
 
 - Nothing has run at the product size except the tg_cdc testbench and part of synthesis. The
-  testbench build at NS = 128 with hierarchical blocks ran out of memory on a shared machine
-  after about 90 minutes, so the full-size clean run, its lock time and the simulation rate are
-  not measured, and no acceptance target has been run at NS = 128.
+  testbench build at NS = 128 now fits in memory (4.3 GB to translate, under 0.5 GB for each
+  compiler), but on the shared machine its compile ran at a small share of the CPU and had not
+  finished, so the full-size clean run, its lock time and the simulation rate are not measured,
+  and no acceptance target has been run at NS = 128.
+- `make lint` takes about 13 minutes on the shared machine under load. Its length is the
+  Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling passes to find
+  UNOPTFLAT loops, so it fits the 10-minute budget only where a core is free for it.
 - Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. The
   acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last symbol of
   the vector before. Leaving slot 0 out corrects the sign but loses the -200 ppm channel, so it is
