@@ -645,9 +645,15 @@ Running
 ``make top-build NS=8`` builds ``build/top_ns8/Vtg_top``, ``make top-test NS=8 TEST=clean SEED=1``
 generates the channel (and runs the model for the operating tests) in
 ``build/top_ns8/<test>_s<seed>/`` and runs the test there, and ``make top-tests NS=8`` runs the
-whole list with a log per test. ``make top-rate NS=128`` runs a short smoke test that programs the
-block, plays 8,192 cycles of the clean channel and checks only the port rules, and prints the
-simulation rate. Extra plusargs go in ``ARGS`` (``+lock_limit=``, ``+watchdog=``).
+whole list with a log per test. Extra plusargs go in ``ARGS`` (``+lock_limit=``, ``+watchdog=``).
+
+At full size ``make top-build NS=128`` builds ``build/top_ns128/Vtg_top`` and writes its wall
+time, CPU time and peak memory to ``build/top_ns128.time``. ``make full-rate`` runs a short smoke
+test that programs the block, plays 8,192 cycles of the clean channel, checks only the port rules
+and prints the simulation rate. ``make full-top`` runs the clean DP-QPSK channel at 20 dB with
+10,000 ps/nm of CD (case ``clean_cd``, 70,000 cycles) through the product framing. It passes on
+frame lock within 60,000 cycles, every payload bit right, ``m_axis_tlast`` on every 63rd beat and
+no suspect beat after lock, and prints the cycle of the first beat as the lock time.
 
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``--keep-dc`` leaves the lane
 means in place.
