@@ -64,22 +64,23 @@ The register map and the software view are in `doc/interface.rst` and `sw/tg_reg
 
 ## Measured results
 
-The top-level figures were measured at NS = 8 with seed 1, and none of them stands for the
-product size. The system targets of the requirements are specified at NS = 128 and have not been
-run at that size yet (see the known issues).
+Each row names the NS it was measured at. The top-level tests at NS = 8 ran with seed 1, and
+none of them stands for the product size. The system targets of the requirements are specified
+at NS = 128 and have not been run at that size yet (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel (20 dB) | first beat at cycle 11,977, every payload bit right, no suspect beat after lock; seeds 2 to 7 pass as well | `make top-test NS=8 TEST=clean SEED=1` |
-| operating channel at -200 ppm (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,094, BER 8.8e-4 against 8.7e-4 for the double-precision model on the same stimulus, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
-| backpressure inside and outside the tready contract | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
-| detection and recovery tests | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
-| format, frequency and impairment tests | 9 of 33 pass | the same |
+| clean DP-QPSK channel (20 dB, 200 ps/nm), NS = 8 | first beat at cycle 11,977, every payload bit right, no suspect beat after lock; seeds 2 to 7 pass as well | `make top-test NS=8 TEST=clean SEED=1` |
+| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,094, BER 8.8e-4 against 8.7e-4 for the double-precision model on the same stimulus, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
+| backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
+| detection and recovery tests, NS = 8 | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
+| format, frequency and impairment tests, NS = 8 | 9 of 33 pass | the same |
 | acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start | `make accept-ci` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
-| testbench build at NS = 128 (flat) | translation 599 s wall, 520 s CPU, 4.3 GB; compile not finished on the loaded machine | `make top-build NS=128` |
+| testbench build at NS = 128 (flat, six compilers) | 66 min wall at a load of 12 to 40 on 8 cores, 76 min of CPU; peak 4.4 GB in the translator, 5.8 GB for the compilers together | `make top-build NS=128` |
+| simulation rate at NS = 128 | 114 cycles/s (8,192 cycles in 72 s, 97% of one core) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). tg_cdc, tg_tr,
@@ -132,11 +133,10 @@ those units.
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- Nothing has run at the product size except the tg_cdc testbench and part of synthesis. The
-  testbench build at NS = 128 now fits in memory (4.3 GB to translate, under 0.5 GB for each
-  compiler), but on the shared machine its compile ran at a small share of the CPU and had not
-  finished, so the full-size clean run, its lock time and the simulation rate are not measured,
-  and no acceptance target has been run at NS = 128.
+- The full-size testbench build took 66 minutes on the shared machine under load, over its
+  budget of 45. Its 76 minutes of CPU would take about 20 minutes on a quiet machine with 8
+  cores (the translator's 9 minutes, then six compilers), but that has not been measured. No
+  acceptance target has been run at NS = 128.
 - `make lint` takes about 13 minutes on the shared machine under load. Its length is the
   Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling passes to find
   UNOPTFLAT loops, so it fits the 10-minute budget only where a core is free for it.
