@@ -70,7 +70,7 @@ at NS = 128 and have not been run at that size yet (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel (20 dB, 200 ps/nm), NS = 8 | first beat at cycle 11,977, every payload bit right, no suspect beat after lock; seeds 2 to 7 pass as well | `make top-test NS=8 TEST=clean SEED=1` |
+| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,977, every payload bit right, no suspect beat after lock; seeds 2 to 7 pass as well | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,094, BER 8.8e-4 against 8.7e-4 for the double-precision model on the same stimulus, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | detection and recovery tests, NS = 8 | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
