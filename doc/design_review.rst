@@ -94,7 +94,7 @@ Where no test covers a case yet, the table says so.
      - high
      - The simulation rate is measured. CI runs a fixed subset of each acceptance set and the
        full sets run before a release.
-     - The acceptance targets (``make accept``) and their budget of 4.6 million cycles are in the verification document, with the CI subset ``make accept-ci`` at NS = 8. The simulation rate at NS = 128 has not been measured, because the full-size build did not finish
+     - The acceptance targets (``make accept``) and their budget of 4.6 million cycles are in the verification document, with the CI subset ``make accept-ci`` at NS = 8. At NS = 128 the testbench runs at 114 cycles per second (``make full-rate``), so the full set needs about 11 core-hours and does not fit CI
    * - R13
      - A coefficient write accepted on the swap's block boundary lands in the bank that just
        became active.

@@ -486,12 +486,13 @@ together, so that build was stopped.
    * - Make target
      - Result
    * - ``make top-build NS=128``
-     - translation 599 s (520 s of CPU, 4.3 GB, 480 MB of C++ in 377 files), compile not
-       finished when this was written
+     - 66 minutes of wall time and 76 minutes of CPU. Translation 599 s (520 s of CPU, 4.4 GB,
+       480 MB of C++ in 377 files), then the compile, with at most 5.8 GB held by the six
+       compilers together
    * - ``make full-rate``
-     - not run yet, because the build had not finished
+     - passed, 8,192 cycles in 72 s, 114 cycles per second on 97% of one core
    * - ``make full-top``
-     - not run yet, because the build had not finished
+     - see below
    * - ``make unit-cdc NS=128``
      - all 17 checks passed, among them ``fft_bins`` (max 3.17 LSB of the 20-bit bins),
        ``unit_reproduce`` (178,688 samples within 1 LSB, 178,075 exact), ``cd_filter`` (max
@@ -508,10 +509,12 @@ prints the cycle of the first beat. ``make full-rate`` runs the 8,192-cycle smok
 checks, against numpy.fft on the 1,024-point transforms. It is not in the regression list,
 because its build and run take 17 minutes of CPU, more than CI can spare.
 
-The full-size build was measured on the shared machine at a load of 30 to 40 on 8 cores, where
-each of the six compilers got an eighth of a core or less. The files compiled at about 4.5 MB a
-minute in all, so the compile alone would take close to two hours there. The figure that carries
-over to a quiet machine is the CPU time, which ``top_ns128.time`` holds beside the build folder.
+The full-size build was measured on the shared machine at a load of 12 to 40 on 8 cores, and it
+got 1.15 cores on average. The figure that carries over to a quiet machine is its CPU time. With
+six compilers on 8 free cores the 4,060 s of compile would take about 11 minutes after the
+9 minutes of translation, about 20 minutes in all, but no build has been timed on a quiet
+machine. On 2 cores make runs two compilers, and the build then needs about 43 minutes. At 114 cycles per second the 4.6 million cycles of the acceptance targets take about
+11 core-hours of simulation.
 
 Lint and elaboration at full size
 ---------------------------------

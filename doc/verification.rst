@@ -926,13 +926,12 @@ los          1      at most 38,000   38,000
 total        77                      4,642,000
 ============ ====== ================ ===========
 
-At the 300 to 1,000 cycles per second estimated for the full-size testbench, the set needs 1.3 to
-4.3 core-hours of simulation, about 10 to 35 minutes on 8 cores or 40 minutes to 2.2 hours on 2,
-plus the channel generator and the model of the ten accuracy runs. The full-size rate has not been
-measured yet (``make top-rate NS=128`` prints it), because no NS = 128 testbench build was
-available. At NS = 8 the testbench of each run printed 1,300 to 6,800 cycles per second on the
-shared machine under load, and the CI subset (710,000 cycles in eight runs) took about 6 minutes
-with three runs at a time.
+The full-size testbench runs at 114 cycles per second on one core (``make full-rate``, measured
+on the shared machine), so the set needs about 11 core-hours of simulation, 1.4 hours on 8 cores
+or 5.7 hours on 2, plus the channel generator and the model of the ten accuracy runs. At NS = 8
+the testbench of each run printed 1,300 to 6,800 cycles per second on the shared machine under
+load, and the CI subset (710,000 cycles in eight runs) took about 6 minutes with three runs at a
+time.
 
 Running
 ~~~~~~~
