@@ -80,6 +80,7 @@ at NS = 128 and have not been run at that size yet (see the known issues).
 | deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
 | testbench build at NS = 128 (flat, six compilers) | 66 min wall at a load of 12 to 40 on 8 cores, 76 min of CPU; peak 4.4 GB in the translator, 5.8 GB for the compilers together | `make top-build NS=128` |
+| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | fails: no frame lock, so no lock time; timing and equalizer lock, but timing lock drops about 1,030 cycles after each entry to SOURCE and the sequencer falls back to TIMING every 17,400 cycles (at 103 cycles/s) | `make full-top` |
 | simulation rate at NS = 128 | 114 cycles/s (8,192 cycles in 72 s, 97% of one core) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
@@ -135,8 +136,10 @@ regression reads, each with its reason. The main causes behind them are these.
 
 - The full-size testbench build took 66 minutes on the shared machine under load, over its
   budget of 45. Its 76 minutes of CPU would take about 20 minutes on a quiet machine with 8
-  cores (the translator's 9 minutes, then six compilers), but that has not been measured. No
-  acceptance target has been run at NS = 128.
+  cores (the translator's 9 minutes, then six compilers), but that has not been measured.
+- The first full-size clean run (`make full-top`, `full_top`) does not reach frame lock. The
+  equalizer converges, and the link then loses timing lock in SOURCE and starts again from
+  TIMING. No acceptance target has been run at NS = 128.
 - `make lint` takes about 13 minutes on the shared machine under load. Its length is the
   Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling passes to find
   UNOPTFLAT loops, so it fits the 10-minute budget only where a core is free for it.
