@@ -492,7 +492,8 @@ together, so that build was stopped.
    * - ``make full-rate``
      - passed, 8,192 cycles in 72 s, 114 cycles per second on 97% of one core
    * - ``make full-top``
-     - see below
+     - failed, no frame lock in 70,000 cycles (the sequence of states is in the verification
+       document), 682 s at 103 cycles per second
    * - ``make unit-cdc NS=128``
      - all 17 checks passed, among them ``fft_bins`` (max 3.17 LSB of the 20-bit bins),
        ``unit_reproduce`` (178,688 samples within 1 LSB, 178,075 exact), ``cd_filter`` (max

@@ -637,7 +637,31 @@ Beside the list, three channels were run once to narrow the slip failures: lane 
 and 7 samples recover every bit (with the monitors 2.3 dB low, as in ``swap_conj``), the Y lanes alone 4 samples late fail like ``imp_deskew``,
 and +100 ppm at a random frame position fails like ``header_bubble``. The 16QAM tests that lock
 (``qam16_clean``, ``qam16_swap_conj``) ran at 28 dB only, because no 16QAM channel at 17 dB locked
-with a working frame. Seeds other than 1 and NS = 128 were not run.
+with a working frame. Seeds other than 1 were not run.
+
+At NS = 128 only the clean channel has been run (``make full-top``, case ``clean_cd``, seed 1:
+DP-QPSK at 20 dB with 10,000 ps/nm of CD, no offset, no clock error, no rotation, 70,000 cycles,
+0.15% of the ADC samples clipped). It fails, listed as ``full_top``. The frame never locks, so
+no beat leaves the block and there is no lock time. The sequencer went through these states.
+
+====== ========== ========== =================================================
+Cycle  State      STATUS     Locks up
+====== ========== ========== =================================================
+3,102  SETTLE     0x00042042 none (source monitor only)
+8,232  EQUALIZE   0x00043054 timing
+12,336 TIMING     0x000430c3 coarse estimate done, timing lost
+28,752 SOURCE     0x000432f5 timing, equalizer, coarse estimate, phase
+29,778 TIMING     0x000430c3 coarse estimate done, timing and equalizer lost
+46,194 SOURCE     0x000432f5 as at 28,752
+47,220 TIMING     0x000430c3 as at 29,778
+63,122 SOURCE     0x00043275 timing, equalizer, phase
+64,148 TIMING     0x00043043 timing and equalizer lost
+====== ========== ========== =================================================
+
+Expected is a first beat within 60,000 cycles and every payload bit right after it. Seen is a
+loop that repeats every 17,400 cycles. The equalizer converges and the link reaches SOURCE, and
+about 1,030 cycles later the timing lock drops and the sequencer falls back to TIMING. The same
+channel without CD locks at NS = 8 (``clean``), and the run took 682 s at 103 cycles per second.
 
 Running
 -------
