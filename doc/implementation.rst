@@ -712,10 +712,10 @@ time is not known.
 
 At full size, ``make synth`` finished for seven of the eleven units and the top-level logic.
 tg_cdc, tg_tr, tg_mimo and tg_cpr were still being synthesized, so the whole has no total and no
-worst slack yet. The testbench build at ``NS = 128`` had not finished, so neither the clean
-full-size test (``make full-top``) nor the simulation rate (``make full-rate``) has been
-measured. ``make lint`` was not timed as a
-whole at ``NS = 128``, and tg_mimo and tg_cpr were not linted alone.
+worst slack yet. The testbench at ``NS = 128`` was built (66 minutes under load) and the rate
+and the clean full-size run were measured, as given above. The clean run does not lock, and no
+other top-level test has been run at ``NS = 128``. ``make lint`` was timed as a whole once, under
+load, and tg_mimo and tg_cpr were not linted alone.
 
 Synthesis of every unit was run at NS = 8. tg_cdc took 6 minutes, tg_mimo 12 and tg_cpr 18, with
 four threads. tg_top at NS = 8 was synthesized flat in 26 minutes, to 2,379,862 cells (376,293

@@ -9,7 +9,7 @@ TOP_MEMORY_KB ?= 10000000
 # The model is translated first and compiled by its own make, so that the translator's memory
 # is freed before the compilers start. At full size the design is built flat, in C++ units of a
 # few megabytes, with the evaluation code at -O1 and the one-time set-up at -O0, which compiles
-# several times faster. Verilator would otherwise group the 800 MB of C++ into one unit per job,
+# several times faster. Verilator would otherwise group the 480 MB of C++ into one unit per job,
 # which at -O1 needs several gigabytes and most of an hour each. Hierarchical blocks are not used,
 # because Verilator 5.052 still inlined every unit into the top level and so built each twice.
 TOP_JOBS ?= $(if $(filter 128,$(NS)),$(shell n=$(JOBS); echo $$((n < 6 ? n : 6))),$(JOBS))
