@@ -10,8 +10,8 @@ TOP_MEMORY_KB ?= 10000000
 # is freed before the compilers start. At full size the design is built flat, in C++ units of a
 # few megabytes, with the evaluation code at -O1 and the one-time set-up at -O0, which compiles
 # several times faster. Verilator would otherwise group the 480 MB of C++ into one unit per job,
-# which at -O1 needs several gigabytes and most of an hour each. Hierarchical blocks are not used,
-# because Verilator 5.052 still inlined every unit into the top level and so built each twice.
+# and six such compilers held 13.6 GB. Hierarchical blocks are not used, because Verilator 5.052
+# still inlined every unit into the top level and so built each unit twice.
 TOP_JOBS ?= $(if $(filter 128,$(NS)),$(shell n=$(JOBS); echo $$((n < 6 ? n : 6))),$(JOBS))
 TOP_SPLIT ?= $(if $(filter 128,$(NS)),--output-split 20000 --output-split-cfuncs 20000 --output-groups 96)
 TOP_OPT ?= $(if $(filter 128,$(NS)),OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
