@@ -656,15 +656,45 @@ and +100 ppm at a random frame position fails like ``header_bubble``. Of the 16Q
 channel without a clock offset, keep losing timing lock as ``qam16_operating_neg`` does. Other seeds and NS = 128 were
 not run.
 
+At NS = 128 only the clean channel has been run (``make full-top``, case ``clean_cd``, seed 1:
+DP-QPSK at 20 dB with 10,000 ps/nm of CD, no offset, no clock error, no rotation, 70,000 cycles,
+0.15% of the ADC samples clipped). It fails, listed as ``full_top``. The frame never locks, so
+no beat leaves the block and there is no lock time. The sequencer went through these states.
+
+====== ========== ========== =================================================
+Cycle  State      STATUS     Locks up
+====== ========== ========== =================================================
+3,102  SETTLE     0x00042042 none (source monitor only)
+8,232  EQUALIZE   0x00043054 timing
+12,336 TIMING     0x000430c3 coarse estimate done, timing lost
+28,752 SOURCE     0x000432f5 timing, equalizer, coarse estimate, phase
+29,778 TIMING     0x000430c3 coarse estimate done, timing and equalizer lost
+46,194 SOURCE     0x000432f5 as at 28,752
+47,220 TIMING     0x000430c3 as at 29,778
+63,122 SOURCE     0x00043275 timing, equalizer, phase
+64,148 TIMING     0x00043043 timing and equalizer lost
+====== ========== ========== =================================================
+
+Expected is a first beat within 60,000 cycles and every payload bit right after it. Seen is a
+loop that repeats every 17,400 cycles. The equalizer converges and the link reaches SOURCE, and
+about 1,030 cycles later the timing lock drops and the sequencer falls back to TIMING. The same
+channel without CD locks at NS = 8 (``clean``), and the run took 682 s at 103 cycles per second.
+
 Running
 -------
 
 ``make top-build NS=8`` builds ``build/top_ns8/Vtg_top``, ``make top-test NS=8 TEST=clean SEED=1``
 generates the channel (and runs the model for the operating tests) in
 ``build/top_ns8/<test>_s<seed>/`` and runs the test there, and ``make top-tests NS=8`` runs the
-whole list with a log per test. ``make top-rate NS=128`` runs a short smoke test that programs the
-block, plays 8,192 cycles of the clean channel and checks only the port rules, and prints the
-simulation rate. Extra plusargs go in ``ARGS`` (``+lock_limit=``, ``+watchdog=``).
+whole list with a log per test. Extra plusargs go in ``ARGS`` (``+lock_limit=``, ``+watchdog=``).
+
+At full size ``make top-build NS=128`` builds ``build/top_ns128/Vtg_top`` and writes its wall
+time, CPU time and peak memory to ``build/top_ns128.time``. ``make full-rate`` runs a short smoke
+test that programs the block, plays 8,192 cycles of the clean channel, checks only the port rules
+and prints the simulation rate. ``make full-top`` runs the clean DP-QPSK channel at 20 dB with
+10,000 ps/nm of CD (case ``clean_cd``, 70,000 cycles) through the product framing. It passes on
+frame lock within 60,000 cycles, every payload bit right, ``m_axis_tlast`` on every 63rd beat and
+no suspect beat after lock, and prints the cycle of the first beat as the lock time.
 
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``--keep-dc`` leaves the lane
 means in place.
@@ -1016,10 +1046,12 @@ generator grew about that much. The model spends most of its NS = 8 time in the 
 its Gardner recovery, which costs about the same per vector at any width, and on a 6,000-cycle
 record at NS = 128 it took about as long as the generator. Scaled by the number of cycles, the 4.7
 million cycles of the full set need roughly 3 to 6 core-hours of generator and about 2.5 of model,
-with up to 5 GB per run at 70,000 cycles, which limits how many runs share the machine. The
-full-size testbench rate has not been measured (``make top-rate NS=128`` prints it), because no NS
-= 128 testbench build was available. At the 300 to 1,000 cycles per second estimated for it, the
-simulation adds 1.3 to 4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set ahead
+with up to 5 GB per run at 70,000 cycles, which limits how many runs share the machine. The full-size testbench runs at 114 cycles per second on one core (``make full-rate``, measured
+on the shared machine), so the set needs about 11 core-hours of simulation, 1.4 hours on 8 cores
+or 5.7 hours on 2, plus the channel generator and the model of the ten accuracy runs. At NS = 8
+the testbench of each run printed 1,300 to 6,800 cycles per second on the shared machine under
+load, and the CI subset (710,000 cycles in eight runs) took about 6 minutes with three runs at a
+time. ``make accept-prepare`` runs the Python steps of a set ahead
 of the testbench build.
 
 Running
