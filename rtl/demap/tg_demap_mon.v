@@ -42,18 +42,30 @@ module tg_demap_mon #(
   localparam THRESHOLD = 2 * `TG_QAM16_LEVEL;
   localparam DB_SCALE = 3083;
 
-  // Components of the monitored lanes
-  wire signed [HALF_W-1:0] comp[0:COMPS-1];
+  // Components of the monitored lanes, registered with the mode before the decisions, so that
+  // no port reaches the folding arithmetic
+  wire signed [HALF_W-1:0] in_comp[0:COMPS-1];
+  reg signed [HALF_W-1:0] comp_reg[0:COMPS-1];
+  reg mode_reg;
+  reg valid_0_reg;
+  integer in_index;
 
   genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      assign comp[4*g]   = in_x_data[(g+1)*`TG_CW+:HALF_W];
-      assign comp[4*g+1] = in_x_data[(g+1)*`TG_CW+HALF_W+:HALF_W];
-      assign comp[4*g+2] = in_y_data[(g+1)*`TG_CW+:HALF_W];
-      assign comp[4*g+3] = in_y_data[(g+1)*`TG_CW+HALF_W+:HALF_W];
+      assign in_comp[4*g]   = in_x_data[(g+1)*`TG_CW+:HALF_W];
+      assign in_comp[4*g+1] = in_x_data[(g+1)*`TG_CW+HALF_W+:HALF_W];
+      assign in_comp[4*g+2] = in_y_data[(g+1)*`TG_CW+:HALF_W];
+      assign in_comp[4*g+3] = in_y_data[(g+1)*`TG_CW+HALF_W+:HALF_W];
     end
   endgenerate
+
+  always @(posedge clk) begin
+    mode_reg <= mode;
+    for (in_index = 0; in_index < COMPS; in_index = in_index + 1) begin
+      comp_reg[in_index] <= in_comp[in_index];
+    end
+  end
 
   // Decision, error and folded distance
   localparam WIDE_W = HALF_W + 2;
@@ -72,9 +84,9 @@ module tg_demap_mon #(
 
   always @* begin
     for (comp_index = 0; comp_index < COMPS; comp_index = comp_index + 1) begin
-      wide      = {{2{comp[comp_index][HALF_W-1]}}, comp[comp_index]};
+      wide      = {{2{comp_reg[comp_index][HALF_W-1]}}, comp_reg[comp_index]};
       magnitude = (wide < 0) ? -wide : wide;
-      if (mode == `TG_MODE_16QAM) begin
+      if (mode_reg == `TG_MODE_16QAM) begin
         level = (magnitude >= THRESHOLD) ? LEVEL_OUTER : LEVEL_INNER;
         fold_next[comp_index] = (magnitude >= THRESHOLD) ? magnitude - THRESHOLD : THRESHOLD - magnitude;
       end else begin
@@ -97,7 +109,7 @@ module tg_demap_mon #(
     for (reg_index = 0; reg_index < COMPS; reg_index = reg_index + 1) begin
       decision_reg[reg_index] <= decision_next[reg_index][HALF_W-1:0];
       error_reg[reg_index]    <= error_next[reg_index][HALF_W-1:0];
-      sample_reg[reg_index]   <= comp[reg_index];
+      sample_reg[reg_index]   <= comp_reg[reg_index];
       fold_reg[reg_index]     <= fold_next[reg_index][FOLD_W-1:0];
     end
   end
@@ -285,6 +297,7 @@ module tg_demap_mon #(
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
+      valid_0_reg     <= 1'b0;
       valid_1_reg     <= 1'b0;
       valid_2_reg     <= 1'b0;
       valid_3_reg     <= 1'b0;
@@ -299,7 +312,8 @@ module tg_demap_mon #(
       acc_s2_reg      <= {ACC_W{1'b0}};
       win_valid_reg   <= 1'b0;
     end else begin
-      valid_1_reg   <= in_valid;
+      valid_0_reg   <= in_valid;
+      valid_1_reg   <= valid_0_reg;
       valid_2_reg   <= valid_1_reg;
       valid_3_reg   <= valid_2_reg;
       valid_p_reg   <= valid_3_reg;
