@@ -332,12 +332,11 @@ module tg_srcmon #(
     end
   end
 
-  // Loss test, products split over two stages each, and each lag's two squares added in a stage
-  // of their own
+  // Loss test, products split over two stages each
   reg        [NLAG*2*2*24-1:0] csq_part_reg;
-  reg        [  NLAG*2*32-1:0] square_reg;
   reg        [    NLAG*32-1:0] csq_reg;
-  reg        [    NLAG*32-1:0] csq_late_reg;
+  reg        [    NLAG*32-1:0] csq_d1_reg;
+  reg        [    NLAG*32-1:0] csq_d2_reg;
   reg        [       2*24-1:0] pxy_part_reg;
   reg        [           31:0] pxy_reg;
   reg        [       2*24-1:0] limit_part_reg;
@@ -348,13 +347,14 @@ module tg_srcmon #(
   wire       [            3:0] hits_needed = (src_count_q == 4'd0) ? 4'd1 : src_count_q;
 
   reg        [NLAG*2*2*24-1:0] csq_part_next;
-  reg        [  NLAG*2*32-1:0] square_next;
   reg        [    NLAG*32-1:0] csq_next;
   reg                          hit;
   integer                      c;
   reg signed [           15:0] cval;
   reg signed [            7:0] chigh;
   reg        [            7:0] clow;
+  reg signed [           31:0] square;
+  reg        [           31:0] csq;
 
   // Squares of the correlations from high and low bytes
   always @* begin
@@ -365,16 +365,18 @@ module tg_srcmon #(
       csq_part_next[(2*c)*24+:24] = chigh * cval;
       csq_part_next[(2*c+1)*24+:24] = $signed({1'b0, clow}) * cval;
     end
-    for (c = 0; c < NLAG * 2; c = c + 1) begin
-      square_next[c*32+:32] = {csq_part_reg[(2*c)*24+:24], 8'd0} +
-          {{8{csq_part_reg[(2*c+1)*24+23]}}, csq_part_reg[(2*c+1)*24+:24]};
-    end
     for (l = 0; l < NLAG; l = l + 1) begin
-      csq_next[l*32+:32] = square_reg[(2*l)*32+:32] + square_reg[(2*l+1)*32+:32];
+      csq = 32'd0;
+      for (c = 2 * l; c < 2 * l + 2; c = c + 1) begin
+        square = $signed({csq_part_reg[(2*c)*24+:24], 8'd0}) +
+            $signed({{8{csq_part_reg[(2*c+1)*24+23]}}, csq_part_reg[(2*c+1)*24+:24]});
+        csq = csq + square;
+      end
+      csq_next[l*32+:32] = csq;
     end
     hit = 1'b0;
     for (l = 0; l < NLAG; l = l + 1) begin
-      if ({csq_late_reg[l*32+:32], 8'd0} > limit_reg) begin
+      if ({csq_d2_reg[l*32+:32], 8'd0} > limit_reg) begin
         hit = 1'b1;
       end
     end
@@ -382,9 +384,9 @@ module tg_srcmon #(
 
   always @(posedge gclk) begin
     csq_part_reg <= csq_part_next;
-    square_reg <= square_next;
     csq_reg <= csq_next;
-    csq_late_reg <= csq_reg;
+    csq_d1_reg <= csq_reg;
+    csq_d2_reg <= csq_d1_reg;
 
     // Power product and threshold
     pxy_part_reg[0+:24] <= power_y_reg[15:8] * power_x_reg;
