@@ -94,9 +94,9 @@ Synthesis of the units
 ----------------------
 
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
-except tg_cdc, tg_demap, tg_seq and tg_csr, whose figures are from the earlier
-``make synth-units NS=8`` (tg_demap and tg_csr from the synthesis step of their ``make pnr``
-runs) and whose RTL changed little since. The slack is
+except tg_cdc, tg_seq and tg_csr, whose figures are from the earlier
+``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
+changed little since. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -109,10 +109,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - Worst slack (ps)
      - Latest path
    * - tg_ingress
-     - 38,646
+     - 39,035
      - 6,439
-     - +15
-     - ``cfg_gsop_en`` to a GSOP product register (``p22_4_reg``)
+     - +1
+     - GSOP coefficient ``m21_reg`` to its product register (``p21_4_reg``)
    * - tg_cdc
      - 418,587
      - 68,947
@@ -129,10 +129,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +7
      - FIR adder tree, stage 1 to stage 2
    * - tg_srcmon
-     - 61,771
-     - 8,033
-     - +38
-     - registered input ``y_reg`` to the correlation product ``prod_reg``
+     - 61,359
+     - 8,172
+     - +4
+     - low-half lane sum ``g_sum[0].u_low`` to the window sum ``acc_reg``
    * - tg_foe
      - 69,866
      - 10,067
@@ -144,15 +144,15 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +20
      - a registered copy of the window size through the shifter to a 21-bit window difference
    * - tg_frm
-     - 11,184
-     - 2,323
-     - +23
-     - ``step_count_reg`` to the lock counter ``u_lock.miss_x_reg``
+     - 11,105
+     - 2,359
+     - +9
+     - ``in_valid`` to the lock counter ``u_lock.miss_y_reg``
    * - tg_demap
-     - 32,221
-     - 6,718
-     - +16
-     - ``u_mon.block_s1_reg`` to the window sum ``u_mon.win_y_reg``
+     - 32,525
+     - 6,940
+     - +1
+     - the monitor's log2 of the error sum ``u_mon.u_log_e`` to ``u_mon.evm_reg``
    * - tg_seq
      - 595
      - 72
@@ -214,39 +214,39 @@ of 25 to 60.
      - 4
      - 0.2 GB
    * - tg_frm
-     - 244,282
-     - 24,267
-     - 30,956
-     - -95
-     - 131
-     - 0.9 GB
+     - 151,132
+     - 22,219
+     - 20,046
+     - -42
+     - 41
+     - 0.5 GB
    * - tg_demap
-     - 269,835
+     - 271,824
      - 35,133
-     - 41,618
-     - -36
-     - 35
+     - 41,783
+     - -59
+     - 39
      - 0.7 GB
    * - tg_ingress
-     - 467,352
-     - 69,334
-     - 67,301
-     - -73
-     - 180
+     - 474,052
+     - 69,626
+     - 68,024
+     - -8
+     - 201
      - 1.9 GB
    * - tg_srcmon
-     - 674,854
-     - 70,491
-     - 97,745
-     - -368
-     - 179
+     - 661,822
+     - 64,487
+     - 96,232
+     - -72
+     - 208
      - 2.0 GB
    * - tg_foe
-     - 918,341
-     - 82,856
-     - 118,889
-     - -346
-     - 188
+     - 920,012
+     - 82,898
+     - 119,014
+     - -259
+     - 193
      - 1.8 GB
    * - top-level logic
      - 16
@@ -256,7 +256,9 @@ of 25 to 60.
      - 4
      - 0.2 GB
 
-tg_cdc, tg_tr, tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
+The rows of tg_frm, tg_demap, tg_ingress, tg_srcmon and tg_foe were measured again with
+``make synth-block DESIGN=<unit>``, on the RTL before the changes of Timing at full size below
+(tg_frm with its new hunt already in). tg_cdc, tg_tr, tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
 because its coefficient banks are arrays of 29,696 bits and synthesis refuses an array of more
 than 4,096 bits as a memory unless told to build it from flops, which the architecture intends.
 The synthesis script now allows that. The first run of tg_tr was killed after 452 s of CPU at
@@ -266,31 +268,106 @@ written, so the whole has no total yet. The seven units above took 12 minutes of
 and their peak memory stayed under 2 GB. The time for the whole on a quiet machine is therefore
 set by tg_cdc, tg_tr, tg_mimo and tg_cpr, whose NS = 8 builds were already the largest.
 
-The latest paths at NS = 128 are these. All of them run from a unit input or from a wide bank of
-registers into a product, a wide compare or a long sum, which is the kind of path listed under
-"Failing paths" below.
+The latest paths at NS = 128, in the same runs, are these.
 
-.. list-table:: Latest paths at NS = 128 (``make synth``)
+.. list-table:: Latest paths at NS = 128 (``make synth-block``)
    :header-rows: 1
 
    * - Unit
      - Start and end
      - Slack (ps)
    * - tg_frm
-     - ``u_hunt_y/diff_prev_reg[19]`` to ``u_hunt_y/part_a_reg[0][3]``, inside the header hunt
-     - -95
+     - ``step_count_reg`` to ``u_lock.offset_y_reg``, through the slot subtraction, two 64-way
+       reads of the hunt table, the hit select and the pair check
+     - -42
    * - tg_demap
-     - ``in_x_data[145]`` (input) to the monitor's ``u_mon.error_reg[20][10]``
-     - -36
+     - ``u_mon.group_s2_reg`` to ``u_mon.quad_reg``, a four-input add of group sums
+     - -59
    * - tg_ingress
-     - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[0].g_sample[104].p22_4_reg``
-     - -73
+     - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[1].g_sample[0].p11_4_reg``
+     - -8
    * - tg_srcmon
-     - ``in_y_data[1515]`` (input) to the correlation product ``prod_reg[21478]``
-     - -368
+     - ``g_sum[0].u_tree/sum2_reg`` to ``sum3_reg``, the last four-input stage of a 31-bit lane sum
+     - -72
    * - tg_foe
-     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_pos_reg[37]``
-     - -346
+     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_neg_reg[37]``
+     - -259
+
+Timing at full size
+~~~~~~~~~~~~~~~~~~~
+
+Each of these paths was fixed in the RTL, with the clock and the constraints unchanged. All but
+one keep the cycle behaviour of their unit.
+
+.. list-table:: Fixes of the paths at NS = 128
+   :header-rows: 1
+
+   * - Unit
+     - Change
+     - Behaviour
+   * - tg_srcmon
+     - Every product is summed as a signed high half and an unsigned low half in two trees of
+       19 bits, and the window accumulator adds both. The window sums are cleared after the last
+       sample of a window instead of being ignored at the first.
+     - unchanged
+   * - tg_frm
+     - The hunt table reads the entry of the next slot one step ahead and keeps the updated entry
+       of the slot it leaves as the entry before, so the decision starts from flops.
+     - unchanged
+   * - tg_ingress
+     - The GSOP enable selects between the coefficient product and the fixed-gain shift, instead
+       of selecting the coefficient in front of the multiplier.
+     - unchanged
+   * - tg_demap
+     - The monitor's four group sums per quad are added as two pairs in two stages, its squares
+       are held in 23 bits (every square is at most 2048^2), and its inputs and mode are
+       registered before the decisions.
+     - ``mon_valid`` 14 cycles after the closing block instead of 12
+   * - tg_foe
+     - none, the path lies in the coarse estimator
+     - 
+
+Synthesis at ``NS = 64`` (``make synth-block DESIGN=<unit> SYNTH_NS=64``) keeps the stage widths
+of ``NS = 128`` in every one of these structures and took a few minutes per unit. After the
+changes it gives these figures.
+
+.. list-table:: After the fixes, NS = 64
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst slack (ps)
+     - Latest path
+   * - tg_frm
+     - 75,503
+     - 11,897
+     - +5
+     - ``u_lock.offset_y_reg`` to the aligned block ``al_y_reg``, through the lane rotator
+   * - tg_ingress
+     - 241,759
+     - 35,939
+     - +9
+     - ``vec3_reg`` to a GSOP product register ``p22_4_reg``
+   * - tg_srcmon
+     - 348,057
+     - 35,026
+     - -17
+     - ``csq_part_reg`` to ``csq_reg``, the sum of a lag's two correlation squares in the loss
+       test
+   * - tg_demap
+     - 139,075
+     - 19,429
+     - -41
+     - ``u_mon.u_log_y`` to ``u_mon.evm_reg``, the dB difference of the EVM
+
+The lane sums of tg_srcmon, the quad sums and inputs of tg_demap, the table read of tg_frm and
+the GSOP select of tg_ingress no longer appear among the latest paths. A separate stage for the
+two correlation squares of tg_srcmon was tried and taken out again, because synthesis then built
+the remaining two-input add as a slower chain and timed it 115 ps short. In this synthesis an
+add that the internal timing lets through as a ripple chain can still miss by some tens of
+picoseconds in the layout estimate, so a stage that holds a carry-propagate add of about 30 bits
+is near the limit whatever its number of inputs.
 
 Layout of the units
 -------------------
@@ -608,7 +685,16 @@ The table lists what was read and found in each unit.
        block 0 was read past the end of the pilot vector.
      - Rotators rebuilt as ``log2(NSYM)`` lane stages in their own module, first hit rebuilt as a
        tree of 2:1 picks, pilot read from a 64-entry table, all with the same behaviour. The hunt
-       is kept (see the tg_frm specification).
+       now counts the first ``min(NSYM, 16)`` differences of the header, with the window decoded
+       once into one-hot quadrants shared by every offset, so it takes ``4 NSYM min(NSYM, 16)``
+       selected bits (4,096 at ``NS = 128``) and grows linearly with ``NS``. Up to ``NS = 32`` its
+       behaviour is unchanged. The tg_frm specification gives the scaled threshold.
+   * - tg_srcmon
+     - lag products, lane sums, window sums, loss test
+     - The lag products are seven per lane and polarization pair, with the three symbols of the
+       vector before carried in registers, and the lane sums are trees of ``2 NSYM`` terms. The
+       window sums and the loss test do not depend on ``NS``. Nothing grows as ``NS^2``.
+     - none
    * - tg_demap
      - pilot strip, beat packing, error counts, monitor sums
      - tg_frm delivers lane 0 as the pilot, so the strip and the packing are fixed wiring. The
@@ -619,36 +705,9 @@ The table lists what was read and found in each unit.
      - No part depends on ``NS``. The counter read indexed 9 counters with a 4-bit index.
      - Counter read padded to 16 entries, same behaviour
 
-The tg_frm hunt is the one ``NS^2`` structure left in these units. The units that changed were
-synthesized again at ``NS = 8`` (``make synth-unit DESIGN=<unit> NS=8``), with the figures of the
-table in Synthesis of the units as the earlier state.
-
-.. list-table:: Units at NS = 8 after the changes above
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Registers
-     - Worst slack (ps)
-     - Before
-   * - tg_ingress
-     - 38,646
-     - 6,439
-     - +15
-     - 38,515 cells, +10 ps
-   * - tg_foe
-     - 69,866
-     - 10,067
-     - +74
-     - 69,313 cells, +17 ps
-   * - tg_frm
-     - 11,184
-     - 2,323
-     - +23
-     - 11,252 cells, +21 ps
-
-tg_foe grew by the magnitude average of its lock detector, and its latest path is now inside the
-rotator's derotation. None of the three was laid out again.
+With the tg_frm hunt rebuilt, no structure of these units grows as ``NS^2``. tg_tr, tg_mimo,
+tg_cpr and tg_seq were not read for this table. At ``NS = 8`` the hunt is unchanged, and the
+figures of every unit after these changes are those of Synthesis of the units above.
 
 What was not run
 ----------------
@@ -660,6 +719,12 @@ layout handles in minutes. Layout time followed the load of the shared machine m
 size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and tg_ingress (38,515)
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
+
+After the changes of Timing at full size, tg_frm, tg_demap, tg_ingress and tg_srcmon were not
+synthesized again at ``NS = 128``, because other runs held the shared machine's places for full-size
+jobs for the time available. Their figures after the changes are from ``NS = 64`` and ``NS = 8``. The
+tg_frm unit testbench and model check ran at ``NS = 8`` and ``NS = 64`` after the hunt changed,
+not at ``NS = 128``.
 
 At full size, ``make synth`` finished for seven of the eleven units and the top-level logic.
 tg_cdc, tg_tr, tg_mimo and tg_cpr were still being synthesized, so the whole has no total and no

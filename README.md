@@ -81,32 +81,38 @@ run at that size yet (see the known issues).
 | Verilator lint of tg_top at NS = 128 | 850 s wall, 398 s CPU, 4.2 GB, on a loaded machine | `make lint` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
-Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). tg_cdc, tg_tr,
-tg_mimo and tg_cpr have not finished yet, so the whole has no total.
+Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`, one unit with
+`make synth-block DESIGN=<unit>`). tg_cdc, tg_tr, tg_mimo and tg_cpr have not finished yet, so the
+whole has no total. The rows from tg_frm down are the RTL before the latest timing fixes, which
+were timed at NS = 64 only (see Timing at full size in the implementation document).
 
 | unit | cells | registers | area (um2) | worst slack (ps) |
 |---|---|---|---|---|
 | tg_seq | 595 | 72 | 74 | +235 |
 | tg_csr | 15,234 | 3,936 | 2,166 | +17 |
-| tg_frm | 244,282 | 24,267 | 30,956 | -95 |
-| tg_demap | 269,835 | 35,133 | 41,618 | -36 |
-| tg_ingress | 467,352 | 69,334 | 67,301 | -73 |
-| tg_srcmon | 674,854 | 70,491 | 97,745 | -368 |
-| tg_foe | 918,341 | 82,856 | 118,889 | -346 |
+| tg_frm | 151,132 | 22,219 | 20,046 | -42 |
+| tg_demap | 271,824 | 35,133 | 41,783 | -59 |
+| tg_ingress | 474,052 | 69,626 | 68,024 | -8 |
+| tg_srcmon | 661,822 | 64,487 | 96,232 | -72 |
+| tg_foe | 920,012 | 82,898 | 119,014 | -259 |
+
+After the timing fixes, at NS = 64 (`make synth-block DESIGN=<unit> SYNTH_NS=64`, same stage
+widths as at NS = 128): tg_frm +5 ps, tg_ingress +9 ps, tg_srcmon -17 ps in the loss test's
+squares, tg_demap -41 ps in the dB arithmetic of the EVM.
 
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 38,646 | 6,439 | +15 |
+| tg_ingress | 39,035 | 6,439 | +1 |
 | tg_cdc | 418,587 | 68,947 | +3 |
 | tg_tr | 129,086 | 23,804 | -30 |
 | tg_mimo | 781,519 | 96,677 | +7 |
-| tg_srcmon | 61,771 | 8,033 | +38 |
+| tg_srcmon | 61,359 | 8,172 | +4 |
 | tg_foe | 69,866 | 10,067 | +74 |
 | tg_cpr | 306,683 | 62,889 | +20 |
-| tg_frm | 11,184 | 2,323 | +23 |
-| tg_demap | 32,221 | 6,718 | +16 |
+| tg_frm | 11,105 | 2,359 | +9 |
+| tg_demap | 32,525 | 6,940 | +1 |
 | tg_seq | 595 | 72 | +235 |
 | tg_csr | 14,570 | 3,844 | +1 |
 
@@ -123,8 +129,8 @@ router violation, and the routed netlist is proved equal to the RTL in every run
 | tg_foe | +8.1 | +87.3 | +704.5 | +15.8 |
 | tg_srcmon | +67.9 | +74.7 | +817.2 | +14.6 |
 
-The tg_frm, tg_demap, tg_ingress and tg_foe layouts are from the RTL before the latest changes to
-those units.
+The tg_frm, tg_demap, tg_ingress, tg_foe and tg_srcmon layouts are from the RTL before the latest
+changes to those units.
 
 ## Known issues
 
@@ -155,16 +161,16 @@ regression reads, each with its reason. The main causes behind them are these.
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
 - The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
-- Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
-  tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
+- Timing at full size: seven units were synthesized at NS = 128 and five of them missed the clock.
+  The fixes of tg_frm, tg_demap, tg_ingress and tg_srcmon have been timed at NS = 64 only, where
+  tg_srcmon still misses by 17 ps and tg_demap by 41 ps. tg_foe misses by 259 ps from the input
+  `cfg_coarse_avg_log2` into the coarse estimator's moving sums. tg_tr
   misses by 30 ps at NS = 8 from the sequencer's detector select into the detector sums.
   tg_cdc, tg_tr, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
   it.
-- The tg_frm hunt still makes 4 NSYM^2 two-bit compares per vector (16,384 at NS = 128), the one
-  structure left that grows as NS squared.
 - Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
   first output vector after a reset or restart, which is flagged suspect and whose value the
   specification leaves open.
