@@ -332,11 +332,13 @@ module tg_srcmon #(
     end
   end
 
-  // Loss test, products split over two stages each
+  // Loss test, products split over two stages each. The high and low partial products of a
+  // lag's two squares are added apart first, so that no stage holds a carry chain of 32 bits.
   reg        [NLAG*2*2*24-1:0] csq_part_reg;
+  reg        [    NLAG*24-1:0] csq_high_reg;
+  reg        [    NLAG*25-1:0] csq_low_reg;
   reg        [    NLAG*32-1:0] csq_reg;
-  reg        [    NLAG*32-1:0] csq_d1_reg;
-  reg        [    NLAG*32-1:0] csq_d2_reg;
+  reg        [    NLAG*32-1:0] csq_late_reg;
   reg        [       2*24-1:0] pxy_part_reg;
   reg        [           31:0] pxy_reg;
   reg        [       2*24-1:0] limit_part_reg;
@@ -347,14 +349,15 @@ module tg_srcmon #(
   wire       [            3:0] hits_needed = (src_count_q == 4'd0) ? 4'd1 : src_count_q;
 
   reg        [NLAG*2*2*24-1:0] csq_part_next;
+  reg        [    NLAG*24-1:0] csq_high_next;
+  reg        [    NLAG*25-1:0] csq_low_next;
   reg        [    NLAG*32-1:0] csq_next;
   reg                          hit;
   integer                      c;
   reg signed [           15:0] cval;
   reg signed [            7:0] chigh;
   reg        [            7:0] clow;
-  reg signed [           31:0] square;
-  reg        [           31:0] csq;
+  reg        [           24:0] csq_low;
 
   // Squares of the correlations from high and low bytes
   always @* begin
@@ -366,17 +369,15 @@ module tg_srcmon #(
       csq_part_next[(2*c+1)*24+:24] = $signed({1'b0, clow}) * cval;
     end
     for (l = 0; l < NLAG; l = l + 1) begin
-      csq = 32'd0;
-      for (c = 2 * l; c < 2 * l + 2; c = c + 1) begin
-        square = $signed({csq_part_reg[(2*c)*24+:24], 8'd0}) +
-            $signed({{8{csq_part_reg[(2*c+1)*24+23]}}, csq_part_reg[(2*c+1)*24+:24]});
-        csq = csq + square;
-      end
-      csq_next[l*32+:32] = csq;
+      csq_high_next[l*24+:24] = csq_part_reg[(4*l)*24+:24] + csq_part_reg[(4*l+2)*24+:24];
+      csq_low_next[l*25+:25] = {csq_part_reg[(4*l+1)*24+23], csq_part_reg[(4*l+1)*24+:24]} +
+          {csq_part_reg[(4*l+3)*24+23], csq_part_reg[(4*l+3)*24+:24]};
+      csq_low = csq_low_reg[l*25+:25];
+      csq_next[l*32+:32] = {csq_high_reg[l*24+:24], 8'd0} + {{7{csq_low[24]}}, csq_low};
     end
     hit = 1'b0;
     for (l = 0; l < NLAG; l = l + 1) begin
-      if ({csq_d2_reg[l*32+:32], 8'd0} > limit_reg) begin
+      if ({csq_late_reg[l*32+:32], 8'd0} > limit_reg) begin
         hit = 1'b1;
       end
     end
@@ -384,9 +385,10 @@ module tg_srcmon #(
 
   always @(posedge gclk) begin
     csq_part_reg <= csq_part_next;
+    csq_high_reg <= csq_high_next;
+    csq_low_reg <= csq_low_next;
     csq_reg <= csq_next;
-    csq_d1_reg <= csq_reg;
-    csq_d2_reg <= csq_d1_reg;
+    csq_late_reg <= csq_reg;
 
     // Power product and threshold
     pxy_part_reg[0+:24] <= power_y_reg[15:8] * power_x_reg;
