@@ -129,9 +129,9 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +7
      - FIR adder tree, stage 1 to stage 2
    * - tg_srcmon
-     - 61,359
-     - 8,172
-     - +4
+     - 61,036
+     - 8,291
+     - +17
      - low-half lane sum ``g_sum[0].u_low`` to the window sum ``acc_reg``
    * - tg_foe
      - 69,866
@@ -214,33 +214,33 @@ of 25 to 60.
      - 4
      - 0.2 GB
    * - tg_frm
-     - 151,132
-     - 22,219
-     - 20,046
-     - -42
-     - 41
+     - 150,899
+     - 22,271
+     - 19,965
+     - +10
+     - 48
      - 0.5 GB
    * - tg_demap
-     - 271,824
-     - 35,133
-     - 41,783
-     - -59
-     - 39
+     - 273,170
+     - 37,518
+     - 42,343
+     - -19
+     - 46
      - 0.7 GB
    * - tg_ingress
-     - 474,052
+     - 481,114
      - 69,626
-     - 68,024
-     - -8
-     - 201
+     - 68,438
+     - +30
+     - 178
      - 1.9 GB
    * - tg_srcmon
-     - 661,822
-     - 64,487
-     - 96,232
-     - -72
+     - 665,305
+     - 66,121
+     - 97,614
+     - -68
      - 208
-     - 2.0 GB
+     - 2.1 GB
    * - tg_foe
      - 920,012
      - 82,898
@@ -257,8 +257,8 @@ of 25 to 60.
      - 0.2 GB
 
 The rows of tg_frm, tg_demap, tg_ingress, tg_srcmon and tg_foe were measured again with
-``make synth-block DESIGN=<unit>``, on the RTL before the changes of Timing at full size below
-(tg_frm with its new hunt already in). tg_cdc, tg_tr, tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
+``make synth-block DESIGN=<unit>`` after the changes of Timing at full size below. tg_cdc, tg_tr,
+tg_mimo and tg_cpr have no figures yet. The first run of tg_cdc stopped at once,
 because its coefficient banks are arrays of 29,696 bits and synthesis refuses an array of more
 than 4,096 bits as a memory unless told to build it from flops, which the architecture intends.
 The synthesis script now allows that. The first run of tg_tr was killed after 452 s of CPU at
@@ -268,36 +268,37 @@ written, so the whole has no total yet. The seven units above took 12 minutes of
 and their peak memory stayed under 2 GB. The time for the whole on a quiet machine is therefore
 set by tg_cdc, tg_tr, tg_mimo and tg_cpr, whose NS = 8 builds were already the largest.
 
-The latest paths at NS = 128, in the same runs, are these.
+Before those changes, the same runs on the earlier RTL (tg_frm with its new hunt already in) gave
+these latest paths.
 
-.. list-table:: Latest paths at NS = 128 (``make synth-block``)
+.. list-table:: Latest paths at NS = 128 before the timing fixes (``make synth-block``)
    :header-rows: 1
 
    * - Unit
      - Start and end
      - Slack (ps)
-   * - tg_frm
+   * - tg_frm (151,132 cells)
      - ``step_count_reg`` to ``u_lock.offset_y_reg``, through the slot subtraction, two 64-way
        reads of the hunt table, the hit select and the pair check
      - -42
-   * - tg_demap
+   * - tg_demap (271,824 cells)
      - ``u_mon.group_s2_reg`` to ``u_mon.quad_reg``, a four-input add of group sums
      - -59
-   * - tg_ingress
+   * - tg_ingress (474,052 cells)
      - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[1].g_sample[0].p11_4_reg``
      - -8
-   * - tg_srcmon
+   * - tg_srcmon (661,822 cells)
      - ``g_sum[0].u_tree/sum2_reg`` to ``sum3_reg``, the last four-input stage of a 31-bit lane sum
      - -72
-   * - tg_foe
+   * - tg_foe (920,012 cells)
      - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_neg_reg[37]``
      - -259
 
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-Each of these paths was fixed in the RTL, with the clock and the constraints unchanged. All but
-one keep the cycle behaviour of their unit.
+The paths of four units were fixed in the RTL, with the clock and the constraints unchanged. All
+but one keep the cycle behaviour of their unit.
 
 .. list-table:: Fixes of the paths at NS = 128
    :header-rows: 1
@@ -308,7 +309,9 @@ one keep the cycle behaviour of their unit.
    * - tg_srcmon
      - Every product is summed as a signed high half and an unsigned low half in two trees of
        19 bits, and the window accumulator adds both. The window sums are cleared after the last
-       sample of a window instead of being ignored at the first.
+       sample of a window instead of being ignored at the first. In the loss test the high and
+       low partial products of a lag's two squares are added apart, and joined a stage later in
+       place of a delay register.
      - unchanged
    * - tg_frm
      - The hunt table reads the entry of the next slot one step ahead and keeps the updated entry
@@ -324,48 +327,39 @@ one keep the cycle behaviour of their unit.
        registered before the decisions.
      - ``mon_valid`` 14 cycles after the closing block instead of 12
    * - tg_foe
-     - none, the path lies in the coarse estimator
-     - 
+     - none, the path lies in the coarse estimator, whose average length from the input
+       ``cfg_coarse_avg_log2`` selects the ring entry that leaves the moving sums in the same cycle
+     - unchanged
 
-Synthesis at ``NS = 64`` (``make synth-block DESIGN=<unit> SYNTH_NS=64``) keeps the stage widths
-of ``NS = 128`` in every one of these structures and took a few minutes per unit. After the
-changes it gives these figures.
+After the changes the four units give these latest paths at NS = 128. tg_frm and tg_ingress meet
+the clock.
 
-.. list-table:: After the fixes, NS = 64
+.. list-table:: Latest paths at NS = 128 after the timing fixes (``make synth-block``)
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Registers
-     - Worst slack (ps)
-     - Latest path
+     - Start and end
+     - Slack (ps)
    * - tg_frm
-     - 75,503
-     - 11,897
-     - +5
-     - ``u_lock.offset_y_reg`` to the aligned block ``al_y_reg``, through the lane rotator
+     - ``u_lock.extra_y_reg`` to the aligned block ``al_y_reg``, through the lane rotator
+     - +10
    * - tg_ingress
-     - 241,759
-     - 35,939
-     - +9
-     - ``vec3_reg`` to a GSOP product register ``p22_4_reg``
-   * - tg_srcmon
-     - 348,057
-     - 35,026
-     - -17
-     - ``csq_part_reg`` to ``csq_reg``, the sum of a lag's two correlation squares in the loss
-       test
+     - ``vec3_reg`` to a GSOP product register ``p21_4_reg``
+     - +30
    * - tg_demap
-     - 139,075
-     - 19,429
-     - -41
-     - ``u_mon.u_log_y`` to ``u_mon.evm_reg``, the dB difference of the EVM
+     - ``u_mon.fold_2_reg`` to ``u_mon.group_y_reg``, the eight-input group sum of the monitor
+     - -19
+   * - tg_srcmon
+     - ``y_reg`` to ``prod_reg``, a 12 x 12 lag product. Each bit of ``x_reg`` and ``y_reg`` drives
+       some fifteen multipliers.
+     - -68
 
-The lane sums of tg_srcmon, the quad sums and inputs of tg_demap, the table read of tg_frm and
-the GSOP select of tg_ingress no longer appear among the latest paths. A separate stage for the
-two correlation squares of tg_srcmon was tried and taken out again, because synthesis then built
-the remaining two-input add as a slower chain and timed it 115 ps short. In this synthesis an
-add that the internal timing lets through as a ripple chain can still miss by some tens of
+Synthesis at ``NS = 64`` (``make synth-block DESIGN=<unit> SYNTH_NS=64``) keeps the stage widths
+of ``NS = 128`` in all of these structures and served to try the changes first. A separate stage
+for the two correlation squares of tg_srcmon, each square complete, was taken out again, because
+synthesis then built the remaining 32-bit two-input add as a slower chain and timed it 115 ps
+short at ``NS = 64``, against 17 ps for the four-input add it replaced. In this synthesis an add
+that the internal timing lets through as a ripple chain can still miss by some tens of
 picoseconds in the layout estimate, so a stage that holds a carry-propagate add of about 30 bits
 is near the limit whatever its number of inputs.
 
@@ -720,11 +714,8 @@ size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and t
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
 
-After the changes of Timing at full size, tg_frm, tg_demap, tg_ingress and tg_srcmon were not
-synthesized again at ``NS = 128``, because other runs held the shared machine's places for full-size
-jobs for the time available. Their figures after the changes are from ``NS = 64`` and ``NS = 8``. The
-tg_frm unit testbench and model check ran at ``NS = 8`` and ``NS = 64`` after the hunt changed,
-not at ``NS = 128``.
+The tg_frm unit testbench and model check ran at ``NS = 8`` and ``NS = 64`` after the hunt
+changed, not at ``NS = 128``.
 
 At full size, ``make synth`` finished for seven of the eleven units and the top-level logic.
 tg_cdc, tg_tr, tg_mimo and tg_cpr were still being synthesized, so the whole has no total and no

@@ -83,22 +83,18 @@ run at that size yet (see the known issues).
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`, one unit with
 `make synth-block DESIGN=<unit>`). tg_cdc, tg_tr, tg_mimo and tg_cpr have not finished yet, so the
-whole has no total. The rows from tg_frm down are the RTL before the latest timing fixes, which
-were timed at NS = 64 only (see Timing at full size in the implementation document).
+whole has no total. The figures before the latest timing fixes are in Timing at full size in the
+implementation document.
 
 | unit | cells | registers | area (um2) | worst slack (ps) |
 |---|---|---|---|---|
 | tg_seq | 595 | 72 | 74 | +235 |
 | tg_csr | 15,234 | 3,936 | 2,166 | +17 |
-| tg_frm | 151,132 | 22,219 | 20,046 | -42 |
-| tg_demap | 271,824 | 35,133 | 41,783 | -59 |
-| tg_ingress | 474,052 | 69,626 | 68,024 | -8 |
-| tg_srcmon | 661,822 | 64,487 | 96,232 | -72 |
+| tg_frm | 150,899 | 22,271 | 19,965 | +10 |
+| tg_demap | 273,170 | 37,518 | 42,343 | -19 |
+| tg_ingress | 481,114 | 69,626 | 68,438 | +30 |
+| tg_srcmon | 665,305 | 66,121 | 97,614 | -68 |
 | tg_foe | 920,012 | 82,898 | 119,014 | -259 |
-
-After the timing fixes, at NS = 64 (`make synth-block DESIGN=<unit> SYNTH_NS=64`, same stage
-widths as at NS = 128): tg_frm +5 ps, tg_ingress +9 ps, tg_srcmon -17 ps in the loss test's
-squares, tg_demap -41 ps in the dB arithmetic of the EVM.
 
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
 
@@ -108,7 +104,7 @@ Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit 
 | tg_cdc | 418,587 | 68,947 | +3 |
 | tg_tr | 129,086 | 23,804 | -30 |
 | tg_mimo | 781,519 | 96,677 | +7 |
-| tg_srcmon | 61,359 | 8,172 | +4 |
+| tg_srcmon | 61,036 | 8,291 | +17 |
 | tg_foe | 69,866 | 10,067 | +74 |
 | tg_cpr | 306,683 | 62,889 | +20 |
 | tg_frm | 11,105 | 2,359 | +9 |
@@ -161,10 +157,10 @@ regression reads, each with its reason. The main causes behind them are these.
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
 - The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
-- Timing at full size: seven units were synthesized at NS = 128 and five of them missed the clock.
-  The fixes of tg_frm, tg_demap, tg_ingress and tg_srcmon have been timed at NS = 64 only, where
-  tg_srcmon still misses by 17 ps and tg_demap by 41 ps. tg_foe misses by 259 ps from the input
-  `cfg_coarse_avg_log2` into the coarse estimator's moving sums. tg_tr
+- Timing at full size: of the seven units synthesized at NS = 128, three miss the clock. tg_foe
+  misses by 259 ps from the input `cfg_coarse_avg_log2` into the coarse estimator's moving sums,
+  tg_srcmon by 68 ps in its 12 x 12 lag products, whose register inputs each drive some fifteen
+  multipliers, and tg_demap by 19 ps in the monitor's group sums. tg_tr
   misses by 30 ps at NS = 8 from the sequencer's detector select into the detector sums.
   tg_cdc, tg_tr, tg_mimo and tg_cpr were killed for memory at NS = 128 and are not timed.
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
