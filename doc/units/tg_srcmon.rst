@@ -98,8 +98,11 @@ Latency
 
 Sample ``i`` is registered as it is read, so no product is taken straight from the input ports.
 Its products are registered at ``i + 1``, summed over the lanes in three adder stages (the first
-adds groups of eight terms, the others groups of four) and accumulated at ``i + 5``. For a window ending at sample ``i``, ``mucma_corr`` changes
-at ``i + 6``, the squares and the power product take two stages each, and the hit decision,
+adds groups of eight terms, the others groups of four) and accumulated at ``i + 5``. Each product
+is summed as a signed high half and an unsigned low half of 12 bits in two trees, and the
+accumulator adds both, so no tree stage carries more than 19 bits. For a window ending at sample
+``i``, ``mucma_corr`` changes at ``i + 6``, the squares of the correlations take three stages and
+the power product and its threshold four, and the hit decision,
 ``src_ok`` and the ``src_loss`` pulse follow at ``i + 11``. The pulse leaves on the free-running
 clock one cycle after that vector's edge.
 
