@@ -714,8 +714,8 @@ size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and t
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
 
-The tg_frm unit testbench and model check ran at ``NS = 8`` and ``NS = 64`` after the hunt
-changed, not at ``NS = 128``.
+After the hunt changed, the tg_frm unit testbench ran at ``NS = 8``, 64 and 128 and its model
+check at ``NS = 8`` and 64.
 
 At full size, ``make synth`` finished for seven of the eleven units and the top-level logic.
 tg_cdc, tg_tr, tg_mimo and tg_cpr were still being synthesized, so the whole has no total and no

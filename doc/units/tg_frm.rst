@@ -318,7 +318,7 @@ suspect_hunt_off      in-band suspect flags and a short drop of ``seq_hunt_en``
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on
 the last one, no output on a bubble, slips only on flagged data blocks and a stable hypothesis
 while locked. ``tg_frm_hunt_checker`` asserts that no partial count of the hunt exceeds ``L/2``,
-so no count exceeds ``L``. The cases pass at ``NS = 8`` and ``NS = 16`` on seeds 1 to 6, and at
-``NS = 64`` on seed 1, the smallest size at which the hunt covers only part of the header (six
-sampled offsets there). A run at ``NS = 128`` takes about ten minutes, most of it in the Python
-step model, so it is not part of the regular runs.
+so no count exceeds ``L``. The cases pass at ``NS = 8`` and ``NS = 16`` on seeds 1 to 6, and on
+seed 1 at ``NS = 64``, the smallest size at which the hunt covers only part of the header, and
+at ``NS = 128`` (six sampled offsets at both). A run at ``NS = 128`` builds a full-size unit, so
+it is not part of the regular runs.
