@@ -94,9 +94,9 @@ Synthesis of the units
 ----------------------
 
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
-except tg_cdc, tg_demap, tg_seq and tg_csr, whose figures are from the earlier
-``make synth-units NS=8`` (tg_demap and tg_csr from the synthesis step of their ``make pnr``
-runs) and whose RTL changed little since. The slack is
+except tg_cdc, tg_seq and tg_csr, whose figures are from the earlier
+``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
+changed little since. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -109,10 +109,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - Worst slack (ps)
      - Latest path
    * - tg_ingress
-     - 38,646
+     - 39,035
      - 6,439
-     - +15
-     - ``cfg_gsop_en`` to a GSOP product register (``p22_4_reg``)
+     - +1
+     - GSOP coefficient ``m21_reg`` to its product register (``p21_4_reg``)
    * - tg_cdc
      - 418,587
      - 68,947
@@ -129,10 +129,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +7
      - FIR adder tree, stage 1 to stage 2
    * - tg_srcmon
-     - 61,771
-     - 8,033
-     - +38
-     - registered input ``y_reg`` to the correlation product ``prod_reg``
+     - 61,036
+     - 8,291
+     - +17
+     - low-half lane sum ``g_sum[0].u_low`` to the window sum ``acc_reg``
    * - tg_foe
      - 69,866
      - 10,067
@@ -144,15 +144,15 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +20
      - a registered copy of the window size through the shifter to a 21-bit window difference
    * - tg_frm
-     - 11,184
-     - 2,323
-     - +23
-     - ``step_count_reg`` to the lock counter ``u_lock.miss_x_reg``
+     - 11,105
+     - 2,359
+     - +9
+     - ``in_valid`` to the lock counter ``u_lock.miss_y_reg``
    * - tg_demap
-     - 32,221
-     - 6,718
-     - +16
-     - ``u_mon.block_s1_reg`` to the window sum ``u_mon.win_y_reg``
+     - 32,525
+     - 6,940
+     - +1
+     - the monitor's log2 of the error sum ``u_mon.u_log_e`` to ``u_mon.evm_reg``
    * - tg_seq
      - 595
      - 72
@@ -803,7 +803,16 @@ The table lists what was read and found in each unit.
        block 0 was read past the end of the pilot vector.
      - Rotators rebuilt as ``log2(NSYM)`` lane stages in their own module, first hit rebuilt as a
        tree of 2:1 picks, pilot read from a 64-entry table, all with the same behaviour. The hunt
-       is kept (see the tg_frm specification).
+       now counts the first ``min(NSYM, 16)`` differences of the header, with the window decoded
+       once into one-hot quadrants shared by every offset, so it takes ``4 NSYM min(NSYM, 16)``
+       selected bits (4,096 at ``NS = 128``) and grows linearly with ``NS``. Up to ``NS = 32`` its
+       behaviour is unchanged. The tg_frm specification gives the scaled threshold.
+   * - tg_srcmon
+     - lag products, lane sums, window sums, loss test
+     - The lag products are seven per lane and polarization pair, with the three symbols of the
+       vector before carried in registers, and the lane sums are trees of ``2 NSYM`` terms. The
+       window sums and the loss test do not depend on ``NS``. Nothing grows as ``NS^2``.
+     - none
    * - tg_demap
      - pilot strip, beat packing, error counts, monitor sums
      - tg_frm delivers lane 0 as the pilot, so the strip and the packing are fixed wiring. The
@@ -814,36 +823,9 @@ The table lists what was read and found in each unit.
      - No part depends on ``NS``. The counter read indexed 9 counters with a 4-bit index.
      - Counter read padded to 16 entries, same behaviour
 
-The tg_frm hunt is the one ``NS^2`` structure left in these units. The units that changed were
-synthesized again at ``NS = 8`` (``make synth-unit DESIGN=<unit> NS=8``), with the figures of the
-table in Synthesis of the units as the earlier state.
-
-.. list-table:: Units at NS = 8 after the changes above
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Registers
-     - Worst slack (ps)
-     - Before
-   * - tg_ingress
-     - 38,646
-     - 6,439
-     - +15
-     - 38,515 cells, +10 ps
-   * - tg_foe
-     - 69,866
-     - 10,067
-     - +74
-     - 69,313 cells, +17 ps
-   * - tg_frm
-     - 11,184
-     - 2,323
-     - +23
-     - 11,252 cells, +21 ps
-
-tg_foe grew by the magnitude average of its lock detector, and its latest path is now inside the
-rotator's derotation. None of the three was laid out again.
+With the tg_frm hunt rebuilt, no structure of these units grows as ``NS^2``. tg_tr, tg_mimo,
+tg_cpr and tg_seq were not read for this table. At ``NS = 8`` the hunt is unchanged, and the
+figures of every unit after these changes are those of Synthesis of the units above.
 
 What was not run
 ----------------

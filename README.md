@@ -107,19 +107,24 @@ measured again (see the implementation document, "Synthesis at full size").
 | top-level logic | 18 | 1 | 1 | +11 | 0:04 | 0.2 GB |
 | whole | 28,674,317 | 4,174,313 | 4,114,636 | -365 | 42:58 | 8.5 GB |
 
+tg_frm, tg_ingress, tg_demap and tg_srcmon were changed for timing after this run and synthesized
+again alone (`make synth-block DESIGN=<unit>`): tg_frm +10 ps with 150,899 cells, tg_ingress
++30 ps, tg_demap -19 ps and tg_srcmon -68 ps. The implementation document gives their figures in
+"Timing at full size".
+
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 38,646 | 6,439 | +15 |
+| tg_ingress | 39,035 | 6,439 | +1 |
 | tg_cdc | 418,587 | 68,947 | +3 |
 | tg_tr | 129,086 | 23,804 | -30 |
 | tg_mimo | 781,519 | 96,677 | +7 |
-| tg_srcmon | 61,771 | 8,033 | +38 |
+| tg_srcmon | 61,036 | 8,291 | +17 |
 | tg_foe | 69,866 | 10,067 | +74 |
 | tg_cpr | 306,683 | 62,889 | +20 |
-| tg_frm | 11,184 | 2,323 | +23 |
-| tg_demap | 32,221 | 6,718 | +16 |
+| tg_frm | 11,105 | 2,359 | +9 |
+| tg_demap | 32,525 | 6,940 | +1 |
 | tg_seq | 595 | 72 | +235 |
 | tg_csr | 14,570 | 3,844 | +1 |
 
@@ -136,8 +141,8 @@ router violation, and the routed netlist is proved equal to the RTL in every run
 | tg_foe | +8.1 | +87.3 | +704.5 | +15.8 |
 | tg_srcmon | +67.9 | +74.7 | +817.2 | +14.6 |
 
-The tg_frm, tg_demap, tg_ingress and tg_foe layouts are from the RTL before the latest changes to
-those units.
+The tg_frm, tg_demap, tg_ingress, tg_foe and tg_srcmon layouts are from the RTL before the latest
+changes to those units.
 
 ## Known issues
 
@@ -191,18 +196,18 @@ regression reads, each with its reason. The main causes behind them are these.
   proportional path live). They do not build or do not match against a design without those
   changes (`model_foe_*`, `model_prerotator_*`, `model_tr_*`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
-- Timing at full size: the whole misses the clock by 365 ps. tg_foe misses by 365 ps and tg_tr by
-  73 ps at a unit input that feeds a long sum or the detector, tg_demap by 59 ps and tg_frm by
-  57 ps inside their monitors and header hunt, and tg_cdc by 38 ps in its spectrum adder tree and
-  by up to 34 ps at the borders of its lane slices. tg_mimo and tg_cpr missed by 54 ps and 40 ps
-  before their last fixes, which have not been measured again. tg_tr at NS = 8 misses by 61 ps in
-  the lock threshold products (an earlier run of the same products met with 33 ps to spare).
+- Timing at full size: the whole misses the clock by 365 ps, in tg_foe from the input
+  `cfg_coarse_avg_log2` into the coarse estimator's moving sums. tg_tr misses by 73 ps at a unit
+  input that feeds the detector, tg_srcmon by 68 ps in its 12 x 12 lag products, whose register
+  inputs each drive some fifteen multipliers, tg_demap by 19 ps in the monitor's group sums, and
+  tg_cdc by 38 ps in its spectrum adder tree and by up to 34 ps at the borders of its lane slices.
+  tg_mimo and tg_cpr missed by 54 ps and 40 ps before their last fixes, which have not been
+  measured again. tg_tr at NS = 8 misses by 61 ps in the lock threshold products (an earlier run
+  of the same products met with 33 ps to spare).
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
   it.
-- The tg_frm hunt still makes 4 NSYM^2 two-bit compares per vector (16,384 at NS = 128), the one
-  structure left that grows as NS squared.
 - Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
   first output vector after a reset or restart, which is flagged suspect and whose value the
   specification leaves open.
