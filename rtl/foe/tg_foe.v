@@ -1,9 +1,10 @@
 `include "tg_defs.vh"
 
-// Frequency offset estimation and removal. An NCO rotator turns every symbol back by the
-// offset frequency F = coarse + fine. The coarse term comes from the spectrum power ratio
-// and is loaded once per coarse run; the fine term is a first-order loop on the differential
-// fourth power of the rotated symbols. The coarse estimate keeps running to flag disagreement.
+// Frequency offset estimation and removal. The coarse term is removed ahead of the CD equalizer
+// by tg_foe_prerotator, whose word W this unit holds: the power-ratio estimate of the residual
+// left by W is added to W once per coarse run, and W then slowly takes over the fine term. The
+// NCO rotator here turns the symbols back by the fine term alone, a first-order loop on the
+// differential fourth power of the rotated symbols.
 module tg_foe #(
     parameter NS = 128
 ) (
@@ -27,6 +28,9 @@ module tg_foe #(
     input  wire                           seq_coarse_run,
     input  wire                           seq_fine_en,
     input  wire                           seq_freq_hold,
+    input  wire                           seq_restart,
+    input  wire                           front_valid,
+    output wire [                   23:0] coarse_word,
     output wire                           out_valid,
     output wire                           out_suspect,
     output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_x_data,
@@ -55,11 +59,20 @@ module tg_foe #(
   localparam [E_W-1:0] SPREAD_LEAVE = 3 << 20;
   localparam LOCK_RUN = 63;
   localparam RUN_W = 6;
+  localparam signed [F_W+1:0] COARSE_MAX = (1 <<< 22) - 1;
+  localparam signed [F_W+1:0] COARSE_MIN = -(1 <<< 22);
+  localparam TRANSFER_EXTRA = 7;
+  localparam TRANSFER_W = 40;
+  localparam SETTLE_VECTORS = 9;
+  localparam SETTLE_LAST = 63;
+  localparam SETTLE_V_W = 4;
+  localparam SETTLE_C_W = 6;
 
   // clock gates
   wire data_clk;
   wire ctrl_clk;
-  wire ctrl_enable = in_valid || !rst_n || seq_coarse_run || seq_fine_en || seq_freq_hold;
+  wire ctrl_enable = in_valid || !rst_n || seq_coarse_run || seq_fine_en || seq_freq_hold ||
+      seq_restart;
 
   tg_clock_gate u_data_gate (
       .clk    (clk),
@@ -75,14 +88,16 @@ module tg_foe #(
       .gclk   (ctrl_clk)
   );
 
-  // coarse estimator
+  // coarse estimator, held cleared while the spectrum still shows an older word
   wire [F_W-1:0] coarse_estimate;
   wire           coarse_ready;
+  reg            settle_reg;
+  wire           coarse_run = seq_coarse_run && !settle_reg;
 
   tg_foe_coarse u_coarse (
       .clk       (clk),
       .rst_n     (rst_n),
-      .run       (seq_coarse_run),
+      .run       (coarse_run),
       .avg_log2  (cfg_coarse_avg_log2),
       .kappa     (cfg_kappa),
       .spec_valid(spec_valid),
@@ -93,7 +108,7 @@ module tg_foe #(
   );
 
   // NCO state
-  reg signed  [    F_W-1:0] coarse_reg;
+  reg signed  [    F_W-1:0] word_reg;
   reg signed  [    F_W-1:0] fine_reg;
   reg         [    F_W-1:0] phase_reg;
   reg signed  [    E_W-1:0] error_avg_reg;
@@ -104,7 +119,7 @@ module tg_foe #(
   reg                       fine_en_seen_reg;
   reg         [COUNT_W-1:0] warmup_reg;
 
-  wire signed [    F_W-1:0] freq = coarse_reg + fine_reg;
+  wire signed [    F_W-1:0] freq = fine_reg;
 
   // rotator
   tg_foe_rotator #(
@@ -167,7 +182,6 @@ module tg_foe #(
 
   always @(posedge ctrl_clk) begin
     if (!rst_n) begin
-      coarse_reg       <= {F_W{1'b0}};
       fine_reg         <= {F_W{1'b0}};
       phase_reg        <= {F_W{1'b0}};
       error_avg_reg    <= {E_W{1'b0}};
@@ -184,7 +198,6 @@ module tg_foe #(
       end
 
       if (load_coarse) begin
-        coarse_reg     <= coarse_estimate;
         fine_reg       <= {F_W{1'b0}};
         error_avg_reg  <= E_PRESET;
         spread_avg_reg <= SPREAD_PRESET;
@@ -226,6 +239,70 @@ module tg_foe #(
     end
   end
 
+  // Pre-rotator word. A load adds the estimated residual, and while the fine loop is locked
+  // 2^-(s+7) of the fine term moves into the word on every vector, a slow second integrator
+  // that leaves the fine term near zero. The transfer is taken from the fine term one vector
+  // earlier, so the shift and the word sum sit in separate stages.
+  wire [5:0] transfer_shift = {1'b0, cfg_fine_shift} + TRANSFER_EXTRA[5:0];
+  wire signed [TRANSFER_W-1:0] fine_wide = {{(TRANSFER_W - F_W) {fine_reg[F_W-1]}}, fine_reg};
+  wire signed [TRANSFER_W-1:0] transfer_round = {{(TRANSFER_W - 1) {1'b0}}, 1'b1} <<
+      (transfer_shift - 6'd1);
+  // The transfer stays within 2^14 in magnitude, so its top bits are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TRANSFER_W-1:0] transfer = (fine_wide + transfer_round) >>> transfer_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [F_W+1:0] transfer_reg;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n) begin
+      transfer_reg <= {(F_W + 2) {1'b0}};
+    end else if (in_valid) begin
+      transfer_reg <= transfer[F_W+1:0];
+    end
+  end
+
+  wire transfer_en = seq_fine_en && !seq_freq_hold && warm && lock_reg && !fine_rise &&
+      !load_coarse;
+
+  wire signed [F_W+1:0] word_ext = {{2{word_reg[F_W-1]}}, word_reg};
+  wire signed [F_W+1:0] estimate_ext = {{2{coarse_estimate[F_W-1]}}, coarse_estimate};
+  wire signed [F_W+1:0] word_sum = load_coarse ? word_ext + estimate_ext : word_ext + transfer_reg;
+  wire signed [F_W-1:0] word_next = (word_sum > COARSE_MAX) ? COARSE_MAX[F_W-1:0] :
+      (word_sum < COARSE_MIN) ? COARSE_MIN[F_W-1:0] : word_sum[F_W-1:0];
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || seq_restart) begin
+      word_reg <= {F_W{1'b0}};
+    end else if (in_valid && (load_coarse || transfer_en)) begin
+      word_reg <= word_next;
+    end
+  end
+
+  // Estimator hold after a change of word. Blocks of tg_cdc that hold samples rotated by the
+  // older word reach the estimator up to 8 vectors, the pre-rotator and the spectrum delay later,
+  // so the estimator restarts 64 cycles after the ninth valid pre-rotator vector.
+  reg [SETTLE_V_W-1:0] settle_vectors_reg;
+  reg [SETTLE_C_W-1:0] settle_cycles_reg;
+  wire settle_start = !rst_n || seq_restart || (in_valid && load_coarse);
+
+  always @(posedge clk) begin
+    if (settle_start) begin
+      settle_reg         <= 1'b1;
+      settle_vectors_reg <= {SETTLE_V_W{1'b0}};
+      settle_cycles_reg  <= {SETTLE_C_W{1'b0}};
+    end else if (settle_reg) begin
+      if (settle_vectors_reg != SETTLE_VECTORS[SETTLE_V_W-1:0]) begin
+        if (front_valid) begin
+          settle_vectors_reg <= settle_vectors_reg + 1'b1;
+        end
+      end else if (settle_cycles_reg == SETTLE_LAST[SETTLE_C_W-1:0]) begin
+        settle_reg <= 1'b0;
+      end else begin
+        settle_cycles_reg <= settle_cycles_reg + 1'b1;
+      end
+    end
+  end
+
   // The load flag clears on any cycle with the coarse run low, bubbles included.
   always @(posedge clk) begin
     if (!rst_n || !seq_coarse_run) begin
@@ -235,11 +312,10 @@ module tg_foe #(
     end
   end
 
-  // disagreement with the running coarse estimate
-  wire signed [F_W+1:0] total_ext = {{2{coarse_reg[F_W-1]}}, coarse_reg} +
-      {{2{fine_reg[F_W-1]}}, fine_reg};
-  wire signed [F_W+1:0] estimate_ext = {{2{coarse_estimate[F_W-1]}}, coarse_estimate};
-  wire signed [F_W+1:0] gap = estimate_ext - total_ext;
+  // Disagreement. The estimate and the fine term both measure what the word leaves, so
+  // comparing them compares the estimated offset with the word plus the fine term.
+  wire signed [F_W+1:0] fine_ext = {{2{fine_reg[F_W-1]}}, fine_reg};
+  wire signed [F_W+1:0] gap = estimate_ext - fine_ext;
   wire [F_W+1:0] gap_abs = gap[F_W+1] ? -gap : gap;
   wire [F_W+1:0] bound = {2'd0, cfg_disagree_bound, 8'd0};
   reg disagree_reg;
@@ -248,7 +324,7 @@ module tg_foe #(
     if (!rst_n) begin
       disagree_reg <= 1'b0;
     end else begin
-      disagree_reg <= coarse_ready && loaded_reg && (gap_abs > bound);
+      disagree_reg <= coarse_ready && loaded_reg && !settle_reg && (gap_abs > bound);
     end
   end
 
@@ -273,6 +349,7 @@ module tg_foe #(
   assign coarse_done = coarse_ready;
   assign fine_lock   = lock_reg && seq_fine_en;
   assign disagree    = disagree_reg;
-  assign foe_freq    = {coarse_reg[F_W-1:8], fine_reg[F_W-1:8]};
+  assign foe_freq    = {word_reg[F_W-1:8], fine_reg[F_W-1:8]};
+  assign coarse_word = word_reg;
 
 endmodule

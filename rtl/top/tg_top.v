@@ -163,6 +163,11 @@ module tg_top #(
   wire                        ingress_suspect;
   wire [     NS*`TG_CW-1:0]   ingress_x_data;
   wire [     NS*`TG_CW-1:0]   ingress_y_data;
+  wire                        shifted_valid;
+  wire                        shifted_suspect;
+  wire [     NS*`TG_CW-1:0]   shifted_x_data;
+  wire [     NS*`TG_CW-1:0]   shifted_y_data;
+  wire [              23:0]   foe_coarse_word;
   wire                        cdc_valid;
   wire                        cdc_suspect;
   wire [     NS*`TG_CW-1:0]   cdc_x_data;
@@ -222,16 +227,34 @@ module tg_top #(
       .clip_samples     (ingress_clip_samples)
   );
 
+  // The coarse frequency offset is removed ahead of the CD equalizer, so the matched filter in its
+  // coefficients sees the signal at baseband
+  tg_foe_prerotator #(
+      .NS(NS)
+  ) u_prerotator (
+      .clk        (clk),
+      .rst_n      (dp_rst_n_reg),
+      .in_valid   (ingress_valid),
+      .in_suspect (ingress_suspect),
+      .in_x_data  (ingress_x_data),
+      .in_y_data  (ingress_y_data),
+      .word       (foe_coarse_word),
+      .out_valid  (shifted_valid),
+      .out_suspect(shifted_suspect),
+      .out_x_data (shifted_x_data),
+      .out_y_data (shifted_y_data)
+  );
+
   tg_cdc #(
       .NS(NS)
   ) u_cdc (
       .clk         (clk),
       .rst_n       (dp_rst_n_reg),
       .csr_rst_n   (rst_n),
-      .in_valid    (ingress_valid),
-      .in_suspect  (ingress_suspect),
-      .in_x_data   (ingress_x_data),
-      .in_y_data   (ingress_y_data),
+      .in_valid    (shifted_valid),
+      .in_suspect  (shifted_suspect),
+      .in_x_data   (shifted_x_data),
+      .in_y_data   (shifted_y_data),
       .coef_addr   (cdc_coef_addr),
       .coef_wr_en  (cdc_coef_wr_en),
       .coef_wr_data(cdc_coef_wr_data),
@@ -360,6 +383,9 @@ module tg_top #(
       .seq_coarse_run     (foe_coarse_run),
       .seq_fine_en        (foe_fine_en),
       .seq_freq_hold      (foe_freq_hold),
+      .seq_restart        (tr_restart),
+      .front_valid        (ingress_valid),
+      .coarse_word        (foe_coarse_word),
       .out_valid          (foe_valid),
       .out_suspect        (foe_suspect),
       .out_x_data         (foe_x_data),
