@@ -1,7 +1,8 @@
 Architecture
 ============
 
-The receiver is a straight chain of nine datapath units with two control units beside it. There
+The receiver is a straight chain of nine datapath units with two control units beside it. tg_foe
+has a second datapath, the pre-rotator, which sits between tg_ingress and tg_cdc. There
 is one clock, ``clk``, and no backpressure anywhere inside the chain. Each unit hands the next one
 vector per cycle together with a ``valid`` bit and an in-band ``suspect`` bit, and a cycle without
 ``valid`` is a bubble. The only flow control is at the output, where a FIFO in tg_demap absorbs
@@ -9,18 +10,19 @@ gaps in ``m_axis_tready``.
 
 .. code-block:: text
 
-   ADC lanes                                                              FEC
-   XI XQ YI YQ                                                            AXI4-Stream
-     |                                                                      ^
-     v                                                                      |
-   tg_ingress -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
-   deskew, DC    overlap-  Gardner  2x2 CMA    coarse +   4th power  header   LLRs,
-   GSOP, LOS     save CD   Farrow   15 taps    fine FO    unwrap     pilots   FIFO
-                    |         ^       ^  |        ^                     |
-                    |         |       |  v        |                     |
-                    |         |    tg_srcmon      +---- pilot lanes ----+
-                    +-- spectrum sums ----------->+
-                              |
+   ADC lanes                                                                                  FEC
+   XI XQ YI YQ                                                                                AXI4-Stream
+     |                                                                                          ^
+     v                                                                                          |
+   tg_ingress -> pre-rotator -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
+   deskew, DC    coarse FO      overlap-  Gardner  2x2 CMA    fine FO    4th power  header   LLRs,
+   GSOP, LOS     (tg_foe's)     save CD   Farrow   15 taps    loop       unwrap     pilots   FIFO
+                     ^             |                 ^  |        ^ |                     |
+                     |             |                 |  v        | |                     |
+                     |             |             tg_srcmon       | +---- pilot lanes ----+
+                     |             +-- spectrum sums ----------->+
+                     +---------------- word W -------------------+
+
    tg_seq  <--- one lock signal per stage, commands back to every unit
    tg_csr  <--- APB4, registers, counters, event log, irq
 
@@ -43,8 +45,11 @@ from tg_mimo on it holds ``NSYM`` symbols per polarization.
      - tg_ingress
      - 4 lanes x NS x 8 bits
    * - tg_ingress
-     - tg_cdc
+     - pre-rotator
      - 2 polarizations x NS samples, RMS 512 LSB per component
+   * - pre-rotator
+     - tg_cdc
+     - 2 x NS samples, coarse frequency offset removed
    * - tg_cdc
      - tg_tr
      - 2 x NS samples, same scale
@@ -56,13 +61,28 @@ from tg_mimo on it holds ``NSYM`` symbols per polarization.
      - 2 x NSYM symbols, QPSK points at +-512 per component
    * - tg_foe
      - tg_cpr
-     - 2 x NSYM symbols, frequency offset removed
+     - 2 x NSYM symbols, residual frequency offset removed
    * - tg_cpr
      - tg_frm
      - 2 x NSYM symbols, carrier phase removed
    * - tg_frm
      - tg_demap
      - one aligned block per polarization, known symbols alongside
+
+Frequency correction
+--------------------
+
+The carrier offset is removed in two steps. The CD coefficient set also carries the receive
+matched filter, centred at 0 Hz, so the signal must reach tg_cdc close to baseband, or the filter
+cuts the band edge on the far side of the carrier and tg_tr loses its clock tone from about
+0.1 Rs (3.4 GHz) on. The pre-rotator therefore turns every sample back by the coarse word ``W``
+ahead of tg_cdc. tg_foe measures the power ratio of tg_cdc's bins, which shows what ``W`` leaves,
+and adds that estimate to ``W`` once per coarse run. After tg_mimo, tg_foe's fine loop removes
+the rest, and while it is locked ``W`` slowly takes over its term, so drift is followed ahead of
+tg_cdc as well. The two halves meet only through ``W`` and the spectrum sums, and the loop
+through the pre-rotator, tg_cdc, tg_tr and tg_mimo is slow enough that its latency does not
+matter. The tg_foe specification gives the load, the hold of the estimator after a load, and
+the transfer.
 
 Loops and bubbles
 -----------------

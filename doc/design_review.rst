@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan, and a second time later by reading the plan against the requirements.
-Each finding below is a concrete failing case worked through the plan. The table gives its
+The move of the coarse frequency correction ahead of the CD equalizer had a review of its own,
+which worked through it an offset of +-5 GHz at +-200 ppm, a restart after a disagreement and the
+warm restart after a loss of signal (rows C1 to C7). Each finding below is a concrete failing case worked through the plan. The table gives its
 severity, the fix now in the design (or the reason for none) and the test or run that covers it.
 Where no test covers a case yet, the table says so.
 
@@ -85,9 +87,10 @@ Where no test covers a case yet, the table says so.
      - The 256-sample overlap assumed zero roll-off. With a roll-off of 0.1 the overlap needed is
        260 samples at 5 GHz.
      - medium
-     - The pulse is fixed at a roll-off of 0.1. The full band is covered up to 4.6 GHz of offset
-       and beyond that only the outer roll-off edge wraps. A smaller roll-off would weaken the
-       Gardner detector.
+     - The pulse is fixed at a roll-off of 0.1. The coarse offset is now removed ahead of tg_cdc
+       (C1), so the equalizer sees at most the coarse estimate's error, about 0.35 GHz, which
+       needs 209 samples. The full band is covered up to 4.6 GHz of residual. A smaller roll-off
+       would weaken the Gardner detector.
      - Not covered yet at full size: ``make accept-q`` holds the +-5 GHz accuracy runs at NS = 128, which have not been run. At NS = 8 the frequency tests ``freq_qpsk_*`` and ``freq_qam16_*`` at +-2.5 and +-5 GHz fail and are listed
    * - R12
      - Full-size acceptance runs total about 4.5 million cycles, beyond a 30-minute CI.
@@ -142,5 +145,73 @@ Where no test covers a case yet, the table says so.
        against the coarse value from acquisition, and interrupts a healthy link.
      - medium
      - The coarse estimator keeps running in tracking, and a disagreement is its current estimate
-       against the total NCO frequency.
+       against the total NCO frequency (since C1, the estimate of what the pre-rotator word leaves
+       against the fine term).
      - tg_foe testbench ``disagree`` (raised for a coarse step, never during a drift that the fine loop follows); top-level tests ``disagree`` (frequency step) and ``drift`` (0 to 3 GHz ramp), of which ``drift`` fails and is listed
+   * - C1
+     - At +-2.5 GHz and beyond the matched filter in the CD coefficients, centred at 0 Hz, cuts the
+       band edge on the far side of the carrier ahead of any frequency correction. The Gardner
+       clock tone falls to a few percent, timing lock keeps dropping and no frame locks. Widening
+       the filter by 5 GHz restores timing but costs the equalizer at 12 dB.
+     - high
+     - A sample-rate rotator between tg_ingress and tg_cdc removes the coarse offset. Its word
+       ``W`` is loaded with ``W + F_est`` from the power-ratio estimate, which now measures what
+       ``W`` leaves. tg_foe's NCO keeps only the fine term, and the coefficients keep the
+       matched filter.
+     - top-level tests ``freq_qpsk_*``, ``freq_qam16_*`` (offsets -5 to +5 GHz) and ``edge_*_run``
+       (+-0.98 Rs/8)
+   * - C2
+     - Right after a load, tg_cdc's blocks in flight and the estimator's moving sums still show
+       the old word. At 5 GHz the estimator keeps reporting about 4.9 GHz against a fine term of
+       zero, so ``disagree`` rises two cycles after the load and tg_seq falls back to COARSE.
+       A new run started before those blocks have passed loads the same 4.9 GHz again and puts
+       the signal 4.9 GHz off the other way.
+     - high
+     - The estimator is held cleared from the cycle after a load until 64 cycles after the ninth
+       valid pre-rotator vector, which covers eight vectors of block span, the six-cycle
+       pre-rotator and the spectrum delay of at most 35 cycles. ``disagree`` is masked while the
+       hold lasts.
+     - bound checker of tg_foe (``a_load_fresh``, ``a_load_not_settling``,
+       ``a_disagree_not_settling``); top-level tests ``disagree`` and ``timeout_coarse``
+   * - C3
+     - A drift followed by the fine loop alone leaves the whole drift ahead of tg_cdc. The 0 to
+       3 GHz ramp of ``drift`` brings the band-edge fault of C1 back near 3 GHz, where the
+       equalizer's lock metric rises and zero LLRs leave unflagged.
+     - high
+     - While the fine loop is locked, ``rnd_(s+7)(F_f)`` moves into ``W`` on every vector. The pair
+       is a second-order loop with its zero 128 times below the fine loop's bandwidth, and on the
+       test's ramp the signal stays within about 1.6 GHz of baseband.
+     - top-level test ``drift``; tg_foe testbench ``fine`` and ``disagree slow drift`` with the
+       testbench standing in for the pre-rotator
+   * - C4
+     - A cold start flips the ingress conjugation hypothesis, which negates the offset. A word kept
+       across it puts a 5 GHz signal 10 GHz off, outside the estimator's range, and every cold
+       attempt fails the same way.
+     - high
+     - ``tr_restart`` (IDLE and COLD) clears ``W`` in any cycle and restarts the estimator hold.
+     - bound checker of tg_foe (``a_word_restart``); tg_foe testbench ``rotator`` (a restart clears
+       the word); top-level tests ``escalation`` and ``timeout_coarse`` (cold starts after a
+       fallback)
+   * - C5
+     - The warm restart after a loss of signal goes from SOURCE straight to FINE without a coarse
+       estimate. A word cleared with the taps, or moved by a transfer during the loss, would reach
+       FINE with the offset back at the CD filter.
+     - medium
+     - Only ``tr_restart`` clears ``W``. ``seq_freq_hold`` (HOLDOVER, LOS_HOLD and the warm path up
+       to FINE) stops both the load and the transfer.
+     - bound checker of tg_foe (``a_word_hold``); top-level tests ``los_warm`` and ``accept_ci_los``,
+       which fail for reasons of their own and are listed
+   * - C6
+     - The word counts turns per symbol at the ADC clock and the fine term at the recovered symbol
+       clock. At +5 GHz and +200 ppm the two differ by 1 MHz, so the transfer and the
+       disagreement check see a small, steady mismatch.
+     - low
+     - None needed: the fine loop absorbs 1 MHz and the reset disagreement bound is 2.1 GHz.
+     - top-level tests ``operating_neg`` and ``accept_ci_acquire`` (offset with a clock error)
+   * - C7
+     - With ``FOE_KAPPA`` at 0 the estimate is zero, ``W`` stays 0 until the fine loop locks, and
+       the fine loop waits for timing, which cannot lock with 4.18 GHz on the CD filter.
+     - medium
+     - None. A zero ``FOE_KAPPA`` switches the coarse correction off, and the fine loop alone can
+       then only work below about 2 GHz. The word transfer takes the offset over once it does.
+     - top-level tests ``edge_qpsk_*_held``, which fail and are listed

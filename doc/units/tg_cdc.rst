@@ -22,10 +22,13 @@ Overlap budget
 The overlap needed for a dispersion D·L with a frequency-offset margin is
 N_e = \|D·L\| (λ²/c) 2 (f_max + \|Δf\|) f_s. With D·L = 10,000 ps/nm,
 λ = 1,550 nm, f_s = 68.27 GS/s and root-raised-cosine pulses with a roll-off
-of 0.1 at 34.13 GBd (f_max = 18.77 GHz), N_e is 260 samples at \|Δf\| = 5 GHz
-against the 256 provided. The full signal band is covered up to an offset of
-4.6 GHz. Beyond that only the outer edge of the roll-off wraps into the
-neighboring block.
+of 0.1 at 34.13 GBd (f_max = 18.77 GHz), N_e is 205 samples at Δf = 0 and
+260 at \|Δf\| = 5 GHz, against the 256 provided, which cover the full band up
+to \|Δf\| = 4.6 GHz. The coarse offset is removed ahead of this unit by
+tg_foe's pre-rotator, so Δf here is only what its word leaves: the error of
+the coarse estimate after a load, at most about 0.35 GHz over ±5 GHz on the
+test channel (N_e 209), and close to zero once the word has taken over the
+fine term.
 
 For a full-band input (white over the whole sampled band) the overlap of
 2·NS samples handles \|D·L\| = 2·NS·c / (λ² f_s²), which is 428 ps/nm at

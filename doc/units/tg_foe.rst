@@ -2,11 +2,21 @@ tg_foe
 ======
 
 tg_foe removes the carrier frequency offset left between the signal and local oscillator
-lasers. A numerically controlled oscillator (NCO) rotates every symbol of a vector by
-``exp(-j(phi0 + k*F))``. Its frequency word ``F`` is the sum of a coarse term, taken from the
-spectrum power ratio that tg_cdc measures, and a fine term, which a first-order loop drives from
-the differential fourth power of the rotated symbols. The coarse estimator keeps running while
-the fine loop tracks, and tg_seq is told when the two no longer agree.
+lasers, in two places. The coarse part is removed at the sample rate ahead of the CD equalizer
+by the pre-rotator (``tg_foe_prerotator``, placed between tg_ingress and tg_cdc), whose word
+``W`` this unit holds. ``W`` is loaded from the spectrum power ratio that tg_cdc measures, and
+it slowly takes over whatever the fine loop finds. The fine part is removed per symbol after
+tg_mimo by a numerically controlled oscillator (NCO) that rotates every symbol of a vector by
+``exp(-j(phi0 + k*F_f))``, where a first-order loop drives ``F_f`` from the differential fourth
+power of the rotated symbols. The coarse estimator keeps running while the fine loop tracks, and
+tg_seq is told when the two no longer agree.
+
+We take the coarse offset out ahead of tg_cdc because the CD coefficient set also carries the
+receive matched filter (root-raised-cosine, roll-off 0.1) centred at 0 Hz. With the offset still
+on the signal, that filter cuts the band edge on the far side of the carrier, and from about
+0.1 Rs (3.4 GHz) on the Gardner clock tone is gone and tg_tr never holds its lock. With the
+pre-rotator in front, the signal reaches the filter within the coarse estimate's error of
+baseband, and the word transfer below brings it the rest of the way.
 
 The algorithms follow *Processamento de sinais para redes ópticas coerentes digitais de alta
 velocidade* (Signal processing for high-speed coherent optical networks), section 6.1: the
@@ -25,22 +35,27 @@ Lane ``k`` runs from 0 to ``NSYM-1 = NS/2-1`` and lane 0 is the oldest symbol.
 Frequency and phase formats
 ---------------------------
 
-The NCO works with 24-bit phases, so a full turn is ``2^24``. The frequency word is in turns per
-symbol on the same scale, which puts one LSB at ``Rs / 2^24`` (2.03 kHz at 34.13 GBd).
+The NCO works with 24-bit phases, so a full turn is ``2^24``. Both frequency words are in turns
+per symbol on the same scale, which puts one LSB at ``Rs / 2^24`` (2.03 kHz at 34.13 GBd). The
+pre-rotator works on samples, two per symbol, so it keeps its phase in 25 bits and one word LSB
+advances it by one unit per sample.
 
 ============ ======= ========================= =============================================
 Register     Width   Range                     Meaning
 ============ ======= ========================= =============================================
-``F_c``      24 s    ``[-2^22, 2^22-1]``       coarse term (up to +-Rs/4)
-``F_f``      24 s    ``[-2^21, 2^21]``         fine term (up to +-Rs/8)
-``F``        24 s    ``F_c + F_f``             NCO frequency, never overflows
+``W``        24 s    ``[-2^22, 2^22-1]``       pre-rotator word, the coarse term (+-Rs/4)
+``phi_s``    25 u    modulo ``2^25``           pre-rotator phase of sample 0 of its next input
+                                               vector
+``F_f``      24 s    ``[-2^21, 2^21]``         fine term (up to +-Rs/8), the NCO frequency
 ``phi0``     24 u    modulo ``2^24``           phase of lane 0 of the next input vector
 ``E``        24 s    see fine lock             smoothed fine-loop error
 ``A``        24 u    ``[0, 2^23]``             smoothed fine-loop error magnitude
 ============ ======= ========================= =============================================
 
-``foe_freq`` reports ``{F_c[23:8], F_f[23:8]}``, that is both terms in 16-bit phase units per
-symbol (one LSB is ``Rs / 65536``, 521 kHz).
+``foe_freq`` reports ``{W[23:8], F_f[23:8]}``, that is both terms in 16-bit phase units per
+symbol (one LSB is ``Rs / 65536``, 521 kHz). Their sum is the offset that the receiver removes.
+A +5 GHz offset at 34.13 GBd, for example, ends with ``W`` near 2,457,840 (0.1465 turn per
+symbol, 0.0732 turn per sample) and ``F_f`` near zero.
 
 Shared arithmetic
 -----------------
@@ -103,11 +118,41 @@ angle error is at most about 6 units of the 16-bit angle (0.03 degrees). A zero 
 ``(0, 0)`` returns angle 0 (its magnitude is 0 anyway). Each stage is one register, so the unit
 has ``ITER + 1 = 13`` register stages.
 
+Pre-rotator
+-----------
+
+``tg_foe_prerotator`` takes tg_ingress's vectors, ``NS`` samples per polarization, and hands
+them to tg_cdc. Let ``m`` count its valid input vectors from ``rst_n``. Vector ``m`` uses the
+word ``W(m)`` and phase ``phi_s(m)`` held in its registers when the vector arrives:
+
+.. code-block:: text
+
+   theta_k(m) = (phi_s(m) + k*W(m)) mod 2^25          k = 0..NS-1
+   p_k(m)     = theta_k(m) >> 9                        (truncated to 16 bits)
+   out_k(m)   = derotate(in_k(m), p_k(m))              for both polarizations
+   phi_s(m+1) = (phi_s(m) + NS*W(m)) mod 2^25
+
+Sample ``NS`` of one vector and sample 0 of the next get the same phase, and a new word only
+changes the slope, so the phase is continuous across vectors and across word changes. The
+pre-rotator's word register copies tg_foe's ``W`` on every cycle: a vector accepted in cycle
+``c`` uses the ``W`` that tg_foe held in cycle ``c - 1``. ``derotate`` is the derotation above,
+with one sine table per lane shared by the two polarizations. With ``W = 0`` and ``phi_s = 0``,
+as after ``rst_n`` until the first load, the table gives ``cos = 8191`` and ``sin = 0`` and every
+sample leaves unchanged.
+
+The lane phases take three register stages. Lane ``k = 8a + b`` first gets the products
+``8a*W`` and ``b*W``, then ``phi_s + 8a*W``, then the sum with ``b*W``, so no stage holds more
+than one carry chain. The derotation takes three more (table, 12 x 14 products, rounding and
+saturation), so a vector leaves exactly six cycles after it arrives, with its valid and suspect
+flag. Bubbles pass at their place, and the phase only advances on a valid vector. The unit has
+no clock gate. ``rst_n`` clears the word register, ``phi_s`` and the valid pipeline, and the
+data registers are not reset.
+
 NCO and rotator
 ---------------
 
 Let ``n`` count valid input vectors. For input vector ``n`` the rotator uses the frequency
-``F(n)`` and phase ``phi0(n)`` held in the registers when the vector arrives, and then
+``F(n) = F_f(n)`` and phase ``phi0(n)`` held in the registers when the vector arrives, and then
 advances the phase:
 
 .. code-block:: text
@@ -173,19 +218,95 @@ of the testbench channel at 20 dB and NS = 8 gives 0.83, 1.70, 2.65, 3.71 and 4.
 offsets of 1 to 5 GHz. A range that ends inside the flat part (4.3 to 12.8 GHz, for example)
 stays near zero up to 3 GHz, and the fine loop that follows a drift then disagrees with it.
 
-``F_est`` and ``coarse_done`` change in the eighth cycle after the ``spec_valid`` cycle (a pulse
-in cycle 0 shows in cycle 8). ``coarse_done`` rises with the first estimate and stays high while
-``seq_coarse_run`` is high.
+Because the bins are those of the pre-rotated signal, ``F_est`` measures the offset that the
+current ``W`` leaves, not the whole offset.
 
-Loading the coarse term
-~~~~~~~~~~~~~~~~~~~~~~~
+The estimator runs while ``seq_coarse_run`` is high and the estimator hold (below) is off. Where
+this section says "while ``seq_coarse_run`` is low", the hold counts the same. ``F_est`` and
+``coarse_done`` change in the eighth cycle after the ``spec_valid`` cycle (a pulse in cycle 0
+shows in cycle 8). ``coarse_done`` rises with the first estimate and stays high while the
+estimator runs.
 
-On the first valid input vector on which ``coarse_done`` is high, the coarse term has not been
-loaded in this run and ``seq_freq_hold`` is low, ``F_c`` takes ``F_est``, ``F_f`` is cleared
-and ``E`` is preset (see below). The load applies from the next input vector on. The load flag
-is cleared while ``seq_coarse_run`` is low, so each run loads once. After the load the estimator
-keeps updating ``F_est`` for the disagreement check only. The load flag sits on ``clk``, so a
-run that drops and rises again between two vectors still loads once more.
+Loading the word
+~~~~~~~~~~~~~~~~
+
+On the first valid input vector on which ``coarse_done`` is high, the word has not been loaded
+in this run and ``seq_freq_hold`` is low, the estimate is added to the word:
+
+.. code-block:: text
+
+   W = clamp(W + F_est, -2^22, 2^22-1)
+
+``F_f`` is cleared and ``E`` and ``A`` are preset (see below). The NCO here applies ``F_f = 0``
+from the next input vector on. The load flag is cleared while ``seq_coarse_run`` is low, so each
+run loads once. After the load the estimator keeps updating ``F_est`` for the disagreement check
+only. The load flag sits on ``clk``, so a run that drops and rises again between two vectors
+still loads once more.
+
+Estimator hold
+~~~~~~~~~~~~~~
+
+The blocks in tg_cdc when the word changes still hold samples rotated by the older word, and an
+estimate made from them would count the correction twice, either in a second load or in the
+disagreement check. The estimator is therefore held cleared from the cycle after a load until
+the old blocks have passed. Three counters on ``clk`` do it, and ``rst_n`` and ``seq_restart``
+start the hold as a load does.
+
+============== ==============================================================================
+Cycle          Event
+============== ==============================================================================
+``t``          load on a valid input vector. ``W``, ``F_f``, ``E`` and ``A`` change at the end
+               of the cycle, and the hold starts
+``t+1``        the pre-rotator copies ``W``. ``coarse_done`` and ``F_est`` still show the last
+               estimate, and the hold keeps ``disagree`` low
+``t+2``        ``coarse_done`` is low. A pre-rotator vector accepted now uses the new word
+``t9``         the ninth cycle from ``t+1`` on with ``front_valid`` high
+``t9+65``      the hold ends. Spectrum pulses from this cycle on are averaged
+``+2^M`` blocks ``coarse_done`` rises with the estimate of what the new word leaves
+============== ==============================================================================
+
+The vector counted in ``t+1`` may still carry the old word, so the ninth is at least the eighth
+with the new one. A block of tg_cdc spans eight vectors, so every block that still holds an older
+vector ends no later than the vector before it. That vector leaves the pre-rotator by
+``t9 + 5``, and tg_cdc's spectrum pulse follows its block end by at most 35 cycles (at
+``NS = 128``), so the last such pulse comes by ``t9 + 40``. At ``NS = 8`` the hold lasts 73
+cycles when every cycle is valid, and a new estimate takes about 460 cycles with
+``M = 6``.
+
+Word transfer
+~~~~~~~~~~~~~
+
+While the fine loop is locked, part of the fine term moves into the word on every valid input
+vector. The transfer ``T`` is registered on every valid input vector from ``F_f`` as it was
+before that vector's update, and the word adds the ``T`` registered on the previous valid vector,
+which keeps the shift and the word sum in separate stages:
+
+.. code-block:: text
+
+   T(n)   = rnd_(s+7)(F_f(n-1))         s = cfg_fine_shift, T cleared by rst_n
+   W(n+1) = clamp(W(n) + T(n), -2^22, 2^22-1)
+
+The addition happens ``seq_fine_en`` is high, ``seq_freq_hold`` is low, the 32-vector warm-up has
+passed, ``fine_lock`` is high (the value before this vector's update) and the vector is neither
+a load nor the first with ``seq_fine_en``. ``|T|`` is at most ``2^14``. ``F_f`` itself is not
+changed. The fine loop sees the residual shrink once the new word has passed the chain and lowers
+``F_f`` on its own, so the two make a second-order loop whose zero lies 128 times below the fine
+loop's bandwidth, well damped whatever the chain's latency. At a constant offset ``F_f`` decays
+to zero with a time constant of ``2^(s+7)`` vectors and ``W`` goes to the offset. On a frequency
+ramp of ``r`` per vector ``F_f`` settles near ``r * 2^(s+7)`` and the symbols see no lag. For
+example, a 3 GHz ramp over 240,000 symbols at ``NS = 8`` moves 50 kHz per vector, and with
+``s = 8`` the signal then reaches the CD filter about 1.6 GHz from baseband, against 3 GHz
+without the transfer.
+
+While ``W`` moves, the symbols see a residual of about ``F_f / 128``, because the fine loop
+trails the moving word. After a coarse load ``F_f`` is only the estimate's error, a few hundred
+MHz at most, so this stays within a few MHz. The gain is kept this low for the case where the
+fine loop alone found the offset (``cfg_kappa = 0``): at ``0.118 Rs`` the residual is then below
+``0.001 Rs`` while the word catches up, where a gain four times higher gave ``0.002 Rs``.
+
+``W`` counts turns per symbol at the ADC's sample clock (two samples per symbol), while ``F_f``
+counts them at the recovered symbol clock. At +-200 ppm the two scales differ by ``2 * 10^-4``,
+which at 5 GHz is 1 MHz, and the fine loop absorbs it.
 
 Fine estimator and loop
 -----------------------
@@ -290,13 +411,14 @@ Disagreement
 
 .. code-block:: text
 
-   disagree = coarse_done & loaded & |F_est - (F_c + F_f)| > 256 * cfg_disagree_bound
+   disagree = coarse_done & loaded & !hold & |F_est - F_f| > 256 * cfg_disagree_bound
 
 ``cfg_disagree_bound`` is unsigned, in 16-bit phase units per symbol (521 kHz per LSB at
-34.13 GBd). Because the fine loop follows slow laser drift and the coarse estimate moves with it,
-the total frequency stays close to the estimate and no disagreement is raised. A wrong coarse
-estimate that left the fine loop locked to an alias a quarter of ``Rs`` away shows up as a
-difference of ``Rs/4``.
+34.13 GBd). Both ``F_est`` and ``F_f`` measure what the word leaves, so the check compares the
+estimated offset ``W + F_est`` with the removed offset ``W + F_f``. Because the fine loop and
+the word transfer follow slow laser drift and the estimate moves with them, no disagreement is
+raised. A wrong estimate that left the fine loop locked to an alias a quarter of ``Rs`` away
+leaves a residual of ``Rs/4`` ahead of tg_cdc, which the next estimate shows.
 
 Suspect flag and valid
 ----------------------
@@ -310,11 +432,17 @@ Clocking and reset
 
 The rotator, the fine estimator and the loop registers sit on a clock gated by ``in_valid``, so
 the output sequence and the loop do not depend on where bubbles fall. The control registers use a
-second gate whose enable also includes reset and the three sequencer commands, and they only
-advance on a valid vector. The coarse estimator and ``disagree`` run on ``clk``. ``rst_n``
-clears ``phi0``, ``F_c``, ``F_f``, ``E``, ``A``, the lock and load flags, the vector count and the
-coarse state. Datapath registers are not reset, and the 32-vector count keeps their initial
-contents out of the loop.
+second gate whose enable also includes reset and the four sequencer commands, and apart from the
+restart below they only advance on a valid vector. The coarse estimator, its hold and
+``disagree`` run on ``clk``. ``rst_n`` clears ``phi0``, ``W``, ``F_f``, ``E``, ``A``, the lock
+and load flags, the vector count and the coarse state, and starts the estimator hold. Datapath
+registers are not reset, and the 32-vector count keeps their initial contents out of the loop.
+
+``seq_restart`` (tg_seq's ``tr_restart``, high in IDLE and COLD) clears ``W`` in every cycle in
+which it is high, valid or not, and holds the estimator hold at its start. A cold start flips
+the ingress conjugation hypothesis and with it the sign of the offset, so the word must not
+survive it. A warm restart after a loss of signal, a holdover and a fallback to COARSE keep
+``W``.
 
 Ports
 -----
@@ -335,11 +463,25 @@ Port                     Dir   Description
 ``seq_coarse_run``       in    level, runs the coarse estimator
 ``seq_fine_en``          in    level, runs the fine loop
 ``seq_freq_hold``        in    level, freezes both terms
+``seq_restart``          in    level, clears the word (cold start)
+``front_valid``          in    valid of the pre-rotator's input vector, counted by the hold
+``coarse_word``          out   ``W``, to the pre-rotator
 ``out_*``                out   rotated symbols, four vectors later
 ``coarse_done``          out   ``F_est`` valid in this run
 ``fine_lock``            out   fine loop settled
 ``disagree``             out   estimate and NCO frequency differ
-``foe_freq``             out   ``{F_c[23:8], F_f[23:8]}``
+``foe_freq``             out   ``{W[23:8], F_f[23:8]}``
+======================== ===== =========================================================
+
+The pre-rotator's own ports:
+
+======================== ===== =========================================================
+Port                     Dir   Description
+======================== ===== =========================================================
+``in_valid``,            in    tg_ingress's vector, ``NS`` samples per polarization
+``in_suspect``, ``in_*``
+``word``                 in    ``W`` from tg_foe, registered on entry
+``out_*``                out   rotated vector to tg_cdc, six cycles later
 ======================== ===== =========================================================
 
 Verification
@@ -347,18 +489,22 @@ Verification
 
 The unit testbench (``make unit-foe``) drives QPSK and 16QAM streams from its generator, with
 frequency offset, laser phase noise of 500 kHz per laser and additive noise, and synthetic
-spectrum sums.
+spectrum sums. It stands in for the pre-rotator: every input vector is turned back in double
+precision by ``coarse_word`` as it was 30 vectors earlier, and the spectrum sums follow the
+offset minus that word.
 
 =================== =====================================================================
 Test                Check
 =================== =====================================================================
 ``reset``           ``fine_lock``, ``foe_freq`` and ``disagree`` low after reset through
                     idle cycles with ``seq_fine_en`` high
-``rotator``         output against a double-precision rotation within the derotation bound
+``rotator``         a load sets ``W`` to the estimate exactly, the symbols leave unchanged
+                    while the fine term is zero, and a restart clears ``W``
 ``coarse``          ``F_est`` bit-true against a model of this document and within the
                     table bound of the power-ratio formula, ``coarse_done`` timing
 ``fine``            pull-in and tracking at 0, +-0.03, +-0.06, +-0.10 and +-0.118 Rs and
-                    on a ramp, residual below 0.002 Rs and no lock drop once locked
+                    on a ramp, residual (the delayed word plus the fine term against the
+                    offset) below 0.002 Rs and no lock drop once locked
 ``qam``             the same in 16QAM with ring selection, with and without pilots
 ``disagree``        raised within the average's length for a 0.02 Rs step of the
                     estimate, never during a drift from 0.04 to 0.07 Rs
@@ -366,9 +512,13 @@ Test                Check
 =================== =====================================================================
 
 The bound checker asserts the valid delay, the freeze on bubbles, flagging while unlocked,
-the hold, the fine range and the coarse status rules.
+the hold, the fine range and the coarse status rules. For the word it asserts the range, the
+load rule ``W + F_est`` with clamping, the size of a transfer, that nothing else moves it, the
+clear on ``seq_restart``, the freeze under ``seq_freq_hold``, that a load never takes an estimate
+made before the previous load, and that the hold keeps the estimator and ``disagree`` down.
 
-Every test passes at ``NS = 8`` and at ``NS = 128`` with seed 1. The 16QAM stream without pilots
+Before the pre-rotator, every test passed at ``NS = 8`` and at ``NS = 128`` with seed 1. The
+pre-rotator version was run at ``NS = 8`` with seeds 1 and 2. The 16QAM stream without pilots
 at -0.11 Rs with seed 2 at ``NS = 8`` is the case that the magnitude average ``A`` was added for.
 Seeds 1 to 8 were run at ``NS = 8`` (``make unit-foe NS=8 SEED=n``), and six pass. With seeds 4
 and 5 one 16QAM stream without pilots (``qam_plus5`` and ``qam_minus11`` respectively) ends with
