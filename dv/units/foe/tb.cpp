@@ -1,5 +1,6 @@
-// tg_foe unit testbench: rotator exactness, coarse estimate against the power-ratio formula,
-// fine loop pull-in and tracking, disagreement and bubble independence.
+// tg_foe unit testbench: rotator exactness, coarse estimate and word load against the power-ratio
+// formula, fine loop pull-in and tracking, disagreement and bubble independence. The testbench
+// stands in for the pre-rotator: it turns the input symbols back by the word tg_foe presents.
 #include <verilated.h>
 
 #include <algorithm>
@@ -26,6 +27,11 @@ int g_seed = 1;
 
 const int kKappa = 16763;  // 14.5 GHz at 34.13 GBd
 const double kTurn24 = 16777216.0;
+
+// Vectors from the pre-rotator to tg_foe's input in the testbench's stand-in, and the cycles
+// after reset or a restart by which the estimator hold has ended
+const size_t kFrontDelay = 30;
+const int kSettleCycles = 80;
 
 void report(const std::string& group, bool ok, const std::string& detail) {
   std::printf("%-28s %s  %s\n", group.c_str(), ok ? "PASS" : "FAIL", detail.c_str());
@@ -180,10 +186,42 @@ class Bench {
     top_->seq_coarse_run = 0;
     top_->seq_fine_en = 0;
     top_->seq_freq_hold = 0;
+    top_->seq_restart = 0;
+    top_->front_valid = 1;
     for (int i = 0; i < 4; ++i) tick();
     top_->rst_n = 1;
-    tick();
+    for (int i = 0; i < kSettleCycles; ++i) tick();
     outputs.clear();
+    words_.clear();
+    front_phase_ = 0.0;
+  }
+
+  // Cold restart: the word clears and the estimator waits out its hold
+  void restart() {
+    top_->seq_restart = 1;
+    idle();
+    top_->seq_restart = 0;
+    for (int i = 0; i < kSettleCycles; ++i) idle();
+  }
+
+  int32_t word() const { return int32_t(top_->coarse_word << 8) >> 8; }
+
+  // Word in effect at the input of the stand-in pre-rotator
+  int32_t front_word() const { return words_.size() < kFrontDelay ? 0 : words_.front(); }
+
+  // Turns a vector back by the delayed word, as the pre-rotator ahead of the chain would
+  void push_shifted(const std::vector<Symbol>& x, const std::vector<Symbol>& y) {
+    double step = double(front_word()) / kTurn24;
+    std::vector<Symbol> xs(x.size()), ys(y.size());
+    for (size_t k = 0; k < x.size(); ++k) {
+      double theta = 2 * M_PI * (front_phase_ + double(k) * step);
+      xs[k] = turn(x[k], theta);
+      ys[k] = turn(y[k], theta);
+    }
+    front_phase_ = std::fmod(front_phase_ + double(x.size()) * step, 1.0);
+    words_.push_back(word());
+    if (words_.size() > kFrontDelay) words_.pop_front();
+    push(xs, ys);
   }
 
   void idle() {
@@ -210,6 +248,15 @@ class Bench {
   long cycle = 0;
 
  private:
+  static Symbol turn(const Symbol& in, double theta) {
+    double re = in.re * std::cos(theta) + in.im * std::sin(theta);
+    double im = in.im * std::cos(theta) - in.re * std::sin(theta);
+    return {int(std::clamp(std::lround(re), -2048L, 2047L)),
+            int(std::clamp(std::lround(im), -2048L, 2047L))};
+  }
+
+  std::deque<int32_t> words_;
+  double front_phase_ = 0.0;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtg_foe> top_;
 };
@@ -274,6 +321,8 @@ void test_reset_state() {
              std::to_string(disagree) + " disagreeing");
 }
 
+// The coarse term goes to the pre-rotator word and no longer turns the symbols here: with the
+// fine loop off the NCO stays at phase 0, which passes every symbol unchanged.
 void test_rotator() {
   for (double ratio : {1.3, 0.71}) {
     Bench bench;
@@ -283,7 +332,7 @@ void test_rotator() {
     uint32_t pos = uint32_t(std::lround(neg * ratio));
     int32_t expected = load_coarse(bench, cfg, pos, neg);
     std::mt19937 rng(17);
-    std::uniform_int_distribution<int> amp(-1400, 1400);
+    std::uniform_int_distribution<int> amp(-2048, 2047);
     std::vector<std::vector<Symbol>> in_x, in_y;
     const int vectors = 300;
     for (int n = 0; n < vectors + 5; ++n) {
@@ -295,36 +344,25 @@ void test_rotator() {
       bench.push(x, y);
     }
     bench.idle();
-    bool freq_ok = coarse_of(bench.outputs.back().freq) == int16_t(expected >> 8);
-
-    // Vector 0 goes out with F = 0, the load applies from vector 1 on
-    double worst = 0.0;
-    int over = 0;
+    bool word_ok = bench.word() == expected;
+    bool freq_ok = coarse_of(bench.outputs.back().freq) == int16_t(expected >> 8) &&
+                   fine_of(bench.outputs.back().freq) == 0;
+    int differ = 0;
     for (int n = 0; n < vectors; ++n) {
       const Output& o = bench.outputs[n + 4];
-      int64_t base = n == 0 ? 0 : int64_t(n - 1) * g_nsym * expected;
-      int64_t f = n == 0 ? 0 : expected;
-      for (int p = 0; p < 2; ++p) {
-        for (int k = 0; k < g_nsym; ++k) {
-          const Symbol in = p == 0 ? in_x[n][k] : in_y[n][k];
-          const Symbol got = p == 0 ? o.x[k] : o.y[k];
-          int64_t phase = ((base + k * f) % (1 << 24) + (1 << 24)) % (1 << 24);
-          double theta = 2 * M_PI * double(phase) / kTurn24;
-          double re = in.re * std::cos(theta) + in.im * std::sin(theta);
-          double im = in.im * std::cos(theta) - in.re * std::sin(theta);
-          double mag = std::hypot(in.re, in.im);
-          double bound = 0.5 + mag * (M_PI / 4096 + 2 * M_PI / 65536 + 1.0 / 8192) +
-                         (std::abs(in.re) + std::abs(in.im)) / 16384.0 + 1e-9;
-          double err = std::max(std::abs(got.re - re), std::abs(got.im - im));
-          worst = std::max(worst, err / bound);
-          over += err > bound;
-        }
+      for (int k = 0; k < g_nsym; ++k) {
+        differ += o.x[k].re != in_x[n][k].re || o.x[k].im != in_x[n][k].im;
+        differ += o.y[k].re != in_y[n][k].re || o.y[k].im != in_y[n][k].im;
       }
     }
-    char detail[160];
-    std::snprintf(detail, sizeof detail, "F_c %d, %d symbols over the bound, worst error %.2f of the bound",
-                  expected, over, worst);
-    report(ratio > 1 ? "rotator positive" : "rotator negative", freq_ok && over == 0, detail);
+    int32_t loaded = bench.word();
+    bench.restart();
+    bool cleared = bench.word() == 0 && coarse_of(bench.top()->foe_freq) == 0;
+    char detail[200];
+    std::snprintf(detail, sizeof detail, "word %d expected %d, %d symbols changed, word %s by a restart",
+                  loaded, expected, differ, cleared ? "cleared" : "not cleared");
+    report(ratio > 1 ? "rotator positive" : "rotator negative",
+           word_ok && freq_ok && differ == 0 && cleared, detail);
   }
 }
 
@@ -344,8 +382,7 @@ void test_coarse() {
     bench.top()->cfg_coarse_avg_log2 = cfg.avg_log2;
     bench.top()->cfg_kappa = uint16_t(cfg.kappa);
     bench.top()->seq_coarse_run = 0;
-    bench.idle();
-    bench.idle();
+    bench.restart();
     double target = uni(rng) * 0.14 * kTurn24;
     double ratio = ratio_for(target, cfg.kappa);
     CoarseModel model(cfg.avg_log2, cfg.kappa);
@@ -410,7 +447,7 @@ std::vector<Output> run_fine(const Stream& s, const Config& cfg, double bubbles,
   for (size_t n = 0; n < s.x.size(); ++n) {
     if (n == 40) bench.top()->seq_fine_en = 1;
     while (uni(rng) < bubbles) bench.idle();
-    bench.push(s.x[n], s.y[n]);
+    bench.push_shifted(s.x[n], s.y[n]);
   }
   bench.idle();
   return bench.outputs;
@@ -428,9 +465,11 @@ void test_fine(const std::string& name, int mode = 0, bool pilots = false) {
   const int tail = 500;
   double err_sum = 0.0;
   int unlocked = 0;
+  // The symbols of vector n were turned back by the word of kFrontDelay vectors before and the
+  // fine term of vector n
   for (int n = int(out.size()) - tail; n < int(out.size()); ++n) {
     double target = s.freq[n] * 65536.0;
-    err_sum += fine_of(out[n].freq) - target;
+    err_sum += coarse_of(out[n - kFrontDelay].freq) + fine_of(out[n].freq) - target;
     unlocked += !out[n].lock;
   }
   double mean_err = err_sum / tail / 65536.0;
@@ -471,12 +510,12 @@ void test_disagree() {
     for (size_t n = 0; n < s.x.size(); ++n) {
       if (n == 200) bench.top()->seq_fine_en = 1;
       if (n % 6 == 0) {
-        double freq24 = s.freq[n] * kTurn24;
+        double freq24 = s.freq[n] * kTurn24 - bench.front_word();
         if (step_phase && int(n) >= step_start && int(n) < step_end) freq24 += 0.02 * kTurn24;
         double ratio = ratio_for(freq24, cfg.kappa);
         bench.spectrum(uint32_t(2.0e8 * std::sqrt(ratio)), uint32_t(2.0e8 / std::sqrt(ratio)));
       }
-      bench.push(s.x[n], s.y[n]);
+      bench.push_shifted(s.x[n], s.y[n]);
       bool d = bench.top()->disagree;
       if (int(n) >= 400 && int(n) < step_start) raised_early += d;
       if (int(n) >= step_start + 150 && int(n) < step_end) raised_step += !d;
