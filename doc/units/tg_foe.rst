@@ -142,7 +142,9 @@ sample leaves unchanged.
 
 The lane phases take three register stages. Lane ``k = 8a + b`` first gets the products
 ``8a*W`` and ``b*W``, then ``phi_s + 8a*W``, then the sum with ``b*W``, so no stage holds more
-than one carry chain. The derotation takes three more (table, 12 x 14 products, rounding and
+than one carry chain. Half a table step (``2^12``) rides along with ``phi_s``, so the last sum
+already gives the rounded 12-bit table index ``((p_k + 8) >> 4) mod 4096`` and the table's
+rounding adder drops out of the lane. The result is the same as above. The derotation takes three more (table, 12 x 14 products, rounding and
 saturation), so a vector leaves exactly six cycles after it arrives, with its valid and suspect
 flag. Bubbles pass at their place, and the phase only advances on a valid vector. The unit has
 no clock gate. ``rst_n`` clears the word register, ``phi_s`` and the valid pipeline, and the

@@ -23,7 +23,8 @@ module tg_foe_prerotator #(
   localparam CW = `TG_CW;
   localparam WORD_W = 24;
   localparam PH_W = 25;
-  localparam TABLE_W = `TG_PHASE_W;
+  localparam INDEX_W = 12;
+  localparam [PH_W-1:0] INDEX_HALF = 1 << (PH_W - INDEX_W - 1);
   localparam LOG_NS = $clog2(NS);
   localparam GROUP = 8;
   localparam GROUPS = (NS + GROUP - 1) / GROUP;
@@ -57,7 +58,7 @@ module tg_foe_prerotator #(
   reg [PH_W-1:0] lane_offset_reg[0:GROUP-1];
   reg [PH_W-1:0] group_phase_reg[0:GROUPS-1];
   reg [PH_W-1:0] lane_offset_late_reg[0:GROUP-1];
-  reg [TABLE_W-1:0] lane_phase_reg[0:NS-1];
+  reg [INDEX_W-1:0] lane_index_reg[0:NS-1];
 
   genvar g;
   genvar k;
@@ -79,18 +80,20 @@ module tg_foe_prerotator #(
     end
 
     for (k = 0; k < NS; k = k + 1) begin : g_phase
-      // The low nine bits are below the table phase and are dropped.
+      // The bits below the table index are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PH_W-1:0] lane_phase = group_phase_reg[k/GROUP] + lane_offset_late_reg[k%GROUP];
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge clk) begin
-        lane_phase_reg[k] <= lane_phase[PH_W-1:PH_W-TABLE_W];
+        lane_index_reg[k] <= lane_phase[PH_W-1:PH_W-INDEX_W];
       end
     end
   endgenerate
 
+  // Half a table step is added here, so the lane sums already give the rounded table index and
+  // the table's own rounding adder drops out of the lane's first stage.
   always @(posedge clk) begin
-    base_reg <= phase_reg;
+    base_reg <= phase_reg + INDEX_HALF;
   end
 
   // samples wait for their phases
@@ -111,7 +114,7 @@ module tg_foe_prerotator #(
     for (k = 0; k < NS; k = k + 1) begin : g_lane
       tg_foe_prerotator_lane u_lane (
           .clk       (clk),
-          .phase     (lane_phase_reg[k]),
+          .index     (lane_index_reg[k]),
           .in_x_data (x_delay_reg[2][k*CW+:CW]),
           .in_y_data (y_delay_reg[2][k*CW+:CW]),
           .out_x_data(out_x_data[k*CW+:CW]),

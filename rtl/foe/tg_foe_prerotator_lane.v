@@ -4,7 +4,7 @@
 // polarizations share one sine table, and the products and rounding are those of tg_derotate.
 module tg_foe_prerotator_lane (
     input  wire              clk,
-    input  wire [      15:0] phase,
+    input  wire [      11:0] index,
     input  wire [`TG_CW-1:0] in_x_data,
     input  wire [`TG_CW-1:0] in_y_data,
     output wire [`TG_CW-1:0] out_x_data,
@@ -23,8 +23,9 @@ module tg_foe_prerotator_lane (
   wire [AMP_W-1:0] cos_value;
   wire [AMP_W-1:0] sin_value;
 
+  // The index comes rounded, so the table's rounding bit is tied low.
   tg_sincos u_sincos (
-      .phase  (phase),
+      .phase  ({index, 4'b0000}),
       .cos_out(cos_value),
       .sin_out(sin_value)
   );
