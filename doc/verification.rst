@@ -497,7 +497,8 @@ power centroid of both spectra ahead of the matched filter. When it exceeds Rs/1
 removed ahead of the CD equalizer, because the model's Gardner loop does not settle with the full
 offset in front of it (BER 0.25 at 5 GHz with seed 1). Below that the model leaves the offset to
 its fine loop, where tg_foe's rotator sits, so the reference of the operating tests stays as it
-was. Removing 1.5 GHz ahead of the matched filter as well would raise the model's Q by 1.1 dB on
+was. The design removes the coarse offset ahead of tg_cdc at every offset (see the pre-rotator in
+the tg_foe specification), so below Rs/16 the model keeps the harder of the two cases. Removing 1.5 GHz ahead of the matched filter as well would raise the model's Q by 1.1 dB on
 the operating channel, and ``operating_neg`` at the reset LLR scale would then fail its margin. Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
 reset, and the model applies the same deskew as the testbench.
 

@@ -306,6 +306,30 @@ MHz at most, so this stays within a few MHz. The gain is kept this low for the c
 fine loop alone found the offset (``cfg_kappa = 0``): at ``0.118 Rs`` the residual is then below
 ``0.001 Rs`` while the word catches up, where a gain four times higher gave ``0.002 Rs``.
 
+Examples
+~~~~~~~~
+
+A cold start at +5 GHz and +200 ppm with the reset settings (``M = 6``, ``cfg_kappa = 16763``,
+``s = 8``) goes as follows. COLD clears ``W``. The estimator starts in TIMING, and after 64 blocks
+(about 420 cycles) ``F_est`` is near 4.89 GHz (2,400,000). The next valid vector loads it, so
+``W`` jumps by that amount, and two cycles later the pre-rotator works with it. tg_tr, which
+could not hold its lock with the far band edge cut, now sees the signal 0.11 GHz from baseband.
+About 460 cycles after the load the estimator reports what ``W`` leaves, near 0.09 GHz. COARSE
+finds ``coarse_done`` high and passes at once, and in FINE the fine loop pulls ``F_f`` to the
+remaining 0.11 GHz, where ``|F_est - F_f|`` is about 20 MHz against a bound of 2.1 GHz. From
+fine lock on, ``W`` takes over ``F_f`` with a time constant of 32,768 vectors.
+
+A disagreement in TRACK sends tg_seq to COARSE. ``seq_coarse_run`` drops for 64 cycles, which
+clears the estimate and the load flag, and ``seq_fine_en`` is low, so ``W`` holds its value
+while the estimator averages 64 new blocks of what ``W`` leaves. The estimate is then loaded on
+the vector where tg_seq moves to FINE, ``F_f`` starts from zero, and ``disagree`` stays low until
+the hold and the next 64 blocks have passed.
+
+After a loss of signal tg_seq holds the frequency (``seq_freq_hold``) in LOS_HOLD and on the warm
+path up to FINE, so neither a load nor a transfer moves ``W``, and the estimator, which keeps
+running, cannot load because the run's load flag is still set. The warm path skips COARSE and
+finds the signal where ``W`` left it.
+
 ``W`` counts turns per symbol at the ADC's sample clock (two samples per symbol), while ``F_f``
 counts them at the recovered symbol clock. At +-200 ppm the two scales differ by ``2 * 10^-4``,
 which at 5 GHz is 1 MHz, and the fine loop absorbs it.

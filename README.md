@@ -6,14 +6,14 @@ DP-16QAM at 34.13 GBd and hands 4-bit LLRs to an external FEC over AXI4-Stream. 
 it over APB4. The RTL is Verilog-2005.
 
 ```
- ADC 4 x 128 x 8 bit                                                       FEC, AXI4-Stream
-    |                                                                          ^
- tg_ingress -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
- deskew, DC,   overlap-  Gardner,  2x2 CMA,   coarse and  fourth     header,   LLRs, FIFO,
- GSOP, LOS     save CD   Farrow,   15 T/2     fine FO,    power,     pilots,   monitors
-                         re-packer taps       rotator     BPS,       slips
-                                      |                   unwrap
-                                  tg_srcmon (cross-correlation, MUCMA, Y restart)
+ ADC 4 x 128 x 8 bit                                                                      FEC, AXI4-Stream
+    |                                                                                         ^
+ tg_ingress -> pre-rotator -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
+ deskew, DC,   coarse FO     overlap-  Gardner,  2x2 CMA,   coarse     fourth     header,   LLRs, FIFO,
+ GSOP, LOS     (word from    save CD   Farrow,   15 T/2     estimate,  power,     pilots,   monitors
+               tg_foe)                 re-packer taps       fine FO    BPS,       slips
+                                                    |                  unwrap
+                                                tg_srcmon (cross-correlation, MUCMA, Y restart)
  tg_seq: acquisition order, fallbacks, timeouts       tg_csr: APB4 registers, counters, events, irq
 ```
 
@@ -29,6 +29,8 @@ The status of each feature is kept in the known-issues list below.
   slot, and an elastic re-packer that appends through a log-depth rotator.
 - 2x2 MIMO equalizer of 15 T/2 taps with CMA and RDE, per-tap steps, tap centering, a source
   monitor with MUCMA and Y restart.
+- Coarse frequency correction ahead of the CD equalizer by a sample-rate rotator whose word
+  follows the spectral power-ratio estimate and then the fine loop.
 - Frequency estimation (spectral power ratio and fourth-power differential) and carrier phase
   estimation (fourth power for QPSK, blind phase search with 32 test phases for 16QAM) with
   window sums shared across lanes and a parallel unwrap.
