@@ -147,8 +147,9 @@ already gives the rounded 12-bit table index ``((p_k + 8) >> 4) mod 4096`` and t
 rounding adder drops out of the lane. The result is the same as above. The derotation takes three more (table, 12 x 14 products, rounding and
 saturation), so a vector leaves exactly six cycles after it arrives, with its valid and suspect
 flag. Bubbles pass at their place, and the phase only advances on a valid vector. The unit has
-no clock gate. ``rst_n`` clears the word register, ``phi_s`` and the valid pipeline, and the
-data registers are not reset.
+no clock gate. ``rst_n`` clears the word register, ``phi_s`` and the valid pipeline, and
+``seq_restart`` clears ``phi_s`` as tg_foe clears ``W``, so after a cold start every sample
+leaves unchanged until the next load. The data registers are not reset.
 
 NCO and rotator
 ---------------
@@ -232,15 +233,26 @@ estimator runs.
 Loading the word
 ~~~~~~~~~~~~~~~~
 
-On the first valid input vector on which ``coarse_done`` is high, the word has not been loaded
-in this run and ``seq_freq_hold`` is low, the estimate is added to the word:
+On the first valid input vector on which ``coarse_done`` is high, the estimate has not been
+loaded in this run and ``seq_freq_hold`` is low, the estimate is loaded:
 
 .. code-block:: text
 
-   W = clamp(W + F_est, -2^22, 2^22-1)
+   if |F_est| >= 2^18:   W = clamp(W + F_est, -2^22, 2^22-1),   F_f = 0
+   else:                 W unchanged,                          F_f = F_est
 
-``F_f`` is cleared and ``E`` and ``A`` are preset (see below). The NCO here applies ``F_f = 0``
-from the next input vector on. The load flag is cleared while ``seq_coarse_run`` is low, so each
+``E`` and ``A`` are preset (see below), and the NCO here applies the new ``F_f`` from the next
+input vector on. The split at ``2^18`` (Rs/64, 533 MHz) keeps the estimator's own error out of
+the pre-rotator when there is little offset to remove. At 0 Hz the estimate is typically some
+tens of MHz off, and a word of that size turns the constellation slowly ahead of tg_tr, whose
+lock detector works on the L1 contrast of the samples and so depends on the constellation's
+orientation. With every estimate loaded into ``W``, a 5,000 ppm clock outside the timing loop's
+range was declared locked in five of seven cold attempts, and an equalizer at 0 Hz took three
+cold starts to lock. A small estimate therefore starts the fine term, as the coarse term did
+before the pre-rotator, and the word transfer moves the offset into ``W`` slowly once the fine
+loop has locked. Offsets from about 0.65 GHz on go to the word.
+
+The load flag is cleared while ``seq_coarse_run`` is low, so each
 run loads once. After the load the estimator keeps updating ``F_est`` for the disagreement check
 only. The load flag sits on ``clk``, so a run that drops and rises again between two vectors
 still loads once more.
@@ -318,6 +330,9 @@ About 460 cycles after the load the estimator reports what ``W`` leaves, near 0.
 finds ``coarse_done`` high and passes at once, and in FINE the fine loop pulls ``F_f`` to the
 remaining 0.11 GHz, where ``|F_est - F_f|`` is about 20 MHz against a bound of 2.1 GHz. From
 fine lock on, ``W`` takes over ``F_f`` with a time constant of 32,768 vectors.
+
+At 0 Hz the estimate is some tens of MHz, below ``2^18``, so it starts ``F_f`` and the
+pre-rotator stays at ``W = 0``, which passes every sample unchanged, until the fine loop locks.
 
 A disagreement in TRACK sends tg_seq to COARSE. ``seq_coarse_run`` drops for 64 cycles, which
 clears the estimate and the load flag, and ``seq_fine_en`` is low, so ``W`` holds its value
@@ -507,6 +522,7 @@ Port                     Dir   Description
 ``in_valid``,            in    tg_ingress's vector, ``NS`` samples per polarization
 ``in_suspect``, ``in_*``
 ``word``                 in    ``W`` from tg_foe, registered on entry
+``seq_restart``          in    level, clears ``phi_s`` (tg_seq's ``tr_restart``)
 ``out_*``                out   rotated vector to tg_cdc, six cycles later
 ======================== ===== =========================================================
 
@@ -527,7 +543,8 @@ Test                Check
 ``rotator``         a load sets ``W`` to the estimate exactly, the symbols leave unchanged
                     while the fine term is zero, and a restart clears ``W``
 ``coarse``          ``F_est`` bit-true against a model of this document and within the
-                    table bound of the power-ratio formula, ``coarse_done`` timing
+                    table bound of the power-ratio formula, ``coarse_done`` timing, and
+                    the load into ``W`` or, below ``2^18``, into ``F_f``
 ``fine``            pull-in and tracking at 0, +-0.03, +-0.06, +-0.10 and +-0.118 Rs and
                     on a ramp, residual (the delayed word plus the fine term against the
                     offset) below 0.002 Rs and no lock drop once locked

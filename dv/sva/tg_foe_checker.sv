@@ -80,7 +80,10 @@ module tg_foe_checker #(
 
   assign word_signed = coarse_word;
   assign load_sum = 26'(signed'(coarse_word)) + 26'(signed'(coarse_estimate));
-  assign load_expected = load_sum > 26'sd4194303 ? 24'sd4194303 :
+  // An estimate below 2^18 in magnitude goes to the fine term and leaves the word alone
+  assign load_expected = (signed'(coarse_estimate) < 24'sd262144 &&
+                          signed'(coarse_estimate) > -24'sd262144) ? coarse_word :
+      load_sum > 26'sd4194303 ? 24'sd4194303 :
       load_sum < -26'sd4194304 ? -24'sd4194304 : load_sum[23:0];
   assign word_step = 26'(signed'(coarse_word)) - 26'(signed'(previous_word_reg));
 

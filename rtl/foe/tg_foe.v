@@ -62,6 +62,7 @@ module tg_foe #(
   localparam signed [F_W+1:0] COARSE_MAX = (1 <<< 22) - 1;
   localparam signed [F_W+1:0] COARSE_MIN = -(1 <<< 22);
   localparam TRANSFER_EXTRA = 7;
+  localparam [F_W-1:0] PRE_MIN = 1 << 18;
   localparam TRANSFER_W = 40;
   localparam SETTLE_VECTORS = 9;
   localparam SETTLE_LAST = 63;
@@ -176,6 +177,12 @@ module tg_foe #(
   wire lock_near = (error_abs < LOCK_ENTER) && (spread_avg_reg < SPREAD_ENTER);
   wire lock_far = (error_abs >= LOCK_LEAVE) || (spread_avg_reg >= SPREAD_LEAVE);
 
+  // An estimate below Rs/64 starts the fine term instead, as it is mostly the estimator's own
+  // error. In the word it would turn a still constellation slowly ahead of tg_tr, whose lock
+  // detector can then take a slipping clock for a steady tone.
+  wire [F_W-1:0] estimate_abs = coarse_estimate[F_W-1] ? -coarse_estimate : coarse_estimate;
+  wire estimate_to_word = (estimate_abs >= PRE_MIN);
+
   wire warm = (warmup_reg == WARMUP[COUNT_W-1:0]);
   wire load_coarse = seq_coarse_run && coarse_ready && !loaded_reg && !seq_freq_hold;
   wire fine_rise = seq_fine_en && !fine_en_seen_reg;
@@ -198,7 +205,7 @@ module tg_foe #(
       end
 
       if (load_coarse) begin
-        fine_reg       <= {F_W{1'b0}};
+        fine_reg       <= estimate_to_word ? {F_W{1'b0}} : coarse_estimate;
         error_avg_reg  <= E_PRESET;
         spread_avg_reg <= SPREAD_PRESET;
       end else if (!seq_freq_hold) begin
@@ -273,7 +280,7 @@ module tg_foe #(
   always @(posedge ctrl_clk) begin
     if (!rst_n || seq_restart) begin
       word_reg <= {F_W{1'b0}};
-    end else if (in_valid && (load_coarse || transfer_en)) begin
+    end else if (in_valid && ((load_coarse && estimate_to_word) || transfer_en)) begin
       word_reg <= word_next;
     end
   end

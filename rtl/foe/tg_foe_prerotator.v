@@ -9,6 +9,7 @@ module tg_foe_prerotator #(
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
+    input  wire                 seq_restart,
     input  wire                 in_valid,
     input  wire                 in_suspect,
     input  wire [NS*`TG_CW-1:0] in_x_data,
@@ -43,8 +44,10 @@ module tg_foe_prerotator #(
     end
   end
 
+  // A cold start clears the phase with the word, so the unit passes every sample unchanged until
+  // the next load.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || seq_restart) begin
       phase_reg <= {PH_W{1'b0}};
     end else if (in_valid) begin
       phase_reg <= phase_reg + (word_ext << LOG_NS);

@@ -234,6 +234,7 @@ module tg_top #(
   ) u_prerotator (
       .clk        (clk),
       .rst_n      (dp_rst_n_reg),
+      .seq_restart(tr_restart),
       .in_valid   (ingress_valid),
       .in_suspect (ingress_suspect),
       .in_x_data  (ingress_x_data),

@@ -414,13 +414,16 @@ void test_coarse() {
     std::vector<Symbol> zero(g_nsym, {0, 0});
     bench.push(zero, zero);
     bench.idle();
-    int16_t got = coarse_of(bench.top()->foe_freq);
+    // An estimate of at least 2^18 in magnitude goes to the word, a smaller one to the fine term
+    bool to_word = std::abs(estimate) >= (1 << 18);
+    int16_t got = to_word ? coarse_of(bench.top()->foe_freq) : fine_of(bench.top()->foe_freq);
+    int16_t other = to_word ? fine_of(bench.top()->foe_freq) : coarse_of(bench.top()->foe_freq);
     double formula = cfg.kappa * 128.0 * std::log2(model.sum_pos() / model.sum_neg());
     double tolerance = 0.9 * cfg.kappa + 1.0;
     worst = std::max(worst, std::abs(estimate - formula) / tolerance);
     failures += std::abs(estimate - formula) > tolerance;
-    exact_failures += got != int16_t(estimate >> 8) || done_cycle != 8;
-    if (got != int16_t(estimate >> 8) || done_cycle != 8) {
+    exact_failures += got != int16_t(estimate >> 8) || other != 0 || done_cycle != 8;
+    if (got != int16_t(estimate >> 8) || other != 0 || done_cycle != 8) {
       std::printf("  case %d: got %d expected %d, coarse_done after %ld cycles\n", c, got,
                   estimate >> 8, done_cycle);
     }
