@@ -5,7 +5,7 @@ The architecture was reviewed before any RTL was written, by reviewers who had o
 requirements and the plan, and a second time later by reading the plan against the requirements.
 The move of the coarse frequency correction ahead of the CD equalizer had a review of its own,
 which worked through it an offset of +-5 GHz at +-200 ppm, a restart after a disagreement and the
-warm restart after a loss of signal (rows C1 to C7). Each finding below is a concrete failing case worked through the plan. The table gives its
+warm restart after a loss of signal (rows C1 to C8). Each finding below is a concrete failing case worked through the plan. The table gives its
 severity, the fix now in the design (or the reason for none) and the test or run that covers it.
 Where no test covers a case yet, the table says so.
 
@@ -188,7 +188,8 @@ Where no test covers a case yet, the table says so.
        across it puts a 5 GHz signal 10 GHz off, outside the estimator's range, and every cold
        attempt fails the same way.
      - high
-     - ``tr_restart`` (IDLE and COLD) clears ``W`` in any cycle and restarts the estimator hold.
+     - ``tr_restart`` (IDLE and COLD) clears ``W`` and the pre-rotator's phase in any cycle and
+       restarts the estimator hold.
      - bound checker of tg_foe (``a_word_restart``); tg_foe testbench ``rotator`` (a restart clears
        the word); top-level tests ``escalation`` and ``timeout_coarse`` (cold starts after a
        fallback)
@@ -215,3 +216,14 @@ Where no test covers a case yet, the table says so.
      - None. A zero ``FOE_KAPPA`` switches the coarse correction off, and the fine loop alone can
        then only work below about 2 GHz. The word transfer takes the offset over once it does.
      - top-level tests ``edge_qpsk_*_held``, which fail and are listed
+   * - C8
+     - On a channel without offset the estimate is the estimator's own error, 30 to 170 MHz. Loaded
+       into ``W`` it turns the constellation ahead of tg_tr, whose L1 lock detector depends on the
+       orientation. With a 5,000 ppm clock outside the loop's range, timing was declared locked in
+       five of seven cold attempts, and on a static 20 dB channel the equalizer needed three cold
+       starts.
+     - high
+     - An estimate below ``2^18`` (Rs/64, 533 MHz) starts the fine term instead, as the coarse term
+       did before, and the word transfer takes it over after fine lock.
+     - top-level tests ``timeout_timing``, ``cd_bank_swap`` and ``mode_change``; tg_foe testbench
+       ``coarse`` (estimates on both sides of the split)
