@@ -164,11 +164,22 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +1
      - ``s_apb_paddr`` to ``read_data_reg``
 
+The pre-rotator (``tg_foe_prerotator``) sits in tg_top between tg_ingress and tg_cdc and was
+synthesized on its own with ``make synth-unit DESIGN=tg_foe_prerotator``. At NS = 8 it has 43,152
+cells, 4,186 of them registers, and misses the clock by 6 ps on the path from the ``in_valid``
+port through the phase register's enable. An earlier version, before the cold start also cleared
+that register, met the clock with 10 ps to spare, its latest path then being a lane's 12 x 14
+product. At NS = 128 (the earlier version) it has 682,075 cells, 63,140 of them registers, and
+misses by 19 ps in a lane's 12 x 14 product. Splitting each product into two partial products in
+separate stages, as tg_cdc does, and registering ``in_valid`` ahead of the phase would give both
+paths room. tg_foe itself has not been synthesized since the pre-rotator's word moved into it.
+
 Synthesis at full size
 ----------------------
 
 ``make synth`` runs one synthesis stage for each unit at ``NS = 128`` and one for the top-level
-logic of tg_top, in which the units are black boxes. Each stage writes its netlist, its reports
+logic of tg_top, in which the units are black boxes. The pre-rotator is not a stage of its own
+yet, so it is part of the top-level logic, and the top-level figures below are from before it. Each stage writes its netlist, its reports
 and a one-line result below ``build/synth_ns128/<block>/``, and make skips a stage whose result is
 newer than its sources. A stage that was stopped (or a machine that was switched off) therefore
 costs only that stage, and ``make synth`` can be called again on another machine with 8 or 2
