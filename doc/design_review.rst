@@ -224,6 +224,8 @@ Where no test covers a case yet, the table says so.
        starts.
      - high
      - An estimate below ``2^18`` (Rs/64, 533 MHz) starts the fine term instead, as the coarse term
-       did before, and the word transfer takes it over after fine lock.
+       did before, and the word transfer stops while the fine term is below ``2^18``. A transfer
+       of small fine terms left a word of 0.5 MHz on the 20 dB channel without offset, and the
+       slow rotation dropped tg_tr's lock in TRACK every few thousand cycles.
      - top-level tests ``timeout_timing``, ``cd_bank_swap`` and ``mode_change``; tg_foe testbench
        ``coarse`` (estimates on both sides of the split)

@@ -297,8 +297,10 @@ which keeps the shift and the word sum in separate stages:
 
 .. code-block:: text
 
-   T(n)   = rnd_(s+7)(F_f(n-1))         s = cfg_fine_shift, T cleared by rst_n
+   T(n)   = rnd_(s+7)(F_f(n-1))   if |F_f(n-1)| >= 2^18, else 0
    W(n+1) = clamp(W(n) + T(n), -2^22, 2^22-1)
+
+with ``s = cfg_fine_shift``. ``rst_n`` clears ``T``.
 
 The addition happens ``seq_fine_en`` is high, ``seq_freq_hold`` is low, the 32-vector warm-up has
 passed, ``fine_lock`` is high (the value before this vector's update) and the vector is neither
@@ -306,8 +308,15 @@ a load nor the first with ``seq_fine_en``. ``|T|`` is at most ``2^14``. ``F_f`` 
 changed. The fine loop sees the residual shrink once the new word has passed the chain and lowers
 ``F_f`` on its own, so the two make a second-order loop whose zero lies 128 times below the fine
 loop's bandwidth, well damped whatever the chain's latency. At a constant offset ``F_f`` decays
-to zero with a time constant of ``2^(s+7)`` vectors and ``W`` goes to the offset. On a frequency
-ramp of ``r`` per vector ``F_f`` settles near ``r * 2^(s+7)`` and the symbols see no lag. For
+with a time constant of ``2^(s+7)`` vectors until it is below ``2^18`` (533 MHz), and ``W`` takes
+the rest. On a frequency ramp of ``r`` per vector ``F_f`` settles near ``r * 2^(s+7)`` when that
+is above ``2^18``, and the symbols see no lag.
+
+The transfer stops below ``2^18`` for the same reason as the load's split. A transfer of a small
+fine term moves ``W`` by a few MHz, which turns the constellation ahead of tg_tr so slowly that
+tg_tr's lock detector sits at each orientation for thousands of vectors, and at some of them it
+loses the tone. On the 20 dB channel without offset, a word of 0.5 MHz left by such transfers
+dropped tg_tr's lock in TRACK every few thousand cycles. For
 example, a 3 GHz ramp over 240,000 symbols at ``NS = 8`` moves 50 kHz per vector, and with
 ``s = 8`` the signal then reaches the CD filter about 1.6 GHz from baseband, against 3 GHz
 without the transfer.

@@ -246,12 +246,16 @@ module tg_foe #(
     end
   end
 
-  // Pre-rotator word. A load adds the estimated residual, and while the fine loop is locked
-  // 2^-(s+7) of the fine term moves into the word on every vector, a slow second integrator
-  // that leaves the fine term near zero. The transfer is taken from the fine term one vector
+  // Pre-rotator word. A load adds the estimated residual, and while the fine loop is locked and
+  // the fine term is at least 2^18 in magnitude, 2^-(s+7) of it moves into the word on every
+  // vector, a slow second integrator. The transfer is taken from the fine term one vector
   // earlier, so the shift and the word sum sit in separate stages.
   wire [5:0] transfer_shift = {1'b0, cfg_fine_shift} + TRANSFER_EXTRA[5:0];
   wire signed [TRANSFER_W-1:0] fine_wide = {{(TRANSFER_W - F_W) {fine_reg[F_W-1]}}, fine_reg};
+  wire [F_W-1:0] fine_abs = fine_reg[F_W-1] ? -fine_reg : fine_reg;
+
+  // A fine term below Rs/64 stays where it is. Moving it would turn the constellation ahead of
+  // tg_tr at a few MHz, and tg_tr's lock detector loses the tone at some orientations.
   wire signed [TRANSFER_W-1:0] transfer_round = {{(TRANSFER_W - 1) {1'b0}}, 1'b1} <<
       (transfer_shift - 6'd1);
   // The transfer stays within 2^14 in magnitude, so its top bits are unused.
@@ -264,7 +268,7 @@ module tg_foe #(
     if (!rst_n) begin
       transfer_reg <= {(F_W + 2) {1'b0}};
     end else if (in_valid) begin
-      transfer_reg <= transfer[F_W+1:0];
+      transfer_reg <= (fine_abs >= PRE_MIN) ? transfer[F_W+1:0] : {(F_W + 2) {1'b0}};
     end
   end
 
