@@ -78,8 +78,8 @@ cuts the band edge on the far side of the carrier and tg_tr loses its clock tone
 0.1 Rs (3.4 GHz) on. The pre-rotator therefore turns every sample back by the coarse word ``W``
 ahead of tg_cdc. tg_foe measures the power ratio of tg_cdc's bins, which shows what ``W`` leaves,
 and adds that estimate to ``W`` once per coarse run. After tg_mimo, tg_foe's fine loop removes
-the rest, and while it is locked ``W`` slowly takes over its term, so drift is followed ahead of
-tg_cdc as well. The two halves meet only through ``W`` and the spectrum sums, and the loop
+the rest, and while it is locked ``W`` slowly takes over its term beyond Rs/64, so drift is
+followed ahead of tg_cdc as well. The two halves meet only through ``W`` and the spectrum sums, and the loop
 through the pre-rotator, tg_cdc, tg_tr and tg_mimo is slow enough that its latency does not
 matter. The tg_foe specification gives the load, the hold of the estimator after a load, and
 the transfer.

@@ -178,7 +178,8 @@ Where no test covers a case yet, the table says so.
        3 GHz ramp of ``drift`` brings the band-edge fault of C1 back near 3 GHz, where the
        equalizer's lock metric rises and zero LLRs leave unflagged.
      - high
-     - While the fine loop is locked, ``rnd_(s+7)(F_f)`` moves into ``W`` on every vector. The pair
+     - While the fine loop is locked and ``|F_f|`` is at least ``2^18``, ``rnd_(s+7)(F_f)`` moves
+       into ``W`` on every vector. The pair
        is a second-order loop with its zero 128 times below the fine loop's bandwidth, and on the
        test's ramp the signal stays within about 1.6 GHz of baseband.
      - top-level test ``drift``; tg_foe testbench ``fine`` and ``disagree slow drift`` with the

@@ -5,7 +5,7 @@ tg_foe removes the carrier frequency offset left between the signal and local os
 lasers, in two places. The coarse part is removed at the sample rate ahead of the CD equalizer
 by the pre-rotator (``tg_foe_prerotator``, placed between tg_ingress and tg_cdc), whose word
 ``W`` this unit holds. ``W`` is loaded from the spectrum power ratio that tg_cdc measures, and
-it slowly takes over whatever the fine loop finds. The fine part is removed per symbol after
+it slowly takes over what the fine loop finds beyond Rs/64. The fine part is removed per symbol after
 tg_mimo by a numerically controlled oscillator (NCO) that rotates every symbol of a vector by
 ``exp(-j(phi0 + k*F_f))``, where a first-order loop drives ``F_f`` from the differential fourth
 power of the rotated symbols. The coarse estimator keeps running while the fine loop tracks, and
@@ -337,11 +337,13 @@ A cold start at +5 GHz and +200 ppm with the reset settings (``M = 6``, ``cfg_ka
 could not hold its lock with the far band edge cut, now sees the signal 0.11 GHz from baseband.
 About 460 cycles after the load the estimator reports what ``W`` leaves, near 0.09 GHz. COARSE
 finds ``coarse_done`` high and passes at once, and in FINE the fine loop pulls ``F_f`` to the
-remaining 0.11 GHz, where ``|F_est - F_f|`` is about 20 MHz against a bound of 2.1 GHz. From
-fine lock on, ``W`` takes over ``F_f`` with a time constant of 32,768 vectors.
+remaining 0.11 GHz, where ``|F_est - F_f|`` is about 20 MHz against a bound of 2.1 GHz. That is
+below the transfer's ``2^18``, so ``W`` keeps its value, and the matched filter sees the signal
+0.11 GHz from baseband.
 
 At 0 Hz the estimate is some tens of MHz, below ``2^18``, so it starts ``F_f`` and the
-pre-rotator stays at ``W = 0``, which passes every sample unchanged, until the fine loop locks.
+pre-rotator stays at ``W = 0``, which passes every sample unchanged, unless the offset drifts
+past ``2^18``.
 
 A disagreement in TRACK sends tg_seq to COARSE. ``seq_coarse_run`` drops for 64 cycles, which
 clears the estimate and the load flag, and ``seq_fine_en`` is low, so ``W`` holds its value
