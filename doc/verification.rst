@@ -397,8 +397,7 @@ frame_loss            pass    26 s
 frame_loss_header     pass    24 s
 frame_loss_drop       pass    28 s
 disagree              pass    25 s
-drift                 fail    60 s     tg_mimo loses its lock from about 3 GHz (matched filter in the CD
-                                       coefficients cuts the shifted band edge)
+drift                 pass    114 s
 source_loss           pass    23 s
 escalation            pass    42 s
 timing_loss           pass    84 s
@@ -592,7 +591,8 @@ Results
 Every test above was run with seed 1 at NS = 8 on the shared build machine, and the times are
 wall-clock including the generator and the model (``..`` where the latest regression was the only
 timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
-the hunt threshold and the coarse range changed. Together they take about
+the hunt threshold and the coarse range changed. The ``freq_*`` and ``edge_*`` rows are from the
+run after the coarse correction moved ahead of the CD equalizer. Together they take about
 50 minutes in sequence, most of it in the model and the generator. The failures are listed as
 known issues.
 
@@ -604,22 +604,22 @@ qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMI
 qam16_operating_neg fail   129 s as qam16_operating_pos
 qpsk_monitors       fail   94 s  BER and monitors within margin, 28 header bit errors against 14 allowed
 mode_change         pass   ..    every bit right, both changes taken through the commit
-freq_qpsk_m5000     fail   123 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_m2500     fail   143 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_0         pass   ..    BER and monitors within their margins
-freq_qpsk_p2500     fail   118 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_p5000     fail   117 s no frame lock, TIMING to HOLDOVER
-freq_qam16_m5000    fail   114 s no frame lock, TIMING to HOLDOVER
-freq_qam16_m2500    fail   156 s no frame lock, TIMING to HOLDOVER
-freq_qam16_0        fail   120 s frame lock, then a slip in nearly every block
-freq_qam16_p2500    fail   123 s no frame lock, TIMING to HOLDOVER
-freq_qam16_p5000    fail   117 s no frame lock, TIMING to HOLDOVER
-edge_qpsk_pos_held  fail   101 s no frame lock, TIMING to HOLDOVER
-edge_qpsk_neg_held  fail   99 s  no frame lock, TIMING to HOLDOVER
-edge_qpsk_pos_run   fail   95 s  no frame lock, TIMING to HOLDOVER
-edge_qpsk_neg_run   fail   80 s  no frame lock, TIMING to HOLDOVER
-edge_qam16_pos_run  fail   92 s  no frame lock, TIMING to HOLDOVER
-edge_qam16_neg_run  fail   64 s  no frame lock, TIMING to HOLDOVER
+freq_qpsk_m5000     fail   133 s BER and monitors within margin, 1 pilot bit error against the model's 0
+freq_qpsk_m2500     fail   151 s BER and monitors within margin, 4 header bit errors against 3 allowed
+freq_qpsk_0         pass   74 s  BER and monitors within their margins
+freq_qpsk_p2500     pass   147 s BER and monitors within their margins
+freq_qpsk_p5000     pass   144 s BER and monitors within their margins
+freq_qam16_m5000    fail   76 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_m2500    fail   76 s  BER and monitors within margin, 3 pilot bit errors against the model's 0
+freq_qam16_0        fail   77 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_p2500    fail   80 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_p5000    fail   89 s  frame lock, slips, monitors about 2 dB below the model
+edge_qpsk_pos_held  fail   55 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_neg_held  fail   57 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_pos_run   pass   124 s BER and monitors within their margins
+edge_qpsk_neg_run   pass   86 s  BER and monitors within their margins
+edge_qam16_pos_run  fail   76 s  frame lock, slips, monitors about 2 dB below the model
+edge_qam16_neg_run  fail   72 s  frame lock, slips, monitors about 1.7 dB below the model
 imp_rotation        pass   93 s  2 errors, 24 allowed, monitors within 0.36 dB
 imp_dgd             pass   91 s  9 errors, 65 allowed, monitors within 0.03 dB
 imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB

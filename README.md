@@ -141,12 +141,14 @@ regression reads, each with its reason. The main causes behind them are these.
   acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last symbol of
   the vector before. Leaving slot 0 out corrects the sign but loses the -200 ppm channel, so it is
   not in the design.
-- At carrier offsets of 2.5 GHz and more the CD coefficients used by the testbench, which carry
-  the matched filter centred at 0 Hz, cut one band edge ahead of the frequency correction and
-  remove the Gardner clock tone. Timing then never holds (`top_freq_*`, `top_edge_*`,
-  `top_drift`, 16QAM operating channels). A matched filter that follows the coarse estimate, or
-  a coarse correction ahead of the CD filter, is needed. Widening the filter by 5 GHz restores
-  timing but costs the equalizer at 12 dB.
+- The coarse frequency offset is removed ahead of the CD equalizer by tg_foe's pre-rotator, so
+  the matched filter in the CD coefficients sees the signal near baseband. Every QPSK link from
+  -5 to +5 GHz and at +-0.98 Rs/8 now locks with its BER and monitors within the margins of the
+  model, and the 0 to 3 GHz drift passes. `top_freq_qpsk_m5000` and `top_freq_qpsk_m2500` still
+  fail the exact pilot and header bit-error counts (one error over the model's none, and four
+  header errors against three allowed). With `FOE_KAPPA` at 0 the correction is off and timing
+  cannot hold at 4.18 GHz (`top_edge_qpsk_*_held`). The 16QAM channels at 17 dB now lock at every
+  offset but slip and read about 2 dB low, as at 0 Hz. Nothing of this was run at NS = 128.
 - DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
   5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
