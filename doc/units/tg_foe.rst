@@ -266,18 +266,18 @@ disagreement check. The estimator is therefore held cleared from the cycle after
 the old blocks have passed. Three counters on ``clk`` do it, and ``rst_n`` and ``seq_restart``
 start the hold as a load does.
 
-============== ==============================================================================
-Cycle          Event
-============== ==============================================================================
-``t``          load on a valid input vector. ``W``, ``F_f``, ``E`` and ``A`` change at the end
-               of the cycle, and the hold starts
-``t+1``        the pre-rotator copies ``W``. ``coarse_done`` and ``F_est`` still show the last
-               estimate, and the hold keeps ``disagree`` low
-``t+2``        ``coarse_done`` is low. A pre-rotator vector accepted now uses the new word
-``t9``         the ninth cycle from ``t+1`` on with ``front_valid`` high
-``t9+65``      the hold ends. Spectrum pulses from this cycle on are averaged
-``+2^M`` blocks ``coarse_done`` rises with the estimate of what the new word leaves
-============== ==============================================================================
+================= ==============================================================================
+Cycle             Event
+================= ==============================================================================
+``t``             load on a valid input vector. ``W``, ``F_f``, ``E`` and ``A`` change at the end
+                  of the cycle, and the hold starts
+``t+1``           the pre-rotator copies ``W``. ``coarse_done`` and ``F_est`` still show the last
+                  estimate, and the hold keeps ``disagree`` low
+``t+2``           ``coarse_done`` is low. A pre-rotator vector accepted now uses the new word
+``t9``            the ninth cycle from ``t+1`` on with ``front_valid`` high
+``t9+65``         the hold ends. Spectrum pulses from this cycle on are averaged
+``+2^M`` blocks   ``coarse_done`` rises with the estimate of what the new word leaves
+================= ==============================================================================
 
 The vector counted in ``t+1`` may still carry the old word, so the ninth is at least the eighth
 with the new one. A block of tg_cdc spans eight vectors, so every block that still holds an older
@@ -504,7 +504,8 @@ Port                     Dir   Description
 ======================== ===== =========================================================
 ``in_*``                 in    symbols from tg_mimo, ``NSYM`` lanes per polarization
 ``spec_valid``           in    one pulse per CD block
-``spec_pos``, ``spec_neg`` in  spectrum power sums above and below the carrier
+``spec_pos``             in    spectrum power sum above the carrier
+``spec_neg``             in    spectrum power sum below the carrier
 ``cfg_mode``             in    0 QPSK, 1 16QAM
 ``cfg_kappa``            in    signed 16-bit ``kappa`` scale
 ``cfg_coarse_avg_log2``  in    ``M``, clamped to 6
@@ -521,7 +522,7 @@ Port                     Dir   Description
 ``out_*``                out   rotated symbols, four vectors later
 ``coarse_done``          out   ``F_est`` valid in this run
 ``fine_lock``            out   fine loop settled
-``disagree``             out   estimate and NCO frequency differ
+``disagree``             out   estimate and fine term differ
 ``foe_freq``             out   ``{W[23:8], F_f[23:8]}``
 ======================== ===== =========================================================
 
@@ -530,8 +531,9 @@ The pre-rotator's own ports:
 ======================== ===== =========================================================
 Port                     Dir   Description
 ======================== ===== =========================================================
-``in_valid``,            in    tg_ingress's vector, ``NS`` samples per polarization
-``in_suspect``, ``in_*``
+``in_valid``             in    valid of tg_ingress's vector
+``in_suspect``           in    its suspect flag
+``in_x/y_data``          in    ``NS`` samples per polarization
 ``word``                 in    ``W`` from tg_foe, registered on entry
 ``seq_restart``          in    level, clears ``phi_s`` (tg_seq's ``tr_restart``)
 ``out_*``                out   rotated vector to tg_cdc, six cycles later
