@@ -91,7 +91,7 @@ Where no test covers a case yet, the table says so.
        (C1), so the equalizer sees at most the coarse estimate's error, about 0.35 GHz, which
        needs 209 samples. The full band is covered up to 4.6 GHz of residual. A smaller roll-off
        would weaken the Gardner detector.
-     - Not covered yet at full size: ``make accept-q`` holds the +-5 GHz accuracy runs at NS = 128, which have not been run. At NS = 8 the frequency tests ``freq_qpsk_*`` and ``freq_qam16_*`` at +-2.5 and +-5 GHz fail and are listed
+     - Not covered yet at full size: ``make accept-q`` holds the +-5 GHz accuracy runs at NS = 128, which have not been run. At NS = 8 the QPSK frequency tests lock at every offset with BER and monitors within margin (two fail an exact pilot or header count), and the 16QAM ones lock but slip as at 0 Hz; the failures are listed
    * - R12
      - Full-size acceptance runs total about 4.5 million cycles, beyond a 30-minute CI.
      - high
@@ -147,7 +147,7 @@ Where no test covers a case yet, the table says so.
      - The coarse estimator keeps running in tracking, and a disagreement is its current estimate
        against the total NCO frequency (since C1, the estimate of what the pre-rotator word leaves
        against the fine term).
-     - tg_foe testbench ``disagree`` (raised for a coarse step, never during a drift that the fine loop follows); top-level tests ``disagree`` (frequency step) and ``drift`` (0 to 3 GHz ramp), of which ``drift`` fails and is listed
+     - tg_foe testbench ``disagree`` (raised for a coarse step, never during a drift that the fine loop follows); top-level tests ``disagree`` (frequency step) and ``drift`` (0 to 3 GHz ramp), both passing
    * - C1
      - At +-2.5 GHz and beyond the matched filter in the CD coefficients, centred at 0 Hz, cuts the
        band edge on the far side of the carrier ahead of any frequency correction. The Gardner
@@ -159,7 +159,9 @@ Where no test covers a case yet, the table says so.
        ``W`` leaves. tg_foe's NCO keeps only the fine term, and the coefficients keep the
        matched filter.
      - top-level tests ``freq_qpsk_*``, ``freq_qam16_*`` (offsets -5 to +5 GHz) and ``edge_*_run``
-       (+-0.98 Rs/8)
+       (+-0.98 Rs/8). Every QPSK case locks with BER and monitors within margin, and two still
+       fail an exact pilot or header error count. The 16QAM cases lock but slip as at 0 Hz. All
+       are listed where they fail. Not run at NS = 128
    * - C2
      - Right after a load, tg_cdc's blocks in flight and the estimator's moving sums still show
        the old word. At 5 GHz the estimator keeps reporting about 4.9 GHz against a fine term of
@@ -182,8 +184,8 @@ Where no test covers a case yet, the table says so.
        into ``W`` on every vector. The pair
        is a second-order loop with its zero 128 times below the fine loop's bandwidth, and on the
        test's ramp the signal stays within about 1.6 GHz of baseband.
-     - top-level test ``drift``; tg_foe testbench ``fine`` and ``disagree slow drift`` with the
-       testbench standing in for the pre-rotator
+     - top-level test ``drift`` (passes); tg_foe testbench ``fine`` and ``disagree slow drift``
+       with the testbench standing in for the pre-rotator
    * - C4
      - A cold start flips the ingress conjugation hypothesis, which negates the offset. A word kept
        across it puts a 5 GHz signal 10 GHz off, outside the estimator's range, and every cold
@@ -228,5 +230,7 @@ Where no test covers a case yet, the table says so.
        did before, and the word transfer stops while the fine term is below ``2^18``. A transfer
        of small fine terms left a word of 0.5 MHz on the 20 dB channel without offset, and the
        slow rotation dropped tg_tr's lock in TRACK every few thousand cycles.
-     - top-level tests ``timeout_timing``, ``cd_bank_swap`` and ``mode_change``; tg_foe testbench
-       ``coarse`` (estimates on both sides of the split)
+     - top-level tests ``timeout_timing``, ``cd_bank_swap``, ``clean`` and the slip and frame-loss
+       tests; tg_foe testbench ``coarse`` (estimates on both sides of the split). ``mode_change``
+       fails on one unflagged 16QAM bit error, which the design before the pre-rotator shows at
+       seed 2 as well, and is listed
