@@ -592,7 +592,8 @@ Every test above was run with seed 1 at NS = 8 on the shared build machine, and 
 wall-clock including the generator and the model (``..`` where the latest regression was the only
 timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
 the hunt threshold and the coarse range changed. The ``freq_*`` and ``edge_*`` rows are from the
-run after the coarse correction moved ahead of the CD equalizer. Together they take about
+run after the coarse correction moved ahead of the CD equalizer, as are ``qpsk_monitors``,
+``mode_change``, ``imp_deskew`` and ``step_adapt``. Together they take about
 50 minutes in sequence, most of it in the model and the generator. The failures are listed as
 known issues.
 
@@ -602,8 +603,8 @@ Test                Result Time  Seen
 qam16_clean         fail   75 s  every bit right, monitors 4.9 dB (SNR) to 4.5 dB (Q) below the model
 qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
 qam16_operating_neg fail   129 s as qam16_operating_pos
-qpsk_monitors       fail   94 s  BER and monitors within margin, 28 header bit errors against 14 allowed
-mode_change         pass   ..    every bit right, both changes taken through the commit
+qpsk_monitors       fail   94 s  BER within margin, monitors 0.7 to 0.8 dB above the model (offset removed ahead of the matched filter)
+mode_change         fail   100 s one unflagged 16QAM bit error (the earlier design fails the same way at seed 2)
 freq_qpsk_m5000     fail   133 s BER and monitors within margin, 1 pilot bit error against the model's 0
 freq_qpsk_m2500     fail   151 s BER and monitors within margin, 4 header bit errors against 3 allowed
 freq_qpsk_0         pass   74 s  BER and monitors within their margins
@@ -625,13 +626,13 @@ imp_dgd             pass   91 s  9 errors, 65 allowed, monitors within 0.03 dB
 imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB
 imp_combined        pass   ..    BER within the margin
 imp_hybrid          pass   77 s  no error, monitors within 0.33 dB
-imp_deskew          fail   63 s  frame lock, then a slip in nearly every block
+imp_deskew          fail   47 s  every bit right, monitors 2.0 dB below the model as in swap_conj
 swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
 qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
 header_bubble       pass   ..    frame lock held through the bubble, every bit right
 cd_bank_swap        pass   106 s six swaps, every bit right, frame lock held
 cd_parity           fail   6 s   cannot run (no parity inject)
-step_adapt          fail   119 s clamped: no frame lock; adapting: lock at cycle 28,253
+step_adapt          pass   61 s  both runs within the BER margin
 =================== ====== ===== ================================================================================================================
 
 Beside the list, three channels were run once to narrow the slip failures: lane skews of 0, 2, 5

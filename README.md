@@ -156,7 +156,8 @@ regression reads, each with its reason. The main causes behind them are these.
 - MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`), and
   the sweep cases of the acceptance subset end in source loss.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
-  slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
+  slower than at NS = 128. With clamped steps the equalizer now locks at cycle 33,508 of the
+  60,000 (`top_step_adapt` passes), which leaves little margin.
 - The tg_tr model check differs from the design in the x + jY detector mode (`model_tr_ns8`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
