@@ -973,6 +973,9 @@ Make target        Figure at NS = 8                                             
 ================== ================================================================ ======
 
 ``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
-warm restart, and passes the phase steps (20 of 20). Besides its figure, every run with a seed
+warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
+the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
+warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. The full sets
+were not run again. Besides its figure, every run with a seed
 other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
 the random initial state while ``rst_n`` is low and not from the channel.
