@@ -412,8 +412,7 @@ frame_loss            pass    26 s
 frame_loss_header     pass    24 s
 frame_loss_drop       pass    28 s
 disagree              pass    25 s
-drift                 fail    60 s     tg_mimo loses its lock from about 3 GHz (matched filter in the CD
-                                       coefficients cuts the shifted band edge)
+drift                 pass    114 s
 source_loss           pass    23 s
 escalation            pass    42 s
 timing_loss           pass    84 s
@@ -512,7 +511,8 @@ power centroid of both spectra ahead of the matched filter. When it exceeds Rs/1
 removed ahead of the CD equalizer, because the model's Gardner loop does not settle with the full
 offset in front of it (BER 0.25 at 5 GHz with seed 1). Below that the model leaves the offset to
 its fine loop, where tg_foe's rotator sits, so the reference of the operating tests stays as it
-was. Removing 1.5 GHz ahead of the matched filter as well would raise the model's Q by 1.1 dB on
+was. The design removes the coarse offset ahead of tg_cdc at every offset (see the pre-rotator in
+the tg_foe specification), so below Rs/16 the model keeps the harder of the two cases. Removing 1.5 GHz ahead of the matched filter as well would raise the model's Q by 1.1 dB on
 the operating channel, and ``operating_neg`` at the reset LLR scale would then fail its margin. Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
 reset, and the model applies the same deskew as the testbench.
 
@@ -606,7 +606,9 @@ Results
 Every test above was run with seed 1 at NS = 8 on the shared build machine, and the times are
 wall-clock including the generator and the model (``..`` where the latest regression was the only
 timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
-the hunt threshold and the coarse range changed. The 16QAM rows were run again after
+the hunt threshold and the coarse range changed. The ``freq_*`` and ``edge_*`` rows are from the
+run after the coarse correction moved ahead of the CD equalizer, as are ``qpsk_monitors``,
+``mode_change``, ``imp_deskew`` and ``step_adapt``. The 16QAM rows were run again after
 tg_mimo's gradient lane began to step with the block in RDE mode. Together they take about
 50 minutes in sequence, most of it in the model and the generator. The failures are listed as
 known issues.
@@ -614,39 +616,39 @@ known issues.
 =================== ====== ===== ================================================================================================================
 Test                Result Time  Seen
 =================== ====== ===== ================================================================================================================
-qam16_clean         fail   103 s every bit right, monitors 3.0 dB below the model, for the DC line of X (see below)
-qam16_operating_pos fail   125 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
-qam16_operating_neg fail   134 s as qam16_operating_pos
-qpsk_monitors       fail   94 s  BER and monitors within margin, 28 header bit errors against 14 allowed
-mode_change         pass   ..    every bit right, both changes taken through the commit
-freq_qpsk_m5000     fail   123 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_m2500     fail   143 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_0         pass   ..    BER and monitors within their margins
-freq_qpsk_p2500     fail   118 s no frame lock, TIMING to HOLDOVER
-freq_qpsk_p5000     fail   117 s no frame lock, TIMING to HOLDOVER
-freq_qam16_m5000    fail   114 s no frame lock, TIMING to HOLDOVER
-freq_qam16_m2500    fail   156 s no frame lock, TIMING to HOLDOVER
-freq_qam16_0        fail   134 s frame lock, 964 slips, BER 7.4e-3 against 2.4e-3, monitors 1.1 dB below the model
-freq_qam16_p2500    fail   123 s no frame lock, TIMING to HOLDOVER
-freq_qam16_p5000    fail   117 s no frame lock, TIMING to HOLDOVER
-edge_qpsk_pos_held  fail   101 s no frame lock, TIMING to HOLDOVER
-edge_qpsk_neg_held  fail   99 s  no frame lock, TIMING to HOLDOVER
-edge_qpsk_pos_run   fail   95 s  no frame lock, TIMING to HOLDOVER
-edge_qpsk_neg_run   fail   80 s  no frame lock, TIMING to HOLDOVER
-edge_qam16_pos_run  fail   92 s  no frame lock, TIMING to HOLDOVER
-edge_qam16_neg_run  fail   64 s  no frame lock, TIMING to HOLDOVER
+qam16_clean         fail   75 s  every bit right, monitors 4.9 dB (SNR) to 4.5 dB (Q) below the model
+qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
+qam16_operating_neg fail   129 s as qam16_operating_pos
+qpsk_monitors       fail   94 s  BER within margin, monitors 0.7 to 0.8 dB above the model (offset removed ahead of the matched filter)
+mode_change         fail   100 s one unflagged 16QAM bit error (the earlier design fails the same way at seed 2)
+freq_qpsk_m5000     fail   133 s BER and monitors within margin, 1 pilot bit error against the model's 0
+freq_qpsk_m2500     fail   151 s BER and monitors within margin, 4 header bit errors against 3 allowed
+freq_qpsk_0         pass   74 s  BER and monitors within their margins
+freq_qpsk_p2500     pass   147 s BER and monitors within their margins
+freq_qpsk_p5000     pass   144 s BER and monitors within their margins
+freq_qam16_m5000    fail   76 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_m2500    fail   76 s  BER and monitors within margin, 3 pilot bit errors against the model's 0
+freq_qam16_0        fail   77 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_p2500    fail   80 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_p5000    fail   89 s  frame lock, slips, monitors about 2 dB below the model
+edge_qpsk_pos_held  fail   55 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_neg_held  fail   57 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_pos_run   pass   124 s BER and monitors within their margins
+edge_qpsk_neg_run   pass   86 s  BER and monitors within their margins
+edge_qam16_pos_run  fail   76 s  frame lock, slips, monitors about 2 dB below the model
+edge_qam16_neg_run  fail   72 s  frame lock, slips, monitors about 1.7 dB below the model
 imp_rotation        pass   93 s  2 errors, 24 allowed, monitors within 0.36 dB
 imp_dgd             pass   91 s  9 errors, 65 allowed, monitors within 0.03 dB
 imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB
 imp_combined        pass   ..    BER within the margin
 imp_hybrid          pass   77 s  no error, monitors within 0.33 dB
-imp_deskew          fail   63 s  frame lock, then a slip in nearly every block
-swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model, for the DC line of X
-qam16_swap_conj     fail   102 s every bit right, hypothesis right, monitors 3.0 dB below the model
+imp_deskew          fail   47 s  every bit right, monitors 2.0 dB below the model as in swap_conj
+swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
+qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
 header_bubble       pass   ..    frame lock held through the bubble, every bit right
 cd_bank_swap        pass   106 s six swaps, every bit right, frame lock held
 cd_parity           fail   6 s   cannot run (no parity inject)
-step_adapt          fail   119 s clamped: no frame lock; adapting: lock at cycle 28,253
+step_adapt          pass   61 s  both runs within the BER margin
 =================== ====== ===== ================================================================================================================
 
 Beside the list, three channels were run once to narrow the slip failures: lane skews of 0, 2, 5
@@ -1179,3 +1181,11 @@ At NS = 128 a block of the lock detector holds 64 slots, and the rotation still 
 contrast. The acquisition seeds also lose their clock tone to the carrier offset at the CD filter,
 which the pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
 sweep cases keep dropping it.
+
+``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
+warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
+the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
+warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. The full sets
+were not run again. Besides its figure, every run with a seed
+other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
+the random initial state while ``rst_n`` is low and not from the channel.

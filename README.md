@@ -6,14 +6,14 @@ DP-16QAM at 34.13 GBd and hands 4-bit LLRs to an external FEC over AXI4-Stream. 
 it over APB4. The RTL is Verilog-2005.
 
 ```
- ADC 4 x 128 x 8 bit                                                       FEC, AXI4-Stream
-    |                                                                          ^
- tg_ingress -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
- deskew, DC,   overlap-  Gardner,  2x2 CMA,   coarse and  fourth     header,   LLRs, FIFO,
- GSOP, LOS     save CD   Farrow,   15 T/2     fine FO,    power,     pilots,   monitors
-                         re-packer taps       rotator     BPS,       slips
-                                      |                   unwrap
-                                  tg_srcmon (cross-correlation, MUCMA, Y restart)
+ ADC 4 x 128 x 8 bit                                                                      FEC, AXI4-Stream
+    |                                                                                         ^
+ tg_ingress -> pre-rotator -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
+ deskew, DC,   coarse FO     overlap-  Gardner,  2x2 CMA,   coarse     fourth     header,   LLRs, FIFO,
+ GSOP, LOS     (word from    save CD   Farrow,   15 T/2     estimate,  power,     pilots,   monitors
+               tg_foe)                 re-packer taps       fine FO    BPS,       slips
+                                                    |                  unwrap
+                                                tg_srcmon (cross-correlation, MUCMA, Y restart)
  tg_seq: acquisition order, fallbacks, timeouts       tg_csr: APB4 registers, counters, events, irq
 ```
 
@@ -29,6 +29,8 @@ The status of each feature is kept in the known-issues list below.
   slot, and an elastic re-packer that appends through a log-depth rotator.
 - 2x2 MIMO equalizer of 15 T/2 taps with CMA and RDE, per-tap steps, tap centering, a source
   monitor with MUCMA and Y restart.
+- Coarse frequency correction ahead of the CD equalizer by a sample-rate rotator whose word
+  follows the spectral power-ratio estimate and then the fine loop.
 - Frequency estimation (spectral power ratio and fourth-power differential) and carrier phase
   estimation (fourth power for QPSK, blind phase search with 32 test phases for 16QAM) with
   window sums shared across lanes and a parallel unwrap.
@@ -164,12 +166,14 @@ regression reads, each with its reason. The main causes behind them are these.
   blocks of 64 slots pulls the clock frequency the right way and the frame locks, but the timing
   lock still drops in TRACK on this weak-tone channel, and the change costs the 16QAM mode change
   test two bit errors, so it is not in the design.
-- At carrier offsets of 2.5 GHz and more the CD coefficients used by the testbench, which carry
-  the matched filter centred at 0 Hz, cut one band edge ahead of the frequency correction and
-  remove the Gardner clock tone. Timing then never holds (`top_freq_*`, `top_edge_*`,
-  `top_drift`, 16QAM operating channels). A matched filter that follows the coarse estimate, or
-  a coarse correction ahead of the CD filter, is needed. Widening the filter by 5 GHz restores
-  timing but costs the equalizer at 12 dB.
+- The coarse frequency offset is removed ahead of the CD equalizer by tg_foe's pre-rotator, so
+  the matched filter in the CD coefficients sees the signal near baseband. Every QPSK link from
+  -5 to +5 GHz and at +-0.98 Rs/8 now locks with its BER and monitors within the margins of the
+  model, and the 0 to 3 GHz drift passes. `top_freq_qpsk_m5000` and `top_freq_qpsk_m2500` still
+  fail the exact pilot and header bit-error counts (one error over the model's none, and four
+  header errors against three allowed). With `FOE_KAPPA` at 0 the correction is off and timing
+  cannot hold at 4.18 GHz (`top_edge_qpsk_*_held`). The 16QAM channels at 17 dB now lock at every
+  offset but slip and read about 2 dB low, as at 0 Hz. Nothing of this was run at NS = 128.
 - DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
   5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
@@ -190,7 +194,8 @@ regression reads, each with its reason. The main causes behind them are these.
   machine, and the generator and the model each took about 12 s for 6,000 cycles. Scaled by the
   cycles, the 77 runs need roughly 5 to 9 core-hours of Python before any simulation.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
-  slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
+  slower than at NS = 128. With clamped steps the equalizer now locks at cycle 33,508 of the
+  60,000 (`top_step_adapt` passes), which leaves little margin.
 - The tg_foe and tg_tr model checks follow the current unit specifications (the coarse word and
   the pre-rotator, and tg_tr's frequency detector without slot 0 and its hold that leaves the
   proportional path live). They do not build or do not match against a design without those
