@@ -7,11 +7,11 @@ SYNTH_DIR := $(BUILD)/synth_ns$(SYNTH_NS)
 SYNTH_KEEP := syn/repeated_modules.txt
 
 # Smallest first, so the figures of the small units come early
-SYNTH_UNITS := tg_seq tg_csr tg_frm tg_demap tg_ingress tg_srcmon tg_foe tg_cdc tg_tr tg_mimo tg_cpr
+SYNTH_UNITS := tg_seq tg_csr tg_frm tg_demap tg_ingress tg_srcmon tg_foe tg_foe_prerotator tg_cdc tg_tr tg_mimo tg_cpr
 SYNTH_BLOCKS := $(SYNTH_UNITS) tg_top
 SYNTH_RESULTS := $(foreach block,$(SYNTH_BLOCKS),$(SYNTH_DIR)/$(block)/flow040.txt)
 
-synth_sources = $(wildcard rtl/include/*.vh rtl/common/*.v) $(if $(filter tg_top,$(1)),rtl/top/tg_top.v,$(wildcard rtl/$(patsubst tg_%,%,$(1))/*.v))
+synth_sources = $(wildcard rtl/include/*.vh rtl/common/*.v) $(if $(filter tg_top,$(1)),rtl/top/tg_top.v,$(wildcard rtl/$(word 2,$(subst _, ,$(1)))/*.v))
 synth_ns = $(if $(shell grep -ls 'parameter NS' $(filter %/$(1).v,$(call synth_sources,$(1)))),$(SYNTH_NS))
 synth_boxes = $(if $(filter tg_top,$(1)),$(SYNTH_UNITS))
 
