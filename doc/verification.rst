@@ -120,11 +120,13 @@ mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, t
                        reset, Y restart, MUCMA and saturation
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
-                       a restart, bubbles of the pre-rotator's input, the first
-                       fine vector on live symbols, and the coarse word in every
-                       cycle (loads, estimator hold, transfers)
+                       a restart, bubbles of the pre-rotator's input, an estimate
+                       below Rs/64 that starts the fine term, the first fine
+                       vector on live symbols, and the coarse word in every cycle
+                       (loads, estimator hold, transfers)
 mcheck-foe_prerotator  words across the whole range and at its limits, bubbles,     pass
-                       suspect vectors, full-scale inputs, reset in traffic
+                       suspect vectors, full-scale inputs, restarts and a reset in
+                       traffic
 mcheck-cpr             QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
                        16QAM blind phase search with ``W = 12``, noise only
 mcheck-frm             straight, swap and conjugation, late polarizations, slips,   pass
@@ -143,9 +145,10 @@ out of the frequency detector's sine and mutes the proportional path only on ``s
 Against a design with all of these, mcheck-tr passes in every mode, and against one without the
 last two it differs from the first vectors of every scenario.
 
-The tg_foe document leaves one point to the reader, which the model settles as follows. The
+The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
-flag, because a run loads the word once. The design agrees.
+flag, because a run loads its estimate once. A load below Rs/64, which goes to the fine term and
+leaves the word alone, starts the hold as a load into the word does. The design agrees on both.
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.

@@ -212,6 +212,14 @@ int main(int argc, char** argv) {
   qam.bubble_gap = 5;
   run(bench, args, qam, args.seed * 5 + 3, score);
 
+  // An estimate below Rs/64, which starts the fine term instead of the word
+  Scenario small = qpsk;
+  small.name = "small_estimate";
+  small.ratio = 1.05;
+  small.offset = 0.01;
+  small.rerun_at = cycles / 2;
+  run(bench, args, small, args.seed * 5 + 5, score);
+
   // The first vector with seq_fine_en high, measured on live symbols
   Scenario rise = qpsk;
   rise.name = "fine_rise";

@@ -21,6 +21,7 @@ struct Scenario {
   int32_t word_span = 1 << 22;
   double rms = 512.0;
   long reset_at = -1;         // rst_n low for a few cycles here
+  int restart_every = 0;      // seq_restart high for a few cycles about this often
 };
 
 void run(Bench<Vtg_foe_prerotator>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -38,6 +39,7 @@ void run(Bench<Vtg_foe_prerotator>& bench, const Args& args, const Scenario& sc,
       put_vector(dut.in_y_data, in.y);
     }
     dut.word = static_cast<uint32_t>(in.word) & 0xFFFFFF;
+    dut.seq_restart = in.restart;
   };
   drive();
   bench.reset();
@@ -46,6 +48,7 @@ void run(Bench<Vtg_foe_prerotator>& bench, const Args& args, const Scenario& sc,
   ValidPattern valid(seed + 2, sc.bubble_gap);
   Reporter data, flags;
   long data_compared = 0, flag_compared = 0;
+  int restart_left = 0;
 
   for (long c = 0; c < sc.cycles; ++c) {
     in.valid = valid.next();
@@ -67,6 +70,10 @@ void run(Bench<Vtg_foe_prerotator>& bench, const Args& args, const Scenario& sc,
         default: in.word = static_cast<int32_t>(rng() % (2 * uint64_t(sc.word_span))) - sc.word_span;
       }
     }
+
+    if (sc.restart_every && rng() % sc.restart_every == 0) restart_left = 1 + static_cast<int>(rng() % 4);
+    in.restart = restart_left > 0;
+    if (restart_left > 0) --restart_left;
 
     // Reset in mid-traffic, with a fresh model
     if (sc.reset_at >= 0 && c == sc.reset_at) {
@@ -119,7 +126,8 @@ int main(int argc, char** argv) {
   steady.cycles = cycles;
   run(bench, args, steady, args.seed * 3 + 1, score);
 
-  // Bubbles, suspect vectors, a word change in nearly every cycle, full-scale inputs and a reset
+  // Bubbles, suspect vectors, a word change in nearly every cycle, full-scale inputs, restarts and
+  // a reset
   Scenario busy = steady;
   busy.name = "bubbles_reset";
   busy.bubble_gap = 3;
@@ -127,6 +135,7 @@ int main(int argc, char** argv) {
   busy.word_every = 2;
   busy.rms = 1500.0;
   busy.reset_at = cycles / 2;
+  busy.restart_every = 300;
   run(bench, args, busy, args.seed * 3 + 2, score);
 
   return score.finish();

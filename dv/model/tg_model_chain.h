@@ -66,6 +66,7 @@ class FrontModel {
     p.x = last_.ingress.vector.samples.x;
     p.y = last_.ingress.vector.samples.y;
     p.word = in.coarse_word;
+    p.restart = in.tr.restart;
     out.prerotator = prerotator_.cycle(p);
 
     out.ingress = ingress_.cycle(in.adc_valid, in.adc, in.ingress);

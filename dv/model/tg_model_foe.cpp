@@ -167,9 +167,14 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
       }
       fine_seen_ = true;
     }
+    // A small estimate starts the fine term and leaves the word alone
     if (load) {
-      word_ = std::max<int64_t>(-(1 << 22), std::min<int64_t>((1 << 22) - 1, word_ + f_est_));
-      f_fine_ = 0;
+      if (std::llabs(f_est_) >= (1 << 18)) {
+        word_ = std::max<int64_t>(-(1 << 22), std::min<int64_t>((1 << 22) - 1, word_ + f_est_));
+        f_fine_ = 0;
+      } else {
+        f_fine_ = f_est_;
+      }
       error_ = 1 << 20;
       magnitude_ = 1 << 22;
       lock_ = false;
@@ -273,6 +278,7 @@ PreRotatorOutput PreRotatorModel::cycle(const PreRotatorInput& in) {
     phase_ = (phase_ + ns_ * word_) & 0x1FFFFFF;
     ++vectors_;
   }
+  if (in.restart) phase_ = 0;
   word_ = in.word;
 
   pipe_.push_back(stage);

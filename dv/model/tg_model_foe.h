@@ -127,6 +127,7 @@ struct PreRotatorInput {
   Vector x;  // NS samples per polarization
   Vector y;
   int32_t word = 0;  // tg_foe's W during this cycle
+  bool restart = false;
 };
 
 struct PreRotatorOutput {
