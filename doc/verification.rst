@@ -1106,9 +1106,9 @@ rotation 40 or 45 degrees only         12,000    never rises
 rotation 53 degrees only               30,000    rises 81 times, high in 23% of the cycles
 60 ps at 0 degrees only                30,000    rises once and holds
 sweep case 1 at 30,000 cycles          30,000    rises 23 times
-sweep cases 1 to 4, 1 GHz removed      100,000   rises 69 to 226 times
+sweep cases 1 to 4, 1 GHz removed      100,000   rises 80 to 221 times
 acquisition seeds 1 and 2              100,000   rises 77 and 203 times
-the same, offset removed               100,000   rises once and 5 times, high in 99.5% and 98.4%
+the same, offset removed               100,000   rises once each and holds
 at NS = 128, rotation 0 degrees only   10,000    rises once and holds
 at NS = 128, rotation 45 degrees only  10,000    never rises
 at NS = 128, rotation 53 degrees only  10,000    rises once and falls 2 cycles later
