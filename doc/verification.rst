@@ -141,7 +141,8 @@ was 0, where the tg_ingress document sets it only when the first good GSOP resul
 the design was corrected. mcheck-tr once differed from the design in detector mode 3 (x + jY),
 until the tg_tr document stated which select a vector's detector terms use and when the
 centroid inputs are registered. The model follows the document on both, and also leaves slot 0
-out of the frequency detector's sine and mutes the proportional path only on ``seq_freewheel``.
+out of the frequency detector's sine, averages the detector over the lock detector's blocks and
+mutes the proportional path only on ``seq_freewheel``.
 Against a design with all of these, mcheck-tr passes in every mode, and against one without the
 last two it differs from the first vectors of every scenario.
 

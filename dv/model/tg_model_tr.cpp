@@ -86,7 +86,7 @@ void TrModel::clear() {
   slots_.clear();
   contrast_.clear();
   ted_.clear();
-  sine_.clear();
+  sine_sum_ = cosine_sum_ = block_sine_ = block_cosine_ = 0;
   error_.clear();
   fd_.clear();
   qs_ = ps_ = ds_ = qb_ = 0;
@@ -198,16 +198,19 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     long v = n - kWriteDelay;
     Detector d = detect(v, select_);
     ted_[v] = d.ted;
-    sine_[v] = d.sine;
 
-    int64_t s = d.sine;
-    int64_t c = clamp(contrast_.at(v) >> levels_, -32767, 32767);
-    int64_t s_before = 0, c_before = 0;
-    if (v > 0) {
-      s_before = sine_.at(v - 1);
-      c_before = clamp(contrast_.at(v - 1) >> levels_, -32767, 32767);
+    // Frequency detector over the lock detector's blocks, applied on a block's last vector
+    sine_sum_ += d.sine;
+    cosine_sum_ += clamp(contrast_.at(v) >> levels_, -32767, 32767);
+    fd_[v] = 0;
+    if ((v & ((long(1) << block_log2_) - 1)) == (long(1) << block_log2_) - 1) {
+      int64_t sine = sine_sum_ >> block_log2_;
+      int64_t cosine = cosine_sum_ >> block_log2_;
+      fd_[v] = sine * block_cosine_ - cosine * block_sine_;
+      block_sine_ = sine;
+      block_cosine_ = cosine;
+      sine_sum_ = cosine_sum_ = 0;
     }
-    fd_[v] = s * c_before - c * s_before;
 
     bool suspect = slots_.at(v).suspect || (v > 0 && slots_.at(v - 1).suspect) || !lock || freewheel;
     for (Pair pair : slots_.at(v).pairs) {
@@ -272,7 +275,6 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   slots_.erase(slots_.begin(), slots_.lower_bound(n - kWriteDelay - 1));
   contrast_.erase(contrast_.begin(), contrast_.lower_bound(n - kWriteDelay - 1));
   ted_.erase(ted_.begin(), ted_.lower_bound(keep));
-  sine_.erase(sine_.begin(), sine_.lower_bound(keep));
   error_.erase(error_.begin(), error_.lower_bound(keep));
   fd_.erase(fd_.begin(), fd_.lower_bound(keep));
   metric_.erase(metric_.begin(), metric_.lower_bound(keep));

@@ -89,7 +89,8 @@ class TrModel {
   std::map<long, Slots> slots_;
   std::map<long, int64_t> contrast_;
   std::map<long, int64_t> ted_;
-  std::map<long, int64_t> sine_;
+  int64_t sine_sum_ = 0, cosine_sum_ = 0;      // frequency detector sums of the current block
+  int64_t block_sine_ = 0, block_cosine_ = 0;  // and the previous block's results
   std::map<long, int64_t> error_;
   std::map<long, int64_t> fd_;
   bool have_last_slot_ = false;
