@@ -121,9 +121,10 @@ mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, t
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
-                       below Rs/64 that starts the fine term, the first fine
-                       vector on live symbols, and the coarse word in every cycle
-                       (loads, estimator hold, transfers)
+                       below Rs/64 that starts the fine term, a fine term above
+                       Rs/64 that the word takes over, the first fine vector on
+                       live symbols, and the coarse word in every cycle (loads,
+                       estimator hold, transfers)
 mcheck-foe_prerotator  words across the whole range and at its limits, bubbles,     pass
                        suspect vectors, full-scale inputs, restarts and a reset in
                        traffic

@@ -220,6 +220,12 @@ int main(int argc, char** argv) {
   small.rerun_at = cycles / 2;
   run(bench, args, small, args.seed * 5 + 5, score);
 
+  // A fine term above Rs/64, which the word takes over
+  Scenario transfer = qpsk;
+  transfer.name = "transfer";
+  transfer.offset = 0.12;
+  run(bench, args, transfer, args.seed * 5 + 6, score);
+
   // The first vector with seq_fine_en high, measured on live symbols
   Scenario rise = qpsk;
   rise.name = "fine_rise";

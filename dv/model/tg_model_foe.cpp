@@ -131,7 +131,7 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
       word_ = std::max<int64_t>(-(1 << 22), std::min<int64_t>((1 << 22) - 1, word_ + transfer_));
       ++transfers_;
     }
-    transfer_ = round_shift(f_fine_, cfg.fine_shift + 7);
+    transfer_ = std::llabs(f_fine_) >= (1 << 18) ? round_shift(f_fine_, cfg.fine_shift + 7) : 0;
 
     // Loop and lock
     if (!in.fine_en) {
