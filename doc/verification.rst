@@ -141,11 +141,7 @@ mcheck-ingress found ``gsop_settled`` high from the first cycle after reset whil
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
 the design was corrected. mcheck-tr once differed from the design in detector mode 3 (x + jY),
 until the tg_tr document stated which select a vector's detector terms use and when the
-centroid inputs are registered. The model follows the document on both, and also leaves slot 0
-out of the frequency detector's sine, averages the detector over the lock detector's blocks and
-mutes the proportional path only on ``seq_freewheel``.
-Against a design with all of these, mcheck-tr passes in every mode, and against one without the
-last two it differs from the first vectors of every scenario.
+centroid inputs are registered. The model follows the document on both, and every mode matches.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load

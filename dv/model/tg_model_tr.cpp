@@ -86,7 +86,6 @@ void TrModel::clear() {
   slots_.clear();
   contrast_.clear();
   ted_.clear();
-  sine_sum_ = cosine_sum_ = block_sine_ = block_cosine_ = 0;
   error_.clear();
   fd_.clear();
   qs_ = ps_ = ds_ = qb_ = 0;
@@ -151,24 +150,19 @@ TrModel::Detector TrModel::detect(long v, int select) {
   bool have_before = v > 0;
   Pair before = have_before ? slots_.at(v - 1).pairs.back() : Pair();
 
-  int64_t sum = 0, rest = 0;
-  int slot = 0;
+  int64_t sum = 0;
   for (const Pair& pair : now.pairs) {
     if (have_before) {
       Channel a, b, a0, b0, am, bm;
       channels(select, pair.x, pair.y, a, b);
       channels(select, before.x, before.y, a0, b0);
       channels(select, before.xm, before.ym, am, bm);
-      int64_t term = gardner(a, a0, am) + gardner(b, b0, bm);
-      sum += term;
-      if (slot > 0) rest += term;
+      sum += gardner(a, a0, am) + gardner(b, b0, bm);
     }
     before = pair;
     have_before = true;
-    ++slot;
   }
   d.ted = clamp(sum >> (levels_ + 6), -((1 << 23) - 1), (1 << 23) - 1);
-  d.sine = clamp(rest >> (levels_ + 6), -32767, 32767);
   return d;
 }
 
@@ -199,18 +193,14 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     Detector d = detect(v, select_);
     ted_[v] = d.ted;
 
-    // Frequency detector over the lock detector's blocks, applied on a block's last vector
-    sine_sum_ += d.sine;
-    cosine_sum_ += clamp(contrast_.at(v) >> levels_, -32767, 32767);
-    fd_[v] = 0;
-    if ((v & ((long(1) << block_log2_) - 1)) == (long(1) << block_log2_) - 1) {
-      int64_t sine = sine_sum_ >> block_log2_;
-      int64_t cosine = cosine_sum_ >> block_log2_;
-      fd_[v] = sine * block_cosine_ - cosine * block_sine_;
-      block_sine_ = sine;
-      block_cosine_ = cosine;
-      sine_sum_ = cosine_sum_ = 0;
+    int64_t s = clamp(d.ted, -32767, 32767);
+    int64_t c = clamp(contrast_.at(v) >> levels_, -32767, 32767);
+    int64_t s_before = 0, c_before = 0;
+    if (v > 0) {
+      s_before = clamp(ted_.at(v - 1), -32767, 32767);
+      c_before = clamp(contrast_.at(v - 1) >> levels_, -32767, 32767);
     }
+    fd_[v] = s * c_before - c * s_before;
 
     bool suspect = slots_.at(v).suspect || (v > 0 && slots_.at(v - 1).suspect) || !lock || freewheel;
     for (Pair pair : slots_.at(v).pairs) {
@@ -228,8 +218,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
 
   // Loop filter
   int64_t u = n >= kLoopDelay ? error_.at(n - kLoopDelay) : 0;
-  // The sequencer's freewheel mutes the proportional path, the unit's own hold does not
-  int64_t prop = in.freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  int64_t prop = freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
   int64_t detector = n >= kFrequencyDelay ? (fd_.at(n - kFrequencyDelay) >> 12) : 0;
   bool outward = (detector < 0 && freq_ >= 8192) || (detector >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : detector;

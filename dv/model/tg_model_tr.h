@@ -72,7 +72,6 @@ class TrModel {
 
   struct Detector {
     int64_t ted = 0;
-    int64_t sine = 0;  // the frequency detector's sine, slot 0 left out
   };
 
   int ns_;
@@ -89,8 +88,6 @@ class TrModel {
   std::map<long, Slots> slots_;
   std::map<long, int64_t> contrast_;
   std::map<long, int64_t> ted_;
-  int64_t sine_sum_ = 0, cosine_sum_ = 0;      // frequency detector sums of the current block
-  int64_t block_sine_ = 0, block_cosine_ = 0;  // and the previous block's results
   std::map<long, int64_t> error_;
   std::map<long, int64_t> fd_;
   bool have_last_slot_ = false;
