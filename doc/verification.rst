@@ -1101,11 +1101,11 @@ Stimulus at NS = 8                     Cycles    ``tr_lock`` in the model
 ====================================== ========= ===================================================
 rotation 0 or 30 degrees only          12,000    rises once at cycle 534 and holds
 rotation 40 or 45 degrees only         12,000    never rises
-rotation 53 degrees only               30,000    rises 79 times, high in 25% of the cycles
+rotation 53 degrees only               30,000    rises 80 times, high in 22% of the cycles
 60 ps at 0 degrees only                30,000    rises once and holds
-sweep case 1 at 30,000 cycles          30,000    rises 23 times
-sweep cases 1 to 4, 1 GHz removed      100,000   rises 80 to 219 times
-acquisition seeds 1 and 2              100,000   rises 78 and 199 times
+sweep case 1 at 30,000 cycles          30,000    rises 22 times
+sweep cases 1 to 4, 1 GHz removed      100,000   rises 81 to 226 times
+acquisition seeds 1 and 2              100,000   rises 92 and 192 times
 the same, offset removed               100,000   rises once each and holds
 at NS = 128, rotation 0 degrees only   10,000    rises once and holds
 at NS = 128, rotation 45 degrees only  10,000    never rises
