@@ -111,9 +111,10 @@ mcheck-ingress         hybrid angle and gain errors with DC offsets, GSOP window
                        conjugation and swap changed in traffic, a dead input, Q
                        lanes at zero, fixed scaling
 mcheck-cdc             unit coefficients, random gains and a dispersion response    pass
-mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,         pass
+mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,         fail, known issue
                        detector modes 0, 2 and 3, centroid term, freewheel, dead
-                       input, restart, starved output (underflow)
+                       input, restart, starved output (underflow), and the
+                       detector mode changed in traffic
 mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
                        idle cycle, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
@@ -141,7 +142,10 @@ mcheck-ingress found ``gsop_settled`` high from the first cycle after reset whil
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
 the design was corrected. mcheck-tr once differed from the design in detector mode 3 (x + jY),
 until the tg_tr document stated which select a vector's detector terms use and when the
-centroid inputs are registered. The model follows the document on both, and every mode matches.
+centroid inputs are registered. The model follows the document on both, and every mode matches
+while the mode is held. A run that changes the mode in traffic (``mode_changes``) differs, because
+this design does not yet take the select registered with the previous vector for every slot. A
+design that does passes all five runs at NS = 8.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
@@ -152,10 +156,11 @@ In tg_ingress the delay of a lane has no stated switching point and the deskew h
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
 ``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
 used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
-whole run, because the document does not say whether the previous slot's channel is formed again
-when the mode changes.
+whole run except in ``mode_changes``, which follows the document's rule that the previous
+vector's last pair is projected with the select of the vector that uses it.
 
-At NS = 16 mcheck-ingress, mcheck-foe, mcheck-foe_prerotator and mcheck-tr pass with seed 2.
+At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2, and mcheck-tr
+behaves as at NS = 8.
 The other model checks have not been run at NS = 16, none at NS = 128, and neither composition
 has been compared with the design yet.
 

@@ -90,6 +90,7 @@ struct Scenario {
   int bubble_gap = 0;           // extra random bubbles beside the idle cycle
   int suspect_rate = 0;
   int ted_select = 0;
+  int select_every = 0;         // a new detector mode about this often, in any cycle
   bool centroid = false;
   long freewheel_from = -1;     // cycles of seq_freewheel
   long freewheel_cycles = 0;
@@ -145,6 +146,7 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
       for (int n = 0; n < ns; ++n) source.sample(in.x[n], in.y[n]);
       in.suspect = sc.suspect_rate && rng() % sc.suspect_rate == 0;
     }
+    if (sc.select_every && rng() % sc.select_every == 0) in.ted_select = static_cast<int>(rng() % 4);
     if (sc.centroid && rng() % 64 == 0) {
       in.mimo_lock = rng() % 4 != 0;
       in.mimo_centroid = static_cast<int>(rng() % 9) - 4;
@@ -247,6 +249,13 @@ int main(int argc, char** argv) {
   holdover.dead_cycles = 400;
   holdover.restart_at = 3 * cycles / 4;
   run(bench, args, holdover, args.seed * 13 + 3, score);
+
+  // Detector mode changed in traffic, bubbles and idle cycles included
+  Scenario select = minus;
+  select.name = "mode_changes";
+  select.select_every = 150;
+  select.bubble_gap = 9;
+  run(bench, args, select, args.seed * 13 + 6, score);
 
   // An upstream that starves the output
   Scenario underflow = plus;

@@ -166,9 +166,10 @@ regression reads, each with its reason. The main causes behind them are these.
   cycles, the 77 runs need roughly 5 to 9 core-hours of Python before any simulation.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128 and clamped steps do not converge in time (`top_step_adapt`).
-- The tg_foe model checks follow the current tg_foe specification (the coarse word and the
-  pre-rotator), and they do not build against a design that does not have those yet
-  (`model_foe_*`, `model_prerotator_*`).
+- The tg_foe and tg_tr model checks follow the current unit specifications (the coarse word and
+  the pre-rotator, and tg_tr's detector select registered with the vectors). They do not build
+  or do not match against a design without those yet (`model_foe_*`, `model_prerotator_*`, and
+  the mode change run of `model_tr_*`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: seven units were synthesized at NS = 128 and five of them miss the clock,
   tg_srcmon by 368 ps and tg_foe by 346 ps at a port that feeds a product or a long sum. tg_tr
