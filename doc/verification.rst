@@ -983,18 +983,21 @@ model (``q_qpsk_p0``)               128            70,000      stopped      3.8 
                                                                after 131 s  131 s
 generator (``accept_q_qpsk``)       128            6,000       12.5 s       0.4 GB
 model (``accept_q_qpsk``)           128            6,000       11 s         0.4 GB
+generator (``slips_01``)            128            32,000      61 s         1.8 GB
+model (``slips_01``)                128            32,000      51 s         1.8 GB
+testbench (``slips_01``)            128            31,498      243 s (130   77 MB
+                                                               cycles/s)
 =================================== ============== =========== ============ ==================
 
 At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8, and the
 generator grew about that much. The model spends most of its NS = 8 time in the per-vector loop of
-its Gardner recovery, which costs about the same per vector at any width, and on a 6,000-cycle
-record at NS = 128 it took about as long as the generator. Scaled by the number of cycles, the 4.7
-million cycles of the full set need roughly 3 to 6 core-hours of generator and about 2.5 of model,
-with up to 5 GB per run at 70,000 cycles, which limits how many runs share the machine. The
-full-size testbench rate has not been measured (``make top-rate NS=128`` prints it), because no NS
-= 128 testbench build was available. At the 300 to 1,000 cycles per second estimated for it, the
-simulation adds 1.3 to 4.3 core-hours. ``make accept-prepare`` runs the Python steps of a set ahead
-of the testbench build.
+its Gardner recovery, which costs about the same per vector at any width, and at NS = 128 it took
+about as long as the generator. Scaled by the number of cycles, the 4.7 million cycles of the full
+set need roughly 3 to 6 core-hours of generator and about 2.5 of model, with up to 5 GB per run at
+70,000 cycles. The full-size testbench ran at 130 cycles per second, below the 300 to 1,000 that
+the plan estimated, so the simulation of the full set takes about 10 core-hours, or about 5 hours
+with two runs side by side. ``make accept-prepare`` runs the Python steps of a set ahead of the
+testbench build.
 
 Running
 ~~~~~~~
@@ -1016,9 +1019,13 @@ needs up to 4 GB, so the number of runs side by side is set by memory as much as
 Results
 ~~~~~~~
 
-No NS = 128 run has been made, because no NS = 128 testbench build was available. The channel
-generator ran once at NS = 128 (``q_qpsk_p0``) and the model was stopped before it finished, so
-the Python steps of the product size are known to work up to that point only.
+One NS = 128 run has been made, ``slips_01`` of ``make accept-slips``, with a testbench built
+from the same sources as a flat model. Its figure is 0 of 20 steps corrected, because the link
+never reached TRACK in 31,498 cycles of the clean 20 dB channel. The sequencer went from TIMING
+through EQUALIZE to SOURCE and back to COLD about every 800 cycles, the equalizer lock falling in
+SOURCE, while the double-precision model locked at once. Every step ran: the generator in 61 s
+and the model in 51 s (1.8 GB each), the testbench in 243 s at 130 cycles per second, and the
+bit-true step failed for want of a command. The other 76 runs have not been made.
 
 ``make accept-ci`` was run with the flow described above, four steps per run, with these results
 at NS = 8. They are not product figures.
