@@ -1025,7 +1025,11 @@ never reached TRACK in 31,498 cycles of the clean 20 dB channel. The sequencer w
 through EQUALIZE to SOURCE and back to COLD about every 800 cycles, the equalizer lock falling in
 SOURCE, while the double-precision model locked at once. Every step ran: the generator in 61 s
 and the model in 51 s (1.8 GB each), the testbench in 243 s at 130 cycles per second, and the
-bit-true step failed for want of a command. The other 76 runs have not been made.
+bit-true step failed for want of a command. ``q_qpsk_p0`` of ``make accept-q`` (DP-QPSK at 12 dB,
+0 Hz, 10,000 ps/nm) gives no Q-factor: the link reached no TRACK in 69,492 cycles (EQUALIZE until
+its timeout at cycle 40,985, then cold starts), while the model gave Q 11.08 dB. Its generator
+took 120 s and its model 105 s (3.8 GB each), and the testbench 634 s at 110 cycles per second.
+The other 75 runs have not been made.
 
 ``make accept-ci`` was run with the flow described above, four steps per run, with these results
 at NS = 8. They are not product figures.

@@ -76,7 +76,8 @@ run at that size yet (see the known issues).
 | detection and recovery tests | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
 | format, frequency and impairment tests | 9 of 33 pass | the same |
 | acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start; every run fails the bit-true comparison, which has no command yet | `make accept-ci` |
-| acceptance targets at NS = 128 | 1 of 77 runs made: 0 of 20 phase steps corrected in `slips_01`, because the link never reached TRACK in 31,498 cycles of the clean channel (TIMING, SOURCE, COLD about every 800 cycles); testbench at 130 cycles/s, about 10 core-hours for the full set | `make accept-slips` |
+| acceptance targets at NS = 128 | 2 of 77 runs made: 0 of 20 phase steps corrected in `slips_01`, because the link never reached TRACK in 31,498 cycles of the clean channel (TIMING, SOURCE, COLD about every 800 cycles); testbench at 110 to 130 cycles/s, about 10 core-hours for the full set | `make accept-slips` |
+| Q-factor at NS = 128, DP-QPSK 12 dB, 0 Hz (`q_qpsk_p0`) | none: no TRACK in 69,492 cycles, model Q 11.08 dB; target within 0.5 dB of the model | `make accept-q` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
 | Verilator lint of tg_top at NS = 128 | 850 s wall, 398 s CPU, 4.2 GB, on a loaded machine | `make lint` |
