@@ -111,20 +111,24 @@ mcheck-ingress         hybrid angle and gain errors with DC offsets, GSOP window
                        conjugation and swap changed in traffic, a dead input, Q
                        lanes at zero, fixed scaling
 mcheck-cdc             unit coefficients, random gains and a dispersion response    pass
-mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,         pass
+mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,         fail, known issue
                        detector modes 0, 2 and 3, centroid term, freewheel, dead
-                       input, restart, starved output (underflow)
+                       input, restart, starved output (underflow), and the
+                       detector mode changed in traffic
 mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
                        idle cycle, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
                        reset, Y restart, MUCMA and saturation
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
-                       a restart, bubbles of the pre-rotator's input, the first
-                       fine vector on live symbols, and the coarse word in every
-                       cycle (loads, estimator hold, transfers)
+                       a restart, bubbles of the pre-rotator's input, an estimate
+                       below Rs/64 that starts the fine term, a fine term above
+                       Rs/64 that the word takes over, the first fine vector on
+                       live symbols, and the coarse word in every cycle (loads,
+                       estimator hold, transfers)
 mcheck-foe_prerotator  words across the whole range and at its limits, bubbles,     pass
-                       suspect vectors, full-scale inputs, reset in traffic
+                       suspect vectors, full-scale inputs, restarts and a reset in
+                       traffic
 mcheck-cpr             QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
                        16QAM blind phase search with ``W = 12``, noise only
 mcheck-frm             straight, swap and conjugation, late polarizations, slips,   pass
@@ -138,23 +142,25 @@ mcheck-ingress found ``gsop_settled`` high from the first cycle after reset whil
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
 the design was corrected. mcheck-tr once differed from the design in detector mode 3 (x + jY),
 until the tg_tr document stated which select a vector's detector terms use and when the
-centroid inputs are registered. The model follows the document on both, and also leaves slot 0
-out of the frequency detector's sine and mutes the proportional path only on ``seq_freewheel``.
-Against a design with all of these, mcheck-tr passes in every mode, and against one without the
-last two it differs from the first vectors of every scenario.
+centroid inputs are registered. The model follows the document on both, and every mode matches
+while the mode is held. A run that changes the mode in traffic (``mode_changes``) differs, because
+this design does not yet take the select registered with the previous vector for every slot. A
+design that does passes all five runs at NS = 8.
 
-The tg_foe document leaves one point to the reader, which the model settles as follows. The
+The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
-flag, because a run loads the word once. The design agrees.
+flag, because a run loads its estimate once. A load below Rs/64, which goes to the fine term and
+leaves the word alone, starts the hold as a load into the word does. The design agrees on both.
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
 ``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
 used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
-whole run. The tg_tr document now states that the previous vector's last pair is projected with
-the mode of the vector that uses it, so a change of mode can be added to the check.
+whole run except in ``mode_changes``, which follows the document's rule that the previous
+vector's last pair is projected with the select of the vector that uses it.
 
-At NS = 16 mcheck-ingress, mcheck-foe, mcheck-foe_prerotator and mcheck-tr pass with seed 2.
+At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2, and mcheck-tr
+behaves as at NS = 8.
 The other model checks have not been run at NS = 16, none at NS = 128, and neither composition
 has been compared with the design yet.
 
@@ -1041,20 +1047,21 @@ model (``q_qpsk_p0``)               128            70,000      stopped      3.8 
                                                                after 131 s  131 s
 generator (``accept_q_qpsk``)       128            6,000       12.5 s       0.4 GB
 model (``accept_q_qpsk``)           128            6,000       11 s         0.4 GB
+generator (``slips_01``)            128            32,000      61 s         1.8 GB
+model (``slips_01``)                128            32,000      51 s         1.8 GB
+testbench (``slips_01``)            128            31,498      243 s (130   77 MB
+                                                               cycles/s)
 =================================== ============== =========== ============ ==================
 
 At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8, and the
 generator grew about that much. The model spends most of its NS = 8 time in the per-vector loop of
-its Gardner recovery, which costs about the same per vector at any width, and on a 6,000-cycle
-record at NS = 128 it took about as long as the generator. Scaled by the number of cycles, the 4.7
-million cycles of the full set need roughly 3 to 6 core-hours of generator and about 2.5 of model,
-with up to 5 GB per run at 70,000 cycles, which limits how many runs share the machine. The full-size testbench runs at 114 cycles per second on one core (``make full-rate``, measured
-on the shared machine), so the set needs about 11 core-hours of simulation, 1.4 hours on 8 cores
-or 5.7 hours on 2, plus the channel generator and the model of the ten accuracy runs. At NS = 8
-the testbench of each run printed 1,300 to 6,800 cycles per second on the shared machine under
-load, and the CI subset (710,000 cycles in eight runs) took about 6 minutes with three runs at a
-time. ``make accept-prepare`` runs the Python steps of a set ahead
-of the testbench build.
+its Gardner recovery, which costs about the same per vector at any width, and at NS = 128 it took
+about as long as the generator. Scaled by the number of cycles, the 4.7 million cycles of the full
+set need roughly 3 to 6 core-hours of generator and about 2.5 of model, with up to 5 GB per run at
+70,000 cycles. The full-size testbench ran at 110 to 130 cycles per second (``make full-rate`` gives 114), below the 300 to 1,000 that
+the plan estimated, so the simulation of the full set takes about 10 core-hours, or about 5 hours
+with two runs side by side. ``make accept-prepare`` runs the Python steps of a set ahead of the
+testbench build.
 
 Running
 ~~~~~~~
@@ -1076,9 +1083,17 @@ needs up to 4 GB, so the number of runs side by side is set by memory as much as
 Results
 ~~~~~~~
 
-No NS = 128 run has been made, because no NS = 128 testbench build was available. The channel
-generator ran once at NS = 128 (``q_qpsk_p0``) and the model was stopped before it finished, so
-the Python steps of the product size are known to work up to that point only.
+One NS = 128 run has been made, ``slips_01`` of ``make accept-slips``, with a testbench built
+from the same sources as a flat model. Its figure is 0 of 20 steps corrected, because the link
+never reached TRACK in 31,498 cycles of the clean 20 dB channel. The sequencer went from TIMING
+through EQUALIZE to SOURCE and back to COLD about every 800 cycles, the equalizer lock falling in
+SOURCE, while the double-precision model locked at once. Every step ran: the generator in 61 s
+and the model in 51 s (1.8 GB each), the testbench in 243 s at 130 cycles per second, and the
+bit-true step failed for want of a command. ``q_qpsk_p0`` of ``make accept-q`` (DP-QPSK at 12 dB,
+0 Hz, 10,000 ps/nm) gives no Q-factor: the link reached no TRACK in 69,492 cycles (EQUALIZE until
+its timeout at cycle 40,985, then cold starts), while the model gave Q 11.08 dB. Its generator
+took 120 s and its model 105 s (3.8 GB each), and the testbench 634 s at 110 cycles per second.
+The other 75 runs have not been made.
 
 ``make accept-ci`` was run with the flow described above, four steps per run, with these results
 at NS = 8. They are not product figures.
@@ -1166,12 +1181,12 @@ Stimulus at NS = 8                     Cycles    ``tr_lock`` in the model
 ====================================== ========= ===================================================
 rotation 0 or 30 degrees only          12,000    rises once at cycle 534 and holds
 rotation 40 or 45 degrees only         12,000    never rises
-rotation 53 degrees only               30,000    rises 81 times, high in 23% of the cycles
+rotation 53 degrees only               30,000    rises 80 times, high in 22% of the cycles
 60 ps at 0 degrees only                30,000    rises once and holds
-sweep case 1 at 30,000 cycles          30,000    rises 23 times
-sweep cases 1 to 4, 1 GHz removed      100,000   rises 69 to 226 times
-acquisition seeds 1 and 2              100,000   rises 77 and 203 times
-the same, offset removed               100,000   rises once and 5 times, high in 99.5% and 98.4%
+sweep case 1 at 30,000 cycles          30,000    rises 22 times
+sweep cases 1 to 4, 1 GHz removed      100,000   rises 81 to 226 times
+acquisition seeds 1 and 2              100,000   rises 92 and 192 times
+the same, offset removed               100,000   rises once each and holds
 at NS = 128, rotation 0 degrees only   10,000    rises once and holds
 at NS = 128, rotation 45 degrees only  10,000    never rises
 at NS = 128, rotation 53 degrees only  10,000    rises once and falls 2 cycles later

@@ -78,7 +78,8 @@ at NS = 128 and have not been run at that size yet (see the known issues).
 | detection and recovery tests, NS = 8 | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
 | format, frequency and impairment tests, NS = 8 | 9 of 33 pass | the same |
 | acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start; every run fails the bit-true comparison, which has no command yet | `make accept-ci` |
-| acceptance targets at NS = 128 | not run yet; the channel generator took 332 s and 3.9 GB for one 70,000-cycle run | `make accept` |
+| acceptance targets at NS = 128 | 2 of 77 runs made: 0 of 20 phase steps corrected in `slips_01`, because the link never reached TRACK in 31,498 cycles of the clean channel (TIMING, SOURCE, COLD about every 800 cycles); testbench at 110 to 130 cycles/s, about 10 core-hours for the full set | `make accept-slips` |
+| Q-factor at NS = 128, DP-QPSK 12 dB, 0 Hz (`q_qpsk_p0`) | none: no TRACK in 69,492 cycles, model Q 11.08 dB; target within 0.5 dB of the model | `make accept-q` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
@@ -197,9 +198,9 @@ regression reads, each with its reason. The main causes behind them are these.
   slower than at NS = 128. With clamped steps the equalizer now locks at cycle 33,508 of the
   60,000 (`top_step_adapt` passes), which leaves little margin.
 - The tg_foe and tg_tr model checks follow the current unit specifications (the coarse word and
-  the pre-rotator, and tg_tr's frequency detector without slot 0 and its hold that leaves the
-  proportional path live). They do not build or do not match against a design without those
-  changes (`model_foe_*`, `model_prerotator_*`, `model_tr_*`).
+  the pre-rotator, and tg_tr's detector select registered with the vectors). They do not build
+  or do not match against a design without those yet (`model_foe_*`, `model_prerotator_*`, and
+  the mode change run of `model_tr_*`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: the whole misses the clock by 365 ps, in tg_foe from the input
   `cfg_coarse_avg_log2` into the coarse estimator's moving sums. tg_tr misses by 73 ps at a unit
