@@ -142,10 +142,8 @@ mcheck-ingress found ``gsop_settled`` high from the first cycle after reset whil
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
 the design was corrected. mcheck-tr once differed from the design in detector mode 3 (x + jY),
 until the tg_tr document stated which select a vector's detector terms use and when the
-centroid inputs are registered. The model follows the document on both, and every mode matches
-while the mode is held. A run that changes the mode in traffic (``mode_changes``) differs, because
-this design does not yet take the select registered with the previous vector for every slot. A
-design that does passes all five runs at NS = 8.
+centroid inputs are registered. The model follows the document on both, and every run matches,
+including one that changes the mode in traffic (``mode_changes``).
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
@@ -614,19 +612,20 @@ wall-clock including the generator and the model (``..`` where the latest regres
 timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
 the hunt threshold and the coarse range changed. The ``freq_*`` and ``edge_*`` rows are from the
 run after the coarse correction moved ahead of the CD equalizer, as are ``qpsk_monitors``,
-``mode_change``, ``imp_deskew`` and ``step_adapt``. The 16QAM rows were run again after
-tg_mimo's gradient lane began to step with the block in RDE mode. Together they take about
+``imp_deskew`` and ``step_adapt``, and ``mode_change``, ``qam16_clean``, ``freq_qam16_0`` and
+``freq_qam16_p2500`` are from the regression after tg_mimo's gradient lane began to step with the
+block in RDE mode. Together they take about
 50 minutes in sequence, most of it in the model and the generator. The failures are listed as
 known issues.
 
 =================== ====== ===== ================================================================================================================
 Test                Result Time  Seen
 =================== ====== ===== ================================================================================================================
-qam16_clean         fail   75 s  every bit right, monitors 4.9 dB (SNR) to 4.5 dB (Q) below the model
+qam16_clean         fail   42 s  every bit right, monitors 3.0 dB below the model, for the DC line of X (see below)
 qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
 qam16_operating_neg fail   129 s as qam16_operating_pos
 qpsk_monitors       fail   94 s  BER within margin, monitors 0.7 to 0.8 dB above the model (offset removed ahead of the matched filter)
-mode_change         fail   100 s one unflagged 16QAM bit error (the earlier design fails the same way at seed 2)
+mode_change         pass   40 s  every bit right, both changes taken through the commit
 freq_qpsk_m5000     fail   133 s BER and monitors within margin, 1 pilot bit error against the model's 0
 freq_qpsk_m2500     fail   151 s BER and monitors within margin, 4 header bit errors against 3 allowed
 freq_qpsk_0         pass   74 s  BER and monitors within their margins
@@ -634,8 +633,8 @@ freq_qpsk_p2500     pass   147 s BER and monitors within their margins
 freq_qpsk_p5000     pass   144 s BER and monitors within their margins
 freq_qam16_m5000    fail   76 s  frame lock, slips, monitors about 2 dB below the model
 freq_qam16_m2500    fail   76 s  BER and monitors within margin, 3 pilot bit errors against the model's 0
-freq_qam16_0        fail   77 s  frame lock, slips, monitors about 2 dB below the model
-freq_qam16_p2500    fail   80 s  frame lock, slips, monitors about 2 dB below the model
+freq_qam16_0        fail   73 s  frame lock, 887 slips, BER 5.2e-3 against 2.4e-3, 7 pilot bit errors
+freq_qam16_p2500    pass   45 s  BER and monitors within their margins
 freq_qam16_p5000    fail   89 s  frame lock, slips, monitors about 2 dB below the model
 edge_qpsk_pos_held  fail   55 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
 edge_qpsk_neg_held  fail   57 s  no frame lock, TIMING to HOLDOVER (coarse correction off)

@@ -68,16 +68,15 @@ The register map and the software view are in `doc/interface.rst` and `sw/tg_reg
 
 Each row names the NS it was measured at. The top-level tests at NS = 8 ran with seed 1, and
 none of them stands for the product size. The system targets of the requirements are specified
-at NS = 128 and have not been run at that size yet (see the known issues).
+at NS = 128, where only two of the acceptance runs have been made (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,977, every payload bit right, no suspect beat after lock; seeds 2 to 7 pass as well | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,094, BER 8.8e-4 against 8.7e-4 for the double-precision model on the same stimulus, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
-| detection and recovery tests, NS = 8 | 16 of 20 pass | `python3 dv/regress.py --only top_` (see the verification document) |
-| format, frequency and impairment tests, NS = 8 | 9 of 33 pass | the same |
-| acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 0 of 2 acquisition seeds; source loss in 4 of 4 sweep cases; back in TRACK 20,406 cycles after a loss of signal, but by a cold start; every run fails the bit-true comparison, which has no command yet | `make accept-ci` |
+| top-level tests, NS = 8 | 38 of 60 pass; every QPSK channel from -5 to +5 GHz locks with BER and monitors within the model's margins | `python3 dv/regress.py --only top_` (see the verification document) |
+| acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 2 of 2 acquisition seeds in TRACK (16,307 and 35,767 cycles); source loss in 4 of 4 sweep cases; warm restart to TRACK 8,594 cycles after the signal returns; every run fails the bit-true comparison, which has no command yet | `make accept-ci` |
 | acceptance targets at NS = 128 | 2 of 77 runs made: 0 of 20 phase steps corrected in `slips_01`, because the link never reached TRACK in 31,498 cycles of the clean channel (TIMING, SOURCE, COLD about every 800 cycles); testbench at 110 to 130 cycles/s, about 10 core-hours for the full set | `make accept-slips` |
 | Q-factor at NS = 128, DP-QPSK 12 dB, 0 Hz (`q_qpsk_p0`) | none: no TRACK in 69,492 cycles, model Q 11.08 dB; target within 0.5 dB of the model | `make accept-q` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
@@ -157,7 +156,8 @@ regression reads, each with its reason. The main causes behind them are these.
   cores (the translator's 9 minutes, then six compilers), but that has not been measured.
 - The first full-size clean run (`make full-top`, `full_top`) does not reach frame lock. The
   equalizer converges, and the link then loses timing lock in SOURCE and starts again from
-  TIMING. No acceptance target has been run at NS = 128.
+  TIMING. The two acceptance runs made at NS = 128 (`slips_01`, `q_qpsk_p0`) fail the same way,
+  and the other 75 have not been run.
 - `make lint` takes about 13 minutes on the shared machine under load. Its length is the
   Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling passes to find
   UNOPTFLAT loops, so it fits the 10-minute budget only where a core is free for it.
@@ -175,8 +175,10 @@ regression reads, each with its reason. The main causes behind them are these.
   header errors against three allowed). With `FOE_KAPPA` at 0 the correction is off and timing
   cannot hold at 4.18 GHz (`top_edge_qpsk_*_held`). The 16QAM channels at 17 dB now lock at every
   offset but slip and read about 2 dB low, as at 0 Hz. Nothing of this was run at NS = 128.
-- DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q about
-  5 dB low against the model, and the 17 dB operating channels do not lock. Cold acquisition at
+- DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q 3 dB
+  low against the model. At NS = 8 the known symbols of X carry a DC line that the ingress DC
+  removal takes out while the model keeps it. The 17 dB operating channels do not lock, and the
+  17 dB offset channels lock but slip and read about 2 dB low. Cold acquisition at
   half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
   of signal (`top_los_warm`) fail. The warm restart fails because tg_ingress applies GSOP results
   from the noise during the loss and because tg_tr's own hold mutes the proportional path.
@@ -187,7 +189,9 @@ regression reads, each with its reason. The main causes behind them are these.
   negative at 45. A 53-degree rotation alone, with no DGD, PDL or offset, makes tr_lock drop
   within 10 cycles of every entry into EQUALIZE at NS = 8, while 60 ps of DGD or a 1 GHz offset
   alone reach TRACK. On the test pulse a contrast on |I|^2 + |Q|^2 stays at 5% of the power
-  whatever the rotation.
+  whatever the rotation. A lock detector on squared magnitudes was built and tried, but it made
+  four passing tests fail (`top_timing_loss`, `top_mode_change`, `top_imp_combined`,
+  `top_cd_bank_swap`) and did not lock the 16QAM operating channels, so it is not in the design.
 - No bit-true model of the whole block exists (there is no sequencer model), so no acceptance run
   can compare the design with it symbol for symbol, and every acceptance run fails that check.
 - The Python steps of the full-size acceptance runs are a large part of their budget: at
@@ -197,10 +201,6 @@ regression reads, each with its reason. The main causes behind them are these.
 - At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
   slower than at NS = 128. With clamped steps the equalizer now locks at cycle 33,508 of the
   60,000 (`top_step_adapt` passes), which leaves little margin.
-- The tg_foe and tg_tr model checks follow the current unit specifications (the coarse word and
-  the pre-rotator, and tg_tr's detector select registered with the vectors). They do not build
-  or do not match against a design without those yet (`model_foe_*`, `model_prerotator_*`, and
-  the mode change run of `model_tr_*`).
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
 - Timing at full size: the whole misses the clock by 365 ps, in tg_foe from the input
   `cfg_coarse_avg_log2` into the coarse estimator's moving sums. tg_tr misses by 73 ps at a unit
@@ -217,5 +217,5 @@ regression reads, each with its reason. The main causes behind them are these.
 - Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
   first output vector after a reset or restart, which is flagged suspect and whose value the
   specification leaves open.
-- The unit testbenches and the model checks repeat their clock, reset, stimulus and port-packing
-  scaffolding, and the tg_ingress and tg_tr models repeat a few fixed-point helpers.
+- The unit testbenches share their score, input files and port bit fields, but each still drives
+  its own clock and reset, and the tg_ingress and tg_tr models repeat a few fixed-point helpers.
