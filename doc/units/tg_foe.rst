@@ -186,7 +186,8 @@ While it is high every block updates two moving sums of the last ``N = 2^M`` blo
    S- = S- + P-(j) - P-(j-N)
 
 Both sums are 38-bit unsigned and cannot overflow. The last 64 blocks are kept in a 64-entry ring
-buffer. ``M`` must only change while ``seq_coarse_run`` is low.
+buffer. ``M`` must only change while ``seq_coarse_run`` is low. It is registered, so a new value
+takes effect one cycle after it is written.
 
 Once ``N`` blocks have arrived, every block produces an estimate. The log of a sum ``S`` is a
 16-bit unsigned value with 10 fractional bits:

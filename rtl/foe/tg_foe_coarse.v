@@ -296,8 +296,15 @@ module tg_foe_coarse (
     end
   endfunction
 
+  // The window length comes from a unit input, so it is registered before it reaches the ring
+  // pointer and the 38-bit sums. It may only change while run is low, so the extra cycle is never
+  // seen.
   wire [         2:0] avg_shift = (avg_log2 > MAX_LOG2) ? MAX_LOG2[2:0] : avg_log2[2:0];
-  wire [ COUNT_W-1:0] avg_blocks = {{(COUNT_W - 1) {1'b0}}, 1'b1} << avg_shift;
+  reg  [ COUNT_W-1:0] avg_blocks_reg;
+
+  always @(posedge clk) begin
+    avg_blocks_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1} << avg_shift;
+  end
 
   // capture and ring read
   reg                 new_valid_reg;
@@ -306,7 +313,7 @@ module tg_foe_coarse (
   reg  [   PTR_W-1:0] wr_ptr_reg;
   reg  [ COUNT_W-1:0] count_reg;
   wire [2*SPEC_W-1:0] old_entry;
-  wire [   PTR_W-1:0] rd_ptr = wr_ptr_reg - avg_blocks[PTR_W-1:0];
+  wire [   PTR_W-1:0] rd_ptr = wr_ptr_reg - avg_blocks_reg[PTR_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n || !run) begin
@@ -340,7 +347,7 @@ module tg_foe_coarse (
   reg  [  SUM_W-1:0] sum_pos_reg;
   reg  [  SUM_W-1:0] sum_neg_reg;
   reg                sum_valid_reg;
-  wire               window_full = (count_reg >= avg_blocks);
+  wire               window_full = (count_reg >= avg_blocks_reg);
   wire [ SPEC_W-1:0] old_pos = window_full ? old_entry[SPEC_W-1:0] : {SPEC_W{1'b0}};
   wire [ SPEC_W-1:0] old_neg = window_full ? old_entry[2*SPEC_W-1:SPEC_W] : {SPEC_W{1'b0}};
   wire [COUNT_W-1:0] count_next = (count_reg == DEPTH[COUNT_W-1:0]) ? count_reg : count_reg + 1'b1;
@@ -353,7 +360,7 @@ module tg_foe_coarse (
       wr_ptr_reg    <= {PTR_W{1'b0}};
       count_reg     <= {COUNT_W{1'b0}};
     end else begin
-      sum_valid_reg <= new_valid_reg && (count_next >= avg_blocks);
+      sum_valid_reg <= new_valid_reg && (count_next >= avg_blocks_reg);
       if (new_valid_reg) begin
         sum_pos_reg <= sum_pos_reg + {{PTR_W{1'b0}}, new_pos_reg} - {{PTR_W{1'b0}}, old_pos};
         sum_neg_reg <= sum_neg_reg + {{PTR_W{1'b0}}, new_neg_reg} - {{PTR_W{1'b0}}, old_neg};
