@@ -112,7 +112,8 @@ measured again (see the implementation document, "Synthesis at full size").
 tg_frm, tg_ingress, tg_demap and tg_srcmon were changed for timing after this run and synthesized
 again alone (`make synth-block DESIGN=<unit>`): tg_frm +10 ps with 150,899 cells, tg_ingress
 +30 ps, tg_demap -19 ps and tg_srcmon -68 ps. The implementation document gives their figures in
-"Timing at full size".
+"Timing at full size". tg_foe was synthesized again after its coarse window length was
+registered: 923,043 cells and -282 ps.
 
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
 
@@ -202,8 +203,11 @@ regression reads, each with its reason. The main causes behind them are these.
   slower than at NS = 128. With clamped steps the equalizer now locks at cycle 33,508 of the
   60,000 (`top_step_adapt` passes), which leaves little margin.
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
-- Timing at full size: the whole misses the clock by 365 ps, in tg_foe from the input
-  `cfg_coarse_avg_log2` into the coarse estimator's moving sums. tg_tr misses by 73 ps at a unit
+- Timing at full size: the whole missed the clock by 365 ps, in tg_foe from the input
+  `cfg_coarse_avg_log2` into the coarse estimator's moving sums. That input is now registered, and
+  tg_foe alone then misses by 282 ps from the input `seq_coarse_run` into the pre-rotator's word
+  and by 42 ps from its rotator's lane phases into the derotators (`make synth-block
+  DESIGN=tg_foe`). tg_tr misses by 73 ps at a unit
   input that feeds the detector, tg_srcmon by 68 ps in its 12 x 12 lag products, whose register
   inputs each drive some fifteen multipliers, tg_demap by 19 ps in the monitor's group sums, and
   tg_cdc by 38 ps in its spectrum adder tree and by up to 34 ps at the borders of its lane slices.
