@@ -404,7 +404,10 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
    * - tg_foe
      - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_neg_reg[37]``
      - -365
-     - a unit input into a long sum, not fixed yet
+     - a unit input into a long sum. The window length is now registered, and tg_foe alone then
+       misses by 282 ps from ``seq_coarse_run`` (input) to the pre-rotator's word ``word_reg``
+       and by 42 ps from the rotator's lane phases into the derotators (``make synth-block
+       DESIGN=tg_foe``)
    * - tg_tr
      - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[63][12]``
      - -73
