@@ -80,7 +80,7 @@ at NS = 128, where only two of the acceptance runs have been made (see the known
 | acceptance targets at NS = 128 | 2 of 77 runs made: 0 of 20 phase steps corrected in `slips_01`, because the link never reached TRACK in 31,498 cycles of the clean channel (TIMING, SOURCE, COLD about every 800 cycles); testbench at 110 to 130 cycles/s, about 10 core-hours for the full set | `make accept-slips` |
 | Q-factor at NS = 128, DP-QPSK 12 dB, 0 Hz (`q_qpsk_p0`) | none: no TRACK in 69,492 cycles, model Q 11.08 dB; target within 0.5 dB of the model | `make accept-q` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
-| deliberate test bugs (mutants) | 27 of 30 killed by their unit test, 2 waived with a reason, 1 surviving (listed below) | `make mutants` |
+| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below) | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
 | testbench build at NS = 128 (flat, six compilers) | 66 min wall at a load of 12 to 40 on 8 cores, 76 min of CPU; peak 4.4 GB in the translator, 5.8 GB for the compilers together | `make top-build NS=128` |
 | clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | fails: no frame lock, so no lock time; timing and equalizer lock, but timing lock drops about 1,030 cycles after each entry to SOURCE and the sequencer falls back to TIMING every 17,400 cycles (at 103 cycles/s) | `make full-top` |
