@@ -68,6 +68,6 @@ full-rate:
 # The double-precision model alone recovers the payload of the clean and operating channels
 model-check:
 	$(PYTHON) dv/py/channel.py --case dv/tests/cases/clean.json --ns 8 --seed $(SEED) --out $(BUILD)/top_ns8/model_clean_s$(SEED)
-	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_clean_s$(SEED) --keep-dc --max-ber 1e-5
+	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_clean_s$(SEED) --max-ber 1e-5
 	$(PYTHON) dv/py/channel.py --case dv/tests/cases/operating_pos.json --ns 8 --seed $(SEED) --out $(BUILD)/top_ns8/model_operating_pos_s$(SEED)
 	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_operating_pos_s$(SEED) --max-ber 1e-3

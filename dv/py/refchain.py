@@ -6,6 +6,7 @@ import os
 import sys
 
 import numpy as np
+from scipy.signal import lfilter
 from scipy.special import erfc, erfcinv
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -14,6 +15,9 @@ import framing  # noqa: E402
 TAPS = 15
 CENTER = 7
 SYMBOL_RATE = 64 * 533.333333e6
+DC_SHIFT = 10
+KAPPA_RESET = 16763
+FINE_SPLIT = 1 / 64
 
 
 def read_stimulus(folder):
@@ -31,10 +35,16 @@ def read_stimulus(folder):
     return channel, valid, lane
 
 
-def gsop(in_phase, quadrature, remove_dc=True):
-    if remove_dc:
-        in_phase = in_phase - in_phase.mean()
-        quadrature = quadrature - quadrature.mean()
+def remove_dc(samples, ns, shift=DC_SHIFT):
+    """Leaky integrator of the vector means, each vector corrected with the estimate of the vectors before it."""
+    vectors = samples.reshape(-1, ns)
+    weight = 2.0 ** -shift
+    estimate = lfilter([weight], [1.0, weight - 1.0], vectors.mean(axis=1))
+    previous = np.concatenate([[0.0], estimate[:-1]])
+    return (vectors - previous[:, None]).reshape(-1)
+
+
+def gsop(in_phase, quadrature):
     power_i = np.mean(in_phase**2)
     rho = np.mean(in_phase * quadrature)
     quadrature = quadrature - rho / power_i * in_phase
@@ -152,6 +162,38 @@ def coarse_frequency(x, y):
     power = np.abs(np.fft.fft(x)) ** 2 + np.abs(np.fft.fft(y)) ** 2
     freq = np.fft.fftfreq(len(x))
     return float(np.sum(freq * power) / np.sum(power))
+
+
+def power_ratio(x, y, ns, kappa_word=KAPPA_RESET):
+    """tg_foe's coarse estimate in turns per symbol, kappa log10(P+/P-) over tg_cdc's blocks and default bins."""
+    points = 8 * ns
+    advance = 6 * ns
+    blocks = (len(x) - points) // advance + 1
+    index = np.arange(blocks)[:, None] * advance + np.arange(points)[None, :]
+    power = np.abs(np.fft.fft(x[index], axis=1)) ** 2 + np.abs(np.fft.fft(y[index], axis=1)) ** 2
+    bins = np.arange(ns // 2, 3 * ns + 1)
+    positive = power[:, bins].sum()
+    negative = power[:, (points - bins) % points].sum()
+    kappa = kappa_word / (np.log10(2.0) * 2**17)
+    return float(kappa * np.log10(positive / negative))
+
+
+def rotate(signal, turns_per_symbol):
+    return signal * np.exp(-1j * np.pi * turns_per_symbol * np.arange(len(signal)))
+
+
+def prerotator_word(x, y, ns, kappa_word=KAPPA_RESET):
+    """Settled word of tg_foe's pre-rotator in turns per symbol.
+
+    A coarse estimate of Rs/64 or more is loaded, a smaller one is left to the fine loop. The word
+    transfer then moves a fine term beyond Rs/64 into the word until Rs/64 is left; the fine loop's
+    view of the residual is taken here from the power centroid of the pre-rotated spectra."""
+    estimate = power_ratio(x, y, ns, kappa_word)
+    word = estimate if abs(estimate) >= FINE_SPLIT else 0.0
+    residual = 2 * coarse_frequency(rotate(x, word), rotate(y, word))
+    if abs(residual) >= FINE_SPLIT:
+        word += residual - np.sign(residual) * FINE_SPLIT
+    return word, estimate
 
 
 def qpsk_like(values, qam):
@@ -280,6 +322,8 @@ def recover(out, frame, channel, folder, settle):
     monitor = Monitor(mode)
     header_errors = 0
     header_bits = 0
+    pilot_errors = 0
+    known_levels = {"header": [], "pilots": []}
     for index in range(superframes):
         for pol, name in enumerate(("x", "y")):
             # Follow a timing slip of a symbol or two, as a frame re-hunt would
@@ -298,6 +342,12 @@ def recover(out, frame, channel, folder, settle):
             errors, count = header_bit_errors(sf[:frame.nsym], frame.known[name]["header"])
             header_errors += errors
             header_bits += count
+            header_turn = quadrant(sf[0] * np.conj(frame.known[name]["header"][0]))
+            known_levels["header"].append(folded(sf[:frame.nsym] * np.exp(-1j * np.pi / 2 * header_turn),
+                                                 frame.known[name]["header"]))
+            rotated_pilots = pilots * np.exp(-1j * np.pi / 2 * turns)
+            known_levels["pilots"].append(folded(rotated_pilots, frame.known[name]["pilots"]))
+            pilot_errors += int(np.sum(sign_bits(rotated_pilots) != sign_bits(frame.known[name]["pilots"])))
             data = data.reshape(-1) * scale
             if mode == framing.QAM16:
                 data = data / decision_gain(data)
@@ -326,9 +376,21 @@ def recover(out, frame, channel, folder, settle):
         "suspect_blocks": suspect_blocks,
         "header_bits": int(header_bits),
         "header_bit_errors": int(header_errors),
-        "pilot_bit_errors": 0,
+        "pilot_bit_errors": pilot_errors,
+        "header_q_db": level_q_db(np.concatenate(known_levels["header"])),
+        "pilot_q_db": level_q_db(np.concatenate(known_levels["pilots"])),
         **monitor.result(),
     }, np.concatenate(constellation)
+
+
+def folded(received, known):
+    """Components of known QPSK symbols turned positive by the signs of the symbols sent."""
+    return np.concatenate([received.real * np.sign(known.real), received.imag * np.sign(known.imag)])
+
+
+def level_q_db(values):
+    """Q-factor of the folded components, their mean over their deviation."""
+    return float(20 * np.log10(np.mean(values) / np.std(values)))
 
 
 def sign_bits(values):
@@ -427,29 +489,31 @@ def lock_cycles(trace, out, nsym, frame):
     }
 
 
-def run(folder, skip_fraction=0.25, remove_dc=True, coarse_limit=1 / 16, phase_window=8):
-    channel, valid, lane = read_stimulus(folder)
+def front(folder):
+    """DC removal, GSOP, pre-rotator and CD equalizer, the chain up to tg_tr."""
+    channel, _, lane = read_stimulus(folder)
     ns = int(channel["ns"])
-    nsym = ns // 2
-    frame = framing.Superframe(nsym)
-    remove_dc = remove_dc and not channel.get("model_keep_dc", False)
-    x = gsop(lane[0], lane[1], remove_dc)
-    y = gsop(lane[2], lane[3], remove_dc)
+    lane = [remove_dc(samples, ns) for samples in lane]
+    x = gsop(lane[0], lane[1])
+    y = gsop(lane[2], lane[3])
 
-    # Coarse offset (cycles per symbol) from the power centroid ahead of the matched filter, which would
-    # pull it toward zero; CD leaves the power spectrum alone
-    coarse = 2 * coarse_frequency(x, y) if coarse_limit is not None else 0.0
-    if coarse_limit is not None and abs(coarse) > coarse_limit:
-        rotator = np.exp(-1j * np.pi * coarse * np.arange(len(x)))
-        x = x * rotator
-        y = y * rotator
-    else:
-        coarse = 0.0
+    # Coarse offset removed ahead of the CD equalizer, as tg_foe's pre-rotator does
+    word, estimate = prerotator_word(x, y, ns, float(channel.get("foe_kappa", KAPPA_RESET)))
+    x = rotate(x, word)
+    y = rotate(y, word)
 
     coef = np.loadtxt(os.path.join(folder, "cd_coef.txt"))
     coefficients = (coef[:, 0] + 1j * coef[:, 1]) / 4096
     x = overlap_save(x, coefficients, ns)
     y = overlap_save(y, coefficients, ns)
+    return channel, x, y, {"coarse_estimate_hz": estimate * SYMBOL_RATE, "prerotator_hz": word * SYMBOL_RATE}
+
+
+def run(folder, skip_fraction=0.25, phase_window=8):
+    channel, x, y, coarse = front(folder)
+    ns = int(channel["ns"])
+    nsym = ns // 2
+    frame = framing.Superframe(nsym)
 
     # In 16QAM the loop takes the clock ratio from the channel and runs proportional only, because the
     # Gardner self-noise otherwise walks the equalizer, which has no tap centering here, off its taps
@@ -474,7 +538,7 @@ def run(folder, skip_fraction=0.25, remove_dc=True, coarse_limit=1 / 16, phase_w
         "cma_restarts": restarts,
         **lock_cycles(trace, out, nsym, frame),
         "timing_period_end": float(trace[-1]),
-        "coarse_offset_hz": float(coarse * SYMBOL_RATE),
+        **coarse,
         "settle_symbols": settle,
         "snr_db": channel["snr_db"],
         "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
@@ -486,15 +550,15 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
     parser.add_argument("--skip", type=float, default=0.25, help="fraction of the record left for convergence")
-    parser.add_argument("--keep-dc", action="store_true", help="leave the mean of each lane in place")
     parser.add_argument("--max-ber", type=float, help="exit with an error above this BER")
     args = parser.parse_args()
-    result = run(args.folder, args.skip, not args.keep_dc)
+    result = run(args.folder, args.skip)
     with open(os.path.join(args.folder, "model.json"), "w") as handle:
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
         for key in ("mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits", "header_bit_errors", "pilot_bit_errors",
+                    "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
             handle.write(f"{key} {result[key]}\n")
     print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}), "

@@ -82,15 +82,8 @@ def report(name, symbols, qam):
 
 def model_stages(folder, channel, qam):
     """The model's chain up to the equalizer output, as refchain.run builds it."""
-    _, _, lane = refchain.read_stimulus(folder)
+    _, x, y, _ = refchain.front(folder)
     ns = int(channel["ns"])
-    remove_dc = not channel.get("model_keep_dc", False)
-    x = refchain.gsop(lane[0], lane[1], remove_dc)
-    y = refchain.gsop(lane[2], lane[3], remove_dc)
-    coef = np.loadtxt(os.path.join(folder, "cd_coef.txt"))
-    coefficients = (coef[:, 0] + 1j * coef[:, 1]) / 4096
-    x = refchain.overlap_save(x, coefficients, ns)
-    y = refchain.overlap_save(y, coefficients, ns)
     if qam:
         half_x, half_y, _ = refchain.gardner(x, y, ns // 2, ratio_guess=1 + float(channel["ppm"]) * 1e-6, kp=5e-4, ki=0.0)
     else:

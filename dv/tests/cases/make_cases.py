@@ -84,8 +84,7 @@ RS_HZ = 64 * 533.333333e6
 QAM16_OPERATING = dict(OPERATING, mode="16qam", snr_db=17.0, model=True, ns128={"cd_ps_nm": 10000.0, "cycles": 70000})
 SWEEP = {"qpsk": dict(OPERATING, ppm=0.0, model=True), "qam16": dict(QAM16_OPERATING, ppm=0.0)}
 IMPAIRED = dict(QUIET, snr_db=14.0, freq_offset_hz=0.5e9, cycles=50000, bench="link_operating", model=True)
-# Without an offset the known symbols leave a DC line at NS = 8 that the model must keep
-CLEAN = dict(QUIET, cycles=40000, bench="link_clean", model=True, model_keep_dc=True)
+CLEAN = dict(QUIET, cycles=40000, bench="link_clean", model=True)
 
 CASES.update({
     "qam16_clean": dict(CLEAN, mode="16qam", snr_db=28.0),
@@ -93,8 +92,8 @@ CASES.update({
     "qam16_operating_neg": dict(QAM16_OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_operating"),
     "qpsk_monitors": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_operating", model=True),
     "mode_change": dict(QUIET, snr_db=24.0, cycles=65000, mode_switch=[25000, 45000], bench="link_mode_change"),
-    "edge_qpsk_pos_held": dict(SWEEP["qpsk"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_edge_held"),
-    "edge_qpsk_neg_held": dict(SWEEP["qpsk"], freq_offset_hz=-0.98 * RS_HZ / 8, bench="link_edge_held"),
+    "edge_qpsk_pos_held": dict(SWEEP["qpsk"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_edge_held", foe_kappa=0),
+    "edge_qpsk_neg_held": dict(SWEEP["qpsk"], freq_offset_hz=-0.98 * RS_HZ / 8, bench="link_edge_held", foe_kappa=0),
     "edge_qpsk_pos_run": dict(SWEEP["qpsk"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_operating"),
     "edge_qpsk_neg_run": dict(SWEEP["qpsk"], freq_offset_hz=-0.98 * RS_HZ / 8, bench="link_operating"),
     "edge_qam16_pos_run": dict(SWEEP["qam16"], freq_offset_hz=0.98 * RS_HZ / 8, bench="link_operating"),
