@@ -18,6 +18,7 @@ SYMBOL_RATE = 64 * 533.333333e6
 DC_SHIFT = 10
 KAPPA_RESET = 16763
 FINE_SPLIT = 1 / 64
+LLR_SCALE_RESET = 32
 
 
 def read_stimulus(folder):
@@ -317,6 +318,8 @@ def recover(out, frame, channel, folder, settle):
     scale = np.sqrt(framing.mean_energy(mode) / 2.0)
     superframes = (len(signals[0]) - max(starts)) // frame.length - 2
     decided_bits = np.zeros((superframes, frame.data_per_superframe, 2), dtype=np.uint8)
+    erased_bits = np.zeros_like(decided_bits)
+    llr_scale = int(channel.get("llr_scale", LLR_SCALE_RESET))
     suspect_blocks = 0
     constellation = []
     monitor = Monitor(mode)
@@ -355,6 +358,7 @@ def recover(out, frame, channel, folder, settle):
             bits = framing.symbol_demap(mode, data)
             weights = (1 << np.arange(bps)).astype(np.uint8)
             decided_bits[index, :, pol] = (bits * weights).sum(axis=1)
+            erased_bits[index, :, pol] = (zero_llr(mode, data, llr_scale) * weights).sum(axis=1)
 
     # Tx superframe of the first received one
     first = decided_bits[0]
@@ -362,7 +366,9 @@ def recover(out, frame, channel, folder, settle):
     offset = int(np.argmin(errors))
     count = min(superframes, len(packed) - offset)
     diff = np.bitwise_xor(packed[offset:offset + count], decided_bits[:count])
-    bit_errors = int(np.unpackbits(diff[..., None], axis=-1).sum())
+    hard_errors = int(np.unpackbits(diff[..., None], axis=-1).sum())
+    erased = np.unpackbits(erased_bits[:count, ..., None], axis=-1)
+    bit_errors = int(np.unpackbits((diff | erased_bits[:count])[..., None], axis=-1).sum())
     bits = count * frame.data_per_superframe * 2 * bps
     return {
         "frame_start_symbol": int(start),
@@ -373,6 +379,9 @@ def recover(out, frame, channel, folder, settle):
         "tx_superframe": offset,
         "bits": int(bits),
         "bit_errors": bit_errors,
+        "hard_bit_errors": hard_errors,
+        "zero_llrs": int(erased.sum()),
+        "llr_scale": llr_scale,
         "suspect_blocks": suspect_blocks,
         "header_bits": int(header_bits),
         "header_bit_errors": int(header_errors),
@@ -391,6 +400,22 @@ def folded(received, known):
 def level_q_db(values):
     """Q-factor of the folded components, their mean over their deviation."""
     return float(20 * np.log10(np.mean(values) / np.std(values)))
+
+
+def zero_llr(mode, data, llr_scale):
+    """Bits whose LLR tg_demap rounds to zero, from its metrics at the nominal levels.
+
+    QPSK data come at unit energy (A = 512 at 1/sqrt(2)) and 16QAM data on levels of 1 and 3
+    (a = 229). The testbench counts such a bit as an error, so the model counts it too."""
+    if mode == framing.QPSK:
+        metrics = [512 * np.sqrt(2) * data.real, 512 * np.sqrt(2) * data.imag]
+    else:
+        metrics = []
+        for component in (229 * data.real, 229 * data.imag):
+            outer = np.abs(component) > 458
+            metrics += [np.where(outer, 2 * (component - np.sign(component) * 229), component), np.abs(component) - 458]
+    zone = 2048 / llr_scale
+    return np.stack([(metric >= -zone) & (metric < zone) for metric in metrics], axis=1).astype(np.uint8)
 
 
 def sign_bits(values):
@@ -557,8 +582,8 @@ def main():
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
-        for key in ("mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits", "header_bit_errors", "pilot_bit_errors",
-                    "header_q_db", "pilot_q_db",
+        for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
+                    "header_bit_errors", "pilot_bit_errors", "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
             handle.write(f"{key} {result[key]}\n")
     print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}), "

@@ -147,6 +147,11 @@ CASES.update({
                        bench="accept_los", model=True, ns128={"cycles": 38000}),
 })
 
+# The link tests program DEMAP_CFG.LLR_SCALE to 128, and the model erases the same LLRs
+for case in CASES.values():
+    if case.get("bench", "").startswith("link_"):
+        case["llr_scale"] = 128
+
 if __name__ == "__main__":
     folder = os.path.dirname(os.path.abspath(__file__))
     for name, case in CASES.items():
