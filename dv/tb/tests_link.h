@@ -36,6 +36,41 @@ inline double allowed_errors(double model_errors, double model_bits, double bits
   return allowed_rate * bits + 3.0 * std::sqrt(allowed_rate * bits) + 3.0;
 }
 
+// Smallest k with P(Binomial(n, p) > k) at most tail
+inline double binomial_quantile(double n, double p, double tail) {
+  if (n <= 0 || p <= 0) return 0;
+  double pmf = std::exp(n * std::log1p(-p));
+  double cdf = pmf;
+  double k = 0;
+  while (1.0 - cdf > tail && k < n) {
+    pmf *= (n - k) / (k + 1) * p / (1 - p);
+    cdf += pmf;
+    k++;
+  }
+  return k;
+}
+
+constexpr double kCountTail = 1e-4;
+constexpr double kLevelLsb = 512;
+
+inline double gaussian_tail(double q_db) { return 0.5 * std::erfc(std::pow(10.0, q_db / 20) / std::sqrt(2.0)); }
+
+// A header block is turned by the quadrant of its symbol 0, so a wrong symbol 0 also turns the other
+// NSYM - 1 symbols of its polarization by a quarter, one bit each
+inline double header_errors_allowed(double q_db, double superframes, double nsym) {
+  double p = gaussian_tail(q_db);
+  return binomial_quantile(superframes * 4 * nsym, p, kCountTail / 2) +
+         (nsym - 1) * binomial_quantile(superframes * 2, 2 * p, kCountTail / 2);
+}
+
+// A pilot turned by its own quadrant decides wrong only where a component is exactly zero, because
+// the quadrant and the decision both count zero as positive
+inline double pilot_errors_allowed(double q_db, double bits) {
+  double q = std::pow(10.0, q_db / 20);
+  double p = std::exp(-0.5 * q * q) / std::sqrt(2 * M_PI) * q / kLevelLsb;
+  return binomial_quantile(bits, p, kCountTail);
+}
+
 struct LinkState {
   KeyValues link;
   KeyValues model;
@@ -82,6 +117,8 @@ inline LinkState link_start(Bench& bench, Verdict& verdict, uint64_t lock_limit,
   state.link = read_key_values("link.txt");
   state.model = read_key_values("model.txt");
   verdict.check(!state.link.empty(), "link description (link.txt) present");
+  if (!state.model.empty())
+    verdict.check(state.model["llr_scale"] == kLlrScale, "model erases LLRs at the programmed scale");
   bench.hard_reset();
   bench.apb.write(TG_ING_DESKEW, static_cast<uint32_t>(state.link["deskew"]));
   bench.apb.write(TG_DEMAP_CFG, kLlrScale | (8u << TG_DEMAP_CFG_MON_WIN_SHIFT));
@@ -172,13 +209,20 @@ inline void check_monitors(Bench& bench, Verdict& verdict, LinkState& state) {
     verdict.check(std::fabs(monitor.seen - monitor.expected) <= kMonitorMarginDb, text);
   }
 
-  double header_bits = static_cast<double>(state.window_superframes) * 4 * (bench.stim.ns / 2);
-  double allowed = allowed_errors(state.model["header_bit_errors"], state.model["header_bits"], header_bits);
-  snprintf(text, sizeof(text), "header bit errors %u within %.0f (model %.0f of %.0f bits)", state.header_errors, allowed,
-           state.model["header_bit_errors"], state.model["header_bits"]);
-  verdict.check(state.header_errors <= allowed, text);
-  snprintf(text, sizeof(text), "pilot bit errors %u equal the model's %.0f", state.pilot_errors, state.model["pilot_bit_errors"]);
-  verdict.check(state.pilot_errors == state.model["pilot_bit_errors"], text);
+  // Header and pilot bit errors against the model's level Q-factors, lowered by the accuracy margin
+  double nsym = bench.stim.ns / 2;
+  double superframes = static_cast<double>(state.window_superframes);
+  double header_q = state.model["header_q_db"] - kMonitorMarginDb;
+  double pilot_q = state.model["pilot_q_db"] - kMonitorMarginDb;
+  double allowed = header_errors_allowed(header_q, superframes, nsym);
+  snprintf(text, sizeof(text), "header bit errors %u within %.0f (model header Q %.2f dB, %.0f of %.0f bits)",
+           state.header_errors, allowed, state.model["header_q_db"], state.model["header_bit_errors"],
+           state.model["header_bits"]);
+  verdict.check(state.model.count("header_q_db") != 0 && state.header_errors <= allowed, text);
+  allowed = pilot_errors_allowed(pilot_q, superframes * kDataBlocks * 4);
+  snprintf(text, sizeof(text), "pilot bit errors %u within %.0f (model pilot Q %.2f dB, %.0f errors)", state.pilot_errors,
+           allowed, state.model["pilot_q_db"], state.model["pilot_bit_errors"]);
+  verdict.check(state.model.count("pilot_q_db") != 0 && state.pilot_errors <= allowed, text);
 }
 
 inline void check_ber(Bench& bench, Verdict& verdict, LinkState& state) {
