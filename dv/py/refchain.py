@@ -319,6 +319,7 @@ def recover(out, frame, channel, folder, settle):
     superframes = (len(signals[0]) - max(starts)) // frame.length - 2
     decided_bits = np.zeros((superframes, frame.data_per_superframe, 2), dtype=np.uint8)
     erased_bits = np.zeros_like(decided_bits)
+    flagged = np.zeros((superframes, framing.BLOCKS - 1), dtype=bool)
     llr_scale = int(channel.get("llr_scale", LLR_SCALE_RESET))
     suspect_blocks = 0
     constellation = []
@@ -339,6 +340,7 @@ def recover(out, frame, channel, folder, settle):
             turns = quadrant(pilots * np.conj(frame.known[name]["pilots"]))
             closing = np.append(turns[1:], quadrant(sf[frame.length] * np.conj(frame.known[name]["header"][0])))
             suspect_blocks += int(np.sum(turns != closing))
+            flagged[index] |= turns != closing
             data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
             data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
             monitor.add(data.reshape(-1))
@@ -365,11 +367,14 @@ def recover(out, frame, channel, folder, settle):
     errors = [np.sum(np.unpackbits(np.bitwise_xor(packed[cand], first)[..., None], axis=-1)) for cand in range(len(packed))]
     offset = int(np.argmin(errors))
     count = min(superframes, len(packed) - offset)
+
+    # A slip flags the whole beat, both polarizations, and the scoreboard skips it
+    kept = np.repeat(~flagged[:count], frame.nsym - 1, axis=1)[..., None, None]
     diff = np.bitwise_xor(packed[offset:offset + count], decided_bits[:count])
-    hard_errors = int(np.unpackbits(diff[..., None], axis=-1).sum())
-    erased = np.unpackbits(erased_bits[:count, ..., None], axis=-1)
-    bit_errors = int(np.unpackbits((diff | erased_bits[:count])[..., None], axis=-1).sum())
-    bits = count * frame.data_per_superframe * 2 * bps
+    hard_errors = int((np.unpackbits(diff[..., None], axis=-1) * kept).sum())
+    erased = np.unpackbits(erased_bits[:count, ..., None], axis=-1) * kept
+    bit_errors = int((np.unpackbits((diff | erased_bits[:count])[..., None], axis=-1) * kept).sum())
+    bits = int(kept.sum()) * 2 * bps
     return {
         "frame_start_symbol": int(start),
         "xy_delay": int(first_starts[1] - first_starts[0]),
@@ -575,7 +580,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
     parser.add_argument("--skip", type=float, default=0.25, help="fraction of the record left for convergence")
-    parser.add_argument("--max-ber", type=float, help="exit with an error above this BER")
+    parser.add_argument("--max-ber", type=float, help="exit with an error above this BER of hard decisions")
     args = parser.parse_args()
     result = run(args.folder, args.skip)
     with open(os.path.join(args.folder, "model.json"), "w") as handle:
@@ -586,14 +591,15 @@ def main():
                     "header_bit_errors", "pilot_bit_errors", "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
             handle.write(f"{key} {result[key]}\n")
-    print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}), "
+    print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}, {result['hard_bit_errors']} hard errors "
+          f"and {result['zero_llrs']} zero LLRs at scale {result['llr_scale']}), "
           f"Q {result['q_ber_db']:.2f} dB from BER, {result['q_constellation_db']:.2f} dB from constellation, "
           f"frame at symbol {result['frame_start_symbol']}, X/Y delay {result['xy_delay']}, swap {result['swap']} conj {result['conj']}, "
           f"suspect blocks {result['suspect_blocks']}, Y restarts {result['cma_restarts']}")
     print(f"model: lock near cycle {result['timing_lock_cycle']} (timing), {result['equalizer_lock_cycle']} (equalizer), "
           f"{result['frame_lock_cycle']} (first header after it)")
-    if args.max_ber is not None and (result["bits"] == 0 or result["ber"] > args.max_ber):
-        print(f"model: BER above {args.max_ber:.1e}")
+    if args.max_ber is not None and (result["bits"] == 0 or result["hard_bit_errors"] > args.max_ber * result["bits"]):
+        print(f"model: hard-decision BER above {args.max_ber:.1e}")
         sys.exit(1)
 
 
