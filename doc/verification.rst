@@ -64,7 +64,8 @@ Reference model
 the Q-factor (from the BER and from the constellation's level means and deviations), rough lock
 times in cycles (timing, equalizer, and the first header after the equalizer), the frame
 position and the number of Y restarts. The steps are those of the design at the algorithm level:
-DC removal and GSOP per polarization over the whole record, overlap-save CD equalization with
+tg_ingress's DC removal per lane, GSOP per polarization over the whole record, the coarse
+frequency correction of tg_foe's pre-rotator, overlap-save CD equalization with
 tg_cdc's block sizes and the same quantized coefficients, a Gardner loop updated once per vector
 with a cubic Lagrange interpolator, a 2x2 CMA equalizer of 15 T/2-spaced taps with block-averaged
 gradients and the Y restart from the X filters on source loss, a fourth-power differential
@@ -73,10 +74,31 @@ hunt on the known header and pilots for the four swap and conjugation hypotheses
 quadrant per block. The model does not adapt per-tap steps or run the sequencer, so its lock
 times are a lower bound for the design's rather than a target.
 
+The DC removal is the leaky integrator of the tg_ingress specification in double precision.
+Each lane's estimate follows the mean of every valid vector with a weight of 2^-10 (``ING_CFG``
+at reset, a time constant of about 1,024 vectors), and each vector is corrected with the estimate
+of the vectors before it. At NS = 8 this matters because the known symbols of X have a mean of
+0.18 + 0.10j of the QPSK amplitude (the header opens with identical symbols and the 63 pilots are
+a quarter of the symbols), so a channel without a frequency offset carries a DC line, and the
+ingress removes it together with the part of the signal that lies in it. At NS = 128 the mean is
+0.017 of the amplitude.
+
+The pre-rotator's word is modelled as it settles. The coarse estimate is the power ratio of
+the tg_foe specification, ``kappa log10(P+/P-)`` over the default bins of tg_cdc (``NS/2`` to
+``3 NS`` of each 8·NS-point block, both polarizations), averaged over the whole record, with the
+``FOE_KAPPA`` of the test (16763 at reset, 0 in the held edge tests, case key ``foe_kappa``).
+An estimate of Rs/64 or more is loaded into the word and a smaller one is left to the fine loop.
+The word transfer then moves any fine term beyond Rs/64 into the word until Rs/64 is left. The
+model takes the fine loop's view of that residual from the power centroid of the pre-rotated
+spectra, and it applies the end state of the transfer from the first sample, where the design
+needs about 2^15 vectors per factor e of the residual beyond Rs/64. In the test list this only
+matters in the held edge tests.
+
 Before the first 25% of the record the model is still converging, and it counts bits only after
-that. With the NS = 8 operating channel of seed 1 it gives a BER of about 3.7e-4 (Q 10.6 dB) with
-the equalizer converged near cycle 11,400, and on the clean channel of seed 1 it recovers every
-bit when the lane means are kept.
+that. It also skips the bits of every block whose two pilots disagree, as the scoreboard skips
+the beat that tg_frm flags for the slip. With the NS = 8 operating channel of seed 1
+(``make top-test NS=8 TEST=operating_neg``) it counts 59 hard errors and 341 erasures in 528,876
+bits, a BER of 6.6e-4 (Q 10.1 dB), with the equalizer converged near cycle 11,300.
 
 Bit-true model
 --------------
@@ -241,7 +263,11 @@ the stimulus.
 
 The BER margin of the operating tests is the BER of a Q-factor 0.5 dB below the model's (from its
 BER), plus three standard deviations and three errors, over the bits the design delivered
-unflagged. At NS = 8 the overlap of tg_cdc is only 16 samples, which covers about 700 ps/nm with
+unflagged. The scoreboard counts a bit as wrong when its LLR has the wrong sign or is zero, and
+the model counts its bits the same way: it forms tg_demap's metrics at the nominal levels and
+erases a bit whose metric lies within 2048 / ``llr_scale`` LSB of its threshold, at the scale the
+test programs (32 at reset). At the reset scale the zone is 64 LSB, an eighth of the QPSK level,
+and on the operating channel the model then counts 341 erasures beside 59 hard errors. At NS = 8 the overlap of tg_cdc is only 16 samples, which covers about 700 ps/nm with
 this pulse, so the operating tests use 200 ps/nm there. At NS = 128 they use 10,000 ps/nm.
 
 The resets test locks, waits 2,000 cycles and then takes three steps, each followed by a new lock:
@@ -458,21 +484,42 @@ counters and ``STICKY`` are read 600 cycles before the stimulus ends.
 Margins
 ~~~~~~~
 
-The payload BER is held to the rule of the operating tests above. Because the scoreboard counts
-an LLR of zero as an error, and an LLR rounds to zero within 2048 / ``llr_scale`` LSB of its
-threshold, the tests program ``DEMAP_CFG.LLR_SCALE`` to 128. At the reset value of 32 the zone is
-64 LSB, which is 0.28 of the 16QAM level ``a`` and 0.125 of the QPSK level, and at high SNR the
-erasures then outnumber the hard errors that the model counts (at 14 dB in QPSK, 273 of 280
-errors were zero LLRs). The monitors are defined
+The payload BER is held to the rule of the operating tests above, with erasures counted on both
+sides. The tests program ``DEMAP_CFG.LLR_SCALE`` to 128 (case key ``llr_scale``), where the zone
+is 16 LSB, so that the count stays close to the hard errors. At the reset value of 32 the zone
+is 0.28 of the 16QAM level ``a``. The monitors are defined
 exactly in the tg_demap specification, but no document states how closely they must follow the
 channel, so we hold the mean of the readings within 0.5 dB of the model's value, which is the
 Q-factor accuracy the requirements ask for. The model evaluates the same definitions on its own
 data symbols at the equalizer's nominal levels (every data symbol, where tg_demap uses lanes 1 to
-NSYM/2). Header bit errors may be at most the count that the model's header error rate gives
-when its Q-factor is lowered by 0.5 dB, plus three standard deviations and three errors. Pilot bit
-errors must equal the model's, which is zero: tg_frm rotates every block by its own pilot's
-quadrant, so a pilot always decides right after the rotation, and a pilot decided wrongly in
-noise shows up as two suspect blocks instead.
+NSYM/2).
+
+Header and pilot bit errors are random counts, and the model sees too few of them to take their
+rate from its own count (it often sees none). Their bounds come instead from the Q-factor of the
+model's known symbols, the mean of their folded components over the deviation, which the model
+reports for the header (``header_q_db``, after the rotation by header symbol 0) and for the
+pilots (``pilot_q_db``, after the rotation by their own quadrant). As for the BER, that Q-factor is
+lowered by 0.5 dB and turned into a probability with the Gaussian tail,
+``p = erfc(Q / sqrt(2)) / 2``. A count of n trials, each wrong with probability p, is then allowed
+up to the smallest k for which a binomial count exceeds k with a probability of at most 1e-4.
+
+* A header bit is wrong with probability p. tg_frm turns a header block by the quadrant of its
+  symbol 0, so a wrong symbol 0 (probability 2p per polarization and header) also turns the other
+  NSYM - 1 symbols, one bit each. The bound is the 1 - 5e-5 quantile of the bits
+  (4 NSYM per superframe) plus NSYM - 1 times the 1 - 5e-5 quantile of the symbols 0 (two per
+  superframe at 2p).
+* A pilot turned by its own quadrant decides wrong only where one of its components is exactly
+  zero, because the quadrant number and the sign decision both count zero as positive, and then
+  in one bit at most. A component with the folded mean at the level ``A = 512`` and the deviation
+  ``A / Q`` is zero with probability ``Q exp(-Q^2 / 2) / (A sqrt(2 pi))``, which is the p of a pilot
+  bit (252 per superframe). In double precision that probability is zero, and the model's own
+  count is zero.
+
+For example, the model gives ``freq_qpsk_m2500`` a header Q-factor of 11.8 dB, so p is 1.1e-4
+after the margin, and the 708 superframes of the measurement allow 20 header bit errors, against
+4 seen (``make top-test NS=8 TEST=freq_qpsk_m2500``). A rate taken from the model's own count
+would rest on one or two errors in 11,200 bits. Its pilot Q-factor of 11.7 dB gives a zero
+component a probability of 3.8e-6, which allows 5 pilot bit errors in 178,416 bits.
 
 The clean tests need every payload bit right, no suspect beat after the first, frame lock held
 from the first beat to the end (``FRM_LOCK`` at every reading, ``STICKY.FRAME_LOSS`` clear) and
@@ -495,7 +542,8 @@ header_gap_cycle   frame position chosen so that the idle cycle at or after this
                    stream in the middle of a header
 mode_switch        cycles after which the transmitter changes format at the next superframe
 cd_alt_ps_nm       a second coefficient set for this dispersion, in ``cd_coef_alt.txt``
-model_keep_dc      the model keeps the lane means (clean channels without an offset)
+foe_kappa          ``FOE_KAPPA`` for the model's coarse estimate (the held edge tests set 0)
+llr_scale          ``DEMAP_CFG.LLR_SCALE`` for the model's erasures (128 in every link test)
 ================== ==========================================================================
 
 The generator also writes ``link.txt`` for the testbench: the ``ING_DESKEW`` word that delays
@@ -510,14 +558,8 @@ test phases across a quarter turn with a window of 17 symbols, unwrapped by quar
 data are scaled by a decision-directed gain before they are decided. The model's Gardner loop
 alone walks its 16QAM equalizer off the taps within a few thousand vectors, because the model has
 no tap centering and no centroid feedback into timing, so in 16QAM the loop takes the clock ratio
-from the channel and runs with its proportional path only. The coarse frequency offset is the
-power centroid of both spectra ahead of the matched filter. When it exceeds Rs/16 (2.1 GHz) it is
-removed ahead of the CD equalizer, because the model's Gardner loop does not settle with the full
-offset in front of it (BER 0.25 at 5 GHz with seed 1). Below that the model leaves the offset to
-its fine loop, where tg_foe's rotator sits, so the reference of the operating tests stays as it
-was. The design removes the coarse offset ahead of tg_cdc at every offset (see the pre-rotator in
-the tg_foe specification), so below Rs/16 the model keeps the harder of the two cases. Removing 1.5 GHz ahead of the matched filter as well would raise the model's Q by 1.1 dB on
-the operating channel, and ``operating_neg`` at the reset LLR scale would then fail its margin. Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
+from the channel and runs with its proportional path only. The coarse frequency offset is removed
+ahead of the CD equalizer as described under the reference model, in both formats. Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
 reset, and the model applies the same deskew as the testbench.
 
 Test list
@@ -589,8 +631,9 @@ The tests follow the specification where it speaks. These points are left open, 
 take the reading given here:
 
 * No monitor has an accuracy figure against the channel. We use 0.5 dB for SNR, Q-factor and EVM.
-* ``CNT_PILOT_ERR`` can never count. Every block is rotated by its own pilot's quadrant before
-  tg_demap compares the pilot, so a wrong pilot shows up as suspect blocks and slips instead.
+* ``CNT_PILOT_ERR`` counts only pilots with a component at exactly zero. Every block is rotated
+  by its own pilot's quadrant before tg_demap compares the pilot, so a pilot decided wrongly in
+  noise shows up as suspect blocks and slips instead.
 * 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
   together, and no setting runs CMA first and RDE later.
 * There is no way from the ports to corrupt a stored coefficient (no parity inject), so the parity
@@ -608,53 +651,59 @@ Results
 ~~~~~~~
 
 Every test above was run with seed 1 at NS = 8 on the shared build machine, and the times are
-wall-clock including the generator and the model (``..`` where the latest regression was the only
-timed run). The results are those of the latest regression, after the lock metric of tg_mimo,
-the hunt threshold and the coarse range changed. The ``freq_*`` and ``edge_*`` rows are from the
-run after the coarse correction moved ahead of the CD equalizer, as are ``qpsk_monitors``,
-``imp_deskew`` and ``step_adapt``, and ``mode_change``, ``qam16_clean``, ``freq_qam16_0`` and
-``freq_qam16_p2500`` are from the regression after tg_mimo's gradient lane began to step with the
-block in RDE mode. Together they take about
-50 minutes in sequence, most of it in the model and the generator. The failures are listed as
-known issues.
+wall-clock including the generator and the model. Every row except ``mode_change`` (which has no
+model) is from the run after the model took up the ingress DC removal, the pre-rotator, the
+erasures of zero LLRs and the skipping of slip blocks, with the header and pilot bounds above
+(``python3 dv/regress.py --only <test>``). The runs took two at a time and about 40 minutes in
+all, most of it in the model and the generator. The failures are listed as known issues.
 
 =================== ====== ===== ================================================================================================================
 Test                Result Time  Seen
 =================== ====== ===== ================================================================================================================
-qam16_clean         fail   42 s  every bit right, monitors 3.0 dB below the model, for the DC line of X (see below)
-qam16_operating_pos fail   140 s no frame lock, timing lock keeps dropping (TIMING to HOLDOVER)
-qam16_operating_neg fail   129 s as qam16_operating_pos
-qpsk_monitors       fail   94 s  BER within margin, monitors 0.7 to 0.8 dB above the model (offset removed ahead of the matched filter)
-mode_change         pass   40 s  every bit right, both changes taken through the commit
-freq_qpsk_m5000     fail   133 s BER and monitors within margin, 1 pilot bit error against the model's 0
-freq_qpsk_m2500     fail   151 s BER and monitors within margin, 4 header bit errors against 3 allowed
-freq_qpsk_0         pass   74 s  BER and monitors within their margins
-freq_qpsk_p2500     pass   147 s BER and monitors within their margins
-freq_qpsk_p5000     pass   144 s BER and monitors within their margins
-freq_qam16_m5000    fail   76 s  frame lock, slips, monitors about 2 dB below the model
-freq_qam16_m2500    fail   76 s  BER and monitors within margin, 3 pilot bit errors against the model's 0
-freq_qam16_0        fail   73 s  frame lock, 887 slips, BER 5.2e-3 against 2.4e-3, 7 pilot bit errors
-freq_qam16_p2500    pass   45 s  BER and monitors within their margins
-freq_qam16_p5000    fail   89 s  frame lock, slips, monitors about 2 dB below the model
-edge_qpsk_pos_held  fail   55 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
-edge_qpsk_neg_held  fail   57 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
-edge_qpsk_pos_run   pass   124 s BER and monitors within their margins
-edge_qpsk_neg_run   pass   86 s  BER and monitors within their margins
-edge_qam16_pos_run  fail   76 s  frame lock, slips, monitors about 2 dB below the model
-edge_qam16_neg_run  fail   72 s  frame lock, slips, monitors about 1.7 dB below the model
-imp_rotation        pass   93 s  2 errors, 24 allowed, monitors within 0.36 dB
-imp_dgd             pass   91 s  9 errors, 65 allowed, monitors within 0.03 dB
-imp_pdl             pass   91 s  83 errors, 262 allowed, monitors within 0.22 dB
-imp_combined        pass   ..    BER within the margin
-imp_hybrid          pass   77 s  no error, monitors within 0.33 dB
-imp_deskew          fail   47 s  every bit right, monitors 2.0 dB below the model as in swap_conj
-swap_conj           fail   69 s  every bit right, hypothesis right, monitors 2.1 dB below the model
-qam16_swap_conj     fail   70 s  every bit right, hypothesis right, monitors 4.5 to 4.9 dB below the model
-header_bubble       pass   ..    frame lock held through the bubble, every bit right
-cd_bank_swap        pass   106 s six swaps, every bit right, frame lock held
-cd_parity           fail   6 s   cannot run (no parity inject)
-step_adapt          pass   61 s  both runs within the BER margin
+qam16_clean         pass   33 s  every bit right, SNR 23.38 dB against the model's 23.26 dB
+qam16_operating_pos fail   ..    no frame lock, timing lock keeps dropping (TIMING to HOLDOVER), not rerun
+qam16_operating_neg fail   ..    as qam16_operating_pos, not rerun
+qpsk_monitors       pass   52 s  71 counted errors, 289 allowed, SNR 12.05 dB against the model's 11.96 dB
+mode_change         pass   40 s  every bit right, both changes taken through the commit, not rerun
+freq_qpsk_m5000     pass   140 s 90 counted errors, 375 allowed, 1 pilot bit error, 5 allowed
+freq_qpsk_m2500     pass   145 s 115 counted errors, 357 allowed, 4 header bit errors, 20 allowed
+freq_qpsk_0         pass   97 s  79 counted errors, 204 allowed, 8 header bit errors, 25 allowed
+freq_qpsk_p2500     pass   113 s 85 counted errors, 246 allowed
+freq_qpsk_p5000     pass   67 s  71 counted errors, 246 allowed
+freq_qam16_m5000    pass   136 s 2,920 counted errors, 3,349 allowed, monitors 0.3 dB below the model
+freq_qam16_m2500    fail   135 s 3,749 counted errors against 3,298 allowed, 446 slips against the model's 346
+freq_qam16_0        pass   127 s 5,825 counted errors, 6,947 allowed, 7 pilot bit errors, monitors 0.2 dB below the model
+freq_qam16_p2500    pass   121 s 3,008 counted errors, 3,390 allowed
+freq_qam16_p5000    fail   53 s  4,415 counted errors against 3,467 allowed, monitors 0.6 dB below the model
+edge_qpsk_pos_held  fail   87 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_neg_held  fail   71 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_pos_run   pass   106 s 59 counted errors, 241 allowed
+edge_qpsk_neg_run   pass   109 s 67 counted errors, 244 allowed
+edge_qam16_pos_run  fail   92 s  4,224 counted errors against 3,062 allowed, monitors 0.6 dB below the model
+edge_qam16_neg_run  fail   79 s  3,998 counted errors against 2,523 allowed, monitors 0.7 dB below the model
+imp_rotation        pass   102 s 2 counted errors, 21 allowed, monitors within 0.33 dB
+imp_dgd             pass   99 s  11 counted errors, 54 allowed, monitors within 0.08 dB
+imp_pdl             pass   96 s  67 counted errors, 248 allowed, monitors within 0.31 dB
+imp_combined        fail   94 s  426 counted errors against 395 allowed, 209 slips against the model's 86
+imp_hybrid          pass   100 s no error, monitors within 0.33 dB
+imp_deskew          pass   88 s  every bit right, monitors within 0.24 dB
+swap_conj           pass   58 s  every bit right, hypothesis right, monitors within 0.29 dB
+qam16_swap_conj     pass   59 s  every bit right, hypothesis right, monitors within 0.21 dB
+header_bubble       pass   38 s  frame lock held through the bubble, every bit right
+cd_bank_swap        pass   37 s  six swaps, every bit right, frame lock held
+cd_parity           fail   6 s   cannot run (no parity inject), not rerun
+step_adapt          fail   55 s  the adapting run passes (71 counted errors, 223 allowed), the clamped run has 391
+                                 against 144
 =================== ====== ===== ================================================================================================================
+
+Three tests that passed before fail against the model as it is now. ``imp_combined`` and
+``step_adapt`` passed while the model counted the bits of its own slip blocks, which the
+scoreboard skips in the design, and while it left a 1.5 GHz offset ahead of its matched filter.
+On ``step_adapt`` the old model gave a Q-factor of 9.9 dB and allowed 493 errors in the clamped
+run, where the model that follows the chain's order gives 11.0 dB. ``freq_qam16_m2500`` failed
+on its pilot count before and now fails on its BER. Away from 0 Hz the 16QAM channels count 10% to
+30% more slips in the design than slip blocks in the model, and the design's monitors stay 0.2
+to 0.7 dB below the model's.
 
 Beside the list, three channels were run once to narrow the slip failures: lane skews of 0, 2, 5
 and 7 samples recover every bit (with the monitors 2.3 dB low, as in ``swap_conj``), the Y lanes alone 4 samples late fail like ``imp_deskew``,
@@ -703,8 +752,10 @@ and prints the simulation rate. ``make full-top`` runs the clean DP-QPSK channel
 frame lock within 60,000 cycles, every payload bit right, ``m_axis_tlast`` on every 63rd beat and
 no suspect beat after lock, and prints the cycle of the first beat as the lock time.
 
-The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``--keep-dc`` leaves the lane
-means in place.
+The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``make model-check`` runs it on
+the clean channel, where its hard-decision BER must stay at or below 1e-5, and on the
+``operating_pos`` channel, where it must stay at or below 1e-3. With seed 1 at NS = 8 it counts
+0 hard errors in 352,296 bits and 84 in 528,432.
 
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
@@ -728,26 +779,28 @@ freq_qam16_0, 17 dB, 0 Hz        Y     15.5 dB       15.4 dB       15.9 dB
 ================================ ===== ============= ============= ==============
 
 tg_foe and tg_cpr each cost 0.1 dB or less against the model's estimators. The loss on X is
-already at the tg_tr output (20.9 dB against 25.2 dB on Y at 28 dB): it is the DC line of the
-known symbols that the ingress removes and the model keeps (see the limitations). With the means
-removed in the model too, ``qam16_clean`` gives 23.3 dB SNR, 16.3 dB Q and -23.3 dB EVM in the
-model and 23.4, 16.4 and -23.4 dB in the design. With the line moved to 200 MHz by a carrier
-offset, the design reads 26.0, 19.0 and -25.9 dB against the model's 26.5, 19.5 and -26.5 dB.
+already at the tg_tr output (20.9 dB against 25.2 dB on Y at 28 dB). It comes from the DC line of
+the known symbols, which the ingress DC removal takes out together with the part of the signal
+in it (see the reference model). The model column was taken while the model still kept the lane
+means. With the ingress DC removal in the model, ``qam16_clean`` gives 23.3 dB SNR, 16.2 dB Q and
+-23.2 dB EVM in the model and 23.4, 16.4 and -23.4 dB in the design
+(``make top-test NS=8 TEST=qam16_clean``). With the line moved to 200 MHz by a carrier offset, the
+design reads 26.0, 19.0 and -25.9 dB against the model's 26.5, 19.5 and -26.5 dB.
 
 Limitations
 -----------
 
-* At NS = 8 the known symbols of X have a mean of 0.18 + 0.10j of the QPSK amplitude (the
-  header opens with identical symbols and the 63 pilots are a quarter of the symbols), so a
-  channel without frequency offset carries a DC line that the ingress DC removal takes out. The
-  model shows a BER of 1.5e-2 on the clean channel with DC removal and none without it. At
-  NS = 128 the mean is 0.017 of the amplitude. The monitors of the clean channels without an
-  offset are therefore compared with a model that keeps a line the design removes, which costs
-  X 4.4 dB at 28 dB SNR and 1 dB at 17 dB.
+* At NS = 8 and without a frequency offset, the DC removal costs X about 3 dB at 28 dB SNR, in the
+  model as in the design, so the clean channels measure the chain with that loss. At NS = 128
+  the mean of the known symbols is 0.017 of the amplitude against 0.21 at NS = 8.
 * The model's timing loop gains are set by hand for NS = 8. It has no tap centering, so a long
   run with many timing slips in one direction can walk its equalizer off the taps.
-* The double-precision model removes the coarse offset ahead of CD only above Rs/16 and loses the
-  carrier on DP-16QAM and at offsets of 2.5 GHz and more, so it is no reference there yet.
+* The model takes the pre-rotator's settled word from the first sample, so neither the settling
+  of the coarse estimate nor the word transfer shows in its lock times.
+* In 16QAM the model's timing loop takes the clock ratio from the channel, which the design must
+  find itself, so the model is no reference for timing in 16QAM.
+* The model adapts its equalizer with one fixed step. It stands for the design's adapting steps
+  and also for the clamped run of ``step_adapt``, whose step is another.
 * Every top-level test in the regression runs one seed. The clean channel was also run with
   seeds 2 to 7 and passed.
 
