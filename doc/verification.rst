@@ -663,7 +663,7 @@ Test                Result Time  Seen
 qam16_clean         pass   33 s  every bit right, SNR 23.38 dB against the model's 23.26 dB
 qam16_operating_pos fail   ..    no frame lock, timing lock keeps dropping (TIMING to HOLDOVER), not rerun
 qam16_operating_neg fail   ..    as qam16_operating_pos, not rerun
-qpsk_monitors       pass   52 s  71 counted errors, 289 allowed, SNR 12.05 dB against the model's 11.96 dB
+qpsk_monitors       pass   86 s  71 counted errors, 223 allowed, SNR 12.05 dB against the model's 11.96 dB
 mode_change         pass   40 s  every bit right, both changes taken through the commit, not rerun
 freq_qpsk_m5000     pass   140 s 90 counted errors, 375 allowed, 1 pilot bit error, 5 allowed
 freq_qpsk_m2500     pass   145 s 115 counted errors, 357 allowed, 4 header bit errors, 20 allowed
