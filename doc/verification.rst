@@ -97,8 +97,9 @@ matters in the held edge tests.
 Before the first 25% of the record the model is still converging, and it counts bits only after
 that. It also skips the bits of every block whose two pilots disagree, as the scoreboard skips
 the beat that tg_frm flags for the slip. With the NS = 8 operating channel of seed 1
-(``make top-test NS=8 TEST=operating_neg``) it counts 59 hard errors and 341 erasures in 528,876
-bits, a BER of 6.6e-4 (Q 10.1 dB), with the equalizer converged near cycle 11,300.
+(``make top-test NS=8 TEST=operating_neg``) it counts 350 errors in 528,876 bits, 59 of them of
+the wrong sign and 341 erased (some bits are both), a BER of 6.6e-4 (Q 10.1 dB), with the
+equalizer converged near cycle 11,300.
 
 Bit-true model
 --------------
