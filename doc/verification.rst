@@ -982,8 +982,11 @@ one fails whatever its figure.
 
 The Q-factor of the design is taken from its bit error ratio, Q = 20 log10(sqrt(2) erfcinv(2 BER)),
 over the unflagged beats of the complete superframes that end after TRACK and after the first
-quarter of the record. The model's Q-factor is computed the same way from its own BER after the
-first quarter. The margin applies in both directions, so a model that fails to follow the channel
+quarter of the record. A zero LLR counts as an error. The model's Q-factor is computed the same
+way from its own BER after the first quarter, with the LLRs that the reset scale of 32 rounds to
+zero counted as errors and its slip blocks skipped. At that scale the zero zone reaches 64 LSB,
+0.28 of the 16QAM level ``a``, to either side of a threshold, so in 16QAM the figure mostly counts
+erasures (9,632 of the model's 9,770 errors in ``q_qam16_p2500`` at NS = 8). The margin applies in both directions, so a model that fails to follow the channel
 fails the run instead of passing it.
 
 Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
@@ -1195,6 +1198,32 @@ Make target        Figure at NS = 8                                             
 ``accept-los``     TRACK 19,888 cycles after the signal returns, but only after a   FAIL
                    cold start, and one beat leaves unflagged as the loss starts.
 ================== ================================================================ ======
+
+After the model took up the DC removal, the pre-rotator, the erasures and the skipped slip
+blocks, the accuracy set was run again at NS = 8
+(``make -j2 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary``). Every run reached TRACK and
+gave a Q-factor. The QPSK figures now meet the target, where ``q_qpsk_p0`` read -1.38 dB against
+a model that counted no erasures and left the offset ahead of its matched filter. The 16QAM
+runs fail with 9 to 50 unflagged blocks a quadrant off, which the slips of the 16QAM link tests
+also show. Every run also fails its other checks on the missing bit-true comparison.
+
+============= ========= ========= ======== ======================================
+Run           Design Q  Model Q   Figure   Unflagged blocks a quadrant off
+============= ========= ========= ======== ======================================
+q_qpsk_m5000  10.15 dB  10.07 dB  +0.09 dB 0
+q_qpsk_m2500  10.13 dB  10.11 dB  +0.02 dB 1
+q_qpsk_p0     9.70 dB   9.72 dB   -0.03 dB 1
+q_qpsk_p2500  10.29 dB  10.18 dB  +0.11 dB 0
+q_qpsk_p5000  10.40 dB  10.19 dB  +0.22 dB 0
+q_qam16_m5000 6.50 dB   7.44 dB   -0.94 dB 17
+q_qam16_m2500 6.81 dB   7.41 dB   -0.60 dB 9
+q_qam16_p0    6.06 dB   6.78 dB   -0.72 dB 50
+q_qam16_p2500 6.46 dB   7.43 dB   -0.97 dB 20
+q_qam16_p5000 6.65 dB   7.43 dB   -0.78 dB 9
+============= ========= ========= ======== ======================================
+
+The model is no reference for the loss-of-signal run. Over the 85,328 cycles of noise it loses
+the frame, before these changes as after them, and the ``los`` target does not use its result.
 
 The sweep runs fail on timing and not on the equalizer. A sweep point's rotation alone is
 enough: sweep case 1's stimulus (seed 101) with the DGD, PDL, offset and linewidth removed one
