@@ -510,8 +510,8 @@ up to the smallest k for which a binomial count exceeds k with a probability of 
   (4 NSYM per superframe) plus NSYM - 1 times the 1 - 5e-5 quantile of the symbols 0 (two per
   superframe at 2p).
 * A pilot turned by its own quadrant decides wrong only where one of its components is exactly
-  zero, because the quadrant number and the sign decision both count zero as positive, and then
-  in one bit at most. A component with the folded mean at the level ``A = 512`` and the deviation
+  zero, because the quadrant number and the sign decision both count zero as positive, and each
+  zero component costs one bit at most. A component with the folded mean at the level ``A = 512`` and the deviation
   ``A / Q`` is zero with probability ``Q exp(-Q^2 / 2) / (A sqrt(2 pi))``, which is the p of a pilot
   bit (252 per superframe). In double precision that probability is zero, and the model's own
   count is zero.
