@@ -88,11 +88,15 @@ the tg_foe specification, ``kappa log10(P+/P-)`` over the default bins of tg_cdc
 ``3 NS`` of each 8·NS-point block, both polarizations), averaged over the whole record, with the
 ``FOE_KAPPA`` of the test (16763 at reset, 0 in the held edge tests, case key ``foe_kappa``).
 An estimate of Rs/64 or more is loaded into the word and a smaller one is left to the fine loop.
-The word transfer then moves any fine term beyond Rs/64 into the word until Rs/64 is left. The
-model takes the fine loop's view of that residual from the power centroid of the pre-rotated
-spectra, and it applies the end state of the transfer from the first sample, where the design
-needs about 2^15 vectors per factor e of the residual beyond Rs/64. In the test list this only
-matters in the held edge tests.
+The word transfer then moves any fine term beyond Rs/64 into the word until Rs/64 is left. When
+the model's own fine estimate, averaged after the first quarter, stays at Rs/64 or more, it runs
+the chain a second time with the end state of the transfer from the first sample, where the
+design needs about 2^15 vectors per factor e of the residual beyond Rs/64. In the test list this
+only happens in the held edge tests (``FOE_KAPPA`` 0 at 4.18 GHz). There the first pass does not
+settle with the whole offset ahead of the matched filter, its fine estimate is wrong (1.97 GHz on
+``edge_qpsk_pos_held``) and the model ends with a BER of 5.7e-2, so it is no reference for those
+two tests. The design does not settle either, as the tg_foe specification predicts, because its
+fine loop only starts after timing lock.
 
 Before the first 25% of the record the model is still converging, and it counts bits only after
 that. It also skips the bits of every block whose two pilots disagree, as the scoreboard skips

@@ -183,18 +183,11 @@ def rotate(signal, turns_per_symbol):
     return signal * np.exp(-1j * np.pi * turns_per_symbol * np.arange(len(signal)))
 
 
-def prerotator_word(x, y, ns, kappa_word=KAPPA_RESET):
-    """Settled word of tg_foe's pre-rotator in turns per symbol.
-
-    A coarse estimate of Rs/64 or more is loaded, a smaller one is left to the fine loop. The word
-    transfer then moves a fine term beyond Rs/64 into the word until Rs/64 is left; the fine loop's
-    view of the residual is taken here from the power centroid of the pre-rotated spectra."""
+def loaded_word(x, y, ns, kappa_word=KAPPA_RESET):
+    """tg_foe's coarse estimate and the word it loads, in turns per symbol: Rs/64 or more goes to the
+    word, a smaller estimate to the fine loop."""
     estimate = power_ratio(x, y, ns, kappa_word)
-    word = estimate if abs(estimate) >= FINE_SPLIT else 0.0
-    residual = 2 * coarse_frequency(rotate(x, word), rotate(y, word))
-    if abs(residual) >= FINE_SPLIT:
-        word += residual - np.sign(residual) * FINE_SPLIT
-    return word, estimate
+    return (estimate if abs(estimate) >= FINE_SPLIT else 0.0), estimate
 
 
 def qpsk_like(values, qam):
@@ -519,8 +512,9 @@ def lock_cycles(trace, out, nsym, frame):
     }
 
 
-def front(folder):
-    """DC removal, GSOP, pre-rotator and CD equalizer, the chain up to tg_tr."""
+def front(folder, transfer=0.0):
+    """DC removal, GSOP, pre-rotator and CD equalizer, the chain up to tg_tr. The word transfer of the
+    fine term, in turns per symbol, is added to the loaded word."""
     channel, _, lane = read_stimulus(folder)
     ns = int(channel["ns"])
     lane = [remove_dc(samples, ns) for samples in lane]
@@ -528,7 +522,8 @@ def front(folder):
     y = gsop(lane[2], lane[3])
 
     # Coarse offset removed ahead of the CD equalizer, as tg_foe's pre-rotator does
-    word, estimate = prerotator_word(x, y, ns, float(channel.get("foe_kappa", KAPPA_RESET)))
+    word, estimate = loaded_word(x, y, ns, float(channel.get("foe_kappa", KAPPA_RESET)))
+    word += transfer
     x = rotate(x, word)
     y = rotate(y, word)
 
@@ -539,23 +534,37 @@ def front(folder):
     return channel, x, y, {"coarse_estimate_hz": estimate * SYMBOL_RATE, "prerotator_hz": word * SYMBOL_RATE}
 
 
-def run(folder, skip_fraction=0.25, phase_window=8):
-    channel, x, y, coarse = front(folder)
-    ns = int(channel["ns"])
-    nsym = ns // 2
-    frame = framing.Superframe(nsym)
+def equalize(channel, x, y):
+    """Timing recovery and the 2x2 equalizer, then the fine frequency loop."""
+    nsym = int(channel["ns"]) // 2
+    qam = channel["mode"] == framing.QAM16
 
     # In 16QAM the loop takes the clock ratio from the channel and runs proportional only, because the
     # Gardner self-noise otherwise walks the equalizer, which has no tap centering here, off its taps
-    qam = channel["mode"] == framing.QAM16
     if qam:
         half_x, half_y, trace = gardner(x, y, nsym, ratio_guess=1 + float(channel["ppm"]) * 1e-6, kp=5e-4, ki=0.0)
     else:
         half_x, half_y, trace = gardner(x, y, nsym)
     power = np.sqrt(np.mean(np.abs(half_x[0::2]) ** 2))
     out, restarts = cma(half_x / power, half_y / power, qam=qam)
+    out, step = fine_frequency(out, qam=qam)
+    return out, restarts, trace, step
 
-    out, _ = fine_frequency(out, qam=qam)
+
+def run(folder, skip_fraction=0.25, phase_window=8):
+    channel, x, y, coarse = front(folder)
+    nsym = int(channel["ns"]) // 2
+    frame = framing.Superframe(nsym)
+    qam = channel["mode"] == framing.QAM16
+    out, restarts, trace, step = equalize(channel, x, y)
+
+    # Word transfer: a fine term of Rs/64 or more moves into the word until Rs/64 is left. The model
+    # applies its end state, from its own fine estimate of the first pass, to a second pass.
+    residual = float(np.mean(step[int(len(step) * skip_fraction):])) / (2 * np.pi)
+    if abs(residual) >= FINE_SPLIT:
+        channel, x, y, coarse = front(folder, residual - np.sign(residual) * FINE_SPLIT)
+        out, restarts, trace, step = equalize(channel, x, y)
+
     out = blind_phase_search(out) if qam else phase_estimate(out, phase_window)
     settle = int(out.shape[1] * skip_fraction)
     result, constellation = recover(out, frame, channel, folder, settle)
