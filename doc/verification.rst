@@ -644,7 +644,11 @@ take the reading given here:
 * There is no way from the ports to corrupt a stored coefficient (no parity inject), so the parity
   report cannot be tested at the top level.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
-  held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum.
+  held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum. The whole
+  offset then stays ahead of the matched filter, where the tg_foe specification says tg_tr loses
+  its clock tone from about 0.1 Rs on, so these tests cannot pass as the chain is specified. At
+  the top level the fine estimator only sees its edge when the pre-rotator leaves Rs/8, and no
+  register setting does that.
 * The interface specification says ``MIMO_STEP.STEP_MIN`` and ``STEP_MAX`` are not used yet,
   while the tg_mimo specification adapts the steps whenever the minimum is below the maximum,
   which the reset values (2 and 12) already are. We follow tg_mimo. Neither gives a figure that
