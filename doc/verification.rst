@@ -684,8 +684,8 @@ freq_qam16_m2500    fail   135 s 3,749 counted errors against 3,298 allowed, 446
 freq_qam16_0        pass   127 s 5,825 counted errors, 6,947 allowed, 7 pilot bit errors, monitors 0.2 dB below the model
 freq_qam16_p2500    pass   121 s 3,008 counted errors, 3,390 allowed
 freq_qam16_p5000    fail   53 s  4,415 counted errors against 3,467 allowed, monitors 0.6 dB below the model
-edge_qpsk_pos_held  fail   87 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
-edge_qpsk_neg_held  fail   71 s  no frame lock, TIMING to HOLDOVER (coarse correction off)
+edge_qpsk_pos_held  fail   151 s no frame lock, TIMING to HOLDOVER (coarse correction off), model BER 5.7e-2
+edge_qpsk_neg_held  fail   149 s no frame lock, TIMING to HOLDOVER (coarse correction off), model BER 5.5e-2
 edge_qpsk_pos_run   pass   106 s 59 counted errors, 241 allowed
 edge_qpsk_neg_run   pass   109 s 67 counted errors, 244 allowed
 edge_qam16_pos_run  fail   92 s  4,224 counted errors against 3,062 allowed, monitors 0.6 dB below the model
