@@ -558,7 +558,7 @@ format change enters the ADC.
 
 In 16QAM the model converges with CMA over the first 10% of the record and then runs RDE on the
 rings 0.2, 1.0 and 1.8 of unit energy. The fine frequency estimate uses only pairs of QPSK-like
-symbols (|y|^2 below 0.6 or at least 1.4), and the phase comes from a blind phase search over 32
+symbols (``|y|^2`` below 0.6 or at least 1.4), and the phase comes from a blind phase search over 32
 test phases across a quarter turn with a window of 17 symbols, unwrapped by quarter turns. The
 data are scaled by a decision-directed gain before they are decided. The model's Gardner loop
 alone walks its 16QAM equalizer off the taps within a few thousand vectors, because the model has
@@ -583,10 +583,12 @@ qpsk_monitors       QPSK 12 dB operating, -1.5 GHz, -200 ppm         BER, monito
 freq_qpsk_*         QPSK 12 dB operating, 0 ppm, offsets -5, -2.5,   BER, monitors                          Q 0.5 dB
                     0, +2.5 and +5 GHz
 freq_qam16_*        16QAM 17 dB operating, 0 ppm, the same offsets   BER, monitors                          Q 0.5 dB
-edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8, ``FOE_KAPPA``  BER, monitors                          Q 0.5 dB
-                    0 and ``FOE_DISAGREE`` 0xFFFF (fine loop alone)
-edge_*_run          QPSK 12 dB and 16QAM 17 dB operating, +-0.98 Rs/8 BER, monitors                          Q 0.5 dB
-                    with the coarse estimator at its reset settings
+edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
+                    ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
+                    (fine loop alone)
+edge_*_run          QPSK 12 dB and 16QAM 17 dB operating,            BER, monitors                          Q 0.5 dB
+                    +-0.98 Rs/8 with the coarse estimator at its
+                    reset settings
 imp_rotation        QPSK 14 dB, +0.5 GHz, rotation 30 degrees        BER, monitors                          Q 0.5 dB
 imp_dgd             as above, 10 ps DGD at 22.5 degrees              BER, monitors                          Q 0.5 dB
 imp_pdl             as above, 3 dB PDL at 22.5 degrees               BER, monitors                          Q 0.5 dB
