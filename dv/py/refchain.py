@@ -6,6 +6,7 @@ import os
 import sys
 
 import numpy as np
+from scipy.signal import lfilter
 from scipy.special import erfc, erfcinv
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -14,6 +15,10 @@ import framing  # noqa: E402
 TAPS = 15
 CENTER = 7
 SYMBOL_RATE = 64 * 533.333333e6
+DC_SHIFT = 10
+KAPPA_RESET = 16763
+FINE_SPLIT = 1 / 64
+LLR_SCALE_RESET = 32
 
 
 def read_stimulus(folder):
@@ -31,10 +36,16 @@ def read_stimulus(folder):
     return channel, valid, lane
 
 
-def gsop(in_phase, quadrature, remove_dc=True):
-    if remove_dc:
-        in_phase = in_phase - in_phase.mean()
-        quadrature = quadrature - quadrature.mean()
+def remove_dc(samples, ns, shift=DC_SHIFT):
+    """Leaky integrator of the vector means, each vector corrected with the estimate of the vectors before it."""
+    vectors = samples.reshape(-1, ns)
+    weight = 2.0 ** -shift
+    estimate = lfilter([weight], [1.0, weight - 1.0], vectors.mean(axis=1))
+    previous = np.concatenate([[0.0], estimate[:-1]])
+    return (vectors - previous[:, None]).reshape(-1)
+
+
+def gsop(in_phase, quadrature):
     power_i = np.mean(in_phase**2)
     rho = np.mean(in_phase * quadrature)
     quadrature = quadrature - rho / power_i * in_phase
@@ -152,6 +163,31 @@ def coarse_frequency(x, y):
     power = np.abs(np.fft.fft(x)) ** 2 + np.abs(np.fft.fft(y)) ** 2
     freq = np.fft.fftfreq(len(x))
     return float(np.sum(freq * power) / np.sum(power))
+
+
+def power_ratio(x, y, ns, kappa_word=KAPPA_RESET):
+    """tg_foe's coarse estimate in turns per symbol, kappa log10(P+/P-) over tg_cdc's blocks and default bins."""
+    points = 8 * ns
+    advance = 6 * ns
+    blocks = (len(x) - points) // advance + 1
+    index = np.arange(blocks)[:, None] * advance + np.arange(points)[None, :]
+    power = np.abs(np.fft.fft(x[index], axis=1)) ** 2 + np.abs(np.fft.fft(y[index], axis=1)) ** 2
+    bins = np.arange(ns // 2, 3 * ns + 1)
+    positive = power[:, bins].sum()
+    negative = power[:, (points - bins) % points].sum()
+    kappa = kappa_word / (np.log10(2.0) * 2**17)
+    return float(kappa * np.log10(positive / negative))
+
+
+def rotate(signal, turns_per_symbol):
+    return signal * np.exp(-1j * np.pi * turns_per_symbol * np.arange(len(signal)))
+
+
+def loaded_word(x, y, ns, kappa_word=KAPPA_RESET):
+    """tg_foe's coarse estimate and the word it loads, in turns per symbol: Rs/64 or more goes to the
+    word, a smaller estimate to the fine loop."""
+    estimate = power_ratio(x, y, ns, kappa_word)
+    return (estimate if abs(estimate) >= FINE_SPLIT else 0.0), estimate
 
 
 def qpsk_like(values, qam):
@@ -275,11 +311,16 @@ def recover(out, frame, channel, folder, settle):
     scale = np.sqrt(framing.mean_energy(mode) / 2.0)
     superframes = (len(signals[0]) - max(starts)) // frame.length - 2
     decided_bits = np.zeros((superframes, frame.data_per_superframe, 2), dtype=np.uint8)
+    erased_bits = np.zeros_like(decided_bits)
+    flagged = np.zeros((superframes, framing.BLOCKS - 1), dtype=bool)
+    llr_scale = int(channel.get("llr_scale", LLR_SCALE_RESET))
     suspect_blocks = 0
     constellation = []
     monitor = Monitor(mode)
     header_errors = 0
     header_bits = 0
+    pilot_errors = 0
+    known_levels = {"header": [], "pilots": []}
     for index in range(superframes):
         for pol, name in enumerate(("x", "y")):
             # Follow a timing slip of a symbol or two, as a frame re-hunt would
@@ -292,12 +333,19 @@ def recover(out, frame, channel, folder, settle):
             turns = quadrant(pilots * np.conj(frame.known[name]["pilots"]))
             closing = np.append(turns[1:], quadrant(sf[frame.length] * np.conj(frame.known[name]["header"][0])))
             suspect_blocks += int(np.sum(turns != closing))
+            flagged[index] |= turns != closing
             data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
             data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
             monitor.add(data.reshape(-1))
             errors, count = header_bit_errors(sf[:frame.nsym], frame.known[name]["header"])
             header_errors += errors
             header_bits += count
+            header_turn = quadrant(sf[0] * np.conj(frame.known[name]["header"][0]))
+            known_levels["header"].append(folded(sf[:frame.nsym] * np.exp(-1j * np.pi / 2 * header_turn),
+                                                 frame.known[name]["header"]))
+            rotated_pilots = pilots * np.exp(-1j * np.pi / 2 * turns)
+            known_levels["pilots"].append(folded(rotated_pilots, frame.known[name]["pilots"]))
+            pilot_errors += int(np.sum(sign_bits(rotated_pilots) != sign_bits(frame.known[name]["pilots"])))
             data = data.reshape(-1) * scale
             if mode == framing.QAM16:
                 data = data / decision_gain(data)
@@ -305,15 +353,21 @@ def recover(out, frame, channel, folder, settle):
             bits = framing.symbol_demap(mode, data)
             weights = (1 << np.arange(bps)).astype(np.uint8)
             decided_bits[index, :, pol] = (bits * weights).sum(axis=1)
+            erased_bits[index, :, pol] = (zero_llr(mode, data, llr_scale) * weights).sum(axis=1)
 
     # Tx superframe of the first received one
     first = decided_bits[0]
     errors = [np.sum(np.unpackbits(np.bitwise_xor(packed[cand], first)[..., None], axis=-1)) for cand in range(len(packed))]
     offset = int(np.argmin(errors))
     count = min(superframes, len(packed) - offset)
+
+    # A slip flags the whole beat, both polarizations, and the scoreboard skips it
+    kept = np.repeat(~flagged[:count], frame.nsym - 1, axis=1)[..., None, None]
     diff = np.bitwise_xor(packed[offset:offset + count], decided_bits[:count])
-    bit_errors = int(np.unpackbits(diff[..., None], axis=-1).sum())
-    bits = count * frame.data_per_superframe * 2 * bps
+    hard_errors = int((np.unpackbits(diff[..., None], axis=-1) * kept).sum())
+    erased = np.unpackbits(erased_bits[:count, ..., None], axis=-1) * kept
+    bit_errors = int((np.unpackbits((diff | erased_bits[:count])[..., None], axis=-1) * kept).sum())
+    bits = int(kept.sum()) * 2 * bps
     return {
         "frame_start_symbol": int(start),
         "xy_delay": int(first_starts[1] - first_starts[0]),
@@ -323,12 +377,43 @@ def recover(out, frame, channel, folder, settle):
         "tx_superframe": offset,
         "bits": int(bits),
         "bit_errors": bit_errors,
+        "hard_bit_errors": hard_errors,
+        "zero_llrs": int(erased.sum()),
+        "llr_scale": llr_scale,
         "suspect_blocks": suspect_blocks,
         "header_bits": int(header_bits),
         "header_bit_errors": int(header_errors),
-        "pilot_bit_errors": 0,
+        "pilot_bit_errors": pilot_errors,
+        "header_q_db": level_q_db(np.concatenate(known_levels["header"])),
+        "pilot_q_db": level_q_db(np.concatenate(known_levels["pilots"])),
         **monitor.result(),
     }, np.concatenate(constellation)
+
+
+def folded(received, known):
+    """Components of known QPSK symbols turned positive by the signs of the symbols sent."""
+    return np.concatenate([received.real * np.sign(known.real), received.imag * np.sign(known.imag)])
+
+
+def level_q_db(values):
+    """Q-factor of the folded components, their mean over their deviation."""
+    return float(20 * np.log10(np.mean(values) / np.std(values)))
+
+
+def zero_llr(mode, data, llr_scale):
+    """Bits whose LLR tg_demap rounds to zero, from its metrics at the nominal levels.
+
+    QPSK data come at unit energy (A = 512 at 1/sqrt(2)) and 16QAM data on levels of 1 and 3
+    (a = 229). The testbench counts such a bit as an error, so the model counts it too."""
+    if mode == framing.QPSK:
+        metrics = [512 * np.sqrt(2) * data.real, 512 * np.sqrt(2) * data.imag]
+    else:
+        metrics = []
+        for component in (229 * data.real, 229 * data.imag):
+            outer = np.abs(component) > 458
+            metrics += [np.where(outer, 2 * (component - np.sign(component) * 229), component), np.abs(component) - 458]
+    zone = 2048 / llr_scale
+    return np.stack([(metric >= -zone) & (metric < zone) for metric in metrics], axis=1).astype(np.uint8)
 
 
 def sign_bits(values):
@@ -427,41 +512,59 @@ def lock_cycles(trace, out, nsym, frame):
     }
 
 
-def run(folder, skip_fraction=0.25, remove_dc=True, coarse_limit=1 / 16, phase_window=8):
-    channel, valid, lane = read_stimulus(folder)
+def front(folder, transfer=0.0):
+    """DC removal, GSOP, pre-rotator and CD equalizer, the chain up to tg_tr. The word transfer of the
+    fine term, in turns per symbol, is added to the loaded word."""
+    channel, _, lane = read_stimulus(folder)
     ns = int(channel["ns"])
-    nsym = ns // 2
-    frame = framing.Superframe(nsym)
-    remove_dc = remove_dc and not channel.get("model_keep_dc", False)
-    x = gsop(lane[0], lane[1], remove_dc)
-    y = gsop(lane[2], lane[3], remove_dc)
+    lane = [remove_dc(samples, ns) for samples in lane]
+    x = gsop(lane[0], lane[1])
+    y = gsop(lane[2], lane[3])
 
-    # Coarse offset (cycles per symbol) from the power centroid ahead of the matched filter, which would
-    # pull it toward zero; CD leaves the power spectrum alone
-    coarse = 2 * coarse_frequency(x, y) if coarse_limit is not None else 0.0
-    if coarse_limit is not None and abs(coarse) > coarse_limit:
-        rotator = np.exp(-1j * np.pi * coarse * np.arange(len(x)))
-        x = x * rotator
-        y = y * rotator
-    else:
-        coarse = 0.0
+    # Coarse offset removed ahead of the CD equalizer, as tg_foe's pre-rotator does
+    word, estimate = loaded_word(x, y, ns, float(channel.get("foe_kappa", KAPPA_RESET)))
+    word += transfer
+    x = rotate(x, word)
+    y = rotate(y, word)
 
     coef = np.loadtxt(os.path.join(folder, "cd_coef.txt"))
     coefficients = (coef[:, 0] + 1j * coef[:, 1]) / 4096
     x = overlap_save(x, coefficients, ns)
     y = overlap_save(y, coefficients, ns)
+    return channel, x, y, {"coarse_estimate_hz": estimate * SYMBOL_RATE, "prerotator_hz": word * SYMBOL_RATE}
+
+
+def equalize(channel, x, y):
+    """Timing recovery and the 2x2 equalizer, then the fine frequency loop."""
+    nsym = int(channel["ns"]) // 2
+    qam = channel["mode"] == framing.QAM16
 
     # In 16QAM the loop takes the clock ratio from the channel and runs proportional only, because the
     # Gardner self-noise otherwise walks the equalizer, which has no tap centering here, off its taps
-    qam = channel["mode"] == framing.QAM16
     if qam:
         half_x, half_y, trace = gardner(x, y, nsym, ratio_guess=1 + float(channel["ppm"]) * 1e-6, kp=5e-4, ki=0.0)
     else:
         half_x, half_y, trace = gardner(x, y, nsym)
     power = np.sqrt(np.mean(np.abs(half_x[0::2]) ** 2))
     out, restarts = cma(half_x / power, half_y / power, qam=qam)
+    out, step = fine_frequency(out, qam=qam)
+    return out, restarts, trace, step
 
-    out, _ = fine_frequency(out, qam=qam)
+
+def run(folder, skip_fraction=0.25, phase_window=8):
+    channel, x, y, coarse = front(folder)
+    nsym = int(channel["ns"]) // 2
+    frame = framing.Superframe(nsym)
+    qam = channel["mode"] == framing.QAM16
+    out, restarts, trace, step = equalize(channel, x, y)
+
+    # Word transfer: a fine term of Rs/64 or more moves into the word until Rs/64 is left. The model
+    # applies its end state, from its own fine estimate of the first pass, to a second pass.
+    residual = float(np.mean(step[int(len(step) * skip_fraction):])) / (2 * np.pi)
+    if abs(residual) >= FINE_SPLIT:
+        channel, x, y, coarse = front(folder, residual - np.sign(residual) * FINE_SPLIT)
+        out, restarts, trace, step = equalize(channel, x, y)
+
     out = blind_phase_search(out) if qam else phase_estimate(out, phase_window)
     settle = int(out.shape[1] * skip_fraction)
     result, constellation = recover(out, frame, channel, folder, settle)
@@ -474,7 +577,7 @@ def run(folder, skip_fraction=0.25, remove_dc=True, coarse_limit=1 / 16, phase_w
         "cma_restarts": restarts,
         **lock_cycles(trace, out, nsym, frame),
         "timing_period_end": float(trace[-1]),
-        "coarse_offset_hz": float(coarse * SYMBOL_RATE),
+        **coarse,
         "settle_symbols": settle,
         "snr_db": channel["snr_db"],
         "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
@@ -486,25 +589,26 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder")
     parser.add_argument("--skip", type=float, default=0.25, help="fraction of the record left for convergence")
-    parser.add_argument("--keep-dc", action="store_true", help="leave the mean of each lane in place")
-    parser.add_argument("--max-ber", type=float, help="exit with an error above this BER")
+    parser.add_argument("--max-ber", type=float, help="exit with an error above this BER of hard decisions")
     args = parser.parse_args()
-    result = run(args.folder, args.skip, not args.keep_dc)
+    result = run(args.folder, args.skip)
     with open(os.path.join(args.folder, "model.json"), "w") as handle:
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
-        for key in ("mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits", "header_bit_errors", "pilot_bit_errors",
+        for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
+                    "header_bit_errors", "pilot_bit_errors", "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
             handle.write(f"{key} {result[key]}\n")
-    print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}), "
+    print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}, {result['hard_bit_errors']} hard errors "
+          f"and {result['zero_llrs']} zero LLRs at scale {result['llr_scale']}), "
           f"Q {result['q_ber_db']:.2f} dB from BER, {result['q_constellation_db']:.2f} dB from constellation, "
           f"frame at symbol {result['frame_start_symbol']}, X/Y delay {result['xy_delay']}, swap {result['swap']} conj {result['conj']}, "
           f"suspect blocks {result['suspect_blocks']}, Y restarts {result['cma_restarts']}")
     print(f"model: lock near cycle {result['timing_lock_cycle']} (timing), {result['equalizer_lock_cycle']} (equalizer), "
           f"{result['frame_lock_cycle']} (first header after it)")
-    if args.max_ber is not None and (result["bits"] == 0 or result["ber"] > args.max_ber):
-        print(f"model: BER above {args.max_ber:.1e}")
+    if args.max_ber is not None and (result["bits"] == 0 or result["hard_bit_errors"] > args.max_ber * result["bits"]):
+        print(f"model: hard-decision BER above {args.max_ber:.1e}")
         sys.exit(1)
 
 
