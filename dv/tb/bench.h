@@ -38,9 +38,15 @@ class Bench {
     // through registers of their own that start from random values
     context_->assertOn(false);
     top->eval();
+    port_log_ = fopen("writes.txt", "w");
+    beat_log_ = fopen("beats.bin", "wb");
   }
 
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+    if (port_log_) fclose(port_log_);
+    if (beat_log_) fclose(beat_log_);
+  }
 
   // One clock cycle: drive inputs, sample the ports before the edge, then the edge
   void step() {
@@ -60,9 +66,11 @@ class Bench {
     context_->timeInc(1);
 
     apb.sample();
+    log_ports();
     Beat beat;
     if (axis.sample(cycle, beat)) {
       board.on_beat(beat);
+      log_beat(beat);
       last_beat = beat;
       if (beat_hook) beat_hook(beat);
     }
@@ -156,6 +164,33 @@ class Bench {
 
  private:
   uint32_t last_state_ = 0xFF;
+  FILE* port_log_ = nullptr;
+  FILE* beat_log_ = nullptr;
+  int last_rst_n_ = -1;
+
+  // Reset level changes and accepted register writes, each with the cycle it is seen in, so that
+  // the bit-true model can replay the configuration. A write takes effect at the end of its cycle.
+  void log_ports() {
+    if (!port_log_) return;
+    if (top->rst_n != last_rst_n_) {
+      last_rst_n_ = top->rst_n;
+      fprintf(port_log_, "reset %lu %d\n", static_cast<unsigned long>(cycle), last_rst_n_);
+    }
+    if (top->s_apb_psel && top->s_apb_penable && top->s_apb_pready && top->s_apb_pwrite)
+      fprintf(port_log_, "write %lu 0x%04x 0x%08x 0x%x %d\n", static_cast<unsigned long>(cycle),
+              static_cast<unsigned>(top->s_apb_paddr), static_cast<unsigned>(top->s_apb_pwdata),
+              static_cast<unsigned>(top->s_apb_pstrb), top->s_apb_pslverr ? 1 : 0);
+  }
+
+  // Every beat in the format that the acceptance judge reads: cycle, flags (tuser, tlast), data
+  void log_beat(const Beat& beat) {
+    if (!beat_log_) return;
+    uint64_t stamp = beat.cycle;
+    uint8_t flags = (beat.user ? 1 : 0) | (beat.last ? 2 : 0);
+    fwrite(&stamp, sizeof(stamp), 1, beat_log_);
+    fwrite(&flags, 1, 1, beat_log_);
+    fwrite(beat.data.data(), 1, beat.data.size(), beat_log_);
+  }
 };
 
 struct Verdict {

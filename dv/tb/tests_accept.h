@@ -18,19 +18,6 @@ enum class Kind { quality, acquire, sweep, slips, los };
 // Tracking kept after the event a run measures, for the payload and flag checks
 constexpr uint64_t kSettle = 2048;
 
-inline void write_beats(const Link& link, const char* path) {
-  FILE* out = fopen(path, "wb");
-  if (!out) return;
-  for (const auto& beat : link.beats) {
-    uint64_t cycle = beat.cycle;
-    uint8_t flags = (beat.user ? 1 : 0) | (beat.last ? 2 : 0);
-    fwrite(&cycle, sizeof(cycle), 1, out);
-    fwrite(&flags, 1, 1, out);
-    fwrite(beat.data.data(), 1, beat.data.size(), out);
-  }
-  fclose(out);
-}
-
 inline size_t count_state(const Link& link, unsigned state, uint64_t after, uint64_t before) {
   size_t count = 0;
   for (const Visit& visit : link.visits_after(after))
@@ -85,7 +72,6 @@ inline void run(Bench& bench, Verdict& verdict, Kind kind) {
   link.check_flags(0);
   bench.board.print();
   common_checks(bench, verdict);
-  write_beats(link, "beats.bin");
 
   FILE* out = fopen("accept.txt", "w");
   verdict.check(out != nullptr, "accept.txt written");
