@@ -1,0 +1,190 @@
+// Acquisition and recovery sequencer
+#include "tg_model_seq.h"
+
+#include <algorithm>
+
+namespace tgm {
+
+namespace {
+
+const char* const kNames[kSeqStates] = {"IDLE",  "COLD", "SETTLE", "TIMING",   "EQUALIZE", "SOURCE",    "COARSE", "FINE",
+                                        "PHASE", "HUNT", "TRACK",  "HOLDOVER", "LOS_HOLD", "Y_RESTART", "REHUNT"};
+
+constexpr long kCommandCycles = 64;
+
+bool between(int state, int first, int last) { return state >= first && state <= last; }
+
+}  // namespace
+
+const char* seq_state_name(int state) { return state >= 0 && state < kSeqStates ? kNames[state] : "?"; }
+
+SeqConfig seq_reset_config() {
+  SeqConfig config;
+  config.timeouts = {1, 1, 256, 256, 512, 32, 64, 256, 64, 64, 256, 32, 1024, 256, 64};
+  return config;
+}
+
+void SeqModel::reset() { *this = SeqModel(); }
+
+long SeqModel::limit(const SeqConfig& config, int state) {
+  return 64l * std::max(config.timeouts[state], 1);
+}
+
+SeqCommands SeqModel::commands() const {
+  SeqCommands c;
+  const int s = state_;
+  const bool restart = s == kSeqIdle || s == kSeqCold;
+  const bool first_cycles = timer_ < kCommandCycles;
+  c.tr_restart = restart;
+  c.mimo_taps_reset = restart;
+  c.cpr_restart = restart;
+  c.src_restart = restart || (s == kSeqYRestart && first_cycles);
+  c.mimo_y_restart = s == kSeqYRestart && first_cycles;
+  c.tr_freewheel = s == kSeqHoldover || s == kSeqLosHold;
+  c.mimo_hold = s == kSeqTiming || s == kSeqRehunt || s == kSeqHoldover || s == kSeqLosHold;
+  c.mimo_center_en = s == kSeqEqualize && !warm_;
+  c.mimo_mucma_en = c.mimo_center_en || (s == kSeqYRestart && escalated_);
+  c.foe_coarse_run = !(restart || s == kSeqSettle) && !(s == kSeqCoarse && coarse_fallback_ && first_cycles);
+  c.foe_fine_en = fine_on_;
+  c.foe_freq_hold = s == kSeqHoldover || s == kSeqLosHold ||
+                    (warm_ && (s == kSeqTiming || s == kSeqEqualize || s == kSeqSource));
+  c.frm_hunt_en = s == kSeqHunt || s == kSeqTrack || s == kSeqRehunt || (warm_ && !restart);
+  c.conj = conj_;
+  c.swap = false;
+  c.tr_ted_select = ted_;
+  return c;
+}
+
+bool SeqModel::out_enable(const SeqLocks& l) const {
+  return state_ == kSeqTrack && !l.los && l.tr_lock && l.mimo_lock && l.src_ok && l.fine_lock && l.cpr_lock &&
+         l.frm_lock;
+}
+
+// The first lost lock of the stages before the current state, in priority order
+int SeqModel::fallback(const SeqLocks& l, bool& found) const {
+  const int s = state_;
+  const bool rehunt = s == kSeqRehunt;
+  found = true;
+  if (l.los && (between(s, kSeqTiming, kSeqTrack) || rehunt || s == kSeqYRestart || s == kSeqHoldover))
+    return kSeqLosHold;
+  if (!l.tr_lock && (between(s, kSeqEqualize, kSeqTrack) || rehunt || s == kSeqYRestart)) return kSeqHoldover;
+  if (!l.mimo_lock && (between(s, kSeqSource, kSeqTrack) || rehunt)) return kSeqCold;
+  // SOURCE waits out its time, and a fall of src_ok meanwhile is a source loss
+  if (!l.src_ok && (between(s, kSeqSource, kSeqTrack) || rehunt)) return kSeqYRestart;
+  if (l.disagree && (between(s, kSeqFine, kSeqTrack) || rehunt)) return kSeqCoarse;
+  if (!l.fine_lock && (between(s, kSeqPhase, kSeqTrack) || rehunt)) return kSeqCoarse;
+  if (!l.cpr_lock && (s == kSeqHunt || s == kSeqTrack || rehunt)) return kSeqPhase;
+  if (!l.frm_lock && s == kSeqTrack) return kSeqRehunt;
+  found = false;
+  return s;
+}
+
+void SeqModel::enter(int next, bool by_timeout, bool by_fallback, int previous) {
+  state_change_ = true;
+  timeout_ = by_timeout && next == kSeqCold;
+  timer_ = 0;
+  if (next == kSeqCold || next == kSeqIdle) {
+    counts_.fill(0);
+    warm_ = false;
+    fine_on_ = false;
+  }
+  if (next == kSeqCold) {
+    ++cold_entries_;
+    if (previous != kSeqIdle) conj_ = !conj_;
+  }
+  if (next == kSeqIdle) {
+    conj_ = false;
+    ted_ = 0;
+  }
+  if (next == kSeqCoarse) fine_on_ = false;
+  if (next == kSeqFine) fine_on_ = true;
+  if (next == kSeqTrack) warm_ = true;
+  coarse_fallback_ = next == kSeqCoarse && by_fallback;
+  if (next != kSeqYRestart) escalated_ = false;
+  state_ = next;
+}
+
+void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
+  state_change_ = false;
+  timeout_ = false;
+  const int s = state_;
+
+  if (!config.enable) {
+    if (s != kSeqIdle) enter(kSeqIdle, false, false, s);
+    else ++timer_;
+    return;
+  }
+
+  // Lock losses first
+  bool lost = false;
+  int next = fallback(l, lost);
+  if (lost) {
+    Row row = kRowFrame;
+    switch (next) {
+      case kSeqLosHold: row = kRowLos; break;
+      case kSeqHoldover: row = kRowTiming; break;
+      case kSeqYRestart: row = kRowSource; break;
+      case kSeqCoarse:
+      case kSeqPhase: row = kRowCarrier; break;
+      case kSeqRehunt: row = kRowFrame; break;
+      default: break;
+    }
+    bool escalate = false;
+    if (next != kSeqCold) {
+      const int count = counts_[row];
+      const int allowed = config.fallback_limit + (row == kRowSource ? 1 : 0);
+      if (count >= allowed) {
+        next = kSeqCold;
+      } else {
+        counts_[row] = count + 1;
+        escalate = row == kRowSource && count >= config.fallback_limit;
+      }
+    }
+    enter(next, false, true, s);
+    escalated_ = next == kSeqYRestart && escalate;
+    return;
+  }
+
+  // Progress
+  const long length = limit(config, s);
+  const bool expired = timer_ + 1 >= length;
+  const SeqCommands c = commands();
+  int forward = s;
+  switch (s) {
+    case kSeqIdle: forward = kSeqCold; break;
+    case kSeqCold: forward = expired ? kSeqSettle : s; break;
+    case kSeqSettle: forward = l.gsop_settled && !l.los ? kSeqTiming : s; break;
+    case kSeqTiming: forward = l.tr_lock ? kSeqEqualize : s; break;
+    case kSeqEqualize: forward = l.mimo_lock ? kSeqSource : s; break;
+    case kSeqSource: forward = expired && l.src_ok ? (warm_ ? kSeqFine : kSeqCoarse) : s; break;
+    case kSeqCoarse: forward = l.coarse_done && c.foe_coarse_run ? kSeqFine : s; break;
+    case kSeqFine: forward = l.fine_lock ? kSeqPhase : s; break;
+    case kSeqPhase: forward = l.cpr_lock ? kSeqHunt : s; break;
+    case kSeqHunt: forward = l.frm_lock ? kSeqTrack : s; break;
+    case kSeqHoldover: forward = l.tr_lock ? kSeqEqualize : s; break;
+    case kSeqLosHold: forward = !l.los ? kSeqTiming : s; break;
+    case kSeqYRestart: forward = timer_ >= kCommandCycles && l.mimo_lock ? kSeqSource : s; break;
+    case kSeqRehunt: forward = l.frm_lock ? kSeqTrack : s; break;
+    default: break;
+  }
+  if (forward != s) {
+    if (s == kSeqEqualize) ted_ = 0;
+    enter(forward, false, false, s);
+    return;
+  }
+
+  // Time
+  if (s == kSeqTrack) {
+    if (expired && ((timer_ + 1) % 64) == 0) counts_.fill(0);
+    ++timer_;
+    return;
+  }
+  if (expired && s != kSeqIdle && s != kSeqSource) {
+    if (s == kSeqTiming) ted_ = (ted_ + 1) & 3;
+    enter(kSeqCold, true, false, s);
+    return;
+  }
+  ++timer_;
+}
+
+}  // namespace tgm
