@@ -157,6 +157,15 @@ void CprModel::unwrap(long c) {
   }
 }
 
+void CprModel::restart_idle() {
+  restarting_ = true;
+  lock_ = false;
+  run_ = 0;
+  prev_phi_[0] = prev_phi_[1] = 0;
+  prev_psi_[0] = prev_psi_[1] = 0;
+  unwrapped_to_ = -1;
+}
+
 CprOutput CprModel::step(const CprInput& in) {
   CprOutput out;
   long n = count_;

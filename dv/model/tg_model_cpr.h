@@ -38,6 +38,9 @@ class CprModel {
 
   CprOutput step(const CprInput& in);
 
+  // A cycle without a vector in which seq_restart is high: the control registers take it
+  void restart_idle();
+
   int delay() const { return delay_; }
   int look_ahead() const { return look_ahead_; }
 

@@ -60,6 +60,18 @@ void MimoModel::restart() {
   ++restarts_;
 }
 
+void MimoModel::taps_reset_idle(const MimoConfig& config) {
+  reset_levels(config);
+  reset_taps();
+  metric_sum_ = (1u << (16 + average_shift_)) - 1;
+  lock_ = false;
+  relative_ = 0;
+  base_ = absolute_;
+  sums_.clear();
+  rounded_.clear();
+  ++restarts_;
+}
+
 MimoModel::Block MimoModel::compute_block(long absolute, long relative, const MimoInput& before,
                                           const MimoInput& now, const MimoInput& after) const {
   Block b;

@@ -62,6 +62,10 @@ class MimoModel {
 
   MimoOutput step(const MimoInput& in);
 
+  // A cycle without a vector in which seq_taps_reset is high. The tap and control registers take
+  // the command, and the datapath stays frozen.
+  void taps_reset_idle(const MimoConfig& config);
+
   // 14-bit tap of filter f (0 hxx, 1 hxy, 2 hyx, 3 hyy)
   MimoTap tap(int f, int k) const;
   long restarts() const { return restarts_; }
