@@ -15,11 +15,12 @@ ACCEPT_RESULTS := $(ACCEPT_RUNS:%=$(ACCEPT_DIR)/%.result)
 
 # Symbol-by-symbol comparison of the design's beats with the bit-true model, run in the run folder.
 # It writes bittrue.txt, and a run without it fails.
-ACCEPT_CHAIN_MODEL ?=
+ACCEPT_BITTRUE := $(BUILD)/accept/bittrue
+ACCEPT_CHAIN_MODEL ?= $(abspath $(ACCEPT_BITTRUE))
 
 accept_field = $$(awk -F' *[|] *' -v run=$* '$$1 == run {print $$$(1)}' $(CURDIR)/$(ACCEPT_TABLE))
 
-.PHONY: accept accept-ci accept-summary accept-prepare accept-front accept-clean $(addprefix accept-,$(ACCEPT_TARGETS))
+.PHONY: accept accept-ci accept-summary accept-prepare accept-front accept-clean bittrue-top $(addprefix accept-,$(ACCEPT_TARGETS))
 
 # Product size
 accept:
@@ -58,7 +59,7 @@ $(ACCEPT_DIR)/%/prepared: $(ACCEPT_TABLE) $(wildcard dv/tests/cases/accept_*.jso
 		$(call accept_step,model,prepare.steps) $(ACCEPT_PYTHON) $(CURDIR)/dv/py/refchain.py . && touch prepared; \
 	} > prepare.log 2>&1; true
 
-$(ACCEPT_DIR)/%.result: $(ACCEPT_DIR)/%/prepared $(ACCEPT_BIN)
+$(ACCEPT_DIR)/%.result: $(ACCEPT_DIR)/%/prepared $(ACCEPT_BIN) $(ACCEPT_BITTRUE)
 	@cd $(ACCEPT_DIR)/$* && rm -f beats.bin accept.txt bittrue.txt && \
 		{ cat prepare.steps > steps.txt 2>/dev/null || true > steps.txt; } && { \
 		$(call accept_step,design,steps.txt) timeout $(ACCEPT_TIMEOUT) $(abspath $(ACCEPT_BIN)) +verilator+rand+reset+2 \
@@ -82,6 +83,21 @@ $(ACCEPT_FRONT): dv/accept/front_model.cpp $(wildcard dv/model/*.h dv/model/*.cp
 
 accept-front: $(ACCEPT_FRONT)
 	$(ACCEPT_FRONT) $(RUN) $(OFFSET_HZ)
+
+# The whole block's bit-true model beside the design
+$(ACCEPT_BITTRUE): dv/accept/bittrue.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
+	@mkdir -p $(@D)
+	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
+
+# One top-level test in a folder of its own with the internal dump, then the comparison, which
+# fails on any differing symbol: make bittrue-top TEST=clean
+BITTRUE_RUN := $(TOP_DIR)/bittrue_$(TEST)_s$(SEED)
+
+bittrue-top: $(ACCEPT_BITTRUE) $(TOP_BIN)
+	@$(MAKE) --no-print-directory top-test NS=$(NS) SEED=$(SEED) TEST=$(TEST) TOP_RUN=$(BITTRUE_RUN) ARGS=+dump
+	$(ACCEPT_BITTRUE) $(BITTRUE_RUN)
+	@awk '$$1 == "symbols" {symbols = $$2} $$1 == "mismatches" {wrong = $$2} \
+		END {if (symbols > 0 && wrong == 0) exit 0; print "bit-true model and design differ"; exit 1}' $(BITTRUE_RUN)/bittrue.txt
 
 # Results are kept until removed, so that an interrupted set resumes where it stopped
 accept-clean:

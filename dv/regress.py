@@ -60,7 +60,7 @@ def main():
     top_sizes = set()
     for name, target in tests:
         words = target.split()
-        if words[0] in ("top-test", "accept-ci"):
+        if words[0] in ("top-test", "accept-ci", "bittrue-top"):
             key = name
             top_sizes.update(word for word in words if word.startswith("NS="))
         else:
@@ -75,7 +75,7 @@ def main():
                   for size in sorted(top_sizes)]
 
         def run_after_builds(group):
-            if group[0][1].startswith(("top-test", "accept-ci")):
+            if group[0][1].startswith(("top-test", "accept-ci", "bittrue-top")):
                 for build in builds:
                     build.result()
             return run_group(group, log_dir, args.timeout)
