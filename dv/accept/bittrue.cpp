@@ -63,33 +63,44 @@ std::string sample_text(const Sample& s) {
   return text;
 }
 
-// First vector of one stage where the design's dump and the model differ, matched by cycle
+// Vectors of one stage against the design's dump, matched by cycle: how many differ, and the
+// first and last that do
 std::string compare_stage(const std::vector<TopVector>& model, const std::map<long, PolVector>& design,
-                          const char* stage, long& first, long& compared) {
-  first = -1;
-  compared = 0;
+                          const char* stage) {
+  long compared = 0, differ = 0, missing = 0, last = -1;
+  std::string first;
+  const long end = design.empty() ? 0 : design.rbegin()->first;
   for (const TopVector& expected : model) {
+    if (expected.cycle > end) break;
     auto it = design.find(expected.cycle);
     if (it == design.end()) {
-      first = expected.cycle;
-      return std::string(stage) + ": model vector at cycle " + std::to_string(expected.cycle) +
-             ", the design has none in that cycle";
+      ++missing;
+      if (first.empty()) first = "cycle " + std::to_string(expected.cycle) + " has no vector in the design";
+      continue;
     }
     ++compared;
-    for (int pol = 0; pol < 2; ++pol) {
+    bool equal = true;
+    for (int pol = 0; pol < 2 && equal; ++pol) {
       const Vector& e = pol ? expected.y : expected.x;
       const Vector& r = pol ? it->second.y : it->second.x;
       for (size_t lane = 0; lane < e.size() && lane < r.size(); ++lane) {
-        if (e[lane] != r[lane]) {
-          first = expected.cycle;
-          return std::string(stage) + ": cycle " + std::to_string(expected.cycle) + " " + (pol ? "Y" : "X") +
-                 " lane " + std::to_string(lane) + " model " + sample_text(e[lane]) + " design " +
-                 sample_text(r[lane]);
-        }
+        if (e[lane] == r[lane]) continue;
+        equal = false;
+        if (first.empty())
+          first = "cycle " + std::to_string(expected.cycle) + " " + (pol ? "Y" : "X") + " lane " +
+                  std::to_string(lane) + " model " + sample_text(e[lane]) + " design " + sample_text(r[lane]);
+        break;
       }
     }
+    if (!equal) {
+      ++differ;
+      last = expected.cycle;
+    }
   }
-  return std::string(stage) + ": " + std::to_string(compared) + " vectors equal";
+  std::string text = std::string(stage) + ": " + std::to_string(compared) + " vectors compared, " +
+                     std::to_string(differ) + " differ, " + std::to_string(missing) + " missing in the design";
+  if (!first.empty()) text += "; first at " + first + ", last differing cycle " + std::to_string(last);
+  return text;
 }
 
 }  // namespace
@@ -286,10 +297,9 @@ int main(int argc, char** argv) {
       design_vectors[index][cycle] = PolVector{parse_lanes(x, nsym), parse_lanes(y, nsym)};
     }
     const TopTrace& t = model.trace();
-    long first, compared;
-    stages.push_back(compare_stage(t.mimo, design_vectors[0], "tg_mimo", first, compared));
-    stages.push_back(compare_stage(t.foe, design_vectors[1], "tg_foe", first, compared));
-    stages.push_back(compare_stage(t.cpr, design_vectors[2], "tg_cpr", first, compared));
+    stages.push_back(compare_stage(t.mimo, design_vectors[0], "tg_mimo"));
+    stages.push_back(compare_stage(t.foe, design_vectors[1], "tg_foe"));
+    stages.push_back(compare_stage(t.cpr, design_vectors[2], "tg_cpr"));
   }
 
   FILE* out = std::fopen((folder + "/bittrue.txt").c_str(), "w");
@@ -313,9 +323,21 @@ int main(int argc, char** argv) {
   for (size_t k = 0; k < states.size() && k < 40; ++k)
     std::printf(" %s@%ld", seq_state_name(states[k].second), states[k].first);
   std::printf("%s\n", states.size() > 40 ? " ..." : "");
+  // The model's vectors in the format of the design's dump
   if (trace) {
-    for (const TopVector& v : model.trace().mimo)
-      std::printf("M %ld %s %s\n", v.cycle, sample_text(v.x[0]).c_str(), sample_text(v.y[0]).c_str());
+    FILE* file = std::fopen((folder + "/model_dump.txt").c_str(), "w");
+    const std::vector<TopVector>* stages_out[3] = {&model.trace().mimo, &model.trace().foe, &model.trace().cpr};
+    for (int stage = 0; stage < 3 && file; ++stage) {
+      for (const TopVector& v : *stages_out[stage]) {
+        std::fprintf(file, "%c %ld ", "MFC"[stage], v.cycle);
+        for (int pol = 0; pol < 2; ++pol) {
+          const Vector& lanes = pol ? v.y : v.x;
+          for (int lane = nsym - 1; lane >= 0; --lane) std::fprintf(file, "%06x", pack_sample(lanes[lane]));
+          std::fprintf(file, pol ? "\n" : " ");
+        }
+      }
+    }
+    if (file) std::fclose(file);
   }
   return 0;
 }

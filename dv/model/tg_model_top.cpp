@@ -374,6 +374,9 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc) {
   o.front_valid = front_out_.ingress.valid;
   o.config = registers_.foe();
   FoeCycleOutput foe = foe_.cycle(o);
+  if (o.valid) foe_real_.push_back(mimo_out_.defined);
+  const bool foe_real = foe.valid && foe.defined && foe.vector >= 0 &&
+                        foe.vector < static_cast<long>(foe_real_.size()) && foe_real_[foe.vector];
 
   // tg_cpr
   bool cpr_valid = false;
@@ -386,6 +389,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc) {
     c.restart = cmds.cpr_restart;
     cpr = cpr_->step(c);
     cpr_valid = true;
+    cpr_real_.push_back(foe_out_real_);
   } else if (cmds.cpr_restart) {
     cpr_->restart_idle();
     cpr.lock = false;
@@ -440,6 +444,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc) {
   }
   if (mimo_reset_idle) mimo_lock_ = false;
   foe_out_ = foe;
+  foe_out_real_ = foe_real;
   cpr_valid_ = cpr_valid;
   cpr_out_ = cpr;
   frm_valid_ = frm_valid;
@@ -447,8 +452,10 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc) {
 
   if (keep_trace) {
     if (mimo_valid && mimo_out.defined) trace_.mimo.push_back({number + 1, mimo_out.x, mimo_out.y, mimo_out.suspect});
-    if (foe.valid && foe.defined) trace_.foe.push_back({number + 1, foe.x, foe.y, foe.suspect});
-    if (cpr_valid && cpr.defined) trace_.cpr.push_back({number + 1, cpr.x, cpr.y, cpr.suspect});
+    if (foe_real) trace_.foe.push_back({number + 1, foe.x, foe.y, foe.suspect});
+    if (cpr_valid && cpr.defined && cpr.vector >= 0 && cpr.vector < static_cast<long>(cpr_real_.size()) &&
+        cpr_real_[cpr.vector])
+      trace_.cpr.push_back({number + 1, cpr.x, cpr.y, cpr.suspect});
   }
 }
 

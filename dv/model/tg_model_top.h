@@ -126,6 +126,7 @@ class TopModel {
   bool srcmon_restart_ = false;
   SrcmonState srcmon_state_;
   FoeCycleOutput foe_out_;
+  bool foe_out_real_ = false;
   bool cpr_valid_ = false;
   CprOutput cpr_out_;
   bool frm_valid_ = false;
@@ -138,6 +139,9 @@ class TopModel {
 
   std::vector<TopBeat> beats_;
   TopTrace trace_;
+  // Whether each vector into tg_foe and tg_cpr came from real data, for the trace
+  std::vector<bool> foe_real_;
+  std::vector<bool> cpr_real_;
   std::string unsupported_;
 
   SeqLocks locks() const;
