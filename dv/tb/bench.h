@@ -44,7 +44,10 @@ class Bench {
 
   ~Bench() {
     top->final();
-    if (port_log_) fclose(port_log_);
+    if (port_log_) {
+      fprintf(port_log_, "end %lu\n", static_cast<unsigned long>(cycle));
+      fclose(port_log_);
+    }
     if (beat_log_) fclose(beat_log_);
   }
 
