@@ -141,6 +141,7 @@ int main(int argc, char** argv) {
   }
   std::vector<Write> writes;
   std::vector<std::pair<long, int>> resets;
+  long simulated = -1;
   std::string line;
   while (std::getline(log, line)) {
     std::istringstream words(line);
@@ -151,6 +152,8 @@ int main(int argc, char** argv) {
       int level;
       words >> cycle >> level;
       resets.push_back({cycle, level});
+    } else if (kind == "end") {
+      words >> simulated;
     } else if (kind == "write") {
       Write w;
       std::string address, data, strobe;
@@ -213,10 +216,13 @@ int main(int argc, char** argv) {
 
   // The datapath reset is registered once, so the units take their first input in the cycle after
   // the first cycle with rst_n high
+  // The testbench stops a run at the event it measures, and the model stops with it
   const long start = start_override >= 0 ? start_override : release + 1;
-  long end = stimulus_cycles;
-  if (!design.empty()) end = std::max(end, design.back().cycle + 1);
-  for (const Write& w : writes) end = std::max(end, w.cycle + 1);
+  if (simulated < 0) {
+    std::fprintf(stderr, "bittrue: writes.txt has no end line, so the run did not finish\n");
+    return 1;
+  }
+  const long end = simulated;
 
   TopModel model(ns);
   model.keep_trace = true;
@@ -302,6 +308,49 @@ int main(int argc, char** argv) {
     stages.push_back(compare_stage(t.cpr, design_vectors[2], "tg_cpr"));
   }
 
+  // The design's sequencer path, when the testbench printed it, against the model's
+  std::string path_text;
+  std::ifstream run_log(folder + "/run.log");
+  while (run_log && std::getline(run_log, line)) {
+    const std::string prefix = "link: states after cycle ";
+    if (line.compare(0, prefix.size(), prefix)) continue;
+    const long after = std::atol(line.c_str() + prefix.size());
+    std::istringstream words(line.substr(line.find(':', prefix.size()) + 1));
+    std::vector<std::pair<std::string, long>> visits;
+    std::string word;
+    while (words >> word) {
+      const size_t at = word.find('@');
+      if (at != std::string::npos) visits.push_back({word.substr(0, at), std::atol(word.c_str() + at + 1)});
+    }
+    std::vector<std::pair<std::string, long>> modelled;
+    for (const auto& visit : model.trace().states)
+      if (visit.first >= after) modelled.push_back({seq_state_name(visit.second), visit.first});
+
+    // The testbench builds its path from polls and the event log, so it can miss a short state and
+    // place an entry a few cycles off. Each of its visits must match a later model visit nearby.
+    const long slack = 8;
+    size_t next = 0, matched = 0;
+    std::string parted;
+    for (const auto& visit : visits) {
+      size_t k = next;
+      while (k < modelled.size() && modelled[k].second < visit.second - slack) ++k;
+      while (k < modelled.size() && modelled[k].second <= visit.second + slack && modelled[k].first != visit.first) ++k;
+      if (k < modelled.size() && modelled[k].first == visit.first && modelled[k].second <= visit.second + slack) {
+        next = k + 1;
+        ++matched;
+        continue;
+      }
+      parted = "design " + visit.first + "@" + std::to_string(visit.second) + ", model " +
+               (next < modelled.size() ? modelled[next].first + "@" + std::to_string(modelled[next].second) : "none");
+      break;
+    }
+    if (parted.empty())
+      path_text = "sequencer path follows the design's (" + std::to_string(matched) + " states after cycle " +
+                  std::to_string(after) + ", within " + std::to_string(slack) + " cycles)";
+    else
+      path_text = "sequencer path parts after " + std::to_string(matched) + " states: " + parted;
+  }
+
   FILE* out = std::fopen((folder + "/bittrue.txt").c_str(), "w");
   if (!out) {
     std::fprintf(stderr, "bittrue: cannot write bittrue.txt\n");
@@ -318,6 +367,7 @@ int main(int argc, char** argv) {
               expected.size(), design.size());
   if (!first_text.empty()) std::printf("bittrue: first difference %s\n", first_text.c_str());
   for (const std::string& s : stages) std::printf("bittrue: %s\n", s.c_str());
+  if (!path_text.empty()) std::printf("bittrue: %s\n", path_text.c_str());
   std::printf("bittrue: model states:");
   const auto& states = model.trace().states;
   for (size_t k = 0; k < states.size() && k < 40; ++k)
