@@ -345,6 +345,22 @@ int main(int argc, char** argv) {
   steps_hold.noise = 15.0;
   run(bench, args, steps_hold, args.seed * 13 + 21, score);
 
+  // Register reset values, as the top level runs: per-tap steps from exponent 12 down to 2
+  Scenario defaults;
+  defaults.name = "register_defaults";
+  defaults.config.mu_shift = 12;
+  defaults.config.step_min = 2;
+  defaults.config.step_max = 12;
+  defaults.config.center_thresh = 24;
+  defaults.config.mucma_gamma = 64;
+  defaults.config.lock_thresh = 0x0C00;
+  defaults.vectors = 2 * vectors;
+  defaults.angle = 0.3;
+  defaults.bubble_gap = 9;
+  defaults.hold = true;
+  defaults.centering = true;
+  run(bench, args, defaults, args.seed * 13 + 22, score);
+
   Scenario loud;
   loud.name = "saturation";
   loud.config.mu_shift = 0;
