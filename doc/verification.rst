@@ -51,6 +51,12 @@ cd_coef.txt        8·NS lines of real and imaginary coefficient
 channel.json       the channel as run, with the random choices filled in
 stimulus.txt       NS, cycles, mode and payload sizes for the testbench
 model.txt          the model's bit count, errors and Q-factor (operating tests only)
+writes.txt         from the testbench: ``rst_n`` changes, completed register writes and the last
+                   cycle, each with its cycle
+beats.bin          from the testbench: per beat the cycle (64 bits), a flag byte (``tuser`` in bit
+                   0, ``tlast`` in bit 1) and ``tdata``
+dump.txt           from the testbench with ``+dump``: the vectors leaving tg_mimo, tg_foe and tg_cpr
+bittrue.txt        from the bit-true comparison: symbols compared, mismatches, first cycle
 ================== =========================================================================
 
 Channel descriptions live in ``dv/tests/cases/`` as small JSON files written by
@@ -97,7 +103,16 @@ built from them:
   lock and the pilot lanes go back to tg_foe from the latest tg_frm step, which is close to the
   design but not cycle exact.
 
-Neither composition contains a sequencer, so no model of the whole block exists yet.
+* ``TopModel`` (``dv/model/tg_model_top.h``) is the whole block. It holds the register file as
+  tg_csr keeps it (shadow and active copies, ``COMMIT``, ``CTRL``, ``CD_SWAP`` and the coefficient
+  window), a model of tg_seq written from its document, ``FrontModel`` and every later unit, and
+  clocks them all once per cycle. Every unit and tg_seq take what the units showed after the
+  previous edge. tg_srcmon reads tg_mimo's output register in the cycle after each advance and
+  hands its correlations to tg_mimo's next vector, a low ``src_ok`` is ORed into the flag of
+  tg_mimo's vectors, frame lock and the pilot lanes reach tg_foe from tg_frm's latest step, and
+  tg_demap takes the sequencer's ``out_enable`` and ``lock_down`` of the same cycle. A tap reset
+  of tg_mimo and a restart of tg_cpr also act in a cycle without a vector, as their documents
+  say, and a restart of tg_srcmon only with an advance.
 
 A model check (``make mcheck-<unit> NS=8``, source in ``dv/mcheck/``) runs one unit in Verilator
 beside its model on the same stimulus and compares every output vector and status port in every
@@ -159,8 +174,30 @@ vector's last pair is projected with the select of the vector that uses it.
 
 At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2, and mcheck-tr
 behaves as at NS = 8.
-The other model checks have not been run at NS = 16, none at NS = 128, and neither composition
-has been compared with the design yet.
+The other model checks have not been run at NS = 16 and none at NS = 128.
+
+Whole-block comparison
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/accept/bittrue.cpp`` runs ``TopModel`` on a run folder that the testbench has played. The
+testbench logs every change of ``rst_n``, every register write that completes, with its cycle, and
+the last cycle it simulated (``writes.txt``), and every beat that transfers (``beats.bin``). The
+model replays the same ADC records and writes. Because the datapath reset is registered once, its
+units take their first vector in the cycle after the first cycle with ``rst_n`` high. The beats
+are then compared in order, symbol by symbol: a symbol matches when its four LLRs are equal and
+its beat's ``tlast`` and ``tuser`` are too. The result goes to ``bittrue.txt`` (``symbols``,
+``mismatches``, ``first_cycle`` and the beat counts). With ``+dump`` the testbench also writes the
+vectors that leave tg_mimo, tg_foe and tg_cpr (``dump.txt``), and the comparison then reports, per
+stage, how many vectors differ and the first one that does. Only vectors that the model computes
+from real data are compared.
+
+The model covers one hard reset at the start, no ``SOFT_RST`` and ``m_axis_tready`` high in every
+cycle, which is how the clean test and the acceptance runs play. A run outside that, or one whose
+logs are missing or cannot be read, stops the comparison with an error and fails.
+
+``make bittrue-top TEST=<test>`` plays a top-level test in a folder of its own with the dump and
+then compares, failing on any differing symbol. The regression runs it on the clean channel at
+NS = 8 (``bittrue_clean``), and every acceptance run has it as its ``bittrue`` step.
 
 Testbench
 ---------
@@ -887,10 +924,8 @@ its figure is met over its runs and the other checks passed in every run. A resu
 missing or cannot be read counts as a failed run, and a figure that cannot be measured (no model
 result, no errors to take a Q-factor from, no TRACK) fails as well.
 
-No bit-true comparison exists at the top level yet. ``ChainModel`` and ``FrontModel`` have no
-sequencer between them, and the feedback of frame lock into tg_foe is not cycle exact, so
-``ACCEPT_CHAIN_MODEL`` is empty and every run fails its other checks with "bittrue step has no
-command". The figures are still measured and reported beside that failure.
+The ``bittrue`` step runs the whole-block comparison described under the bit-true model, and a
+run whose beats differ from the model in any symbol fails its other checks.
 
 The runs are listed in ``dv/tests/cases/accept_runs.tsv``, one line per run with its target,
 case, seed, set (``ci`` or ``full``) and the channel options that the run adds to its case.
