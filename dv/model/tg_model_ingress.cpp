@@ -220,6 +220,14 @@ IngressCycleOutput IngressCycleModel::cycle(bool valid, const AdcVector& in, con
     los_flight_.pop_front();
   }
 
+  // gsop_settled rises as the first vector with a good GSOP result enters the matrix product, four
+  // cycles before it leaves. tg_seq leaves SETTLE on it, so the cycle decides which vectors the
+  // commands of the next states meet.
+  for (const Entry& entry : flight_) {
+    if (entry.cycle - kSettledLead > cycle_) break;
+    settled_ = settled_ || entry.out.gsop_settled;
+  }
+
   // Conjugation and swap are taken as the vector enters the last stage
   if (!flight_.empty() && flight_.front().cycle == cycle_) {
     out.valid = true;

@@ -102,6 +102,7 @@ struct IngressCycleOutput {
 class IngressCycleModel {
  public:
   static constexpr int kLatency = 8;
+  static constexpr int kSettledLead = 4;
 
   explicit IngressCycleModel(int ns) : model_(ns) {}
 
