@@ -170,14 +170,19 @@ class Bench {
   FILE* port_log_ = nullptr;
   FILE* beat_log_ = nullptr;
   int last_rst_n_ = -1;
+  int last_tready_ = -1;
 
-  // Reset level changes and accepted register writes, each with the cycle it is seen in, so that
-  // the bit-true model can replay the configuration. A write takes effect at the end of its cycle.
+  // Reset and tready changes and completed register writes, each with its cycle, so that the
+  // bit-true model can replay them. A write takes effect at the end of its cycle.
   void log_ports() {
     if (!port_log_) return;
     if (top->rst_n != last_rst_n_) {
       last_rst_n_ = top->rst_n;
       fprintf(port_log_, "reset %lu %d\n", static_cast<unsigned long>(cycle), last_rst_n_);
+    }
+    if (top->m_axis_tready != last_tready_) {
+      last_tready_ = top->m_axis_tready;
+      fprintf(port_log_, "ready %lu %d\n", static_cast<unsigned long>(cycle), last_tready_);
     }
     if (top->s_apb_psel && top->s_apb_penable && top->s_apb_pready && top->s_apb_pwrite)
       fprintf(port_log_, "write %lu 0x%04x 0x%08x 0x%x %d\n", static_cast<unsigned long>(cycle),
