@@ -167,8 +167,13 @@ leaves the word alone, starts the hold as a load into the word does. The design 
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
-``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
-used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
+The tg_ingress document does not give the cycle in which ``gsop_settled`` rises, only that it
+rises when the first good result is applied, so the check accepts anything from the matrix stage
+to the output of the first vector that used a GSOP matrix. The whole block needs the exact cycle,
+because tg_seq leaves SETTLE on it and the one-cycle states that can follow decide which vectors
+meet ``seq_hold``, ``seq_center_en`` and ``seq_mucma_en``. The model raises it as that vector
+enters the matrix product, four cycles before the vector leaves, and the whole-block comparison
+agrees with the design only with that choice. In tg_tr the detector mode is held for a
 whole run except in ``mode_changes``, which follows the document's rule that the previous
 vector's last pair is projected with the select of the vector that uses it.
 

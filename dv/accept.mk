@@ -89,15 +89,17 @@ $(ACCEPT_BITTRUE): dv/accept/bittrue.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
 	@mkdir -p $(@D)
 	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
 
-# One top-level test in a folder of its own with the internal dump, then the comparison, which
-# fails on any differing symbol: make bittrue-top TEST=clean
+# One top-level test in a folder of its own with the internal dump, then the comparison. It fails
+# when the test fails or any symbol differs, and compares in either case: make bittrue-top TEST=clean
 BITTRUE_RUN := $(TOP_DIR)/bittrue_$(TEST)_s$(SEED)
 
 bittrue-top: $(ACCEPT_BITTRUE) $(TOP_BIN)
-	@$(MAKE) --no-print-directory top-test NS=$(NS) SEED=$(SEED) TEST=$(TEST) TOP_RUN=$(BITTRUE_RUN) ARGS=+dump
-	$(ACCEPT_BITTRUE) $(BITTRUE_RUN)
-	@awk '$$1 == "symbols" {symbols = $$2} $$1 == "mismatches" {wrong = $$2} \
-		END {if (symbols > 0 && wrong == 0) exit 0; print "bit-true model and design differ"; exit 1}' $(BITTRUE_RUN)/bittrue.txt
+	@rm -f $(BITTRUE_RUN)/bittrue.txt
+	@$(MAKE) --no-print-directory top-test NS=$(NS) SEED=$(SEED) TEST=$(TEST) TOP_RUN=$(BITTRUE_RUN) ARGS=+dump; \
+		test=$$?; $(ACCEPT_BITTRUE) $(BITTRUE_RUN); \
+		awk '$$1 == "symbols" {symbols = $$2} $$1 == "mismatches" {wrong = $$2} \
+			END {if (symbols > 0 && wrong == 0) exit 0; print "bit-true model and design differ"; exit 1}' \
+			$(BITTRUE_RUN)/bittrue.txt && exit $$test
 
 # Results are kept until removed, so that an interrupted set resumes where it stopped
 accept-clean:

@@ -141,6 +141,7 @@ int main(int argc, char** argv) {
   }
   std::vector<Write> writes;
   std::vector<std::pair<long, int>> resets;
+  std::vector<std::pair<long, int>> ready;
   long simulated = -1;
   std::string line;
   while (std::getline(log, line)) {
@@ -152,6 +153,11 @@ int main(int argc, char** argv) {
       int level;
       words >> cycle >> level;
       resets.push_back({cycle, level});
+    } else if (kind == "ready") {
+      long cycle;
+      int level;
+      words >> cycle >> level;
+      ready.push_back({cycle, level});
     } else if (kind == "end") {
       words >> simulated;
     } else if (kind == "write") {
@@ -226,7 +232,8 @@ int main(int argc, char** argv) {
 
   TopModel model(ns);
   model.keep_trace = true;
-  size_t next_write = 0;
+  size_t next_write = 0, next_ready = 0;
+  bool tready = true;
   long register_differences = 0;
   AdcVector adc;
   for (int lane = 0; lane < 4; ++lane) adc.lane[lane].assign(ns, 0);
@@ -239,7 +246,9 @@ int main(int argc, char** argv) {
         for (int lane = 0; lane < 4; ++lane)
           for (int s = 0; s < ns; ++s) adc.lane[lane][s] = static_cast<int8_t>(bytes[1 + lane * ns + s]);
       }
-      model.cycle(cycle, valid, adc);
+      for (; next_ready < ready.size() && ready[next_ready].first <= cycle; ++next_ready)
+        tready = ready[next_ready].second != 0;
+      model.cycle(cycle, valid, adc, tready);
       if (model.unsupported()) {
         std::fprintf(stderr, "bittrue: cycle %ld: %s\n", cycle, model.unsupported_reason().c_str());
         return 1;

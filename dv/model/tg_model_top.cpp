@@ -297,14 +297,19 @@ void TopModel::check_config(const SeqCommands& commands) {
   }
 }
 
-void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc) {
+void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tready) {
   const SeqLocks l = locks();
   const SeqCommands cmds = seq_.commands();
   const bool out_enable = seq_.out_enable(l);
   check_config(cmds);
 
-  // The beat presented in this cycle is flagged by a lock that is down in it
-  if (demap_out_.tvalid) beats_.push_back({number, demap_out_.beat, demap_out_.tuser || !out_enable});
+  // A beat is flagged by a lock that is down in the first cycle it is presented, and keeps that
+  // flag while it waits
+  if (demap_out_.tvalid) {
+    if (!presented_) port_tuser_ = demap_out_.tuser || !out_enable;
+    if (tready) beats_.push_back({number, demap_out_.beat, port_tuser_});
+  }
+  presented_ = demap_out_.tvalid && !tready;
 
   // Front, with the requests of the latest write
   FrontCycleInput f;
@@ -425,7 +430,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc) {
   }
   d.lock_down = !out_enable;
   d.out_enable = out_enable;
-  d.tready = true;
+  d.tready = tready;
   demap_out_ = demap_->cycle(d);
 
   seq_.clock(l, registers_.seq());

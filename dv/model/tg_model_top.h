@@ -55,7 +55,7 @@ class RegisterModel {
 };
 
 struct TopBeat {
-  long cycle = 0;  // cycle in which the beat is presented (and, with tready high, transferred)
+  long cycle = 0;  // cycle in which the beat transfers
   DemapBeat beat;
   bool tuser = false;
 };
@@ -81,8 +81,8 @@ class TopModel {
  public:
   explicit TopModel(int ns);
 
-  // One cycle: the ADC vector, then the write (if any) that completes in it
-  void cycle(long number, bool adc_valid, const AdcVector& adc);
+  // One cycle with its ADC vector and m_axis_tready
+  void cycle(long number, bool adc_valid, const AdcVector& adc, bool tready = true);
 
   // A register write that completes in the cycle just run; false when tg_csr refuses it
   bool write(uint16_t address, uint32_t data, unsigned strobe) {
@@ -135,6 +135,8 @@ class TopModel {
   int pilot_lane_x_ = 0;
   int pilot_lane_y_ = 0;
   DemapCycleOutput demap_out_;
+  bool presented_ = false;  // the beat on the port was there in the previous cycle
+  bool port_tuser_ = false;
   bool swap_requested_ = false;
 
   std::vector<TopBeat> beats_;
