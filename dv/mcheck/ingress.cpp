@@ -131,16 +131,12 @@ void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64
       }
     }
 
-    // gsop_settled must be low before the first GSOP vector enters and high once it has left
     ++status_compared;
     if (exp.los) ++los_cycles;
-    long first = model.model().first_settled_vector();
-    bool settled_low = first < 0;
-    bool settled_high = exp.gsop_settled;
-    bool settled_bad = (settled_low && dut.gsop_settled) || (settled_high && !dut.gsop_settled);
-    if (exp.clip != static_cast<int>(dut.clip_samples) || exp.los != static_cast<bool>(dut.los) || settled_bad)
-      status.mismatch("cycle %ld: clip_samples/los/gsop_settled model %d %d %s rtl %d %d %d", c, exp.clip, exp.los,
-                      settled_high ? "1" : (settled_low ? "0" : "x"), dut.clip_samples, dut.los, dut.gsop_settled);
+    if (exp.clip != static_cast<int>(dut.clip_samples) || exp.los != static_cast<bool>(dut.los) ||
+        exp.gsop_settled != static_cast<bool>(dut.gsop_settled))
+      status.mismatch("cycle %ld: clip_samples/los/gsop_settled model %d %d %d rtl %d %d %d", c, exp.clip, exp.los,
+                      exp.gsop_settled, dut.clip_samples, dut.los, dut.gsop_settled);
   }
 
   char note[96];
