@@ -196,6 +196,12 @@ DemapMonitor DemapModel::finish_window() const {
   return m;
 }
 
+bool DemapModel::idle() const {
+  for (const Pending& p : pipe_)
+    if (p.valid) return false;
+  return fifo_.empty() && !port_valid_;
+}
+
 DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
   DemapCycleOutput out;
 

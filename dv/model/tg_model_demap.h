@@ -79,6 +79,10 @@ class DemapModel {
   // Beat for a data block, as written into the FIFO
   DemapBeat pack(const DemapBlock& block) const;
 
+  // A new configuration, taken while no block is in the pipeline or the FIFO and no beat waits
+  bool idle() const;
+  void set_config(const DemapConfig& config) { config_ = config; }
+
   long drops() const { return drops_; }
   long closes() const { return closes_; }
   int fifo_level() const { return static_cast<int>(fifo_.size()); }

@@ -291,9 +291,9 @@ void TopModel::check_config(const SeqCommands& commands) {
   }
   DemapConfig demap = registers_.demap();
   if (!same(demap, demap_config_)) {
-    if (seq_.state() != kSeqIdle || !beats_.empty()) unsupported_ = "tg_demap configuration changed after start";
+    if (!demap_->idle()) unsupported_ = "tg_demap configuration changed with a block in flight";
     demap_config_ = demap;
-    demap_.reset(new DemapModel(ns_, demap_config_));
+    demap_->set_config(demap_config_);
   }
 }
 
