@@ -201,8 +201,72 @@ cycle, which is how the clean test and the acceptance runs play. A run outside t
 logs are missing or cannot be read, stops the comparison with an error and fails.
 
 ``make bittrue-top TEST=<test>`` plays a top-level test in a folder of its own with the dump and
-then compares, failing on any differing symbol. The regression runs it on the clean channel at
-NS = 8 (``bittrue_clean``), and every acceptance run has it as its ``bittrue`` step.
+then compares. It fails when the test fails or any symbol differs, and it compares in either case.
+The regression runs it on the clean channel (``bittrue_clean``) and on the escalation test
+(``bittrue_escalation``) at NS = 8, and every acceptance run has it as its ``bittrue`` step.
+
+With seed 1 at NS = 8 (``make bittrue-top NS=8 SEED=1 TEST=<test>``) the model and the design
+gave the same beats in every test below. In each of them tg_mimo and tg_foe also left the same
+vectors as the model in every cycle.
+
+===================== ============ =====================================================
+Test                  Beats        Note
+===================== ============ =====================================================
+clean                 27,678       two cold starts before TRACK
+operating_pos         43,606       the test itself fails (known issue)
+operating_neg         37,196
+qam16_clean           28,623       16QAM, the test fails on its monitors (known issue)
+freq_qam16_0          47,410       16QAM with slips, the test fails (known issue)
+edge_qam16_pos_run    43,882       the test fails (known issue)
+swap_conj             27,363       the test fails on its monitors (known issue)
+imp_combined          36,626
+header_bubble         37,434
+cd_bank_swap          17,418       coefficients written and swapped in traffic
+backpressure_out      43,155       tready outside the contract, drops and closing beats
+slip_data             13,418
+slip_header           13,427
+slip_last_block       13,418
+frame_loss            16,980
+frame_loss_header     16,980
+frame_loss_drop       17,105
+disagree              20,467
+source_loss           19,199
+timeout_coarse        23,154
+timeout_rehunt        22,469
+timeout_los_hold      14,623
+timeout_y_restart     22,323
+timing_loss           43,623
+drift                 72,434
+los_warm              8,036        the test fails (known issue)
+timeouts              0            no beat leaves in either
+timeout_timing        0            no beat leaves in either
+===================== ============ =====================================================
+
+``make accept-ci`` gave the same beats in every run that sends any (acquire_01 and acquire_02,
+slips_01, los_01 and sweep_01), and in the three sweep runs that never reach TRACK the model
+takes the same sequencer path as the design. ``mode_change`` is not covered, because it changes
+``MODE`` in traffic, and tg_cpr's output is undefined until its next restart after that.
+
+The model and the design part in two places.
+
+* In ``escalation`` the model and the design part at cycle 20,445, where ``src_ok`` falls in
+  SOURCE. The model takes the fall as a source loss and enters Y_RESTART at once, as the state
+  table and the text of the tg_seq document say. The design waits out SOURCE and enters
+  Y_RESTART from the FINE state that follows, about 365 cycles later, as the fallback table of
+  the same document reads (``src_ok`` watched from COARSE on). With the fallback table's reading
+  the model gives all 38,535 of the design's beats. The document has to decide.
+* tg_cpr's vectors differ from the dump until its first restart after real data, although no
+  beat does. After reset its first unwrapped vector (input vector ``12 - V - L``) takes a window
+  that reaches back into the first vectors from tg_mimo and tg_foe, whose pipelines are not reset
+  and so hold undefined data. The quadrant that the unwrap starts from, and with it the phase of
+  every later vector of tg_cpr, then depends on the state after power-up. tg_frm takes each
+  block's quadrant from its pilot, so the beats are not affected.
+
+Two further points are settled by the model and confirmed by the comparison. The per-tap steps of
+tg_mimo are on with the register reset values (``mimo_cfg_step_min = 2`` below
+``mimo_cfg_step_max = 12``), as the tg_mimo document says, although the interface document
+calls those fields unused. With them off, the model's beats differ from the first one. Within
+one cycle tg_seq takes a lost lock before progress and progress before a timeout.
 
 Testbench
 ---------
