@@ -262,11 +262,11 @@ The model and the design part in two places.
   every later vector of tg_cpr, then depends on the state after power-up. tg_frm takes each
   block's quadrant from its pilot, so the beats are not affected.
 
-Two further points are settled by the model and confirmed by the comparison. The per-tap steps of
-tg_mimo are on with the register reset values (``mimo_cfg_step_min = 2`` below
-``mimo_cfg_step_max = 12``), as the tg_mimo document says, although the interface document
-calls those fields unused. With them off, the model's beats differ from the first one. Within
-one cycle tg_seq takes a lost lock before progress and progress before a timeout.
+The per-tap steps of tg_mimo are on with the register reset values (``mimo_cfg_step_min = 2``
+below ``mimo_cfg_step_max = 12``), as the tg_mimo document says, although the interface document
+calls those fields unused. With them off, the model's beats differ from the first one. The tg_seq
+document does not order a lost lock, progress and a timeout that fall in one cycle. The model
+takes them in that order, and no run so far has needed more than that.
 
 Testbench
 ---------
