@@ -133,7 +133,8 @@ mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,     
 mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
                        idle cycle, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
-                       reset, Y restart, MUCMA and saturation
+                       reset, Y restart, MUCMA, saturation and the register reset
+                       values
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
