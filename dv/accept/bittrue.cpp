@@ -107,14 +107,12 @@ std::string compare_stage(const std::vector<TopVector>& model, const std::map<lo
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: bittrue RUN_FOLDER [+start=<cycle>] [+trace]\n");
+    std::fprintf(stderr, "usage: bittrue RUN_FOLDER [+trace]\n");
     return 2;
   }
   const std::string folder = argv[1];
-  long start_override = -1;
   bool trace = false;
   for (int a = 2; a < argc; ++a) {
-    if (!std::strncmp(argv[a], "+start=", 7)) start_override = std::atol(argv[a] + 7);
     if (!std::strcmp(argv[a], "+trace")) trace = true;
   }
 
@@ -176,24 +174,9 @@ int main(int argc, char** argv) {
     }
   }
 
-  // One hard reset at the start, and no soft reset, is what the composition covers
-  long release = -1;
-  int rises = 0;
-  for (const auto& reset : resets) {
-    if (reset.second) {
-      release = reset.first;
-      ++rises;
-    }
-  }
-  if (rises != 1) {
-    std::fprintf(stderr, "bittrue: %d releases of rst_n, the model covers exactly one\n", rises);
+  if (resets.empty() || resets.front().first != 0) {
+    std::fprintf(stderr, "bittrue: writes.txt does not give rst_n from the first cycle\n");
     return 1;
-  }
-  for (const Write& w : writes) {
-    if ((w.address & 0xFFFC) == 0x004 && (w.data & 2) && (w.strobe & 1)) {
-      std::fprintf(stderr, "bittrue: SOFT_RST written at cycle %ld, which the model does not cover\n", w.cycle);
-      return 1;
-    }
   }
 
   // Design beats
@@ -220,10 +203,7 @@ int main(int argc, char** argv) {
     design.push_back(b);
   }
 
-  // The datapath reset is registered once, so the units take their first input in the cycle after
-  // the first cycle with rst_n high
   // The testbench stops a run at the event it measures, and the model stops with it
-  const long start = start_override >= 0 ? start_override : release + 1;
   if (simulated < 0) {
     std::fprintf(stderr, "bittrue: writes.txt has no end line, so the run did not finish\n");
     return 1;
@@ -232,13 +212,13 @@ int main(int argc, char** argv) {
 
   TopModel model(ns);
   model.keep_trace = true;
-  size_t next_write = 0, next_ready = 0;
-  bool tready = true;
+  size_t next_write = 0, next_ready = 0, next_reset = 0;
+  bool tready = true, rst_n = false;
   long register_differences = 0;
   AdcVector adc;
   for (int lane = 0; lane < 4; ++lane) adc.lane[lane].assign(ns, 0);
   for (long cycle = 0; cycle < end; ++cycle) {
-    if (cycle >= start) {
+    {
       bool valid = false;
       if (cycle < stimulus_cycles) {
         const uint8_t* bytes = &stimulus[static_cast<size_t>(cycle) * row];
@@ -248,7 +228,9 @@ int main(int argc, char** argv) {
       }
       for (; next_ready < ready.size() && ready[next_ready].first <= cycle; ++next_ready)
         tready = ready[next_ready].second != 0;
-      model.cycle(cycle, valid, adc, tready);
+      for (; next_reset < resets.size() && resets[next_reset].first <= cycle; ++next_reset)
+        rst_n = resets[next_reset].second != 0;
+      model.cycle(cycle, valid, adc, tready, rst_n);
       if (model.unsupported()) {
         std::fprintf(stderr, "bittrue: cycle %ld: %s\n", cycle, model.unsupported_reason().c_str());
         return 1;

@@ -17,6 +17,8 @@
 namespace tgm {
 
 struct FrontCycleInput {
+  bool reset = false;      // datapath reset: every unit, tg_cdc's banks kept
+  bool csr_reset = false;  // hard reset, which also clears tg_cdc's bank selection
   bool adc_valid = false;
   AdcVector adc;
   int32_t coarse_word = 0;  // tg_foe's W during this cycle
@@ -40,6 +42,21 @@ class FrontModel {
 
   FrontCycleOutput cycle(const FrontCycleInput& in) {
     FrontCycleOutput out;
+    if (in.reset) {
+      ingress_ = IngressCycleModel(ns_);
+      prerotator_ = PreRotatorModel(ns_);
+      tr_ = TrModel(ns_);
+      CdcCycleInput c = in.cdc;
+      c.reset = true;
+      c.csr_reset = in.csr_reset;
+      c.valid = false;
+      c.x.assign(ns_, Sample{});
+      c.y.assign(ns_, Sample{});
+      out.cdc = cdc_.cycle(c);
+      out.cdc.valid = false;
+      last_ = out;
+      return out;
+    }
 
     TrCycleInput t = in.tr;
     t.valid = last_.cdc.valid;

@@ -297,7 +297,76 @@ void TopModel::check_config(const SeqCommands& commands) {
   }
 }
 
-void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tready) {
+// Units under the datapath reset. The register file, tg_cdc's banks and a beat already on the
+// port survive SOFT_RST, and rst_n clears them too.
+void TopModel::reset_datapath(bool hard, bool tready) {
+  FrontCycleInput f;
+  f.reset = true;
+  f.csr_reset = hard;
+  if (!hard) {
+    f.cdc.coef_write = registers_.take_coefficient(f.cdc.coef_addr, f.cdc.coef_data);
+    f.cdc.swap_req = registers_.take_swap_request();
+  }
+  swap_requested_ = f.cdc.swap_req;
+  f.cdc.spec_lo = registers_.spec_lo();
+  f.cdc.spec_hi = registers_.spec_hi();
+  front_out_ = front_.cycle(f);
+
+  seq_.reset();
+  mimo_ = MimoModel(ns_);
+  srcmon_ = SrcmonModel(ns_);
+  foe_ = FoeModel(ns_);
+  cpr_.reset(new CprModel(ns_, cpr_config_));
+  frm_.reset(new FrmModel(ns_, frm_config_));
+  mimo_valid_ = mimo_pending_ = false;
+  mimo_out_ = mimo_next_ = MimoOutput();
+  mimo_lock_ = false;
+  mimo_centroid_ = 0;
+  srcmon_adv_ = srcmon_restart_ = false;
+  srcmon_state_ = SrcmonState();
+  foe_out_ = FoeCycleOutput();
+  foe_out_real_ = false;
+  foe_real_.clear();
+  cpr_real_.clear();
+  cpr_valid_ = false;
+  cpr_out_ = CprOutput();
+  frm_valid_ = false;
+  frm_out_ = FrmOutput();
+  frm_lock_ = false;
+  pilot_lane_x_ = pilot_lane_y_ = 0;
+
+  if (hard) {
+    demap_.reset(new DemapModel(ns_, demap_config_));
+    demap_out_ = DemapCycleOutput();
+    presented_ = false;
+  } else {
+    DemapCycleInput d;
+    d.soft_rst = true;
+    d.lock_down = true;
+    d.out_enable = false;
+    d.tready = tready;
+    demap_out_ = demap_->cycle(d);
+  }
+}
+
+void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tready, bool rst_n) {
+  if (!rst_n) registers_ = RegisterModel(ns_);
+  const bool reset = datapath_reset_ || !rst_n;
+  datapath_reset_ = !rst_n || registers_.soft_reset();
+  if (reset) {
+    check_config(SeqCommands());
+    // A beat held on the port through SOFT_RST can still transfer, flagged
+    if (rst_n && demap_out_.tvalid) {
+      if (!presented_) port_tuser_ = true;
+      if (tready) beats_.push_back({number, demap_out_.beat, port_tuser_});
+    }
+    presented_ = rst_n && demap_out_.tvalid && !tready;
+    const bool leaving = seq_.state() != kSeqIdle;
+    reset_datapath(!rst_n, tready);
+    if (keep_trace && leaving) trace_.states.push_back({number + 1, kSeqIdle});
+    return;
+  }
+
   const SeqLocks l = locks();
   const SeqCommands cmds = seq_.commands();
   const bool out_enable = seq_.out_enable(l);

@@ -81,8 +81,8 @@ class TopModel {
  public:
   explicit TopModel(int ns);
 
-  // One cycle with its ADC vector and m_axis_tready
-  void cycle(long number, bool adc_valid, const AdcVector& adc, bool tready = true);
+  // One cycle with its ADC vector, m_axis_tready and rst_n
+  void cycle(long number, bool adc_valid, const AdcVector& adc, bool tready = true, bool rst_n = true);
 
   // A register write that completes in the cycle just run; false when tg_csr refuses it
   bool write(uint16_t address, uint32_t data, unsigned strobe) {
@@ -136,6 +136,7 @@ class TopModel {
   int pilot_lane_y_ = 0;
   DemapCycleOutput demap_out_;
   bool presented_ = false;  // the beat on the port was there in the previous cycle
+  bool datapath_reset_ = true;  // rst_n low or SOFT_RST, registered once
   bool port_tuser_ = false;
   bool swap_requested_ = false;
 
@@ -148,6 +149,7 @@ class TopModel {
 
   SeqLocks locks() const;
   void check_config(const SeqCommands& commands);
+  void reset_datapath(bool hard, bool tready);
 };
 
 }  // namespace tgm
