@@ -197,9 +197,13 @@ vectors that leave tg_mimo, tg_foe and tg_cpr (``dump.txt``), and the comparison
 stage, how many vectors differ and the first one that does. Only vectors that the model computes
 from real data are compared.
 
-The model covers one hard reset at the start, no ``SOFT_RST`` and ``m_axis_tready`` high in every
-cycle, which is how the clean test and the acceptance runs play. A run outside that, or one whose
-logs are missing or cannot be read, stops the comparison with an error and fails.
+The model replays ``rst_n``, ``SOFT_RST`` and ``m_axis_tready`` as the testbench drove them. The
+datapath units and tg_seq take the registered datapath reset, and tg_demap takes ``SOFT_RST`` as
+``CTRL`` holds it, one cycle earlier, because no new beat may leave once the bit is set. The
+interface document gives that rule for the port but not the cycle in which tg_demap sees the bit,
+and ``resets`` matches the design only with this choice. A run whose logs are missing or cannot
+be read, or that changes a setting that a unit takes only while idle or in restart, stops the
+comparison with an error and fails.
 
 ``make bittrue-top TEST=<test>`` plays a top-level test in a folder of its own with the dump and
 then compares. It fails when the test fails or any symbol differs, and it compares in either case.
@@ -214,6 +218,7 @@ vectors as the model in every cycle.
 Test                  Beats        Note
 ===================== ============ =====================================================
 clean                 27,678       two cold starts before TRACK
+resets                4,403        rst_n and SOFT_RST in traffic, a held beat, closing beats
 operating_pos         43,606       the test itself fails (known issue)
 operating_neg         37,196
 qam16_clean           28,623       16QAM, the test fails on its monitors (known issue)
@@ -239,8 +244,36 @@ timeout_y_restart     22,323
 timing_loss           43,623
 drift                 72,434
 los_warm              8,036        the test fails (known issue)
+los_cold              8,036        the test fails (known issue)
+los_dgd               18,684       the test fails (known issue)
+backpressure_in       47,350
+imp_rotation          37,261
+imp_dgd               37,450
+imp_pdl               37,198
+imp_hybrid            37,450
+freq_qpsk_m5000       46,402       the test fails (known issue)
+freq_qam16_p5000      47,221       the test fails (known issue)
 timeouts              0            no beat leaves in either
 timeout_timing        0            no beat leaves in either
+qam16_operating_neg   0            no beat leaves in either, the test fails (known issue)
+edge_qpsk_pos_held    0            no beat leaves in either, the test fails (known issue)
+===================== ============ =====================================================
+
+Two more tests differ in a few symbols, for reasons the documents leave open, while tg_mimo and
+tg_foe match in every vector:
+
+===================== ============ =====================================================
+Test                  Differ       Reason
+===================== ============ =====================================================
+imp_deskew            2 of 165,306 ``ING_DESKEW`` is written right after reset, so the
+                                   first vectors take samples from the deskew history,
+                                   which the tg_ingress document leaves undefined after
+                                   reset. The DC estimates and GSOP sums keep a trace of
+                                   them, and tg_mimo's vectors differ by 1 LSB from the
+                                   first one on.
+qam16_swap_conj       5 of 171,360 the quadrant that tg_cpr's unwrap starts from after
+                                   reset (see below). With the design's quarter turn on X
+                                   the model gives every beat.
 ===================== ============ =====================================================
 
 ``make accept-ci`` gave the same beats in every run that sends any (acquire_01 and acquire_02,
@@ -256,12 +289,15 @@ The model and the design part in two places.
   Y_RESTART from the FINE state that follows, about 365 cycles later, as the fallback table of
   the same document reads (``src_ok`` watched from COARSE on). With the fallback table's reading
   the model gives all 38,535 of the design's beats. The document has to decide.
-* tg_cpr's vectors differ from the dump until its first restart after real data, although no
-  beat does. After reset its first unwrapped vector (input vector ``12 - V - L``) takes a window
-  that reaches back into the first vectors from tg_mimo and tg_foe, whose pipelines are not reset
-  and so hold undefined data. The quadrant that the unwrap starts from, and with it the phase of
-  every later vector of tg_cpr, then depends on the state after power-up. tg_frm takes each
-  block's quadrant from its pilot, so the beats are not affected.
+* tg_cpr's vectors differ from the dump until its first restart after real data. After reset
+  its first unwrapped vector (input vector ``12 - V - L``) takes a window that reaches back into
+  the first vectors from tg_mimo and tg_foe, whose pipelines are not reset and so hold undefined
+  data. The quadrant that the unwrap starts from, and with it the phase of every later vector of
+  tg_cpr, then depends on the state after power-up (a quarter or half turn on X in the runs
+  above). tg_frm takes each block's quadrant from its pilot, so most beats are the same, but a
+  derotation by a phase a quarter turn apart followed by tg_frm's quadrant rotation does not
+  round exactly like the derotation alone, and in 16QAM a few LLRs move by one step
+  (``qam16_swap_conj``).
 
 The per-tap steps of tg_mimo are on with the register reset values (``mimo_cfg_step_min = 2``
 below ``mimo_cfg_step_max = 12``), as the tg_mimo document says, although the interface document

@@ -298,7 +298,8 @@ void TopModel::check_config(const SeqCommands& commands) {
 }
 
 // Units under the datapath reset. The register file, tg_cdc's banks and a beat already on the
-// port survive SOFT_RST, and rst_n clears them too.
+// port survive SOFT_RST, and rst_n clears them too. tg_demap takes SOFT_RST as CTRL holds it,
+// one cycle ahead of the other units, because no new beat may leave once the bit is set.
 void TopModel::reset_datapath(bool hard, bool tready) {
   FrontCycleInput f;
   f.reset = true;
@@ -341,7 +342,7 @@ void TopModel::reset_datapath(bool hard, bool tready) {
     presented_ = false;
   } else {
     DemapCycleInput d;
-    d.soft_rst = true;
+    d.soft_rst = registers_.soft_reset();
     d.lock_down = true;
     d.out_enable = false;
     d.tready = tready;
@@ -500,6 +501,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tre
   d.lock_down = !out_enable;
   d.out_enable = out_enable;
   d.tready = tready;
+  d.soft_rst = registers_.soft_reset();
   demap_out_ = demap_->cycle(d);
 
   seq_.clock(l, registers_.seq());
