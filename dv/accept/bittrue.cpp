@@ -218,24 +218,23 @@ int main(int argc, char** argv) {
   AdcVector adc;
   for (int lane = 0; lane < 4; ++lane) adc.lane[lane].assign(ns, 0);
   for (long cycle = 0; cycle < end; ++cycle) {
-    {
-      bool valid = false;
-      if (cycle < stimulus_cycles) {
-        const uint8_t* bytes = &stimulus[static_cast<size_t>(cycle) * row];
-        valid = bytes[0] != 0;
-        for (int lane = 0; lane < 4; ++lane)
-          for (int s = 0; s < ns; ++s) adc.lane[lane][s] = static_cast<int8_t>(bytes[1 + lane * ns + s]);
-      }
-      for (; next_ready < ready.size() && ready[next_ready].first <= cycle; ++next_ready)
-        tready = ready[next_ready].second != 0;
-      for (; next_reset < resets.size() && resets[next_reset].first <= cycle; ++next_reset)
-        rst_n = resets[next_reset].second != 0;
-      model.cycle(cycle, valid, adc, tready, rst_n);
-      if (model.unsupported()) {
-        std::fprintf(stderr, "bittrue: cycle %ld: %s\n", cycle, model.unsupported_reason().c_str());
-        return 1;
-      }
+    bool valid = false;
+    if (cycle < stimulus_cycles) {
+      const uint8_t* bytes = &stimulus[static_cast<size_t>(cycle) * row];
+      valid = bytes[0] != 0;
+      for (int lane = 0; lane < 4; ++lane)
+        for (int s = 0; s < ns; ++s) adc.lane[lane][s] = static_cast<int8_t>(bytes[1 + lane * ns + s]);
     }
+    for (; next_ready < ready.size() && ready[next_ready].first <= cycle; ++next_ready)
+      tready = ready[next_ready].second != 0;
+    for (; next_reset < resets.size() && resets[next_reset].first <= cycle; ++next_reset)
+      rst_n = resets[next_reset].second != 0;
+    model.cycle(cycle, valid, adc, tready, rst_n);
+    if (model.unsupported()) {
+      std::fprintf(stderr, "bittrue: cycle %ld: %s\n", cycle, model.unsupported_reason().c_str());
+      return 1;
+    }
+
     for (; next_write < writes.size() && writes[next_write].cycle == cycle; ++next_write) {
       const Write& w = writes[next_write];
       bool accepted = model.write(w.address, w.data, w.strobe);
