@@ -1241,22 +1241,24 @@ at NS = 8. They are not product figures.
 =========== ====================================================================== ====== ======
 Run         Figure at NS = 8                                                       Figure Checks
 =========== ====================================================================== ====== ======
-acquire_01  no TRACK in 100,000 cycles (TIMING, EQUALIZE, HOLDOVER, then COLD)     FAIL   FAIL
-acquire_02  no TRACK in 100,000 cycles                                             FAIL   FAIL
-sweep_01    source loss: TRACK at cycle 42,727, no superframe matched after it     FAIL   FAIL
-sweep_02    source loss: no TRACK                                                  FAIL   FAIL
-sweep_03    source loss: no TRACK                                                  FAIL   FAIL
-sweep_04    source loss: no TRACK                                                  FAIL   FAIL
-slips_01    20 of 20 steps corrected within 128 symbols                            PASS   FAIL
-los_01      TRACK 20,406 cycles after the signal returns (bound 160,000), but      FAIL   FAIL
-            only after the warm restart from TIMING timed out to COLD
+acquire_01  TRACK 16,307 cycles after ``ENABLE``, 1,968 beats equal to the model   PASS   PASS
+acquire_02  TRACK 35,767 cycles after ``ENABLE``, 1,967 beats equal to the model   PASS   PASS
+sweep_01    source loss (no superframe matched at the end), 1,898 beats equal to   FAIL   PASS
+            the model
+sweep_02    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
+sweep_03    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
+sweep_04    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
+slips_01    20 of 20 steps corrected within 128 symbols, 19,314 beats equal to     PASS   PASS
+            the model
+los_01      TRACK 8,594 cycles after the signal returns (bound 160,000), 9,007     PASS   PASS
+            beats equal to the model
 =========== ====================================================================== ====== ======
 
-Every run fails its other checks on the missing bit-true comparison and on nothing else. The
-same flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gives -1.32 dB (design 9.81 dB, model 11.13 dB),
-with TRACK only at cycle 37,407 and one unflagged block a quadrant off. The testbench ran at
-1,200 to 3,700 cycles per second, and the eight runs simulated 703,690 cycles in 283 s of
-testbench time.
+In sweep_02 to sweep_04 the model takes the same sequencer path as the design, but a comparison
+that covers no symbol fails. The eight runs simulated 519,570 cycles in 238 s of testbench time
+(2,181 cycles per second). An earlier run of the flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gave
+-1.32 dB (design 9.81 dB, model 11.13 dB), with TRACK only at cycle 37,407 and one unflagged
+block a quadrant off.
 
 The full set at NS = 8, run once before the steps were recorded apart, gave the figures below
 with bounds scaled as above (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target> accept-summary``).
