@@ -97,11 +97,6 @@ built from them:
 * ``FrontModel`` runs tg_ingress, the pre-rotator, tg_cdc and tg_tr cycle by cycle from the ADC
   lanes, each unit taking what the unit before it showed after the previous clock edge. The
   pre-rotator's word comes in as an input, tg_foe's ``W`` of the same cycle.
-* ``ChainModel`` runs tg_mimo, tg_foe, tg_cpr, tg_frm and the packing of tg_demap per valid
-  vector, so the symbol stream can carry a frequency offset. Its ``idle`` call clocks the coarse
-  estimator of tg_foe on a cycle without a vector, and both calls report the coarse word. Frame
-  lock and the pilot lanes go back to tg_foe from the latest tg_frm step, which is close to the
-  design but not cycle exact.
 
 * ``TopModel`` (``dv/model/tg_model_top.h``) is the whole block. It holds the register file as
   tg_csr keeps it (shadow and active copies, ``COMMIT``, ``CTRL``, ``CD_SWAP`` and the coefficient
