@@ -210,8 +210,9 @@ int main(int argc, char** argv) {
   }
   const long end = simulated;
 
+  // The internal vectors are kept only when the design's dump is there to compare them with
   TopModel model(ns);
-  model.keep_trace = true;
+  model.keep_trace = trace || static_cast<bool>(std::ifstream(folder + "/dump.txt"));
   size_t next_write = 0, next_ready = 0, next_reset = 0;
   bool tready = true, rst_n = false;
   long register_differences = 0;

@@ -364,7 +364,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tre
     presented_ = rst_n && demap_out_.tvalid && !tready;
     const bool leaving = seq_.state() != kSeqIdle;
     reset_datapath(!rst_n, tready);
-    if (keep_trace && leaving) trace_.states.push_back({number + 1, kSeqIdle});
+    if (leaving) trace_.states.push_back({number + 1, kSeqIdle});
     return;
   }
 
@@ -505,7 +505,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tre
   demap_out_ = demap_->cycle(d);
 
   seq_.clock(l, registers_.seq());
-  if (keep_trace && seq_.state_change()) trace_.states.push_back({number + 1, seq_.state()});
+  if (seq_.state_change()) trace_.states.push_back({number + 1, seq_.state()});
 
   // Outputs after the edge
   front_out_ = front;

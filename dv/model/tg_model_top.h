@@ -96,6 +96,7 @@ class TopModel {
   bool unsupported() const { return !unsupported_.empty(); }
   const std::string& unsupported_reason() const { return unsupported_; }
 
+  // Vectors of tg_mimo, tg_foe and tg_cpr in the trace; the sequencer path is always kept
   bool keep_trace = false;
 
  private:
