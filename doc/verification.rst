@@ -271,6 +271,9 @@ qam16_swap_conj       5 of 171,360 the quadrant that tg_cpr's unwrap starts from
                                    the model gives every beat.
 ===================== ============ =====================================================
 
+At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,008 beats are
+equal, and so is every vector that tg_mimo, tg_foe and tg_cpr leave.
+
 ``make accept-ci`` gave the same beats in every run that sends any (acquire_01 and acquire_02,
 slips_01, los_01 and sweep_01), and in the three sweep runs that never reach TRACK the model
 takes the same sequencer path as the design. ``mode_change`` is not covered, because it changes
