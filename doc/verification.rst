@@ -239,6 +239,12 @@ timeout_y_restart     22,323
 timing_loss           43,623
 drift                 72,434
 los_warm              8,036        the test fails (known issue)
+freq_qpsk_0           22,147
+freq_qpsk_p5000       45,583
+freq_qam16_m5000      46,087       the test fails (known issue)
+freq_qam16_m2500      45,142       the test fails (known issue)
+edge_qam16_neg_run    35,692       the test fails (known issue)
+qpsk_monitors         37,192       the test fails (known issue)
 los_cold              8,036        the test fails (known issue)
 los_dgd               18,684       the test fails (known issue)
 backpressure_in       47,350
@@ -251,10 +257,11 @@ freq_qam16_p5000      47,221       the test fails (known issue)
 timeouts              0            no beat leaves in either
 timeout_timing        0            no beat leaves in either
 qam16_operating_neg   0            no beat leaves in either, the test fails (known issue)
+qam16_operating_pos   0            no beat leaves in either, the test fails (known issue)
 edge_qpsk_pos_held    0            no beat leaves in either, the test fails (known issue)
 ===================== ============ =====================================================
 
-Two more tests differ in a few symbols, for reasons the documents leave open, while tg_mimo and
+Three more tests differ in a few symbols, for reasons the documents leave open, while tg_mimo and
 tg_foe match in every vector:
 
 ===================== ============ =====================================================
@@ -269,6 +276,11 @@ imp_deskew            2 of 165,306 ``ING_DESKEW`` is written right after reset, 
 qam16_swap_conj       5 of 171,360 the quadrant that tg_cpr's unwrap starts from after
                                    reset (see below). With the design's quarter turn on X
                                    the model gives every beat.
+edge_qpsk_pos_run     12 of        as qam16_swap_conj, here a quarter turn on both
+                      280,680      polarizations. Two beats, the first at cycle 30,865,
+                                   carry ``tuser`` in the model and not in the design.
+                                   With the design's quarter turns the model gives every
+                                   beat.
 ===================== ============ =====================================================
 
 At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,008 beats are
