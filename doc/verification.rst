@@ -51,6 +51,12 @@ cd_coef.txt        8·NS lines of real and imaginary coefficient
 channel.json       the channel as run, with the random choices filled in
 stimulus.txt       NS, cycles, mode and payload sizes for the testbench
 model.txt          the model's bit count, errors and Q-factor (operating tests only)
+writes.txt         from the testbench: ``rst_n`` changes, completed register writes and the last
+                   cycle, each with its cycle
+beats.bin          from the testbench: per beat the cycle (64 bits), a flag byte (``tuser`` in bit
+                   0, ``tlast`` in bit 1) and ``tdata``
+dump.txt           from the testbench with ``+dump``: the vectors leaving tg_mimo, tg_foe and tg_cpr
+bittrue.txt        from the bit-true comparison: symbols compared, mismatches, first cycle
 ================== =========================================================================
 
 Channel descriptions live in ``dv/tests/cases/`` as small JSON files written by
@@ -118,13 +124,17 @@ built from them:
 * ``FrontModel`` runs tg_ingress, the pre-rotator, tg_cdc and tg_tr cycle by cycle from the ADC
   lanes, each unit taking what the unit before it showed after the previous clock edge. The
   pre-rotator's word comes in as an input, tg_foe's ``W`` of the same cycle.
-* ``ChainModel`` runs tg_mimo, tg_foe, tg_cpr, tg_frm and the packing of tg_demap per valid
-  vector, so the symbol stream can carry a frequency offset. Its ``idle`` call clocks the coarse
-  estimator of tg_foe on a cycle without a vector, and both calls report the coarse word. Frame
-  lock and the pilot lanes go back to tg_foe from the latest tg_frm step, which is close to the
-  design but not cycle exact.
 
-Neither composition contains a sequencer, so no model of the whole block exists yet.
+* ``TopModel`` (``dv/model/tg_model_top.h``) is the whole block. It holds the register file as
+  tg_csr keeps it (shadow and active copies, ``COMMIT``, ``CTRL``, ``CD_SWAP`` and the coefficient
+  window), a model of tg_seq written from its document, ``FrontModel`` and every later unit, and
+  clocks them all once per cycle. Every unit and tg_seq take what the units showed after the
+  previous edge. tg_srcmon reads tg_mimo's output register in the cycle after each advance and
+  hands its correlations to tg_mimo's next vector, a low ``src_ok`` is ORed into the flag of
+  tg_mimo's vectors, frame lock and the pilot lanes reach tg_foe from tg_frm's latest step, and
+  tg_demap takes the sequencer's ``out_enable`` and ``lock_down`` of the same cycle. A tap reset
+  of tg_mimo and a restart of tg_cpr also act in a cycle without a vector, as their documents
+  say, and a restart of tg_srcmon only with an advance.
 
 A model check (``make mcheck-<unit> NS=8``, source in ``dv/mcheck/``) runs one unit in Verilator
 beside its model on the same stimulus and compares every output vector and status port in every
@@ -145,7 +155,8 @@ mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle,     
 mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
                        idle cycle, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
-                       reset, Y restart, MUCMA and saturation
+                       reset, Y restart, MUCMA, saturation and the register reset
+                       values
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
@@ -179,15 +190,157 @@ leaves the word alone, starts the hold as a load into the word does. The design 
 
 In tg_ingress the delay of a lane has no stated switching point and the deskew history is
 undefined after reset, so the check starts with zero delays and sets them on a drained pipeline.
-``gsop_settled`` may rise anywhere from the matrix stage to the output of the first vector that
-used a GSOP matrix, and the check accepts that span. In tg_tr the detector mode is held for a
+The tg_ingress document does not give the cycle in which ``gsop_settled`` rises, only that it
+rises when the first good result is applied, so the check accepts anything from the matrix stage
+to the output of the first vector that used a GSOP matrix. The whole block needs the exact cycle,
+because tg_seq leaves SETTLE on it and the one-cycle states that can follow decide which vectors
+meet ``seq_hold``, ``seq_center_en`` and ``seq_mucma_en``. The model raises it as that vector
+enters the matrix product, four cycles before the vector leaves, and the whole-block comparison
+agrees with the design only with that choice. In tg_tr the detector mode is held for a
 whole run except in ``mode_changes``, which follows the document's rule that the previous
 vector's last pair is projected with the select of the vector that uses it.
 
 At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2, and mcheck-tr
 behaves as at NS = 8.
-The other model checks have not been run at NS = 16, none at NS = 128, and neither composition
-has been compared with the design yet.
+The other model checks have not been run at NS = 16 and none at NS = 128.
+
+Whole-block comparison
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/accept/bittrue.cpp`` runs ``TopModel`` on a run folder that the testbench has played. The
+testbench logs every change of ``rst_n``, every register write that completes, with its cycle, and
+the last cycle it simulated (``writes.txt``), and every beat that transfers (``beats.bin``). The
+model replays the same ADC records and writes. Because the datapath reset is registered once, its
+units take their first vector in the cycle after the first cycle with ``rst_n`` high. The beats
+are then compared in order, symbol by symbol: a symbol matches when its four LLRs are equal and
+its beat's ``tlast`` and ``tuser`` are too. The result goes to ``bittrue.txt`` (``symbols``,
+``mismatches``, ``first_cycle`` and the beat counts). With ``+dump`` the testbench also writes the
+vectors that leave tg_mimo, tg_foe and tg_cpr (``dump.txt``), and the comparison then reports, per
+stage, how many vectors differ and the first one that does. Only vectors that the model computes
+from real data are compared.
+
+The model replays ``rst_n``, ``SOFT_RST`` and ``m_axis_tready`` as the testbench drove them. The
+datapath units and tg_seq take the registered datapath reset, and tg_demap takes ``SOFT_RST`` as
+``CTRL`` holds it, one cycle earlier, because no new beat may leave once the bit is set. The
+interface document gives that rule for the port but not the cycle in which tg_demap sees the bit,
+and ``resets`` matches the design only with this choice. A run whose logs are missing or cannot
+be read, or that changes a setting that a unit takes only while idle or in restart, stops the
+comparison with an error and fails.
+
+``make bittrue-top TEST=<test>`` plays a top-level test in a folder of its own with the dump and
+then compares. It fails when the test fails or any symbol differs, and it compares in either case.
+The regression runs it on the clean channel (``bittrue_clean``) and on the escalation test
+(``bittrue_escalation``) at NS = 8, and every acceptance run has it as its ``bittrue`` step.
+
+With seed 1 at NS = 8 (``make bittrue-top NS=8 SEED=1 TEST=<test>``) the model and the design
+gave the same beats in every test below. In each of them tg_mimo and tg_foe also left the same
+vectors as the model in every cycle.
+
+===================== ============ =====================================================
+Test                  Beats        Note
+===================== ============ =====================================================
+clean                 27,678       two cold starts before TRACK
+resets                4,403        rst_n and SOFT_RST in traffic, a held beat, closing beats
+operating_pos         43,606       the test itself fails (known issue)
+operating_neg         37,196
+qam16_clean           28,623       16QAM, the test fails on its monitors (known issue)
+freq_qam16_0          47,410       16QAM with slips, the test fails (known issue)
+edge_qam16_pos_run    43,882       the test fails (known issue)
+swap_conj             27,363       the test fails on its monitors (known issue)
+imp_combined          36,626
+header_bubble         37,434
+cd_bank_swap          17,418       coefficients written and swapped in traffic
+backpressure_out      43,155       tready outside the contract, drops and closing beats
+slip_data             13,418
+slip_header           13,427
+slip_last_block       13,418
+frame_loss            16,980
+frame_loss_header     16,980
+frame_loss_drop       17,105
+disagree              20,467
+source_loss           19,199
+timeout_coarse        23,154
+timeout_rehunt        22,469
+timeout_los_hold      14,623
+timeout_y_restart     22,323
+timing_loss           43,623
+drift                 72,434
+los_warm              8,036        the test fails (known issue)
+freq_qpsk_0           22,147
+freq_qpsk_p5000       45,583
+freq_qam16_m5000      46,087       the test fails (known issue)
+freq_qam16_m2500      45,142       the test fails (known issue)
+edge_qam16_neg_run    35,692       the test fails (known issue)
+qpsk_monitors         37,192       the test fails (known issue)
+los_cold              8,036        the test fails (known issue)
+los_dgd               18,684       the test fails (known issue)
+backpressure_in       47,350
+imp_rotation          37,261
+imp_dgd               37,450
+imp_pdl               37,198
+imp_hybrid            37,450
+freq_qpsk_m5000       46,402       the test fails (known issue)
+freq_qam16_p5000      47,221       the test fails (known issue)
+timeouts              0            no beat leaves in either
+timeout_timing        0            no beat leaves in either
+qam16_operating_neg   0            no beat leaves in either, the test fails (known issue)
+qam16_operating_pos   0            no beat leaves in either, the test fails (known issue)
+edge_qpsk_pos_held    0            no beat leaves in either, the test fails (known issue)
+===================== ============ =====================================================
+
+Three more tests differ in a few symbols, for reasons the documents leave open, while tg_mimo and
+tg_foe match in every vector:
+
+===================== ============ =====================================================
+Test                  Differ       Reason
+===================== ============ =====================================================
+imp_deskew            2 of 165,306 ``ING_DESKEW`` is written right after reset, so the
+                                   first vectors take samples from the deskew history,
+                                   which the tg_ingress document leaves undefined after
+                                   reset. The DC estimates and GSOP sums keep a trace of
+                                   them, and tg_mimo's vectors differ by 1 LSB from the
+                                   first one on.
+qam16_swap_conj       5 of 171,360 the quadrant that tg_cpr's unwrap starts from after
+                                   reset (see below). With the design's quarter turn on X
+                                   the model gives every beat.
+edge_qpsk_pos_run     12 of        as qam16_swap_conj, here a quarter turn on both
+                      280,680      polarizations. Two beats, the first at cycle 30,865,
+                                   carry ``tuser`` in the model and not in the design.
+                                   With the design's quarter turns the model gives every
+                                   beat.
+===================== ============ =====================================================
+
+At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,008 beats are
+equal, and so is every vector that tg_mimo, tg_foe and tg_cpr leave.
+
+``make accept-ci`` gave the same beats in every run that sends any (acquire_01 and acquire_02,
+slips_01, los_01 and sweep_01), and in the three sweep runs that never reach TRACK the model
+takes the same sequencer path as the design. ``mode_change`` is not covered, because it changes
+``MODE`` in traffic, and tg_cpr's output is undefined until its next restart after that.
+
+The model and the design part in two places.
+
+* In ``escalation`` the model and the design part at cycle 20,445, where ``src_ok`` falls in
+  SOURCE. The model takes the fall as a source loss and enters Y_RESTART at once, as the state
+  table and the text of the tg_seq document say. The design waits out SOURCE and enters
+  Y_RESTART from the FINE state that follows, about 365 cycles later, as the fallback table of
+  the same document reads (``src_ok`` watched from COARSE on). With the fallback table's reading
+  the model gives all 38,535 of the design's beats. The document has to decide.
+* tg_cpr's vectors differ from the dump until its first restart after real data. After reset
+  its first unwrapped vector (input vector ``12 - V - L``) takes a window that reaches back into
+  the first vectors from tg_mimo and tg_foe, whose pipelines are not reset and so hold undefined
+  data. The quadrant that the unwrap starts from, and with it the phase of every later vector of
+  tg_cpr, then depends on the state after power-up (a quarter or half turn on X in the runs
+  above). tg_frm takes each block's quadrant from its pilot, so most beats are the same, but a
+  derotation by a phase a quarter turn apart followed by tg_frm's quadrant rotation does not
+  round exactly like the derotation alone, and in 16QAM a few LLRs move by one step
+  (``qam16_swap_conj``).
+
+The per-tap steps of tg_mimo are on with the register reset values (``mimo_cfg_step_min = 2``
+below ``mimo_cfg_step_max = 12``), as the tg_mimo document says, although the interface document
+calls those fields unused. With them off, the model's beats differ from the first one. The tg_seq
+document does not order a lost lock, progress and a timeout that fall in one cycle. The model
+takes them in that order, and no run so far has needed more than that.
 
 Testbench
 ---------
@@ -951,10 +1104,8 @@ its figure is met over its runs and the other checks passed in every run. A resu
 missing or cannot be read counts as a failed run, and a figure that cannot be measured (no model
 result, no errors to take a Q-factor from, no TRACK) fails as well.
 
-No bit-true comparison exists at the top level yet. ``ChainModel`` and ``FrontModel`` have no
-sequencer between them, and the feedback of frame lock into tg_foe is not cycle exact, so
-``ACCEPT_CHAIN_MODEL`` is empty and every run fails its other checks with "bittrue step has no
-command". The figures are still measured and reported beside that failure.
+The ``bittrue`` step runs the whole-block comparison described under the bit-true model, and a
+run whose beats differ from the model in any symbol fails its other checks.
 
 The runs are listed in ``dv/tests/cases/accept_runs.tsv``, one line per run with its target,
 case, seed, set (``ci`` or ``full``) and the channel options that the run adds to its case.
@@ -1167,22 +1318,24 @@ at NS = 8. They are not product figures.
 =========== ====================================================================== ====== ======
 Run         Figure at NS = 8                                                       Figure Checks
 =========== ====================================================================== ====== ======
-acquire_01  no TRACK in 100,000 cycles (TIMING, EQUALIZE, HOLDOVER, then COLD)     FAIL   FAIL
-acquire_02  no TRACK in 100,000 cycles                                             FAIL   FAIL
-sweep_01    source loss: TRACK at cycle 42,727, no superframe matched after it     FAIL   FAIL
-sweep_02    source loss: no TRACK                                                  FAIL   FAIL
-sweep_03    source loss: no TRACK                                                  FAIL   FAIL
-sweep_04    source loss: no TRACK                                                  FAIL   FAIL
-slips_01    20 of 20 steps corrected within 128 symbols                            PASS   FAIL
-los_01      TRACK 20,406 cycles after the signal returns (bound 160,000), but      FAIL   FAIL
-            only after the warm restart from TIMING timed out to COLD
+acquire_01  TRACK 16,307 cycles after ``ENABLE``, 1,968 beats equal to the model   PASS   PASS
+acquire_02  TRACK 35,767 cycles after ``ENABLE``, 1,967 beats equal to the model   PASS   PASS
+sweep_01    source loss (no superframe matched at the end), 1,898 beats equal to   FAIL   PASS
+            the model
+sweep_02    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
+sweep_03    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
+sweep_04    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
+slips_01    20 of 20 steps corrected within 128 symbols, 19,314 beats equal to     PASS   PASS
+            the model
+los_01      TRACK 8,594 cycles after the signal returns (bound 160,000), 9,007     PASS   PASS
+            beats equal to the model
 =========== ====================================================================== ====== ======
 
-Every run fails its other checks on the missing bit-true comparison and on nothing else. The
-same flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gives -1.32 dB (design 9.81 dB, model 11.13 dB),
-with TRACK only at cycle 37,407 and one unflagged block a quadrant off. The testbench ran at
-1,200 to 3,700 cycles per second, and the eight runs simulated 703,690 cycles in 283 s of
-testbench time.
+In sweep_02 to sweep_04 the model takes the same sequencer path as the design, but a comparison
+that covers no symbol fails. The eight runs simulated 519,570 cycles in 238 s of testbench time
+(2,181 cycles per second). An earlier run of the flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gave
+-1.32 dB (design 9.81 dB, model 11.13 dB), with TRACK only at cycle 37,407 and one unflagged
+block a quadrant off.
 
 The full set at NS = 8, run once before the steps were recorded apart, gave the figures below
 with bounds scaled as above (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target> accept-summary``).
