@@ -274,6 +274,10 @@ Test                Check
 ``narrow``          ``W = 3``, 18 dB
 ``restart``         ``seq_restart`` in mid-stream, unwrap restarted from zero
 ``qam``             16QAM, blind phase search, ``W = 12``, 20 dB
+``qam17``           16QAM, ``W = 8``, 17 dB, ``cfg_lock_thresh = 13491``: bit-exact, lock held,
+                    and per polarization at most 10% and 5 symbol errors more than a
+                    double-precision search with the same test phases and window on the same
+                    stream
 ``bubbles``         the ``ref`` stream with 30% bubbles gives identical outputs
 ``lock``            ``W = 0`` with zero and nonzero vectors: runs of 7 good vectors never
                     lock, lock spans of exactly 8 and 24 vectors for 8 good then 8 bad and

@@ -108,6 +108,33 @@ def search(a, b, window):
     return (best - 16) * 512
 
 
+def search_double(a, b, window):
+    """Double-precision blind phase search with the same test phases, window and unwrap."""
+    y = a + 1j * b
+    sums = []
+    for t in range(32):
+        r = y * np.exp(-1j * math.pi * (t - 16) / 64)
+        e_re = r.real - (2 * np.clip(np.floor(r.real / 458), -2, 1) + 1) * 229
+        e_im = r.imag - (2 * np.clip(np.floor(r.imag / 458), -2, 1) + 1) * 229
+        sums.append(np.convolve(e_re**2 + e_im**2, np.ones(2 * window + 1), mode="same"))
+    estimate = math.pi * (np.argmin(np.array(sums), axis=0) - 16) / 64
+    return y * np.exp(-1j * np.unwrap(4 * estimate) / 4)
+
+
+def level_index(v):
+    return np.select([v >= 458, v >= 0, v >= -458], [3, 2, 1], 0)
+
+
+def symbol_errors(out, bits, start, end):
+    """Errors after the best constant quarter turn, decided as the testbench does."""
+    best = None
+    for turn in range(4):
+        r = out[start:end] * 1j**turn
+        errors = int(np.sum(4 + level_index(r.real) + 4 * level_index(r.imag) != bits[start:end]))
+        best = errors if best is None else min(best, errors)
+    return best
+
+
 def unwrap(phi, start):
     psi = np.zeros_like(phi)
     last_phi = 0
@@ -175,9 +202,11 @@ def main():
         ("narrow", 3, 18.0, 0.7, -0.4, 0.0, None, 0, 0.5),
         ("restart", 10, 14.0, 0.1, 1.1, 0.0, vectors // 2, 0, 0.5),
         ("qam", 12, 20.0, 0.2, 0.2 + math.pi / 4, 0.0, None, 1, 0.5),
+        ("qam17", 8, 17.0, -0.5, 0.6, 0.0, None, 1, 13491 / 16384),
     ]
     for name, window, snr, off_x, off_y, freq, restart, mode, ratio in cases:
         pols = []
+        reference = []
         for off in (off_x, off_y):
             a, b, bits = make_channel(rng, vectors * nsym, snr, off, freq, qam=mode == 1)
             phi = search(a, b, window) if mode == 1 else estimate(a, b, window)
@@ -185,13 +214,17 @@ def main():
             psi = unwrap(phi, first * nsym)
             exp_re, exp_im = derotate(a, b, psi)
             pols.append((a, b, exp_re, exp_im, bits))
+            # 16QAM also gets the symbol errors of a double-precision search on the same stream
+            settle = (12 - look - levels + 48) * nsym
+            end = (vectors - look - 1) * nsym
+            reference.append(symbol_errors(search_double(a, b, window), bits, settle, end) if mode == 1 else -1)
         start = 12 - look - levels if restart is None else restart + 12 - look - levels
         # the reference cannot see past the end of the stream
         write_case(os.path.join(args.out, f"cpr_{name}.txt"), nsym, vectors - look - 1, pols,
                    start, window)
         with open(os.path.join(args.out, f"cpr_{name}.cfg"), "w") as f:
             thresh = round(16384 * ratio * (1.0 if mode == 1 else 1.6468))
-            f.write(f"{-1 if restart is None else restart} {mode} {thresh}\n")
+            f.write(f"{-1 if restart is None else restart} {mode} {thresh} {reference[0]} {reference[1]}\n")
 
 
 if __name__ == "__main__":

@@ -38,6 +38,8 @@ struct Case {
   int restart = -1;
   int mode = 0;
   int thresh = 13491;
+  // symbol errors of the double-precision search per polarization, -1 where none is given
+  int reference[2] = {-1, -1};
   // [pol][vector][lane]
   std::vector<std::vector<std::vector<Symbol>>> in;
   std::vector<std::vector<std::vector<Symbol>>> expected;
@@ -50,7 +52,7 @@ bool load_case(const std::string& name, Case& c) {
   if (!f || !cfg) {
     return false;
   }
-  cfg >> c.restart >> c.mode >> c.thresh;
+  cfg >> c.restart >> c.mode >> c.thresh >> c.reference[0] >> c.reference[1];
   f >> c.vectors >> c.start >> c.window;
   c.in.assign(2, {});
   c.expected.assign(2, {});
@@ -272,8 +274,16 @@ void test_case(const std::string& name, double bubbles) {
   for (int p = 0; p < 2; ++p) {
     int total = 0;
     int errors = symbol_errors(c, out, p, settle, total);
-    report(label + (p == 0 ? " ser x" : " ser y"), errors * 1000 <= total,
-           std::to_string(errors) + " errors in " + std::to_string(total));
+    if (c.reference[p] < 0) {
+      report(label + (p == 0 ? " ser x" : " ser y"), errors * 1000 <= total,
+             std::to_string(errors) + " errors in " + std::to_string(total));
+    } else {
+      // Within 10% and 5 symbols of the double-precision search on the same stream
+      int allowed = c.reference[p] + c.reference[p] / 10 + 5;
+      report(label + (p == 0 ? " ser x" : " ser y"), errors <= allowed,
+             std::to_string(errors) + " errors in " + std::to_string(total) + ", double precision " +
+                 std::to_string(c.reference[p]) + ", allowed " + std::to_string(allowed));
+    }
   }
 
   int unlocked = 0;
@@ -396,6 +406,7 @@ int main(int argc, char** argv) {
   if (test == "all" || test == "narrow") test_case("narrow", 0.0);
   if (test == "all" || test == "restart") test_case("restart", 0.0);
   if (test == "all" || test == "qam") test_case("qam", 0.0);
+  if (test == "all" || test == "qam17") test_case("qam17", 0.0);
   if (test == "all" || test == "bubbles") test_bubbles();
   if (test == "all" || test == "noise") {
     test_noise_unlocked(0);
