@@ -147,6 +147,33 @@ requirements allow for the whole chain. A 4-bit distance costs up to 0.05 dB and
 scaled by 32 instead of 64 up to 0.08 dB, and a full-precision rotation (12-bit symbol, 14-bit coefficients) comes
 within 0.001 dB of double precision.
 
+In the chain
+~~~~~~~~~~~~
+
+At the top level we hold the search to a double-precision search (same 32 test phases, same
+window, levels at 229 and 687) run on the unit's own input, the tg_foe output of the same run.
+Losses ahead of tg_cpr then count against neither. ``python3 dv/units/cpr/bps_top.py RUN`` reads
+the symbol dump of a top-level run made with ``ARGS=+dump``, recovers both streams from cycle
+14,000 on with the frame recovery of the double-precision model, and counts the quarter-turn
+slips that hold for at least five of nine consecutive header and pilot symbols. The runs are
+``make top-test NS=8 TEST=<channel> SEED=1 ARGS=+dump``, 16QAM at 17 dB with 500 kHz per laser
+and ``W = 8``, and Q is the folded Q-factor of tg_demap's monitor.
+
+==================== ============ ============ ============ ============ ======== ========
+Channel              BER tg_cpr   BER double   slips        slips        Q tg_cpr Q double
+                                               tg_cpr       double
+==================== ============ ============ ============ ============ ======== ========
+``freq_qam16_0``     5.54e-3      5.41e-3      23           13           8.80 dB  8.84 dB
+``freq_qam16_p5000`` 3.66e-3      3.71e-3      8            7            9.08 dB  9.11 dB
+``freq_qam16_m5000`` 2.93e-3      2.89e-3      9            4            9.48 dB  9.52 dB
+==================== ============ ============ ============ ============ ======== ========
+
+The unit stays within 0.04 dB of Q-factor of double precision in the chain. The reduced rotation
+raises the rare phase slips (40 against 24 in the three runs), which costs about 1% of the bit
+errors. The several hundred slips that tg_frm counts in such a run are almost all single pilots
+decided in the wrong quadrant, because the QPSK pilots lie on the inner ring. The model's own
+chain has 418 suspect blocks in 700 superframes of ``freq_qam16_0``.
+
 Unwrap
 ------
 
