@@ -252,7 +252,8 @@ the output one cycle later. Output vector ``n`` is input vector ``n - D`` derota
 ================= ========= =========================================
 Stage             Vectors   Note
 ================= ========= =========================================
-input register    1         also the first stage of the symbol delay line
+input register    1         also the first stage of the symbol delay line, with
+                            a copy in every fourth-power lane
 fourth power      4         test rotations and distances in 16QAM
 look-ahead        ``V``     4 at NS = 8, 1 at NS = 128
 window sum        ``L + 2`` L = 2 at NS = 8, 6 at NS = 128

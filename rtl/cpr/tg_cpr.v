@@ -71,7 +71,7 @@ module tg_cpr #(
   end
 
   // Symbol delay line, aligned with the unwrapped phases. Its first stage is also the input
-  // register of both estimators, so that no product is taken straight from the ports.
+  // register of the search. The fourth-power lanes keep their own copy beside their products.
   reg [NSYM*CW-1:0] delay_x_reg[0:ESTIMATE_STAGES-1];
   reg [NSYM*CW-1:0] delay_y_reg[0:ESTIMATE_STAGES-1];
 
@@ -110,7 +110,7 @@ module tg_cpr #(
       .rst_n           (rst_n),
       .in_valid        (in_valid),
       .window          (cfg_cpr_window),
-      .in_data         (delay_x_reg[0]),
+      .in_data         (in_x_data),
       .phase           (phase_x),
       .lane0_mag       (mag_x),
       .lane0_incoherent(incoherent_x)
@@ -124,7 +124,7 @@ module tg_cpr #(
       .rst_n           (rst_n),
       .in_valid        (in_valid),
       .window          (cfg_cpr_window),
-      .in_data         (delay_y_reg[0]),
+      .in_data         (in_y_data),
       .phase           (phase_y),
       .lane0_mag       (mag_y),
       .lane0_incoherent(incoherent_y)

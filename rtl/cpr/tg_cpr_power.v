@@ -1,7 +1,7 @@
 `include "tg_defs.vh"
 
 // Fourth power of one symbol by two complex squarings, each rounded and saturated, with its
-// magnitude for the incoherent sum. Four register stages.
+// magnitude for the incoherent sum. An input register and four register stages.
 module tg_cpr_power (
     input  wire              clk,
     input  wire [`TG_CW-1:0] in_data,
@@ -15,8 +15,8 @@ module tg_cpr_power (
   localparam EXT_W = PROD_W + 2;
   localparam V_W = 16;
 
-  wire signed [DW-1:0] re = in_data[0+:DW];
-  wire signed [DW-1:0] im = in_data[DW+:DW];
+  reg signed [DW-1:0] re_reg;
+  reg signed [DW-1:0] im_reg;
   reg signed [PROD_W-1:0] aa_reg;
   reg signed [PROD_W-1:0] bb_reg;
   reg signed [PROD_W-1:0] ab_reg;
@@ -37,11 +37,18 @@ module tg_cpr_power (
   reg signed [V_W-1:0] v_im_reg;
   reg [V_W-1:0] v_mag_reg;
 
+  // The symbol is registered here, beside the multipliers, because a register shared with the
+  // delay line and the search lost the first product's time to buffering across module borders.
+  always @(posedge clk) begin
+    re_reg <= in_data[0+:DW];
+    im_reg <= in_data[DW+:DW];
+  end
+
   // first squaring
   always @(posedge clk) begin
-    aa_reg <= re * re;
-    bb_reg <= im * im;
-    ab_reg <= re * im;
+    aa_reg <= re_reg * re_reg;
+    bb_reg <= im_reg * im_reg;
+    ab_reg <= re_reg * im_reg;
   end
 
   tg_round_sat #(
