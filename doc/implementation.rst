@@ -441,6 +441,12 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
      - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[1].g_sample[0].p11_4_reg``
      - -8
      - a unit input into a product, not fixed yet
+   * - tg_cpr
+     - ``u_unwrap_y.unwrapped_reg[654]`` to the phase port of ``g_lane[40].u_derotate_y``
+     - -12
+     - a border in front of the sine table of ``tg_derotate``, which is built apart and shared
+       with tg_foe, not fixed yet. It is the worst path of ``make synth-block DESIGN=tg_cpr``
+       after the fix below (4,527,108 cells, 881,266 registers, 641,102 um2, 1:36 and 1.9 GB)
 
 These were fixed in the RTL after the runs above, without a change of cycle behaviour. In tg_mimo
 a FIR output register drove both the unit output and the MUCMA products of the gradient path
@@ -450,7 +456,9 @@ selected every step level ahead of the step products (-49 ps from ``u_step.fresh
 ``u_step.part_reg``). Each of the 120 step components now has its own kept copy of the flag. In
 tg_cpr the arctangent's output (-17 ps) and the unwrap's input (-40 ps) were borders of modules
 built apart, and in tg_mimo the adder tree outputs (-15 ps). These modules are now built with their
-callers.
+callers. tg_cpr then missed by 20 ps from the first register of its symbol delay line into the
+first products of ``tg_cpr_power``. Every ``tg_cpr_power`` now registers its own symbol beside its
+products.
 
 Layout of the units
 -------------------
@@ -852,12 +860,14 @@ size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and t
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
 
-At full size, ``make synth`` has run every stage, but the fixes of tg_mimo and tg_cpr described
-under "Paths that miss at full size" have not been measured by a second run of those stages, so
-their figures above are of the earlier RTL. The testbench at ``NS = 128`` was built (66 minutes
+At full size, ``make synth`` has run every stage, but the fixes of tg_mimo described under "Paths
+that miss at full size" have not been measured by a second run of its stage, so its figures above
+are of the earlier RTL. The tg_cpr stage was run again after its fixes, and its figures are given
+with its path in that section. The testbench at ``NS = 128`` was built (66 minutes
 under load) and the rate and the clean full-size run were measured, as given above. The clean
 run does not lock, and no other top-level test has been run at ``NS = 128``. ``make lint`` was
-timed as a whole once, under load, and tg_mimo and tg_cpr were not linted alone.
+timed as a whole once, under load, and tg_mimo was not linted alone. tg_cpr was linted alone by
+both linters at ``NS = 8`` and ``NS = 128``.
 
 Synthesis of every unit was run at NS = 8. tg_cdc took 6 minutes, tg_mimo 12 and tg_cpr 18, with
 four threads. tg_top at NS = 8 was synthesized flat in 26 minutes, to 2,379,862 cells (376,293
