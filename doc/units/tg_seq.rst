@@ -46,7 +46,7 @@ The state codes are the ``TG_SEQ_*`` macros of the shared definitions and appear
      - SOURCE
    * - 5
      - SOURCE
-     - its time with ``src_ok`` still high
+     - its time
      - COARSE, or FINE after a first TRACK
    * - 6
      - COARSE
@@ -86,9 +86,10 @@ The state codes are the ``TG_SEQ_*`` macros of the shared definitions and appear
      - TRACK
 
 tg_srcmon holds ``src_ok`` high until it has seen enough windows to declare a loss, so SOURCE
-cannot pass on ``src_ok`` alone. It waits out its programmed time instead, and a fall of
-``src_ok`` meanwhile is a source loss. The timeout of SOURCE is therefore its check time and not
-a failure.
+cannot pass on ``src_ok`` alone. It waits out its programmed time instead, and the timeout of
+SOURCE is therefore its check time and not a failure. ``src_ok`` is watched from COARSE on, so a
+loss that tg_srcmon declares during SOURCE sends the link to Y_RESTART in the first cycle of
+COARSE, or of FINE after a first TRACK.
 
 ``cfg_enable`` low sends every state to IDLE in the next cycle. In IDLE the restart commands are
 held and the conjugation and TED hypotheses return to 0.

@@ -69,8 +69,8 @@ int SeqModel::fallback(const SeqLocks& l, bool& found) const {
     return kSeqLosHold;
   if (!l.tr_lock && (between(s, kSeqEqualize, kSeqTrack) || rehunt || s == kSeqYRestart)) return kSeqHoldover;
   if (!l.mimo_lock && (between(s, kSeqSource, kSeqTrack) || rehunt)) return kSeqCold;
-  // SOURCE waits out its time, and a fall of src_ok meanwhile is a source loss
-  if (!l.src_ok && (between(s, kSeqSource, kSeqTrack) || rehunt)) return kSeqYRestart;
+  // SOURCE waits out its time, so a fall of src_ok there is taken in the state after it
+  if (!l.src_ok && (between(s, kSeqCoarse, kSeqTrack) || rehunt)) return kSeqYRestart;
   if (l.disagree && (between(s, kSeqFine, kSeqTrack) || rehunt)) return kSeqCoarse;
   if (!l.fine_lock && (between(s, kSeqPhase, kSeqTrack) || rehunt)) return kSeqCoarse;
   if (!l.cpr_lock && (s == kSeqHunt || s == kSeqTrack || rehunt)) return kSeqPhase;
@@ -156,7 +156,7 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
     case kSeqSettle: forward = l.gsop_settled && !l.los ? kSeqTiming : s; break;
     case kSeqTiming: forward = l.tr_lock ? kSeqEqualize : s; break;
     case kSeqEqualize: forward = l.mimo_lock ? kSeqSource : s; break;
-    case kSeqSource: forward = expired && l.src_ok ? (warm_ ? kSeqFine : kSeqCoarse) : s; break;
+    case kSeqSource: forward = expired ? (warm_ ? kSeqFine : kSeqCoarse) : s; break;
     case kSeqCoarse: forward = l.coarse_done && c.foe_coarse_run ? kSeqFine : s; break;
     case kSeqFine: forward = l.fine_lock ? kSeqPhase : s; break;
     case kSeqPhase: forward = l.cpr_lock ? kSeqHunt : s; break;
