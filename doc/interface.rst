@@ -636,8 +636,8 @@ Unit configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 All are RW and shadowed. The field meanings are in each unit's specification under the port
-name given. Fields that a unit does not use yet (``mimo_cfg_step_min`` and ``mimo_cfg_step_max``)
-are stored and read back all the same.
+name given. ``mimo_cfg_step_min`` and ``mimo_cfg_step_max`` bound tg_mimo's per-tap steps, which
+are on with the reset values (2 below 12).
 
 .. list-table::
    :header-rows: 1

@@ -318,14 +318,12 @@ slips_01, los_01 and sweep_01), and in the three sweep runs that never reach TRA
 takes the same sequencer path as the design. ``mode_change`` is not covered, because it changes
 ``MODE`` in traffic, and tg_cpr's output is undefined until its next restart after that.
 
-The model and the design part in two places.
+The tg_seq document once read two ways on a fall of ``src_ok`` during SOURCE (``escalation``).
+It now watches ``src_ok`` from COARSE on, as its fallback table did, and the model gives all
+38,535 of the design's beats in that test.
 
-* In ``escalation`` the model and the design part at cycle 20,445, where ``src_ok`` falls in
-  SOURCE. The model takes the fall as a source loss and enters Y_RESTART at once, as the state
-  table and the text of the tg_seq document say. The design waits out SOURCE and enters
-  Y_RESTART from the FINE state that follows, about 365 cycles later, as the fallback table of
-  the same document reads (``src_ok`` watched from COARSE on). With the fallback table's reading
-  the model gives all 38,535 of the design's beats. The document has to decide.
+The model and the design part in one place.
+
 * tg_cpr's vectors differ from the dump until its first restart after real data. After reset
   its first unwrapped vector (input vector ``12 - V - L``) takes a window that reaches back into
   the first vectors from tg_mimo and tg_foe, whose pipelines are not reset and so hold undefined
@@ -337,8 +335,7 @@ The model and the design part in two places.
   (``qam16_swap_conj``).
 
 The per-tap steps of tg_mimo are on with the register reset values (``mimo_cfg_step_min = 2``
-below ``mimo_cfg_step_max = 12``), as the tg_mimo document says, although the interface document
-calls those fields unused. With them off, the model's beats differ from the first one. The tg_seq
+below ``mimo_cfg_step_max = 12``), as the tg_mimo document says. With them off, the model's beats differ from the first one. The tg_seq
 document does not order a lost lock, progress and a timeout that fall in one cycle. The model
 takes them in that order, and no run so far has needed more than that.
 
