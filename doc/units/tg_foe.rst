@@ -301,7 +301,10 @@ which keeps the shift and the word sum in separate stages:
    T(n)   = rnd_(s+7)(F_f(n-1))   if |F_f(n-1)| >= 2^18, else 0
    W(n+1) = clamp(W(n) + T(n), -2^22, 2^22-1)
 
-with ``s = cfg_fine_shift``. ``rst_n`` clears ``T``.
+with ``s = cfg_fine_shift``. ``rst_n`` clears ``T``. The clamped sums ``W + F_est`` and
+``W + T`` are both formed from registers, and the load only picks one of them, because
+``seq_coarse_run`` comes late from tg_seq and in front of the sum it missed the clock at full
+size.
 
 The addition happens ``seq_fine_en`` is high, ``seq_freq_hold`` is low, the 32-vector warm-up has
 passed, ``fine_lock`` is high (the value before this vector's update) and the vector is neither

@@ -275,11 +275,27 @@ module tg_foe #(
   wire transfer_en = seq_fine_en && !seq_freq_hold && warm && lock_reg && !fine_rise &&
       !load_coarse;
 
+  function signed [F_W-1:0] clamp_word;
+    input signed [F_W+1:0] sum;
+    begin
+      if (sum > COARSE_MAX) begin
+        clamp_word = COARSE_MAX[F_W-1:0];
+      end else if (sum < COARSE_MIN) begin
+        clamp_word = COARSE_MIN[F_W-1:0];
+      end else begin
+        clamp_word = sum[F_W-1:0];
+      end
+    end
+  endfunction
+
+  // Both candidate words come from registers alone, and the load only picks one of them. The
+  // load follows seq_coarse_run, which arrives late from tg_seq, and put in front of the sum it
+  // missed the clock at full size.
   wire signed [F_W+1:0] word_ext = {{2{word_reg[F_W-1]}}, word_reg};
   wire signed [F_W+1:0] estimate_ext = {{2{coarse_estimate[F_W-1]}}, coarse_estimate};
-  wire signed [F_W+1:0] word_sum = load_coarse ? word_ext + estimate_ext : word_ext + transfer_reg;
-  wire signed [F_W-1:0] word_next = (word_sum > COARSE_MAX) ? COARSE_MAX[F_W-1:0] :
-      (word_sum < COARSE_MIN) ? COARSE_MIN[F_W-1:0] : word_sum[F_W-1:0];
+  wire signed [F_W-1:0] word_loaded = clamp_word(word_ext + estimate_ext);
+  wire signed [F_W-1:0] word_moved = clamp_word(word_ext + transfer_reg);
+  wire signed [F_W-1:0] word_next = load_coarse ? word_loaded : word_moved;
 
   always @(posedge ctrl_clk) begin
     if (!rst_n || seq_restart) begin
