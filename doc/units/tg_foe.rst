@@ -166,7 +166,10 @@ advances the phase:
    phi0(n+1)  = (phi0(n) + NSYM*F(n)) mod 2^24
 
 ``phi0`` is cleared by reset only. The rotator is five register stages deep, so output vector
-``n`` is input vector ``n - 4`` after rotation.
+``n`` is input vector ``n - 4`` after rotation. As in the pre-rotator, the two polarizations of a
+lane share one sine table, and half a table step (``2^11``) rides along with ``phi0`` into the
+lane sums, so each lane hands the table its rounded 12-bit index ``((p_k + 8) >> 4) mod 4096``
+without an adder of its own.
 
 Coarse estimator
 ----------------

@@ -115,7 +115,7 @@ module tg_foe_prerotator #(
   // derotation
   generate
     for (k = 0; k < NS; k = k + 1) begin : g_lane
-      tg_foe_prerotator_lane u_lane (
+      tg_foe_rotator_lane u_lane (
           .clk       (clk),
           .index     (lane_index_reg[k]),
           .in_x_data (x_delay_reg[2][k*CW+:CW]),

@@ -3,6 +3,7 @@
 // NCO phase rotator for both polarizations. Lane k of a vector is turned back by
 // phi0 + k*freq, both 24-bit with a full turn of 2^24. The lane phases take two register
 // stages and the derotation three, so a vector comes out four valid vectors after it went in.
+// Both polarizations of a lane share one sine table.
 module tg_foe_rotator #(
     parameter NS = 128
 ) (
@@ -18,6 +19,8 @@ module tg_foe_rotator #(
   localparam NSYM = `TG_NSYM(NS);
   localparam CW = `TG_CW;
   localparam PH_W = 24;
+  localparam INDEX_W = 12;
+  localparam [PH_W-1:0] INDEX_HALF = 1 << (PH_W - INDEX_W - 1);
 
   // lane offsets
   reg [PH_W-1:0] lane_offset_reg[0:NSYM-1];
@@ -35,25 +38,27 @@ module tg_foe_rotator #(
     end
   endgenerate
 
+  // Half a table step rides along with the base, so the lane sums give the rounded table index
+  // and the lanes need no rounding adder of their own.
   always @(posedge clk) begin
-    base_reg     <= phase_base;
+    base_reg     <= phase_base + INDEX_HALF;
     x_stage1_reg <= in_x_data;
     y_stage1_reg <= in_y_data;
   end
 
   // lane phases
-  reg [15:0] lane_phase_reg[0:NSYM-1];
+  reg [INDEX_W-1:0] lane_index_reg[0:NSYM-1];
   reg [NSYM*CW-1:0] x_stage2_reg;
   reg [NSYM*CW-1:0] y_stage2_reg;
 
   generate
     for (k = 0; k < NSYM; k = k + 1) begin : g_phase
-      // The low byte is below the table phase and is dropped.
+      // The bits below the table index are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PH_W-1:0] lane_phase = base_reg + lane_offset_reg[k];
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge clk) begin
-        lane_phase_reg[k] <= lane_phase[PH_W-1:8];
+        lane_index_reg[k] <= lane_phase[PH_W-1:PH_W-INDEX_W];
       end
     end
   endgenerate
@@ -66,18 +71,13 @@ module tg_foe_rotator #(
   // derotation
   generate
     for (k = 0; k < NSYM; k = k + 1) begin : g_lane
-      tg_derotate u_derotate_x (
-          .clk     (clk),
-          .in_data (x_stage2_reg[k*CW+:CW]),
-          .phase   (lane_phase_reg[k]),
-          .out_data(out_x_data[k*CW+:CW])
-      );
-
-      tg_derotate u_derotate_y (
-          .clk     (clk),
-          .in_data (y_stage2_reg[k*CW+:CW]),
-          .phase   (lane_phase_reg[k]),
-          .out_data(out_y_data[k*CW+:CW])
+      tg_foe_rotator_lane u_lane (
+          .clk       (clk),
+          .index     (lane_index_reg[k]),
+          .in_x_data (x_stage2_reg[k*CW+:CW]),
+          .in_y_data (y_stage2_reg[k*CW+:CW]),
+          .out_x_data(out_x_data[k*CW+:CW]),
+          .out_y_data(out_y_data[k*CW+:CW])
       );
     end
   endgenerate

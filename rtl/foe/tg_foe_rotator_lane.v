@@ -1,8 +1,9 @@
 `include "tg_defs.vh"
 
-// One lane of the pre-rotator: an X and a Y sample turned back by the same phase. The two
-// polarizations share one sine table, and the products and rounding are shared with tg_derotate.
-module tg_foe_prerotator_lane (
+// One lane of either rotator: an X and a Y sample turned back by the same rounded table index.
+// The two polarizations share one sine table, and the products and rounding are shared with
+// tg_derotate.
+module tg_foe_rotator_lane (
     input  wire              clk,
     input  wire [      11:0] index,
     input  wire [`TG_CW-1:0] in_x_data,
