@@ -79,21 +79,27 @@ module tg_srcmon #(
       .gclk   (gclk)
   );
 
-  // Input vectors, registered before the products
-  reg [NSYM*CW-1:0] x_reg;
-  reg [NSYM*CW-1:0] y_reg;
+  // Input vectors, registered before the products. Each symbol meets about fifteen multipliers,
+  // which one register cannot drive within the product stage at full size, so every pair of lags
+  // (and the last lag with the powers) takes its own kept copy.
+  localparam COPIES = (NLAG + 2) / 2;
+  (* keep *) reg [NSYM*CW-1:0] x_reg[0:COPIES-1];
+  (* keep *) reg [NSYM*CW-1:0] y_reg[0:COPIES-1];
+  integer copy;
 
   always @(posedge gclk) begin
-    x_reg <= in_x_data;
-    y_reg <= in_y_data;
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      x_reg[copy] <= in_x_data;
+      y_reg[copy] <= in_y_data;
+    end
   end
 
   // Lag and power products
   reg [MAXLAG*CW-1:0] x_prev_reg;
   reg [MAXLAG*CW-1:0] y_prev_reg;
   reg [NSUM*NTERM*PW-1:0] prod_reg;
-  wire [(NSYM+MAXLAG)*CW-1:0] x_ext = {x_reg, x_prev_reg};
-  wire [(NSYM+MAXLAG)*CW-1:0] y_ext = {y_reg, y_prev_reg};
+  reg [(NSYM+MAXLAG)*CW-1:0] x_ext;
+  reg [(NSYM+MAXLAG)*CW-1:0] y_ext;
 
   reg [NSUM*NTERM*PW-1:0] prod_next;
   integer n;
@@ -113,6 +119,8 @@ module tg_srcmon #(
   always @* begin
     for (n = 0; n < NSYM; n = n + 1) begin
       for (l = 0; l < NLAG; l = l + 1) begin
+        x_ext = {x_reg[l/2], x_prev_reg};
+        y_ext = {y_reg[l/2], y_prev_reg};
         if (l >= MAXLAG) begin
           a = n + MAXLAG;
           b = n + MAXLAG - (l - MAXLAG);
@@ -133,10 +141,10 @@ module tg_srcmon #(
         prod_next[((2*l+1)*NTERM+2*n)*PW+:PW] = prod_c;
         prod_next[((2*l+1)*NTERM+2*n+1)*PW+:PW] = ~prod_d;
       end
-      xr = x_reg[n*CW+:DW];
-      xi = x_reg[n*CW+DW+:DW];
-      yr = y_reg[n*CW+:DW];
-      yi = y_reg[n*CW+DW+:DW];
+      xr = x_reg[COPIES-1][n*CW+:DW];
+      xi = x_reg[COPIES-1][n*CW+DW+:DW];
+      yr = y_reg[COPIES-1][n*CW+:DW];
+      yi = y_reg[COPIES-1][n*CW+DW+:DW];
       prod_a = xr * xr;
       prod_b = xi * xi;
       prod_c = yr * yr;
@@ -149,8 +157,8 @@ module tg_srcmon #(
   end
 
   always @(posedge gclk) begin
-    x_prev_reg <= x_reg[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    y_prev_reg <= y_reg[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    x_prev_reg <= x_reg[COPIES-1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    y_prev_reg <= y_reg[COPIES-1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
     prod_reg   <= prod_next;
   end
 
