@@ -28,7 +28,7 @@ module tg_demap_mon #(
   localparam HALF_W = `TG_CW / 2;
   localparam LANES = NSYM / 2;
   localparam COMPS = LANES * 4;
-  localparam GROUP = 8;
+  localparam GROUP = 4;
   localparam GROUPS = (COMPS + GROUP - 1) / GROUP;
   localparam ACC_W = 48;
   // Every square is at most 2048^2, so 23 bits hold it and the sums above are no wider than
@@ -133,7 +133,7 @@ module tg_demap_mon #(
   end
 
   // Group sums
-  localparam GSUM_W = SQ_W + 4;
+  localparam GSUM_W = SQ_W + 2;
   reg [GSUM_W-1:0] group_p_next[0:GROUPS-1];
   reg [GSUM_W-1:0] group_e_next[0:GROUPS-1];
   reg [GSUM_W-1:0] group_y_next[0:GROUPS-1];
@@ -150,11 +150,11 @@ module tg_demap_mon #(
       group_s2_next[grp] = {GSUM_W{1'b0}};
       for (member = grp * GROUP; member < grp * GROUP + GROUP; member = member + 1) begin
         if (member < COMPS) begin
-          group_p_next[grp] = group_p_next[grp] + {4'd0, decision_sq_reg[member]};
-          group_e_next[grp] = group_e_next[grp] + {4'd0, error_sq_reg[member]};
-          group_y_next[grp] = group_y_next[grp] + {4'd0, sample_sq_reg[member]};
+          group_p_next[grp] = group_p_next[grp] + {2'd0, decision_sq_reg[member]};
+          group_e_next[grp] = group_e_next[grp] + {2'd0, error_sq_reg[member]};
+          group_y_next[grp] = group_y_next[grp] + {2'd0, sample_sq_reg[member]};
           group_s1_next[grp] = group_s1_next[grp] + {{(GSUM_W - FOLD_W) {1'b0}}, fold_2_reg[member]};
-          group_s2_next[grp] = group_s2_next[grp] + {4'd0, fold_sq_reg[member]};
+          group_s2_next[grp] = group_s2_next[grp] + {2'd0, fold_sq_reg[member]};
         end
       end
     end
@@ -177,14 +177,14 @@ module tg_demap_mon #(
     end
   end
 
-  // Sums of two groups, then of two pairs, then block sums. The four groups of a quad are added
-  // in two stages, because one four-input add at this width misses the clock.
+  // Sums of two groups, then of four pairs, then block sums. No stage adds more than four terms,
+  // because eight squares in one stage missed the clock at full size.
   localparam PAIR = 2;
   localparam PAIRS = (GROUPS + PAIR - 1) / PAIR;
   localparam PSUM_W = GSUM_W + 1;
-  localparam QUAD = 2;
+  localparam QUAD = 4;
   localparam QUADS = (PAIRS + QUAD - 1) / QUAD;
-  localparam QSUM_W = PSUM_W + 1;
+  localparam QSUM_W = PSUM_W + 2;
   reg [PSUM_W-1:0] pair_next[0:PAIRS*5-1];
   reg [PSUM_W-1:0] pair_reg[0:PAIRS*5-1];
   reg [QSUM_W-1:0] quad_next[0:QUADS*5-1];
@@ -235,7 +235,7 @@ module tg_demap_mon #(
       ) begin
         if (quad_member < PAIRS) begin
           for (field = 0; field < 5; field = field + 1) begin
-            quad_next[quad*5+field] = quad_next[quad*5+field] + {1'd0, pair_reg[quad_member*5+field]};
+            quad_next[quad*5+field] = quad_next[quad*5+field] + {2'd0, pair_reg[quad_member*5+field]};
           end
         end
       end
