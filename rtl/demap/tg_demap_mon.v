@@ -132,150 +132,168 @@ module tg_demap_mon #(
     end
   end
 
-  // Group sums
-  localparam GSUM_W = SQ_W + 2;
-  reg [GSUM_W-1:0] group_p_next[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_e_next[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_y_next[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_s1_next[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_s2_next[0:GROUPS-1];
+  // Lane sums. Each square is summed as a low half of SPLIT bits and a high half in two trees,
+  // which meet only in the window accumulator. With the whole square in one tree, synthesis built
+  // every stage as one long chain of full adders, and the stages missed the clock at full size.
+  // Part 2f of a stage is the low half of field f and part 2f+1 its high half, with the fields
+  // P, E, Y, S1 and S2 in that order.
+  localparam SPLIT = 12;
+  localparam FIELDS = 5;
+  localparam PARTS = 2 * FIELDS;
+  localparam GROUP_SUM_W = SPLIT + 2;
+  localparam PAIR = 2;
+  localparam PAIRS = (GROUPS + PAIR - 1) / PAIR;
+  localparam PAIR_SUM_W = GROUP_SUM_W + 1;
+  localparam QUAD = 4;
+  localparam QUADS = (PAIRS + QUAD - 1) / QUAD;
+  localparam QUAD_SUM_W = PAIR_SUM_W + 2;
+  localparam BLOCK_SUM_W = QUAD_SUM_W + $clog2(QUADS);
+
+  reg [SPLIT-1:0] term[0:COMPS*PARTS-1];
+  integer term_index;
+
+  always @* begin
+    for (term_index = 0; term_index < COMPS; term_index = term_index + 1) begin
+      term[term_index*PARTS]   = decision_sq_reg[term_index][SPLIT-1:0];
+      term[term_index*PARTS+1] = {1'b0, decision_sq_reg[term_index][SQ_W-1:SPLIT]};
+      term[term_index*PARTS+2] = error_sq_reg[term_index][SPLIT-1:0];
+      term[term_index*PARTS+3] = {1'b0, error_sq_reg[term_index][SQ_W-1:SPLIT]};
+      term[term_index*PARTS+4] = sample_sq_reg[term_index][SPLIT-1:0];
+      term[term_index*PARTS+5] = {1'b0, sample_sq_reg[term_index][SQ_W-1:SPLIT]};
+      term[term_index*PARTS+6] = fold_2_reg[term_index];
+      term[term_index*PARTS+7] = {SPLIT{1'b0}};
+      term[term_index*PARTS+8] = fold_sq_reg[term_index][SPLIT-1:0];
+      term[term_index*PARTS+9] = {1'b0, fold_sq_reg[term_index][SQ_W-1:SPLIT]};
+    end
+  end
+
+  // groups of four components
+  reg [GROUP_SUM_W-1:0] group_next[0:GROUPS*PARTS-1];
+  reg [GROUP_SUM_W-1:0] group_reg[0:GROUPS*PARTS-1];
+  reg valid_3_reg;
   integer grp;
+  integer part;
 
   always @* begin
     for (grp = 0; grp < GROUPS; grp = grp + 1) begin
-      group_p_next[grp]  = {GSUM_W{1'b0}};
-      group_e_next[grp]  = {GSUM_W{1'b0}};
-      group_y_next[grp]  = {GSUM_W{1'b0}};
-      group_s1_next[grp] = {GSUM_W{1'b0}};
-      group_s2_next[grp] = {GSUM_W{1'b0}};
-      for (member = grp * GROUP; member < grp * GROUP + GROUP; member = member + 1) begin
-        if (member < COMPS) begin
-          group_p_next[grp] = group_p_next[grp] + {2'd0, decision_sq_reg[member]};
-          group_e_next[grp] = group_e_next[grp] + {2'd0, error_sq_reg[member]};
-          group_y_next[grp] = group_y_next[grp] + {2'd0, sample_sq_reg[member]};
-          group_s1_next[grp] = group_s1_next[grp] + {{(GSUM_W - FOLD_W) {1'b0}}, fold_2_reg[member]};
-          group_s2_next[grp] = group_s2_next[grp] + {2'd0, fold_sq_reg[member]};
-        end
-      end
-    end
-  end
-
-  reg [GSUM_W-1:0] group_p_reg[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_e_reg[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_y_reg[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_s1_reg[0:GROUPS-1];
-  reg [GSUM_W-1:0] group_s2_reg[0:GROUPS-1];
-  reg valid_3_reg;
-
-  always @(posedge clk) begin
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      group_p_reg[group_index]  <= group_p_next[group_index];
-      group_e_reg[group_index]  <= group_e_next[group_index];
-      group_y_reg[group_index]  <= group_y_next[group_index];
-      group_s1_reg[group_index] <= group_s1_next[group_index];
-      group_s2_reg[group_index] <= group_s2_next[group_index];
-    end
-  end
-
-  // Sums of two groups, then of four pairs, then block sums. No stage adds more than four terms,
-  // because eight squares in one stage missed the clock at full size.
-  localparam PAIR = 2;
-  localparam PAIRS = (GROUPS + PAIR - 1) / PAIR;
-  localparam PSUM_W = GSUM_W + 1;
-  localparam QUAD = 4;
-  localparam QUADS = (PAIRS + QUAD - 1) / QUAD;
-  localparam QSUM_W = PSUM_W + 2;
-  reg [PSUM_W-1:0] pair_next[0:PAIRS*5-1];
-  reg [PSUM_W-1:0] pair_reg[0:PAIRS*5-1];
-  reg [QSUM_W-1:0] quad_next[0:QUADS*5-1];
-  integer pair;
-  integer pair_member;
-  integer pair_index;
-  integer quad;
-  integer field;
-  integer quad_member;
-  integer quad_index;
-  integer block_field;
-  integer block_quad;
-
-  always @* begin
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      for (field = 0; field < 5; field = field + 1) begin
-        pair_next[pair*5+field] = {PSUM_W{1'b0}};
-      end
-      for (
-          pair_member = pair * PAIR; pair_member < pair * PAIR + PAIR; pair_member = pair_member + 1
-      ) begin
-        if (pair_member < GROUPS) begin
-          pair_next[pair*5]   = pair_next[pair*5] + {1'd0, group_p_reg[pair_member]};
-          pair_next[pair*5+1] = pair_next[pair*5+1] + {1'd0, group_e_reg[pair_member]};
-          pair_next[pair*5+2] = pair_next[pair*5+2] + {1'd0, group_y_reg[pair_member]};
-          pair_next[pair*5+3] = pair_next[pair*5+3] + {1'd0, group_s1_reg[pair_member]};
-          pair_next[pair*5+4] = pair_next[pair*5+4] + {1'd0, group_s2_reg[pair_member]};
-        end
-      end
-    end
-  end
-
-  reg valid_p_reg;
-
-  always @(posedge clk) begin
-    for (pair_index = 0; pair_index < PAIRS * 5; pair_index = pair_index + 1) begin
-      pair_reg[pair_index] <= pair_next[pair_index];
-    end
-  end
-
-  always @* begin
-    for (quad = 0; quad < QUADS; quad = quad + 1) begin
-      for (field = 0; field < 5; field = field + 1) begin
-        quad_next[quad*5+field] = {QSUM_W{1'b0}};
-      end
-      for (
-          quad_member = quad * QUAD; quad_member < quad * QUAD + QUAD; quad_member = quad_member + 1
-      ) begin
-        if (quad_member < PAIRS) begin
-          for (field = 0; field < 5; field = field + 1) begin
-            quad_next[quad*5+field] = quad_next[quad*5+field] + {2'd0, pair_reg[quad_member*5+field]};
+      for (part = 0; part < PARTS; part = part + 1) begin
+        group_next[grp*PARTS+part] = {GROUP_SUM_W{1'b0}};
+        for (member = grp * GROUP; member < grp * GROUP + GROUP; member = member + 1) begin
+          if (member < COMPS) begin
+            group_next[grp*PARTS+part] = group_next[grp*PARTS+part] + {2'd0, term[member*PARTS+part]};
           end
         end
       end
     end
   end
 
-  reg [QSUM_W-1:0] quad_reg[0:QUADS*5-1];
-  reg valid_4_reg;
-
   always @(posedge clk) begin
-    for (quad_index = 0; quad_index < QUADS * 5; quad_index = quad_index + 1) begin
-      quad_reg[quad_index] <= quad_next[quad_index];
+    for (group_index = 0; group_index < GROUPS * PARTS; group_index = group_index + 1) begin
+      group_reg[group_index] <= group_next[group_index];
     end
   end
 
-  reg [ACC_W-1:0] block_next[0:4];
+  // pairs of groups
+  reg [PAIR_SUM_W-1:0] pair_next[0:PAIRS*PARTS-1];
+  reg [PAIR_SUM_W-1:0] pair_reg[0:PAIRS*PARTS-1];
+  reg valid_p_reg;
+  integer pair;
+  integer pair_member;
+  integer pair_index;
 
   always @* begin
-    for (block_field = 0; block_field < 5; block_field = block_field + 1) begin
-      block_next[block_field] = {ACC_W{1'b0}};
-      for (block_quad = 0; block_quad < QUADS; block_quad = block_quad + 1) begin
-        block_next[block_field] = block_next[block_field] + {{(ACC_W - QSUM_W) {1'b0}}, quad_reg[block_quad*5+block_field]};
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      for (part = 0; part < PARTS; part = part + 1) begin
+        pair_next[pair*PARTS+part] = {PAIR_SUM_W{1'b0}};
+        for (
+            pair_member = pair * PAIR;
+            pair_member < pair * PAIR + PAIR;
+            pair_member = pair_member + 1
+        ) begin
+          if (pair_member < GROUPS) begin
+            pair_next[pair*PARTS+part] = pair_next[pair*PARTS+part] +
+                {1'b0, group_reg[pair_member*PARTS+part]};
+          end
+        end
       end
     end
   end
 
-  reg [ACC_W-1:0] block_p_reg;
-  reg [ACC_W-1:0] block_e_reg;
-  reg [ACC_W-1:0] block_y_reg;
-  reg [ACC_W-1:0] block_s1_reg;
-  reg [ACC_W-1:0] block_s2_reg;
-  reg valid_5_reg;
+  always @(posedge clk) begin
+    for (pair_index = 0; pair_index < PAIRS * PARTS; pair_index = pair_index + 1) begin
+      pair_reg[pair_index] <= pair_next[pair_index];
+    end
+  end
+
+  // quads of pairs
+  reg [QUAD_SUM_W-1:0] quad_next[0:QUADS*PARTS-1];
+  reg [QUAD_SUM_W-1:0] quad_reg[0:QUADS*PARTS-1];
+  reg valid_4_reg;
+  integer quad;
+  integer quad_member;
+  integer quad_index;
+
+  always @* begin
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
+      for (part = 0; part < PARTS; part = part + 1) begin
+        quad_next[quad*PARTS+part] = {QUAD_SUM_W{1'b0}};
+        for (
+            quad_member = quad * QUAD;
+            quad_member < quad * QUAD + QUAD;
+            quad_member = quad_member + 1
+        ) begin
+          if (quad_member < PAIRS) begin
+            quad_next[quad*PARTS+part] = quad_next[quad*PARTS+part] +
+                {2'd0, pair_reg[quad_member*PARTS+part]};
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
-    block_p_reg  <= block_next[0];
-    block_e_reg  <= block_next[1];
-    block_y_reg  <= block_next[2];
-    block_s1_reg <= block_next[3];
-    block_s2_reg <= block_next[4];
+    for (quad_index = 0; quad_index < QUADS * PARTS; quad_index = quad_index + 1) begin
+      quad_reg[quad_index] <= quad_next[quad_index];
+    end
   end
+
+  // block sums, still in halves
+  reg [BLOCK_SUM_W-1:0] block_next[0:PARTS-1];
+  reg [BLOCK_SUM_W-1:0] block_reg[0:PARTS-1];
+  reg valid_5_reg;
+  integer block_quad;
+
+  always @* begin
+    for (part = 0; part < PARTS; part = part + 1) begin
+      block_next[part] = {BLOCK_SUM_W{1'b0}};
+      for (block_quad = 0; block_quad < QUADS; block_quad = block_quad + 1) begin
+        block_next[part] = block_next[part] +
+            {{(BLOCK_SUM_W - QUAD_SUM_W) {1'b0}}, quad_reg[block_quad*PARTS+part]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (part = 0; part < PARTS; part = part + 1) begin
+      block_reg[part] <= block_next[part];
+    end
+  end
+
+  // The halves meet in the accumulator's add
+  wire [ACC_W-1:0] block_value[0:FIELDS-1];
+
+  generate
+    for (g = 0; g < FIELDS; g = g + 1) begin : g_field
+      assign block_value[g] = {{(ACC_W - BLOCK_SUM_W - SPLIT) {1'b0}}, block_reg[2*g+1], {SPLIT{1'b0}}} +
+          {{(ACC_W - BLOCK_SUM_W) {1'b0}}, block_reg[2*g]};
+    end
+  endgenerate
+
+  wire [ACC_W-1:0] block_p = block_value[0];
+  wire [ACC_W-1:0] block_e = block_value[1];
+  wire [ACC_W-1:0] block_y = block_value[2];
+  wire [ACC_W-1:0] block_s1 = block_value[3];
+  wire [ACC_W-1:0] block_s2 = block_value[4];
 
   // Window accumulation
   wire [4:0] window_log2 = (cfg_mon_win_log2 > MAX_WIN) ? MAX_WIN[4:0] : cfg_mon_win_log2;
@@ -329,22 +347,22 @@ module tg_demap_mon #(
         acc_s2_reg      <= {ACC_W{1'b0}};
       end else if (valid_5_reg) begin
         block_count_reg <= block_count_reg + 17'd1;
-        acc_p_reg       <= acc_p_reg + block_p_reg;
-        acc_e_reg       <= acc_e_reg + block_e_reg;
-        acc_y_reg       <= acc_y_reg + block_y_reg;
-        acc_s1_reg      <= acc_s1_reg + block_s1_reg;
-        acc_s2_reg      <= acc_s2_reg + block_s2_reg;
+        acc_p_reg       <= acc_p_reg + block_p;
+        acc_e_reg       <= acc_e_reg + block_e;
+        acc_y_reg       <= acc_y_reg + block_y;
+        acc_s1_reg      <= acc_s1_reg + block_s1;
+        acc_s2_reg      <= acc_s2_reg + block_s2;
       end
     end
   end
 
   always @(posedge clk) begin
     if (window_end) begin
-      win_p_reg    <= acc_p_reg + block_p_reg;
-      win_e_reg    <= acc_e_reg + block_e_reg;
-      win_y_reg    <= acc_y_reg + block_y_reg;
-      win_s1_reg   <= acc_s1_reg + block_s1_reg;
-      win_s2_reg   <= acc_s2_reg + block_s2_reg;
+      win_p_reg    <= acc_p_reg + block_p;
+      win_e_reg    <= acc_e_reg + block_e;
+      win_y_reg    <= acc_y_reg + block_y;
+      win_s1_reg   <= acc_s1_reg + block_s1;
+      win_s2_reg   <= acc_s2_reg + block_s2;
       win_log2_reg <= window_log2;
     end
   end
