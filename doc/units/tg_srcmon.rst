@@ -97,9 +97,8 @@ Latency
 -------
 
 Sample ``i`` is registered as it is read, so no product is taken straight from the input ports.
-The register is held in four copies, one for each pair of lags and the last for lag +3 and the
-powers, because a single copy drives about fifteen multipliers per symbol and was late at full
-size. Its products are registered at ``i + 1``, summed over the lanes in three adder stages (the first
+The register is held in seven copies, one for each lag, and the powers share the copy of lag +3,
+because a single copy drives about fifteen multipliers per symbol and was late at full size. Its products are registered at ``i + 1``, summed over the lanes in three adder stages (the first
 adds groups of eight terms, the others groups of four) and accumulated at ``i + 5``. Each product
 is summed as a signed high half and an unsigned low half of 12 bits in two trees, and the
 accumulator adds both, so no tree stage carries more than 19 bits. For a window ending at sample

@@ -80,9 +80,9 @@ module tg_srcmon #(
   );
 
   // Input vectors, registered before the products. Each symbol meets about fifteen multipliers,
-  // which one register cannot drive within the product stage at full size, so every pair of lags
-  // (and the last lag with the powers) takes its own kept copy.
-  localparam COPIES = (NLAG + 2) / 2;
+  // which one register cannot drive within the product stage at full size, so every lag takes its
+  // own kept copy, and the powers share the last one.
+  localparam COPIES = NLAG;
   (* keep *) reg [NSYM*CW-1:0] x_reg[0:COPIES-1];
   (* keep *) reg [NSYM*CW-1:0] y_reg[0:COPIES-1];
   integer copy;
@@ -94,9 +94,11 @@ module tg_srcmon #(
     end
   end
 
-  // Lag and power products
-  reg [MAXLAG*CW-1:0] x_prev_reg;
-  reg [MAXLAG*CW-1:0] y_prev_reg;
+  // Lag and power products. Only the negative lags read X from the vector before, and only the
+  // positive lags read Y from it.
+  localparam PREV_W = $clog2(MAXLAG);
+  (* keep *) reg [MAXLAG*CW-1:0] x_prev_reg[0:MAXLAG-1];
+  (* keep *) reg [MAXLAG*CW-1:0] y_prev_reg[0:MAXLAG-1];
   reg [NSUM*NTERM*PW-1:0] prod_reg;
   reg [(NSYM+MAXLAG)*CW-1:0] x_ext;
   reg [(NSYM+MAXLAG)*CW-1:0] y_ext;
@@ -104,6 +106,8 @@ module tg_srcmon #(
   reg [NSUM*NTERM*PW-1:0] prod_next;
   integer n;
   integer l;
+  reg [PREV_W-1:0] x_prev_copy;
+  reg [PREV_W-1:0] y_prev_copy;
   integer a;
   integer b;
   reg signed [DW-1:0] xr;
@@ -119,8 +123,10 @@ module tg_srcmon #(
   always @* begin
     for (n = 0; n < NSYM; n = n + 1) begin
       for (l = 0; l < NLAG; l = l + 1) begin
-        x_ext = {x_reg[l/2], x_prev_reg};
-        y_ext = {y_reg[l/2], y_prev_reg};
+        x_prev_copy = (l < MAXLAG) ? l[PREV_W-1:0] : {PREV_W{1'b0}};
+        y_prev_copy = (l > MAXLAG) ? l[PREV_W-1:0] - MAXLAG[PREV_W-1:0] - 1'b1 : {PREV_W{1'b0}};
+        x_ext = {x_reg[l], x_prev_reg[x_prev_copy]};
+        y_ext = {y_reg[l], y_prev_reg[y_prev_copy]};
         if (l >= MAXLAG) begin
           a = n + MAXLAG;
           b = n + MAXLAG - (l - MAXLAG);
@@ -157,9 +163,11 @@ module tg_srcmon #(
   end
 
   always @(posedge gclk) begin
-    x_prev_reg <= x_reg[COPIES-1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    y_prev_reg <= y_reg[COPIES-1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    prod_reg   <= prod_next;
+    for (copy = 0; copy < MAXLAG; copy = copy + 1) begin
+      x_prev_reg[copy] <= x_reg[copy][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+      y_prev_reg[copy] <= y_reg[copy+MAXLAG+1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    end
+    prod_reg <= prod_next;
   end
 
   // Lane sums, three stages with eight terms in the first, so that the input register costs no
