@@ -251,11 +251,12 @@ build holds a whole polarization, which is what ran tg_cdc out of memory at 11 G
 full-size runs. A twiddle stage keeps its fixed factors inside it, because constants do not pass
 into a module that is built apart. A multiplier by a constant is therefore never a lane slice.
 
-Adder trees, the arctangent and the phase unwrap are not in the list. Their ports sit in the
-middle of a path within one clock, and a module built apart gets only a guessed share of that
-clock at its ports. In the first full-size runs such borders missed by up to 40 ps in tg_cpr
-(arctangent and unwrap) and 15 ps in tg_mimo (adder tree outputs), on paths that are short as a
-whole.
+Adder trees, the arctangent, the phase unwrap and the log2 units of tg_demap's monitor are not in
+the list. Their ports sit in the middle of a path within one clock, and a module built apart gets
+only a guessed share of that clock at its ports. In the first full-size runs such borders missed
+by up to 40 ps in tg_cpr (arctangent and unwrap) and 15 ps in tg_mimo (adder tree outputs), and
+the border between a log2 output register and the dB arithmetic behind it by 11 ps in tg_demap,
+on paths that are short as a whole.
 
 Results
 ~~~~~~~
@@ -272,6 +273,11 @@ Wall time and peak memory are those of each stage, measured on a shared 8-core m
 load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
 (``SYNTH_MEMORY_KB=11000000``). The wall time of the whole is the sum of the stages, which is what
 ``make synth`` takes when it runs every stage.
+
+The rows of tg_demap, tg_srcmon and tg_foe are from ``make synth-block DESIGN=<unit>`` at
+``NS = 128`` on the RTL with the fixes of the next section, with two threads and a limit of
+9.9 GB, and the whole adds them in place of their earlier runs. Their wall times were taken with
+the machine under a load of about 20 to 25.
 
 .. list-table:: Stages at NS = 128 (``make synth``)
    :header-rows: 1
@@ -305,11 +311,11 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 2:56
      - 0.7 GB
    * - tg_demap
-     - 271,824
-     - 35,133
-     - 41,783
-     - -59
-     - 0:52
+     - 280,201
+     - 40,470
+     - 43,341
+     - +41
+     - 1:17
      - 0.6 GB
    * - tg_ingress
      - 474,052
@@ -319,18 +325,18 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 3:46
      - 1.8 GB
    * - tg_srcmon
-     - 619,264
-     - 64,445
-     - 95,404
-     - +50
-     - 4:50
-     - 2.1 GB
+     - 708,133
+     - 84,479
+     - 103,255
+     - +17
+     - 5:02
+     - 2.2 GB
    * - tg_foe
-     - 919,012
-     - 82,825
-     - 118,930
-     - -365
-     - 3:13
+     - 783,206
+     - 80,735
+     - 105,842
+     - +5
+     - 7:53
      - 1.8 GB
    * - tg_cdc
      - 11,747,542
@@ -368,11 +374,11 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 0:04
      - 0.2 GB
    * - whole
-     - 28,674,317
-     - 4,174,313
-     - 4,114,636
-     - -365
-     - 42:58
+     - 28,635,757
+     - 4,197,594
+     - 4,110,957
+     - -73
+     - 48:15
      - 8.5 GB
 
 The stages of tg_cdc, tg_mimo and tg_cpr above come from the first run that finished with the
@@ -382,7 +388,8 @@ those of its log. The script no longer runs that timing. tg_mimo and tg_cpr were
 fixes of the next section and before the adder trees, the arctangent and the unwrap left the list
 of repeated modules.
 
-All stages together took 43 minutes (2,578 s) in one call of ``make synth``, and the largest
+All stages together took 43 minutes (2,578 s) in the one call of ``make synth`` that gave the
+other rows, and the largest
 stage, tg_cdc, took 17 minutes at a peak of 8.5 GB. The earlier runs of tg_cdc, with only the
 polarization and a few lane modules built once, ran out of memory at 11 GB after 6 and 19
 minutes.
@@ -401,21 +408,10 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
      - Start and end
      - Slack (ps)
      - Cause
-   * - tg_foe
-     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_neg_reg[37]``
-     - -365
-     - a unit input into a long sum. The window length is now registered, and tg_foe alone then
-       misses by 282 ps from ``seq_coarse_run`` (input) to the pre-rotator's word ``word_reg``
-       and by 42 ps from the rotator's lane phases into the derotators (``make synth-block
-       DESIGN=tg_foe``)
    * - tg_tr
      - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[63][12]``
      - -73
      - the detector select, as at NS = 8 (see "Failing paths"), not fixed yet
-   * - tg_demap
-     - ``u_mon.group_s2_reg[3][1]`` to ``u_mon.quad_reg[2][26]``
-     - -59
-     - the monitor's group sums, not fixed yet
    * - tg_frm
      - ``u_hunt_y/diff_prev_reg[38]`` to ``u_hunt_y/part_a_reg[61][4]``, inside the header hunt
      - -57
@@ -451,6 +447,27 @@ selected every step level ahead of the step products (-49 ps from ``u_step.fresh
 tg_cpr the arctangent's output (-17 ps) and the unwrap's input (-40 ps) were borders of modules
 built apart, and in tg_mimo the adder tree outputs (-15 ps). These modules are now built with their
 callers.
+
+tg_foe, tg_srcmon and tg_demap were fixed in the RTL in the same way and synthesized again with
+``make synth-block DESIGN=<unit>`` at ``NS = 128``. All three now meet the clock, with the figures
+of the table above. In tg_foe the late input ``seq_coarse_run`` chose the operand of the word
+sum and missed by 282 ps into ``word_reg``. Both clamped sums, the load and the transfer, are now
+formed from registers, and the load only picks one of them. The rotator's lane phases drove two
+``tg_derotate`` per lane, each with its own sine table and rounding adder behind a module border
+(-42 ps). Each lane now has one table for both polarizations and takes an index that is already
+rounded, as the pre-rotator's lanes do. tg_foe then meets with 5 ps to spare, on the path from
+``fine_reg`` to ``disagree_reg``.
+
+In tg_srcmon each input register drove about fifteen multipliers and missed by 68 ps. Four kept
+copies, one per pair of lags, still missed by 44 ps at one bit. Seven copies, one per lag, with
+the three symbols kept from the vector before copied per lag as well, meet with 17 ps to spare.
+
+In tg_demap the monitor added eight squares per stage and missed by 19 ps. Groups of four then
+missed by 48 ps in the block sums, because synthesis built each stage as one chain of full adders
+about 28 bits long. The squares are now summed as 12-bit low and high halves in two trees that
+meet only in the window accumulator, so no tree stage carries more than 19 bits. That left an
+11 ps miss on the border between a log2 output register and the dB arithmetic, and with the log2
+units built with their caller tg_demap meets with 41 ps to spare.
 
 Layout of the units
 -------------------
