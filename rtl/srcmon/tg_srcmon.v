@@ -81,10 +81,14 @@ module tg_srcmon #(
 
   // Input vectors, registered before the products. Each symbol meets about fifteen multipliers,
   // which one register cannot drive within the product stage at full size, so every lag takes its
-  // own kept copy, and the powers share the last one.
+  // own kept copy, and the powers share the last one. Of the symbols kept from the vector before,
+  // only the negative lags read X and only the positive lags read Y.
   localparam COPIES = NLAG;
+  localparam PREV_W = $clog2(MAXLAG);
   (* keep *) reg [NSYM*CW-1:0] x_reg[0:COPIES-1];
   (* keep *) reg [NSYM*CW-1:0] y_reg[0:COPIES-1];
+  (* keep *) reg [MAXLAG*CW-1:0] x_prev_reg[0:MAXLAG-1];
+  (* keep *) reg [MAXLAG*CW-1:0] y_prev_reg[0:MAXLAG-1];
   integer copy;
 
   always @(posedge gclk) begin
@@ -92,13 +96,13 @@ module tg_srcmon #(
       x_reg[copy] <= in_x_data;
       y_reg[copy] <= in_y_data;
     end
+    for (copy = 0; copy < MAXLAG; copy = copy + 1) begin
+      x_prev_reg[copy] <= x_reg[copy][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+      y_prev_reg[copy] <= y_reg[copy+MAXLAG+1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    end
   end
 
-  // Lag and power products. Only the negative lags read X from the vector before, and only the
-  // positive lags read Y from it.
-  localparam PREV_W = $clog2(MAXLAG);
-  (* keep *) reg [MAXLAG*CW-1:0] x_prev_reg[0:MAXLAG-1];
-  (* keep *) reg [MAXLAG*CW-1:0] y_prev_reg[0:MAXLAG-1];
+  // Lag and power products
   reg [NSUM*NTERM*PW-1:0] prod_reg;
   reg [(NSYM+MAXLAG)*CW-1:0] x_ext;
   reg [(NSYM+MAXLAG)*CW-1:0] y_ext;
@@ -163,10 +167,6 @@ module tg_srcmon #(
   end
 
   always @(posedge gclk) begin
-    for (copy = 0; copy < MAXLAG; copy = copy + 1) begin
-      x_prev_reg[copy] <= x_reg[copy][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-      y_prev_reg[copy] <= y_reg[copy+MAXLAG+1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    end
     prod_reg <= prod_next;
   end
 
