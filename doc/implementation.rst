@@ -96,7 +96,8 @@ Synthesis of the units
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
 except tg_cdc, tg_seq and tg_csr, whose figures are from the earlier
 ``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
-changed little since. The slack is
+changed little since. tg_srcmon, tg_foe and tg_demap are from the synthesis step of their latest
+``make pnr`` runs. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -129,15 +130,15 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +7
      - FIR adder tree, stage 1 to stage 2
    * - tg_srcmon
-     - 61,036
-     - 8,291
-     - +17
-     - low-half lane sum ``g_sum[0].u_low`` to the window sum ``acc_reg``
+     - 67,852
+     - 9,731
+     - +2
+     - window sum ``acc_reg`` to its snapshot ``snap_reg``
    * - tg_foe
-     - 69,866
-     - 10,067
-     - +74
-     - inside the rotator's derotation
+     - 68,766
+     - 10,099
+     - -208
+     - ``seq_freq_hold`` (input) to ``word_reg``, which layout meets (see below)
    * - tg_cpr
      - 306,683
      - 62,889
@@ -149,10 +150,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +9
      - ``in_valid`` to the lock counter ``u_lock.miss_y_reg``
    * - tg_demap
-     - 32,525
-     - 6,940
-     - +1
-     - the monitor's log2 of the error sum ``u_mon.u_log_e`` to ``u_mon.evm_reg``
+     - 32,907
+     - 7,084
+     - +14
+     - the monitor's log2 ``u_mon.u_log_mean_sq`` to ``u_mon.q_reg``
    * - tg_seq
      - 595
      - 72
@@ -172,7 +173,7 @@ that register, met the clock with 10 ps to spare, its latest path then being a l
 product. At NS = 128 (the earlier version) it has 682,075 cells, 63,140 of them registers, and
 misses by 19 ps in a lane's 12 x 14 product. Splitting each product into two partial products in
 separate stages, as tg_cdc does, and registering ``in_valid`` ahead of the phase would give both
-paths room. tg_foe itself has not been synthesized since the pre-rotator's word moved into it.
+paths room.
 
 Synthesis at full size
 ----------------------
@@ -329,7 +330,7 @@ the machine under a load of about 20 to 25.
      - 84,479
      - 103,255
      - +17
-     - 5:02
+     - 6:29
      - 2.2 GB
    * - tg_foe
      - 783,206
@@ -378,7 +379,7 @@ the machine under a load of about 20 to 25.
      - 4,197,594
      - 4,110,957
      - -73
-     - 48:15
+     - 49:42
      - 8.5 GB
 
 The stages of tg_cdc, tg_mimo and tg_cpr above come from the first run that finished with the
@@ -474,7 +475,9 @@ Layout of the units
 
 Each line comes from ``make pnr DESIGN=<unit> NS=8``. Slacks are in ps, after routing, from
 extracted parasitics. Open nets are signal nets of two or more pins without a wire. The wall time
-is that of layout and of the equivalence check, on a shared machine with four threads each.
+is that of layout and of the equivalence check, on a shared machine with four threads each. The
+rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
+two threads (``IMPL_THREADS=2``) under a load of about 30.
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -516,23 +519,23 @@ is that of layout and of the equivalence check, on a shared machine with four th
      - equivalent
      - 144 s and 16 s
    * - tg_srcmon
-     - 0 of 111,070
+     - 0 of 94,788
      - 0
-     - **-14.0**
-     - +81.3
-     - +692.3
-     - +16.5
+     - +70.8
+     - +59.1
+     - +807.9
+     - +4.8
      - equivalent
-     - 1,216 s and 153 s
+     - 548 s and 140 s
    * - tg_demap
-     - 0 of 51,659
+     - 0 of 47,725
      - 0
-     - +23.2
-     - +84.7
-     - +716.2
-     - +17.6
+     - +50.7
+     - +65.2
+     - +661.5
+     - +5.6
      - equivalent
-     - 127 s and 62 s
+     - 356 s and 116 s
    * - tg_ingress
      - 0 of 59,536
      - 0
@@ -543,14 +546,14 @@ is that of layout and of the equivalence check, on a shared machine with four th
      - equivalent
      - 166 s and 136 s
    * - tg_foe
-     - 0 of 99,406
+     - 0 of 93,812
      - 0
-     - +8.1
-     - +87.3
-     - +704.5
-     - +15.8
+     - +68.6
+     - +68.8
+     - +585.3
+     - +5.1
      - equivalent
-     - 341 s and 164 s
+     - 580 s and 354 s
 
 Failing paths
 -------------
@@ -574,6 +577,13 @@ stated) and the logic in between.
        symbol difference behind it. Registering the select at the unit input meets the path but
        moves the mode change by one cycle, which the bit-true model of tg_tr does not follow yet,
        so it is not in the design.
+   * - tg_foe
+     - ``seq_freq_hold`` (input) to ``word_reg[2]``
+     - -306 (``checks.txt``), +68.6 after layout
+     - the load, then one 26-bit chain of full adders and the clamp. At NS = 8 synthesis shares
+       one adder between the two candidate words and puts the choice of operand back in front
+       of it, which the RTL had taken out. Behind it, ``cfg_fine_shift`` (input) through the
+       step shift and the fine sum to ``fine_reg`` is the next path. Layout meets both.
 
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase
