@@ -290,11 +290,12 @@ module tg_foe #(
 
   // Both candidate words come from registers alone, and the load only picks one of them. The
   // load follows seq_coarse_run, which arrives late from tg_seq, and put in front of the sum it
-  // missed the clock at full size.
+  // missed the clock at full size. The candidates are kept nets, because synthesis otherwise
+  // shares one adder between the two sums and puts the choice of operand back in front of it.
   wire signed [F_W+1:0] word_ext = {{2{word_reg[F_W-1]}}, word_reg};
   wire signed [F_W+1:0] estimate_ext = {{2{coarse_estimate[F_W-1]}}, coarse_estimate};
-  wire signed [F_W-1:0] word_loaded = clamp_word(word_ext + estimate_ext);
-  wire signed [F_W-1:0] word_moved = clamp_word(word_ext + transfer_reg);
+  (* keep *)wire signed [F_W-1:0] word_loaded = clamp_word(word_ext + estimate_ext);
+  (* keep *)wire signed [F_W-1:0] word_moved = clamp_word(word_ext + transfer_reg);
   wire signed [F_W-1:0] word_next = load_coarse ? word_loaded : word_moved;
 
   always @(posedge ctrl_clk) begin
