@@ -96,8 +96,8 @@ Synthesis of the units
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
 except tg_cdc, tg_seq and tg_csr, whose figures are from the earlier
 ``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
-changed little since. tg_srcmon, tg_foe and tg_demap are from the synthesis step of their latest
-``make pnr`` runs. The slack is
+changed little since. tg_srcmon and tg_demap are from the synthesis step of their latest
+``make pnr`` runs, and tg_foe from ``make synth-unit`` on its latest RTL. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -135,10 +135,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +2
      - window sum ``acc_reg`` to its snapshot ``snap_reg``
    * - tg_foe
-     - 68,766
+     - 68,664
      - 10,099
-     - -208
-     - ``seq_freq_hold`` (input) to ``word_reg``, which layout meets (see below)
+     - -229
+     - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]`` (see "Failing paths")
    * - tg_cpr
      - 306,683
      - 62,889
@@ -333,11 +333,11 @@ the machine under a load of about 20 to 25.
      - 6:29
      - 2.2 GB
    * - tg_foe
-     - 783,206
+     - 778,863
      - 80,735
-     - 105,842
-     - +5
-     - 7:53
+     - 105,409
+     - +35
+     - 3:36
      - 1.8 GB
    * - tg_cdc
      - 11,747,542
@@ -375,11 +375,11 @@ the machine under a load of about 20 to 25.
      - 0:04
      - 0.2 GB
    * - whole
-     - 28,635,757
+     - 28,631,414
      - 4,197,594
-     - 4,110,957
+     - 4,110,524
      - -73
-     - 49:42
+     - 45:25
      - 8.5 GB
 
 The stages of tg_cdc, tg_mimo and tg_cpr above come from the first run that finished with the
@@ -453,11 +453,14 @@ tg_foe, tg_srcmon and tg_demap were fixed in the RTL in the same way and synthes
 ``make synth-block DESIGN=<unit>`` at ``NS = 128``. All three now meet the clock, with the figures
 of the table above. In tg_foe the late input ``seq_coarse_run`` chose the operand of the word
 sum and missed by 282 ps into ``word_reg``. Both clamped sums, the load and the transfer, are now
-formed from registers, and the load only picks one of them. The rotator's lane phases drove two
+formed from registers, and the load only picks one of them. Both are kept nets, because
+synthesis otherwise shares one adder between them and puts the choice of operand back in front of
+it, as it did at NS = 8. The rotator's lane phases drove two
 ``tg_derotate`` per lane, each with its own sine table and rounding adder behind a module border
 (-42 ps). Each lane now has one table for both polarizations and takes an index that is already
-rounded, as the pre-rotator's lanes do. tg_foe then meets with 5 ps to spare, on the path from
-``fine_reg`` to ``disagree_reg``.
+rounded, as the pre-rotator's lanes do. tg_foe then meets with 35 ps to spare, on the path from
+the rotator's output registers into the fine detector's first products (``u_fine.ab_reg``).
+Without the kept nets it met with 5 ps to spare.
 
 In tg_srcmon each input register drove about fifteen multipliers and missed by 68 ps. Four kept
 copies, one per pair of lags, still missed by 44 ps at one bit. Seven copies, one per lag, with
@@ -477,7 +480,8 @@ Each line comes from ``make pnr DESIGN=<unit> NS=8``. Slacks are in ps, after ro
 extracted parasitics. Open nets are signal nets of two or more pins without a wire. The wall time
 is that of layout and of the equivalence check, on a shared machine with four threads each. The
 rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
-two threads (``IMPL_THREADS=2``) under a load of about 30.
+two threads (``IMPL_THREADS=2``) under a load of about 30. The tg_foe layout was run before its
+two candidate words became kept nets and has not been run since.
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -578,12 +582,13 @@ stated) and the logic in between.
        moves the mode change by one cycle, which the bit-true model of tg_tr does not follow yet,
        so it is not in the design.
    * - tg_foe
-     - ``seq_freq_hold`` (input) to ``word_reg[2]``
-     - -306 (``checks.txt``), +68.6 after layout
-     - the load, then one 26-bit chain of full adders and the clamp. At NS = 8 synthesis shares
-       one adder between the two candidate words and puts the choice of operand back in front
-       of it, which the RTL had taken out. Behind it, ``cfg_fine_shift`` (input) through the
-       step shift and the fine sum to ``fine_reg`` is the next path. Layout meets both.
+     - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]``
+     - -229
+     - the loop's rounding bit and step shift by ``s``, the 25-bit fine sum and its clamp. The
+       layout of the RTL just before the candidate words became kept nets met at the slow corner
+       with 68.6 ps to spare, with this path behind the word's (-208 by the estimate there).
+       Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by one
+       cycle, which the specification and model of tg_foe would have to follow.
 
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase
