@@ -480,8 +480,7 @@ Each line comes from ``make pnr DESIGN=<unit> NS=8``. Slacks are in ps, after ro
 extracted parasitics. Open nets are signal nets of two or more pins without a wire. The wall time
 is that of layout and of the equivalence check, on a shared machine with four threads each. The
 rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
-two threads (``IMPL_THREADS=2``) under a load of about 30. The tg_foe layout was run before its
-two candidate words became kept nets and has not been run since.
+two threads (``IMPL_THREADS=2``) under a load of about 30.
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -550,14 +549,14 @@ two candidate words became kept nets and has not been run since.
      - equivalent
      - 166 s and 136 s
    * - tg_foe
-     - 0 of 93,812
+     - 0 of 92,122
      - 0
-     - +68.6
-     - +68.8
-     - +585.3
-     - +5.1
+     - +18.4
+     - +58.9
+     - +623.8
+     - +2.4
      - equivalent
-     - 580 s and 354 s
+     - 428 s and 229 s
 
 Failing paths
 -------------
@@ -584,11 +583,10 @@ stated) and the logic in between.
    * - tg_foe
      - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]``
      - -229
-     - the loop's rounding bit and step shift by ``s``, the 25-bit fine sum and its clamp. The
-       layout of the RTL just before the candidate words became kept nets met at the slow corner
-       with 68.6 ps to spare, with this path behind the word's (-208 by the estimate there).
-       Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by one
-       cycle, which the specification and model of tg_foe would have to follow.
+     - the loop's rounding bit and step shift by ``s``, the 25-bit fine sum and its clamp.
+       Layout meets the unit with 18.4 ps to spare at the slow corner, so only the estimate
+       misses. Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by
+       one cycle, which the specification and model of tg_foe would have to follow.
 
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase
