@@ -96,7 +96,8 @@ Synthesis of the units
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
 except tg_cdc, tg_seq and tg_csr, whose figures are from the earlier
 ``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
-changed little since. The slack is
+changed little since. tg_srcmon and tg_demap are from the synthesis step of their latest
+``make pnr`` runs, and tg_foe from ``make synth-unit`` on its latest RTL. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -129,15 +130,15 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +7
      - FIR adder tree, stage 1 to stage 2
    * - tg_srcmon
-     - 61,036
-     - 8,291
-     - +17
-     - low-half lane sum ``g_sum[0].u_low`` to the window sum ``acc_reg``
+     - 67,852
+     - 9,731
+     - +2
+     - window sum ``acc_reg`` to its snapshot ``snap_reg``
    * - tg_foe
-     - 69,866
-     - 10,067
-     - +74
-     - inside the rotator's derotation
+     - 68,664
+     - 10,099
+     - -229
+     - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]`` (see "Failing paths")
    * - tg_cpr
      - 306,683
      - 62,889
@@ -149,10 +150,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +9
      - ``in_valid`` to the lock counter ``u_lock.miss_y_reg``
    * - tg_demap
-     - 32,525
-     - 6,940
-     - +1
-     - the monitor's log2 of the error sum ``u_mon.u_log_e`` to ``u_mon.evm_reg``
+     - 32,907
+     - 7,084
+     - +14
+     - the monitor's log2 ``u_mon.u_log_mean_sq`` to ``u_mon.q_reg``
    * - tg_seq
      - 595
      - 72
@@ -172,7 +173,7 @@ that register, met the clock with 10 ps to spare, its latest path then being a l
 product. At NS = 128 (the earlier version) it has 682,075 cells, 63,140 of them registers, and
 misses by 19 ps in a lane's 12 x 14 product. Splitting each product into two partial products in
 separate stages, as tg_cdc does, and registering ``in_valid`` ahead of the phase would give both
-paths room. tg_foe itself has not been synthesized since the pre-rotator's word moved into it.
+paths room.
 
 Synthesis at full size
 ----------------------
@@ -251,11 +252,12 @@ build holds a whole polarization, which is what ran tg_cdc out of memory at 11 G
 full-size runs. A twiddle stage keeps its fixed factors inside it, because constants do not pass
 into a module that is built apart. A multiplier by a constant is therefore never a lane slice.
 
-Adder trees, the arctangent and the phase unwrap are not in the list. Their ports sit in the
-middle of a path within one clock, and a module built apart gets only a guessed share of that
-clock at its ports. In the first full-size runs such borders missed by up to 40 ps in tg_cpr
-(arctangent and unwrap) and 15 ps in tg_mimo (adder tree outputs), on paths that are short as a
-whole.
+Adder trees, the arctangent, the phase unwrap and the log2 units of tg_demap's monitor are not in
+the list. Their ports sit in the middle of a path within one clock, and a module built apart gets
+only a guessed share of that clock at its ports. In the first full-size runs such borders missed
+by up to 40 ps in tg_cpr (arctangent and unwrap) and 15 ps in tg_mimo (adder tree outputs), and
+the border between a log2 output register and the dB arithmetic behind it by 11 ps in tg_demap,
+on paths that are short as a whole.
 
 Results
 ~~~~~~~
@@ -272,6 +274,11 @@ Wall time and peak memory are those of each stage, measured on a shared 8-core m
 load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
 (``SYNTH_MEMORY_KB=11000000``). The wall time of the whole is the sum of the stages, which is what
 ``make synth`` takes when it runs every stage.
+
+The rows of tg_demap, tg_srcmon and tg_foe are from ``make synth-block DESIGN=<unit>`` at
+``NS = 128`` on the RTL with the fixes of the next section, with two threads and a limit of
+9.9 GB, and the whole adds them in place of their earlier runs. Their wall times were taken with
+the machine under a load of about 20 to 25.
 
 .. list-table:: Stages at NS = 128 (``make synth``)
    :header-rows: 1
@@ -305,11 +312,11 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 2:56
      - 0.7 GB
    * - tg_demap
-     - 271,824
-     - 35,133
-     - 41,783
-     - -59
-     - 0:52
+     - 280,201
+     - 40,470
+     - 43,341
+     - +41
+     - 1:17
      - 0.6 GB
    * - tg_ingress
      - 474,052
@@ -319,18 +326,18 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 3:46
      - 1.8 GB
    * - tg_srcmon
-     - 619,264
-     - 64,445
-     - 95,404
-     - +50
-     - 4:50
-     - 2.1 GB
+     - 708,133
+     - 84,479
+     - 103,255
+     - +17
+     - 6:29
+     - 2.2 GB
    * - tg_foe
-     - 919,012
-     - 82,825
-     - 118,930
-     - -365
-     - 3:13
+     - 778,863
+     - 80,735
+     - 105,409
+     - +35
+     - 3:36
      - 1.8 GB
    * - tg_cdc
      - 11,747,542
@@ -368,11 +375,11 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 0:04
      - 0.2 GB
    * - whole
-     - 28,674,317
-     - 4,174,313
-     - 4,114,636
-     - -365
-     - 42:58
+     - 28,631,414
+     - 4,197,594
+     - 4,110,524
+     - -73
+     - 45:25
      - 8.5 GB
 
 The stages of tg_cdc, tg_mimo and tg_cpr above come from the first run that finished with the
@@ -382,7 +389,8 @@ those of its log. The script no longer runs that timing. tg_mimo and tg_cpr were
 fixes of the next section and before the adder trees, the arctangent and the unwrap left the list
 of repeated modules.
 
-All stages together took 43 minutes (2,578 s) in one call of ``make synth``, and the largest
+All stages together took 43 minutes (2,578 s) in the one call of ``make synth`` that gave the
+other rows, and the largest
 stage, tg_cdc, took 17 minutes at a peak of 8.5 GB. The earlier runs of tg_cdc, with only the
 polarization and a few lane modules built once, ran out of memory at 11 GB after 6 and 19
 minutes.
@@ -401,21 +409,10 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
      - Start and end
      - Slack (ps)
      - Cause
-   * - tg_foe
-     - ``cfg_coarse_avg_log2[3]`` (input) to the coarse sum ``u_coarse.sum_neg_reg[37]``
-     - -365
-     - a unit input into a long sum. The window length is now registered, and tg_foe alone then
-       misses by 282 ps from ``seq_coarse_run`` (input) to the pre-rotator's word ``word_reg``
-       and by 42 ps from the rotator's lane phases into the derotators (``make synth-block
-       DESIGN=tg_foe``)
    * - tg_tr
      - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[63][12]``
      - -73
      - the detector select, as at NS = 8 (see "Failing paths"), not fixed yet
-   * - tg_demap
-     - ``u_mon.group_s2_reg[3][1]`` to ``u_mon.quad_reg[2][26]``
-     - -59
-     - the monitor's group sums, not fixed yet
    * - tg_frm
      - ``u_hunt_y/diff_prev_reg[38]`` to ``u_hunt_y/part_a_reg[61][4]``, inside the header hunt
      - -57
@@ -460,12 +457,38 @@ callers. tg_cpr then missed by 20 ps from the first register of its symbol delay
 first products of ``tg_cpr_power``. Every ``tg_cpr_power`` now registers its own symbol beside its
 products.
 
+tg_foe, tg_srcmon and tg_demap were fixed in the RTL in the same way and synthesized again with
+``make synth-block DESIGN=<unit>`` at ``NS = 128``. All three now meet the clock, with the figures
+of the table above. In tg_foe the late input ``seq_coarse_run`` chose the operand of the word
+sum and missed by 282 ps into ``word_reg``. Both clamped sums, the load and the transfer, are now
+formed from registers, and the load only picks one of them. Both are kept nets, because
+synthesis otherwise shares one adder between them and puts the choice of operand back in front of
+it, as it did at NS = 8. The rotator's lane phases drove two
+``tg_derotate`` per lane, each with its own sine table and rounding adder behind a module border
+(-42 ps). Each lane now has one table for both polarizations and takes an index that is already
+rounded, as the pre-rotator's lanes do. tg_foe then meets with 35 ps to spare, on the path from
+the rotator's output registers into the fine detector's first products (``u_fine.ab_reg``).
+Without the kept nets it met with 5 ps to spare.
+
+In tg_srcmon each input register drove about fifteen multipliers and missed by 68 ps. Four kept
+copies, one per pair of lags, still missed by 44 ps at one bit. Seven copies, one per lag, with
+the three symbols kept from the vector before copied per lag as well, meet with 17 ps to spare.
+
+In tg_demap the monitor added eight squares per stage and missed by 19 ps. Groups of four then
+missed by 48 ps in the block sums, because synthesis built each stage as one chain of full adders
+about 28 bits long. The squares are now summed as 12-bit low and high halves in two trees that
+meet only in the window accumulator, so no tree stage carries more than 19 bits. That left an
+11 ps miss on the border between a log2 output register and the dB arithmetic, and with the log2
+units built with their caller tg_demap meets with 41 ps to spare.
+
 Layout of the units
 -------------------
 
 Each line comes from ``make pnr DESIGN=<unit> NS=8``. Slacks are in ps, after routing, from
 extracted parasitics. Open nets are signal nets of two or more pins without a wire. The wall time
-is that of layout and of the equivalence check, on a shared machine with four threads each.
+is that of layout and of the equivalence check, on a shared machine with four threads each. The
+rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
+two threads (``IMPL_THREADS=2``) under a load of about 30.
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -507,23 +530,23 @@ is that of layout and of the equivalence check, on a shared machine with four th
      - equivalent
      - 144 s and 16 s
    * - tg_srcmon
-     - 0 of 111,070
+     - 0 of 94,788
      - 0
-     - **-14.0**
-     - +81.3
-     - +692.3
-     - +16.5
+     - +70.8
+     - +59.1
+     - +807.9
+     - +4.8
      - equivalent
-     - 1,216 s and 153 s
+     - 548 s and 140 s
    * - tg_demap
-     - 0 of 51,659
+     - 0 of 47,725
      - 0
-     - +23.2
-     - +84.7
-     - +716.2
-     - +17.6
+     - +50.7
+     - +65.2
+     - +661.5
+     - +5.6
      - equivalent
-     - 127 s and 62 s
+     - 356 s and 116 s
    * - tg_ingress
      - 0 of 59,536
      - 0
@@ -534,14 +557,14 @@ is that of layout and of the equivalence check, on a shared machine with four th
      - equivalent
      - 166 s and 136 s
    * - tg_foe
-     - 0 of 99,406
+     - 0 of 92,122
      - 0
-     - +8.1
-     - +87.3
-     - +704.5
-     - +15.8
+     - +18.4
+     - +58.9
+     - +623.8
+     - +2.4
      - equivalent
-     - 341 s and 164 s
+     - 428 s and 229 s
 
 Failing paths
 -------------
@@ -565,6 +588,13 @@ stated) and the logic in between.
        symbol difference behind it. Registering the select at the unit input meets the path but
        moves the mode change by one cycle, which the bit-true model of tg_tr does not follow yet,
        so it is not in the design.
+   * - tg_foe
+     - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]``
+     - -229
+     - the loop's rounding bit and step shift by ``s``, the 25-bit fine sum and its clamp.
+       Layout meets the unit with 18.4 ps to spare at the slow corner, so only the estimate
+       misses. Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by
+       one cycle, which the specification and model of tg_foe would have to follow.
 
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase

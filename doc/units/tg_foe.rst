@@ -166,7 +166,10 @@ advances the phase:
    phi0(n+1)  = (phi0(n) + NSYM*F(n)) mod 2^24
 
 ``phi0`` is cleared by reset only. The rotator is five register stages deep, so output vector
-``n`` is input vector ``n - 4`` after rotation.
+``n`` is input vector ``n - 4`` after rotation. As in the pre-rotator, the two polarizations of a
+lane share one sine table, and half a table step (``2^11``) rides along with ``phi0`` into the
+lane sums, so each lane hands the table its rounded 12-bit index ``((p_k + 8) >> 4) mod 4096``
+without an adder of its own.
 
 Coarse estimator
 ----------------
@@ -301,7 +304,10 @@ which keeps the shift and the word sum in separate stages:
    T(n)   = rnd_(s+7)(F_f(n-1))   if |F_f(n-1)| >= 2^18, else 0
    W(n+1) = clamp(W(n) + T(n), -2^22, 2^22-1)
 
-with ``s = cfg_fine_shift``. ``rst_n`` clears ``T``.
+with ``s = cfg_fine_shift``. ``rst_n`` clears ``T``. The clamped sums ``W + F_est`` and
+``W + T`` are both formed from registers, and the load only picks one of them, because
+``seq_coarse_run`` comes late from tg_seq and in front of the sum it missed the clock at full
+size.
 
 The addition happens ``seq_fine_en`` is high, ``seq_freq_hold`` is low, the 32-vector warm-up has
 passed, ``fine_lock`` is high (the value before this vector's update) and the vector is neither

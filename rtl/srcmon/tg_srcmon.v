@@ -79,25 +79,39 @@ module tg_srcmon #(
       .gclk   (gclk)
   );
 
-  // Input vectors, registered before the products
-  reg [NSYM*CW-1:0] x_reg;
-  reg [NSYM*CW-1:0] y_reg;
+  // Input vectors, registered before the products. Each symbol meets about fifteen multipliers,
+  // which one register cannot drive within the product stage at full size, so every lag takes its
+  // own kept copy, and the powers share the last one. Of the symbols kept from the vector before,
+  // only the negative lags read X and only the positive lags read Y.
+  localparam COPIES = NLAG;
+  localparam PREV_W = $clog2(MAXLAG);
+  (* keep *) reg [NSYM*CW-1:0] x_reg[0:COPIES-1];
+  (* keep *) reg [NSYM*CW-1:0] y_reg[0:COPIES-1];
+  (* keep *) reg [MAXLAG*CW-1:0] x_prev_reg[0:MAXLAG-1];
+  (* keep *) reg [MAXLAG*CW-1:0] y_prev_reg[0:MAXLAG-1];
+  integer copy;
 
   always @(posedge gclk) begin
-    x_reg <= in_x_data;
-    y_reg <= in_y_data;
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      x_reg[copy] <= in_x_data;
+      y_reg[copy] <= in_y_data;
+    end
+    for (copy = 0; copy < MAXLAG; copy = copy + 1) begin
+      x_prev_reg[copy] <= x_reg[copy][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+      y_prev_reg[copy] <= y_reg[copy+MAXLAG+1][(NSYM-MAXLAG)*CW+:MAXLAG*CW];
+    end
   end
 
   // Lag and power products
-  reg [MAXLAG*CW-1:0] x_prev_reg;
-  reg [MAXLAG*CW-1:0] y_prev_reg;
   reg [NSUM*NTERM*PW-1:0] prod_reg;
-  wire [(NSYM+MAXLAG)*CW-1:0] x_ext = {x_reg, x_prev_reg};
-  wire [(NSYM+MAXLAG)*CW-1:0] y_ext = {y_reg, y_prev_reg};
+  reg [(NSYM+MAXLAG)*CW-1:0] x_ext;
+  reg [(NSYM+MAXLAG)*CW-1:0] y_ext;
 
   reg [NSUM*NTERM*PW-1:0] prod_next;
   integer n;
   integer l;
+  reg [PREV_W-1:0] x_prev_copy;
+  reg [PREV_W-1:0] y_prev_copy;
   integer a;
   integer b;
   reg signed [DW-1:0] xr;
@@ -113,6 +127,10 @@ module tg_srcmon #(
   always @* begin
     for (n = 0; n < NSYM; n = n + 1) begin
       for (l = 0; l < NLAG; l = l + 1) begin
+        x_prev_copy = (l < MAXLAG) ? l[PREV_W-1:0] : {PREV_W{1'b0}};
+        y_prev_copy = (l > MAXLAG) ? l[PREV_W-1:0] - MAXLAG[PREV_W-1:0] - 1'b1 : {PREV_W{1'b0}};
+        x_ext = {x_reg[l], x_prev_reg[x_prev_copy]};
+        y_ext = {y_reg[l], y_prev_reg[y_prev_copy]};
         if (l >= MAXLAG) begin
           a = n + MAXLAG;
           b = n + MAXLAG - (l - MAXLAG);
@@ -133,10 +151,10 @@ module tg_srcmon #(
         prod_next[((2*l+1)*NTERM+2*n)*PW+:PW] = prod_c;
         prod_next[((2*l+1)*NTERM+2*n+1)*PW+:PW] = ~prod_d;
       end
-      xr = x_reg[n*CW+:DW];
-      xi = x_reg[n*CW+DW+:DW];
-      yr = y_reg[n*CW+:DW];
-      yi = y_reg[n*CW+DW+:DW];
+      xr = x_reg[COPIES-1][n*CW+:DW];
+      xi = x_reg[COPIES-1][n*CW+DW+:DW];
+      yr = y_reg[COPIES-1][n*CW+:DW];
+      yi = y_reg[COPIES-1][n*CW+DW+:DW];
       prod_a = xr * xr;
       prod_b = xi * xi;
       prod_c = yr * yr;
@@ -149,9 +167,7 @@ module tg_srcmon #(
   end
 
   always @(posedge gclk) begin
-    x_prev_reg <= x_reg[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    y_prev_reg <= y_reg[(NSYM-MAXLAG)*CW+:MAXLAG*CW];
-    prod_reg   <= prod_next;
+    prod_reg <= prod_next;
   end
 
   // Lane sums, three stages with eight terms in the first, so that the input register costs no
