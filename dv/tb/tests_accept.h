@@ -6,6 +6,7 @@
 #include <string>
 
 #include "bench.h"
+#include "tests_link.h"
 #include "tests_recovery.h"
 
 namespace accept {
@@ -52,6 +53,8 @@ inline void run(Bench& bench, Verdict& verdict, Kind kind) {
   // A loss scaled to NS = 8 lasts longer than the LOS_HOLD reset value of 65,536 cycles
   if (kind == Kind::los && back - event + 4096 > link.limit(TG_SEQ_LOS_HOLD))
     link.set_timeout(TG_SEQ_LOS_HOLD, static_cast<uint32_t>((back - event + 4096) / 64));
+  // The link tests' LLR scale, because the reset scale erases a large share of the 16QAM bits
+  bench.apb.write(TG_DEMAP_CFG, kLlrScale | (8u << TG_DEMAP_CFG_MON_WIN_SHIFT));
   verdict.check(bench.program(), "CD bank swap taken");
   uint64_t enable = bench.cycle;
 
@@ -92,12 +95,14 @@ inline void run(Bench& bench, Verdict& verdict, Kind kind) {
   if (!out) return;
   fprintf(out, "enable %lu\ntrack %lu\nend %lu\n", static_cast<unsigned long>(enable), static_cast<unsigned long>(track),
           static_cast<unsigned long>(bench.cycle));
+  fprintf(out, "llr_scale %u\nfirst_beat %lu\n", bench.apb.read(TG_DEMAP_CFG) & 0xFFu,
+          static_cast<unsigned long>(link.beats.empty() ? 0 : link.beats.front().cycle));
   fprintf(out, "sticky %u\ny_restarts %zu\n", sticky, count_state(link, TG_SEQ_Y_RESTART, enable, bench.cycle));
   if (kind == Kind::los) {
     uint64_t until = track_back ? track_back : bench.cycle;
-    fprintf(out, "event %lu\nback %lu\ntrack_back %lu\ncolds_between %zu\n", static_cast<unsigned long>(event),
-            static_cast<unsigned long>(back), static_cast<unsigned long>(track_back),
-            count_state(link, TG_SEQ_COLD, event, until));
+    fprintf(out, "event %lu\nback %lu\ntrack_back %lu\ncolds_between %zu\nlos_holds %zu\n",
+            static_cast<unsigned long>(event), static_cast<unsigned long>(back), static_cast<unsigned long>(track_back),
+            count_state(link, TG_SEQ_COLD, event, until), count_state(link, TG_SEQ_LOS_HOLD, event, until));
   }
   fclose(out);
 }

@@ -147,9 +147,9 @@ CASES.update({
                        bench="accept_los", model=True, ns128={"cycles": 38000}),
 })
 
-# The link tests program DEMAP_CFG.LLR_SCALE to 128, and the model erases the same LLRs
+# The link and acceptance tests program DEMAP_CFG.LLR_SCALE to 128, and the model erases the same LLRs
 for case in CASES.values():
-    if case.get("bench", "").startswith("link_"):
+    if case.get("bench", "").startswith(("link_", "accept_")):
         case["llr_scale"] = 128
 
 if __name__ == "__main__":
