@@ -26,6 +26,16 @@ SOURCE_LOSSES = 1
 SWEEP_CASES = 40
 STEPS_PER_RUN = 20
 
+# DEMAP_CFG.LLR_SCALE of every acceptance run, the scale of the link tests
+LLR_SCALE = 128
+
+# A superframe takes 64 valid cycles, and the ADC drops valid once in 1,024 cycles
+SUPERFRAME_CYCLES = 64 * 1024 / 1023
+
+# Complete superframes that a separated sweep case must deliver in its last 2,048 cycles, of 32
+SWEEP_WINDOW = 2048
+SWEEP_SUPERFRAMES = 16
+
 # A quarter turn leaves about half of a block's bits wrong, noise at these SNRs a few in 1,000
 ROTATED_SHARE = 0.25
 SOURCE_SHARE = 0.10
@@ -65,6 +75,7 @@ class Run:
         record = np.dtype([("cycle", "<u8"), ("flags", "u1"), ("data", "u1", (width,))])
         self.beats = np.fromfile(os.path.join(folder, "beats.bin"), dtype=record)
         self.superframes = []
+        self.complete = []
         self.problems = []
         self.unmatched = 0
         self.match()
@@ -78,6 +89,23 @@ class Run:
 
     def errors(self, bits, zeros, index):
         return (bits != self.payload[index]) | zeros
+
+    # Share of wrong unflagged bits of each polarization against its best transmitted superframe
+    def polarization_shares(self, bits, zeros, clean):
+        wrong = (bits[None] != self.payload) | zeros[None]
+        return wrong[:, clean].mean(axis=(1, 2, 4)).min(axis=0)
+
+    # Transmitted data blocks that could have been delivered between two cycles: the span of the
+    # matched superframes, and the whole superframe periods after it and before it. The superframe
+    # in progress at TRACK cannot leave, so one period before the span is not counted.
+    def possible_blocks(self, after, end):
+        window = [sf for sf in self.superframes if sf["end"] >= after]
+        if not window:
+            return max(0, int((end - after) / SUPERFRAME_CYCLES) - 1) * (BLOCKS - 1)
+        span = window[-1]["index"] - window[0]["index"] + 1
+        span += max(0, int((window[0]["end"] - after) / SUPERFRAME_CYCLES) - 1)
+        span += int((end - window[-1]["end"]) / SUPERFRAME_CYCLES)
+        return span * (BLOCKS - 1)
 
     # Every complete superframe against the transmitted ones, the next one first
     def match(self):
@@ -95,12 +123,16 @@ class Run:
                 expected = -1
             previous_end = end
             if count != BLOCKS - 1:
+                if not flagged[end]:
+                    self.problems.append(f"superframe of {count} beats ending at cycle {self.beats['cycle'][end]} "
+                                         "is closed without tuser")
                 expected = -1
                 continue
             clean = ~flagged[beats]
             if not clean.any():
                 expected = expected + 1 if expected >= 0 else -1
                 continue
+            self.complete.append((int(self.beats["cycle"][end]), self.polarization_shares(bits[beats], zeros[beats], clean)))
             best, best_share = expected, 1.0
             if 0 <= expected < len(self.payload):
                 best_share = self.errors(bits[beats], zeros[beats], expected)[clean].mean()
@@ -144,14 +176,14 @@ class Run:
         return problems
 
     def bit_errors(self, after):
-        bits = errors = 0
+        blocks = errors = 0
         for sf in self.superframes:
             if sf["end"] < after:
                 continue
             clean = ~sf["flagged"]
-            bits += int(clean.sum()) * (self.nsym - 1) * 2 * self.bps
+            blocks += int(clean.sum())
             errors += int(sf["errors"][clean].sum())
-        return bits, errors
+        return blocks * (self.nsym - 1) * 2 * self.bps, errors, blocks
 
     # Step k: delivered right, unflagged, on every data symbol of its polarization from
     # STEP_SYMBOLS to STEP_HORIZON symbols after it
@@ -170,6 +202,40 @@ class Run:
             if sf is None or sf["flagged"][block - 1] or sf["wrong"][block - 1, lane - 1, pol]:
                 return False
         return True
+
+
+# Unflagged blocks that a Q-factor must be taken over: the model's own unflagged share of the
+# possible blocks, less three standard deviations of a Poisson count of flagged blocks and three
+def unflagged_needed(model, run, possible):
+    model_blocks = int(float(model["superframes"])) * (BLOCKS - 1)
+    model_clean = int(float(model["bits"])) // ((run.nsym - 1) * 2 * run.bps)
+    expected = possible * max(0, model_blocks - model_clean) / max(1, model_blocks)
+    return max(0, int(np.floor(possible - expected - 3 * np.sqrt(expected) - 3)))
+
+
+SWEEP_REASONS = {
+    "lost": "source loss",
+    "no-track": "acquisition failure (no TRACK), so the case is not counted",
+    "no-payload": f"TRACK, but no source loss and fewer than {SWEEP_SUPERFRAMES} complete superframes with both "
+                  f"polarizations right in the last {SWEEP_WINDOW} cycles, so the case is not counted",
+}
+
+
+# Separated, source loss (one polarization delivers its own payload and the other does not), no
+# TRACK, or neither of the first two in the last cycles of the run
+def sweep_outcome(run, track, end):
+    if not track:
+        return "no-track", "no TRACK"
+    window = [shares <= SOURCE_SHARE for cycle, shares in run.complete if cycle >= end - SWEEP_WINDOW]
+    both = sum(bool(right.all()) for right in window)
+    one = sum(int(right.sum()) == 1 for right in window)
+    note = (f"TRACK at cycle {track}, {len(window)} complete superframes in the last {SWEEP_WINDOW} cycles, "
+            f"{both} with both polarizations right and {one} with one")
+    if one:
+        return "lost", note
+    if both >= SWEEP_SUPERFRAMES and both == len(window):
+        return "separated", note
+    return "no-payload", note
 
 
 STEPS = ("generator", "model", "design", "bittrue")
@@ -266,9 +332,17 @@ def judge(args):
         track = int(result.get("track", 0))
         model = key_values(os.path.join(args.folder, "model.txt"))
         problems += run.invariants(unmatched_allowed=args.target == "sweep")
+        llr_scale = int(result.get("llr_scale", -1))
+        if llr_scale != LLR_SCALE:
+            problems.append(f"design LLR scale {llr_scale}, not {LLR_SCALE}")
+        if model and int(float(model.get("llr_scale", -1))) != llr_scale:
+            problems.append(f"model erases at LLR scale {model.get('llr_scale')}, the design runs at {llr_scale}")
+        first_beat = int(result.get("first_beat", 0))
+        if first_beat and (not track or first_beat < track):
+            problems.append(f"first beat at cycle {first_beat}, before TRACK")
         if args.target == "q":
             after = max(track, int(0.25 * int(run.channel["cycles"])))
-            bits, errors = run.bit_errors(after)
+            bits, errors, blocks = run.bit_errors(after)
             model_ber = float(model.get("bit_errors", 0)) / max(1.0, float(model.get("bits", 0)))
             checks = (("no model result", not model), ("model BER 0 or above 0.1", not 0 < model_ber < 0.1),
                       ("no TRACK", not track), ("no delivered bits", not bits), ("no bit errors", not errors))
@@ -279,10 +353,15 @@ def judge(args):
             else:
                 design = q_db(errors / bits)
                 reference = float(model["q_ber_db"])
-                lines.update(figure=f"{design - reference:+.2f}",
-                             note=f"design Q {design:.2f} dB ({errors} errors in {bits} bits), model Q {reference:.2f} dB")
+                possible = run.possible_blocks(after, int(result["end"]))
+                needed = unflagged_needed(model, run, possible)
+                lines.update(figure=f"{design - reference:+.2f}", unflagged=f"{blocks}/{possible}", unflagged_needed=needed,
+                             note=f"design Q {design:.2f} dB ({errors} errors in {bits} bits), model Q {reference:.2f} dB, "
+                                  f"{blocks} of {possible} blocks unflagged, {needed} needed")
                 if abs(design - reference) > Q_MARGIN_DB:
                     figure_problems.append("Q outside the margin")
+                if blocks < needed:
+                    figure_problems.append(f"Q over too few unflagged blocks ({blocks} of {possible}, {needed} needed)")
         elif args.target == "acquire":
             limit = ACQUIRE_CYCLES * scale
             figure = track - int(result["enable"]) if track else None
@@ -292,17 +371,17 @@ def judge(args):
             elif figure > limit:
                 figure_problems.append("acquisition too slow")
         elif args.target == "sweep":
-            window = [sf for sf in run.superframes if sf["end"] >= int(result["end"]) - 2048]
-            shares = [sf["errors"][~sf["flagged"]].sum(axis=0) / max(1, (~sf["flagged"]).sum() * (run.nsym - 1) * run.bps)
-                      for sf in window]
-            lost = not track or len(window) < 16 or any((share > SOURCE_SHARE).any() for share in shares)
-            lines.update(figure=int(lost), limit="source loss in at most 1 of 40", unit="source loss",
-                         note=f"Y restarts {result.get('y_restarts')}, last superframes matched {len(window)}")
-            if lost:
-                figure_problems.append("source loss")
+            outcome, note = sweep_outcome(run, track, int(result["end"]))
+            lines.update(figure=outcome, limit="source loss in at most 1 of 40", unit="",
+                         note=f"{note}, Y restarts {result.get('y_restarts')}")
+            if outcome != "separated":
+                figure_problems.append(SWEEP_REASONS[outcome])
         elif args.target == "slips":
-            count = sum(1 for key in run.events if key.startswith("at"))
-            corrected = sum(run.step_corrected(number) for number in range(count))
+            count = sum(event["type"] == "phase_step" for event in run.channel["events"])
+            logged = sum(f"tx_symbol{number}" in run.events for number in range(count))
+            if count != STEPS_PER_RUN or logged != count:
+                problems.append(f"{count} phase steps in the case and {logged} in the stimulus, {STEPS_PER_RUN} expected")
+            corrected = sum(f"tx_symbol{number}" in run.events and run.step_corrected(number) for number in range(count))
             lines.update(figure=f"{corrected}/{count}", limit="95% of the steps", unit="steps corrected")
             if corrected < STEP_SHARE * count:
                 figure_problems.append("fewer than 95% of this run's steps corrected")
@@ -313,13 +392,15 @@ def judge(args):
             track_back = int(result["track_back"])
             figure = track_back - back if track_back else None
             colds = int(result["colds_between"])
+            holds = int(result["los_holds"])
             before = state_at(args.folder, event)
             lines.update(figure=figure if figure is not None else "none", limit=limit, unit="cycles",
-                         note=f"state {before} as the signal was lost, {colds} cold starts between the loss and TRACK")
+                         note=f"state {before} as the signal was lost, {holds} LOS_HOLD and {colds} cold starts "
+                              "between the loss and TRACK")
             # A link that first locks after the loss would time a cold acquisition, not a warm restart
             if not track or track >= event or before != "TRACK":
                 figure_problems.append("not in TRACK when the signal was lost")
-            if figure is None or figure > limit or colds:
+            if figure is None or figure > limit or colds or not holds:
                 figure_problems.append("no warm restart to TRACK within the bound")
         if model:
             lines["model"] = (f"BER {model.get('bit_errors')}/{model.get('bits')}, "
@@ -375,15 +456,18 @@ def summary(args):
                 seconds += float(values["sim_s"])
         figures = all(values.get("figure_verdict") == "PASS" for values in members.values())
         if target == "sweep":
-            losses = sum(values["figure"] != "0" for values in members.values())
-            figures = losses <= SOURCE_LOSSES
-            line = f"source loss in {losses} of {len(members)} cases, target at most {SOURCE_LOSSES} of {SWEEP_CASES}"
+            outcomes = [values["figure"] for values in members.values()]
+            losses, separated, no_track = (outcomes.count(name) for name in ("lost", "separated", "no-track"))
+            other = len(outcomes) - losses - separated - no_track
+            figures = losses <= SOURCE_LOSSES and losses + separated == len(outcomes)
+            line = (f"source loss in {losses} of {len(outcomes)} cases, target at most {SOURCE_LOSSES} of {SWEEP_CASES}; "
+                    f"not counted, so failed: {no_track} acquisition failures, {other} runs with neither outcome")
         elif target == "slips":
             corrected = steps = 0
             for values in members.values():
                 done, total = values["figure"].split("/") if "/" in values["figure"] else ("0", STEPS_PER_RUN)
                 corrected, steps = corrected + int(done), steps + int(total)
-            figures = steps > 0 and corrected >= STEP_SHARE * steps
+            figures = steps == STEPS_PER_RUN * len(members) and corrected >= STEP_SHARE * steps
             line = f"{corrected} of {steps} steps corrected within {STEP_SYMBOLS} symbols, target 95%"
         else:
             passed = sum(values.get("figure_verdict") == "PASS" for values in members.values())
