@@ -970,44 +970,78 @@ Make target            Runs      Channel                                Target
 ====================== ========= ====================================== ======================================
 ``accept-q``           10        DP-16QAM at 17 dB and DP-QPSK at       Q-factor from the BER of the delivered
                                  12 dB SNR, 500 kHz per laser, random   bits within 0.5 dB of the model's, at
-                                 polarization, 10,000 ps/nm, offsets    every offset
-                                 of -5, -2.5, 0, 2.5 and 5 GHz, 70,000
+                                 polarization, 10,000 ps/nm, offsets    every offset, over at least the
+                                 of -5, -2.5, 0, 2.5 and 5 GHz, 70,000  unflagged blocks given below
                                  cycles
-``accept-acquire``     16        DP-QPSK at 12 dB, 500 kHz, random      TRACK at most 60,000 cycles after
-                                 polarization, 10,000 ps/nm, offset     ``CTRL.ENABLE``, on every seed
-                                 drawn in ±5 GHz and clock in
+``accept-acquire``     16        DP-QPSK at 12 dB, 500 kHz, random      TRACK (frame lock) at most 60,000
+                                 polarization, 10,000 ps/nm, offset     cycles after ``CTRL.ENABLE``, on every
+                                 drawn in ±5 GHz and clock in           seed
                                  ±200 ppm
-``accept-sweep``       40        DP-QPSK at 20 dB, 1 GHz offset, 1 MHz  source loss in at most 1 case
-                                 per laser, no CD, one point of the
+``accept-sweep``       40        DP-QPSK at 20 dB, 1 GHz offset, 1 MHz  source loss in at most 1 case, and
+                                 per laser, no CD, one point of the     every case either separated or lost
                                  singularity sweep
 ``accept-slips``       10        clean channel, 20 quarter turns per    at least 95% of the 200 steps
                                  run                                    corrected within 128 symbols
-``accept-los``         1         clean channel, loss of signal for      warm restart (no cold start) to TRACK
-                                 5,333 cycles from cycle 20,000         within 10,000 cycles of the signal's
-                                                                        return
+``accept-los``         1         clean channel, loss of signal for      warm restart (LOS_HOLD and no cold
+                                 5,333 cycles from cycle 20,000         start) to TRACK within 10,000 cycles
+                                                                        of the signal's return
 ====================== ========= ====================================== ======================================
 
 ``make accept`` runs all five. Every run also checks the invariants below, and a run that breaks
 one fails whatever its figure.
 
+Every acceptance run programs ``DEMAP_CFG.LLR_SCALE`` to 128, the scale of the link tests, before
+the start-up sequence, and the model erases the LLRs that the same scale rounds to zero. The
+reset scale of 32 would not do, because its zero zone reaches 64 LSB, 0.28 of the 16QAM level
+``a``, to either side of a threshold, and the 16QAM figure would then mostly count erasures
+(9,632 of the model's 9,770 errors in ``q_qam16_p2500`` at NS = 8). At 128 the zone is 16 LSB.
+A run whose result or model shows another scale fails its checks.
+
 The Q-factor of the design is taken from its bit error ratio, Q = 20 log10(sqrt(2) erfcinv(2 BER)),
 over the unflagged beats of the complete superframes that end after TRACK and after the first
 quarter of the record. A zero LLR counts as an error. The model's Q-factor is computed the same
-way from its own BER after the first quarter, with the LLRs that the reset scale of 32 rounds to
-zero counted as errors and its slip blocks skipped. At that scale the zero zone reaches 64 LSB,
-0.28 of the 16QAM level ``a``, to either side of a threshold, so in 16QAM the figure mostly counts
-erasures (9,632 of the model's 9,770 errors in ``q_qam16_p2500`` at NS = 8). The margin applies in both directions, so a model that fails to follow the channel
-fails the run instead of passing it.
+way from its own BER after the first quarter, with its zero LLRs counted as errors and its slip
+blocks skipped. The margin applies in both directions, so a model that fails to follow the
+channel fails the run instead of passing it.
+
+Because flagged blocks are left out of the figure, a design could reach it by flagging the hard
+parts of the record, so the figure also needs enough unflagged blocks behind it. The blocks that
+could have been delivered are those of the superframes from the first to the last one matched
+after the start of the measurement, together with every whole superframe period (64 valid
+cycles) after the last one and, less the one in progress at TRACK, before the first one. If the
+model flags a share ``p`` of its blocks and ``n`` blocks could have been delivered, the design
+must deliver at least ``n - (np + 3 sqrt(np) + 3)`` of them unflagged. This is the count of
+flagged blocks that the model predicts, plus three standard deviations of a Poisson count and
+three blocks, the same allowance that the link tests give to error counts. In ``q_qpsk_p0`` at
+NS = 8, for example, the model flags 92 of its 44,100 blocks, and 13,104 blocks could follow
+TRACK, so at least 13,057 must arrive unflagged.
 
 Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
-that shows TRACK, and the run stops 2,048 cycles later. The random polarization is a random
+that shows TRACK, which the interface specification makes the point of frame lock, and the run
+stops 2,048 cycles later. Every run also fails if a beat leaves before TRACK. The random polarization is a random
 unitary matrix on each side of the fiber, so it also sets the carrier phase. The sampling phase
 and the frame position are drawn by the generator from the seed.
 
-A sweep case counts as a source loss when the link reaches no TRACK, when fewer than 16 complete
-superframes arrive in the last 2,048 cycles of the run, or when either polarization of one of
-those superframes has more than 10% of its unflagged bits wrong. The run stops 4,096 cycles after
-TRACK. The reference document (Signal processing for high-speed coherent optical networks,
+A sweep run stops 4,096 cycles after TRACK. The judge looks at the complete superframes that end
+in the last 2,048 cycles (32 superframe periods) and compares each polarization on its own with
+the payload of every transmitted superframe, where a polarization is right when at most 10% of
+its unflagged bits are wrong. Every case ends in one of four outcomes:
+
+================== ==============================================================================
+Outcome            Rule
+================== ==============================================================================
+``separated``      TRACK, at least 16 of those superframes, and both polarizations right in every
+                   one of them
+``lost``           TRACK, and one polarization right and the other wrong in at least one of them
+                   (source loss)
+``no-track``       no TRACK in the stimulus (acquisition failure)
+``no-payload``     TRACK but neither of the first two, for example no complete superframe at the
+                   end of the run
+================== ==============================================================================
+
+Only ``lost`` is a source loss, and the target counts it. A case without a verdict on its sources
+(``no-track``, ``no-payload`` or no result file) cannot show that its sources stayed apart, so
+the target fails on it as well, and the summary reports those cases apart from the losses. The reference document (Signal processing for high-speed coherent optical networks,
 section 5.6) sweeps the rotation against the receiver's polarization beam splitter from 35 to
 55 degrees in steps of 1 degree, PDL of 2 and 3 dB and DGD from 10 to 80 ps in steps of 10 ps,
 with a 1 GHz offset and 1 MHz linewidth and no CD, which gives 336 points. ``draw.py`` draws 40
@@ -1019,11 +1053,14 @@ The 20 quarter turns of a phase-step run start at cycle 20,000 and follow every 
 and Y in turn, one or three quarters, each in a data block drawn once by ``make_cases.py`` and in
 the middle lane of that block. A step counts as corrected when every data symbol of its
 polarization from 128 to 511 symbols after the step arrives right on an unflagged beat. A step
-that falls before TRACK has no delivered symbols and counts as not corrected.
+that falls before TRACK has no delivered symbols and counts as not corrected, and so does a step
+missing from the generator's event list. A run must hold exactly 20 steps, and the target needs
+20 steps per run.
 
 At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the
 cycles from the return of the signal (the first cycle of valid codes) to TRACK, and fails on a
-cold start in between. It also fails when the link was not in TRACK as the signal was lost, taken
+cold start in between or when the sequencer never entered LOS_HOLD, because only that state
+holds the taps for a warm restart. It also fails when the link was not in TRACK as the signal was lost, taken
 from the testbench's list of sequencer states, because a link that first locks after the loss
 would time a cold acquisition and not a warm restart.
 
@@ -1034,9 +1071,9 @@ Invariants
 Invariant                        Check at the ports
 ================================ ===================================================================
 symbols conserved through the    every superframe has 63 beats or is closed by a tlast and tuser
-re-packer and the pilot strip    beat (scoreboard), every complete superframe matches a transmitted
-                                 superframe, and consecutive superframes without a cut or a pause
-                                 match consecutive transmitted ones
+re-packer and the pilot strip    beat (scoreboard and judge), every complete superframe matches a
+                                 transmitted superframe, and consecutive superframes without a cut
+                                 or a pause match consecutive transmitted ones
 unwrapped phase step at most     no unflagged beat carries a polarization with more than 25% of its
 π/4 except at a corrected slip   bits wrong, which is what an uncorrected quadrant error leaves
 no unflagged output while        no beat without tuser in a cycle for which ``STATUS`` shows a
@@ -1048,9 +1085,8 @@ The unwrapped phase of tg_cpr is not visible at the ports, and neither is a step
 unwrap takes and tg_frm corrects within the same block. What the ports show is the result of a
 step that is not corrected: a block whose symbols sit one quadrant off, about half of whose bits
 are wrong. Noise at the acceptance SNRs leaves a few errors in 1,000, so the 25% threshold
-separates the two. A sweep case with a source loss is allowed unmatched superframes, which it
-counts as its figure, so a sweep run passes when its invariants hold and the target counts the
-losses over all 40.
+separates the two. A sweep case is allowed unmatched superframes, because a source loss leaves
+them and its outcome is already the figure that the target counts over all 40.
 
 Smaller sizes and CI
 ~~~~~~~~~~~~~~~~~~~~
@@ -1064,7 +1100,7 @@ that fails there. At NS = 8 the CD of the accuracy and acquisition runs is 200 p
 16-sample overlap of tg_cdc covers about 700 ps/nm, and the accuracy runs are 60,000 cycles long.
 The loss of signal
 exceeds the LOS_HOLD reset value of 65,536 cycles at NS = 8, so that run raises the timeout just
-beyond the loss, which is the only register that an acceptance run changes. NS = 8 figures show
+beyond the loss. Besides the LLR scale, this is the only register that an acceptance run changes. NS = 8 figures show
 the behaviour of the control loops and never stand for product figures.
 
 ``make accept-ci`` runs the CI subset at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4,
@@ -1076,22 +1112,31 @@ run after ``make test`` (``make test accept-ci`` without ``-j``).
 Simulation budget
 ~~~~~~~~~~~~~~~~~
 
-Every run stops at the event it measures, so the stimulus length below is the most that a run
-simulates.
+The full set at NS = 128 (``make accept``) is 77 runs and at most 4,674,000 cycles. Acquisition
+and sweep runs stop 2,048 and 4,096 cycles after TRACK, so their stimulus length is an upper
+bound. The testbench column takes the full-size rate of 114 cycles per second (``make
+full-rate``, NS = 128). The Python columns scale the NS = 128 step times below by cycles: the
+generator took 1.7 to 4.7 ms per cycle and the model 1.5 ms per cycle.
 
-============ ====== ================ ===========
-Target       Runs   Cycles per run   Cycles
-============ ====== ================ ===========
-q            10     70,000           700,000
-acquire      16     at most 66,000   1,056,000
-sweep        40     at most 64,000   2,560,000
-slips        10     32,000           320,000
-los          1      at most 38,000   38,000
-total        77                      4,674,000
-============ ====== ================ ===========
+============ ====== ============== =========== ============ ============== ==========
+Target       Runs   Cycles per run Cycles      Testbench    Generator      Model
+============ ====== ============== =========== ============ ============== ==========
+q            10     70,000         700,000     1.7 h        0.3 to 0.9 h   0.3 h
+acquire      16     at most 66,000 1,056,000   2.6 h        0.5 to 1.4 h   0.4 h
+sweep        40     at most 64,000 2,560,000   6.2 h        1.2 to 3.4 h   1.1 h
+slips        10     32,000         320,000     0.8 h        0.2 to 0.4 h   0.1 h
+los          1      at most 38,000 38,000      0.1 h        under 0.1 h    under 0.1 h
+total        77                    4,674,000   11.4 h       2.2 to 6.2 h   2.0 h
+============ ====== ============== =========== ============ ============== ==========
 
-The Python steps cost as much as the testbench at these rates. Each run's ``steps.txt`` records
-its steps, and the figures below were measured on the shared build machine under load.
+That is about 16 to 20 core-hours in all, or 8 to 10 hours with two runs side by side, and every
+Python step of a 70,000-cycle run needs up to 4 GB, so memory limits the runs side by side as
+much as cores do. ``make accept-prepare`` runs the Python steps of a set ahead of the testbench
+build. The full set therefore runs before a release and never in CI, as the plan's review
+expected once the rate fell below its estimate of 300 to 1,000 cycles per second.
+
+Each run's ``steps.txt`` records its steps. The figures below were measured on the shared build
+machine under load.
 
 =================================== ============== =========== ============ ==================
 Step                                NS             Cycles      Wall time    Peak memory
@@ -1111,6 +1156,10 @@ testbench                           8              32,000 to   11 to 109 s  10 t
 generator (``q_qpsk_p0``)           128            70,000      332 s        3.9 GB
 model (``q_qpsk_p0``)               128            70,000      stopped      3.8 GB after
                                                                after 131 s  131 s
+generator (``q_qpsk_p0``, again)    128            70,000      120 s        3.8 GB
+model (``q_qpsk_p0``, again)        128            70,000      105 s        3.8 GB
+testbench (``q_qpsk_p0``)           128            69,492      634 s (110   not recorded
+                                                               cycles/s)
 generator (``accept_q_qpsk``)       128            6,000       12.5 s       0.4 GB
 model (``accept_q_qpsk``)           128            6,000       11 s         0.4 GB
 generator (``slips_01``)            128            32,000      61 s         1.8 GB
@@ -1118,16 +1167,6 @@ model (``slips_01``)                128            32,000      51 s         1.8 
 testbench (``slips_01``)            128            31,498      243 s (130   77 MB
                                                                cycles/s)
 =================================== ============== =========== ============ ==================
-
-At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8, and the
-generator grew about that much. The model spends most of its NS = 8 time in the per-vector loop of
-its Gardner recovery, which costs about the same per vector at any width, and at NS = 128 it took
-about as long as the generator. Scaled by the number of cycles, the 4.7 million cycles of the full
-set need roughly 3 to 6 core-hours of generator and about 2.5 of model, with up to 5 GB per run at
-70,000 cycles. The full-size testbench ran at 110 to 130 cycles per second (``make full-rate`` gives 114), below the 300 to 1,000 that
-the plan estimated, so the simulation of the full set takes about 10 core-hours, or about 5 hours
-with two runs side by side. ``make accept-prepare`` runs the Python steps of a set ahead of the
-testbench build.
 
 Running
 ~~~~~~~
