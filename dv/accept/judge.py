@@ -91,7 +91,9 @@ class Run:
         return (bits != self.payload[index]) | zeros
 
     # Share of wrong unflagged bits of each polarization against its best transmitted superframe
-    def polarization_shares(self, bits, zeros, clean):
+    def polarization_shares(self, beats):
+        bits, zeros = self.decide(self.beats["data"][beats])
+        clean = (self.beats["flags"][beats] & 1) == 0
         wrong = (bits[None] != self.payload) | zeros[None]
         return wrong[:, clean].mean(axis=(1, 2, 4)).min(axis=0)
 
@@ -132,7 +134,7 @@ class Run:
             if not clean.any():
                 expected = expected + 1 if expected >= 0 else -1
                 continue
-            self.complete.append((int(self.beats["cycle"][end]), self.polarization_shares(bits[beats], zeros[beats], clean)))
+            self.complete.append((int(self.beats["cycle"][end]), beats))
             best, best_share = expected, 1.0
             if 0 <= expected < len(self.payload):
                 best_share = self.errors(bits[beats], zeros[beats], expected)[clean].mean()
@@ -226,7 +228,7 @@ SWEEP_REASONS = {
 def sweep_outcome(run, track, end):
     if not track:
         return "no-track", "no TRACK"
-    window = [shares <= SOURCE_SHARE for cycle, shares in run.complete if cycle >= end - SWEEP_WINDOW]
+    window = [run.polarization_shares(beats) <= SOURCE_SHARE for cycle, beats in run.complete if cycle >= end - SWEEP_WINDOW]
     both = sum(bool(right.all()) for right in window)
     one = sum(int(right.sum()) == 1 for right in window)
     note = (f"TRACK at cycle {track}, {len(window)} complete superframes in the last {SWEEP_WINDOW} cycles, "
