@@ -1008,13 +1008,14 @@ Because flagged blocks are left out of the figure, a design could reach it by fl
 parts of the record, so the figure also needs enough unflagged blocks behind it. The blocks that
 could have been delivered are those of the superframes from the first to the last one matched
 after the start of the measurement, together with every whole superframe period (64 valid
-cycles) after the last one and, less the one in progress at TRACK, before the first one. If the
-model flags a share ``p`` of its blocks and ``n`` blocks could have been delivered, the design
-must deliver at least ``n - (np + 3 sqrt(np) + 3)`` of them unflagged. This is the count of
-flagged blocks that the model predicts, plus three standard deviations of a Poisson count and
-three blocks, the same allowance that the link tests give to error counts. In ``q_qpsk_p0`` at
-NS = 8, for example, the model flags 92 of its 44,100 blocks, and 13,104 blocks could follow
-TRACK, so at least 13,057 must arrive unflagged.
+cycles) after the last one and before the first one. Two periods before the first one are not
+counted, because the superframe in progress at TRACK cannot leave and the latency of the chain
+delays the next. If the model flags a share ``p`` of its blocks and ``n`` blocks could have been
+delivered, the design must deliver at least ``n - (np + 3 sqrt(np) + 3)`` of them unflagged. This
+is the count of flagged blocks that the model predicts, plus three standard deviations of a
+Poisson count and three blocks, the same allowance that the link tests give to error counts. In
+``q_qpsk_p0`` at NS = 8, for example, the model flags 92 of its 44,100 blocks, and 21,609 blocks
+could follow TRACK, so at least 21,540 must arrive unflagged.
 
 Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
 that shows TRACK, which the interface specification makes the point of frame lock, and the run

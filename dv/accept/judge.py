@@ -99,13 +99,14 @@ class Run:
 
     # Transmitted data blocks that could have been delivered between two cycles: the span of the
     # matched superframes, and the whole superframe periods after it and before it. The superframe
-    # in progress at TRACK cannot leave, so one period before the span is not counted.
+    # in progress at TRACK cannot leave and the chain's latency delays the first one that can, so
+    # two periods before the span are not counted.
     def possible_blocks(self, after, end):
         window = [sf for sf in self.superframes if sf["end"] >= after]
         if not window:
-            return max(0, int((end - after) / SUPERFRAME_CYCLES) - 1) * (BLOCKS - 1)
+            return max(0, int((end - after) / SUPERFRAME_CYCLES) - 2) * (BLOCKS - 1)
         span = window[-1]["index"] - window[0]["index"] + 1
-        span += max(0, int((window[0]["end"] - after) / SUPERFRAME_CYCLES) - 1)
+        span += max(0, int((window[0]["end"] - after) / SUPERFRAME_CYCLES) - 2)
         span += int((end - window[-1]["end"]) / SUPERFRAME_CYCLES)
         return span * (BLOCKS - 1)
 
