@@ -1011,11 +1011,13 @@ after the start of the measurement, together with every whole superframe period 
 cycles) after the last one and before the first one. Two periods before the first one are not
 counted, because the superframe in progress at TRACK cannot leave and the latency of the chain
 delays the next. If the model flags a share ``p`` of its blocks and ``n`` blocks could have been
-delivered, the design must deliver at least ``n - (np + 3 sqrt(np) + 3)`` of them unflagged. This
-is the count of flagged blocks that the model predicts, plus three standard deviations of a
-Poisson count and three blocks, the same allowance that the link tests give to error counts. In
-``q_qpsk_p0`` at NS = 8, for example, the model flags 92 of its 44,100 blocks, and 21,609 blocks
-could follow TRACK, so at least 21,540 must arrive unflagged.
+delivered, the design must deliver at least ``n - (np + 3 sqrt(2np) + 3)`` of them unflagged.
+This is the count of flagged blocks that the model predicts, plus three standard deviations and
+three blocks, as the link tests allow for error counts. A pilot decided wrongly in noise flags
+two blocks (tg_frm specification, Quadrant correction and slips), so the flagged count is twice a
+Poisson count and its variance is twice its mean. In ``q_qpsk_p0`` at NS = 8, for example, the
+model flags 92 of its 44,100 blocks, and 21,609 blocks could follow TRACK, so at least 21,532
+must arrive unflagged.
 
 Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
 that shows TRACK, which the interface specification makes the point of frame lock, and the run

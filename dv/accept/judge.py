@@ -208,12 +208,13 @@ class Run:
 
 
 # Unflagged blocks that a Q-factor must be taken over: the model's own unflagged share of the
-# possible blocks, less three standard deviations of a Poisson count of flagged blocks and three
+# possible blocks, less three standard deviations and three blocks. A wrongly decided pilot flags
+# two blocks, so the flagged count is twice a Poisson count and its variance twice its mean.
 def unflagged_needed(model, run, possible):
     model_blocks = int(float(model["superframes"])) * (BLOCKS - 1)
     model_clean = int(float(model["bits"])) // ((run.nsym - 1) * 2 * run.bps)
     expected = possible * max(0, model_blocks - model_clean) / max(1, model_blocks)
-    return max(0, int(np.floor(possible - expected - 3 * np.sqrt(expected) - 3)))
+    return max(0, int(np.floor(possible - expected - 3 * np.sqrt(2 * expected) - 3)))
 
 
 SWEEP_REASONS = {
