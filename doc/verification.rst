@@ -1203,28 +1203,31 @@ its timeout at cycle 40,985, then cold starts), while the model gave Q 11.08 dB.
 took 120 s and its model 105 s (3.8 GB each), and the testbench 634 s at 110 cycles per second.
 The other 75 runs have not been made.
 
-``make accept-ci`` was run with the flow described above, four steps per run, with these results
-at NS = 8. They are not product figures.
+``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
+the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not
+product figures.
 
 =========== ====================================================================== ====== ======
 Run         Figure at NS = 8                                                       Figure Checks
 =========== ====================================================================== ====== ======
-acquire_01  no TRACK in 100,000 cycles (TIMING, EQUALIZE, HOLDOVER, then COLD)     FAIL   FAIL
-acquire_02  no TRACK in 100,000 cycles                                             FAIL   FAIL
-sweep_01    source loss: TRACK at cycle 42,727, no superframe matched after it     FAIL   FAIL
-sweep_02    source loss: no TRACK                                                  FAIL   FAIL
-sweep_03    source loss: no TRACK                                                  FAIL   FAIL
-sweep_04    source loss: no TRACK                                                  FAIL   FAIL
+acquire_01  TRACK 13,677 cycles after ``CTRL.ENABLE`` (bound 960,000)              PASS   FAIL
+acquire_02  TRACK 35,763 cycles after ``CTRL.ENABLE``                              PASS   FAIL
+sweep_01    separated: TRACK at cycle 21,979, and both polarizations right in the  PASS   FAIL
+            32 superframes of the last 2,048 cycles
+sweep_02    no TRACK in 100,000 cycles (acquisition failure, not counted)          FAIL   FAIL
+sweep_03    no TRACK in 100,000 cycles (acquisition failure, not counted)          FAIL   FAIL
+sweep_04    no TRACK in 100,000 cycles (acquisition failure, not counted)          FAIL   FAIL
 slips_01    20 of 20 steps corrected within 128 symbols                            PASS   FAIL
-los_01      TRACK 20,406 cycles after the signal returns (bound 160,000), but      FAIL   FAIL
-            only after the warm restart from TIMING timed out to COLD
+los_01      TRACK 8,598 cycles after the signal returns (bound 160,000), through   PASS   FAIL
+            LOS_HOLD and with no cold start
 =========== ====================================================================== ====== ======
 
 Every run fails its other checks on the missing bit-true comparison and on nothing else. The
-same flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gives -1.32 dB (design 9.81 dB, model 11.13 dB),
-with TRACK only at cycle 37,407 and one unflagged block a quadrant off. The testbench ran at
-1,200 to 3,700 cycles per second, and the eight runs simulated 703,690 cycles in 283 s of
-testbench time.
+sweep target therefore reads no source loss in 4 cases, with 3 acquisition failures that leave
+it failed. In the three failed cases timing lock drops within 500 cycles of every entry to
+EQUALIZE, and the sequencer goes from TIMING through EQUALIZE and HOLDOVER to COLD over and
+over, as described below for the earlier runs. The eight runs simulated 526,062 cycles in 366 s
+of testbench time (1,436 cycles per second on the loaded build machine).
 
 The full set at NS = 8, run once before the steps were recorded apart, gave the figures below
 with bounds scaled as above (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target> accept-summary``).
@@ -1331,10 +1334,8 @@ contrast. The acquisition seeds also lose their clock tone to the carrier offset
 which the pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
 sweep cases keep dropping it.
 
-``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
-warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
-the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
-warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. The full sets
-were not run again. Besides its figure, every run with a seed
-other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
-the random initial state while ``rst_n`` is low and not from the channel.
+Before the coarse correction moved ahead of the CD equalizer, ``make accept-ci`` failed on
+acquisition (0 of 2), the sweep and the warm restart, and passed the phase steps. The full
+acquisition, sweep, phase-step and loss-of-signal sets have not been run again since. The
+assertion failures at the first clock edges that the runs with a seed other than 1 showed then
+(from the random initial state while ``rst_n`` was low) did not recur in the runs above.
