@@ -1254,28 +1254,34 @@ Make target        Figure at NS = 8                                             
                    cold start, and one beat leaves unflagged as the loss starts.
 ================== ================================================================ ======
 
-After the model took up the DC removal, the pre-rotator, the erasures and the skipped slip
-blocks, the accuracy set was run again at NS = 8
+The accuracy set was last run at NS = 8 with the LLR scale of 128 and the unflagged share above
 (``make -j2 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary``). Every run reached TRACK and
-gave a Q-factor. The QPSK figures now meet the target, where ``q_qpsk_p0`` read -1.38 dB against
-a model that counted no erasures and left the offset ahead of its matched filter. The 16QAM
-runs fail with 9 to 50 unflagged blocks a quadrant off, which the slips of the 16QAM link tests
-also show. Every run also fails its other checks on the missing bit-true comparison.
+gave a Q-factor. The five DP-QPSK runs meet the target. Of the DP-16QAM runs, two meet it,
+``q_qam16_m5000`` is within the margin but 4 blocks short of the unflagged blocks it needs, and
+``q_qam16_m2500`` and ``q_qam16_p5000`` are more than 0.5 dB below the model. Every 16QAM run
+and ``q_qpsk_m2500`` also leave unflagged blocks a quadrant off, which the slips of the 16QAM
+link tests also show, and every run fails its other checks on the missing bit-true comparison.
+The ten runs simulated 594,976 cycles in 418 s of testbench time.
 
-============= ========= ========= ======== ======================================
-Run           Design Q  Model Q   Figure   Unflagged blocks a quadrant off
-============= ========= ========= ======== ======================================
-q_qpsk_m5000  10.15 dB  10.07 dB  +0.09 dB 0
-q_qpsk_m2500  10.13 dB  10.11 dB  +0.02 dB 1
-q_qpsk_p0     9.70 dB   9.72 dB   -0.03 dB 1
-q_qpsk_p2500  10.29 dB  10.18 dB  +0.11 dB 0
-q_qpsk_p5000  10.40 dB  10.19 dB  +0.22 dB 0
-q_qam16_m5000 6.50 dB   7.44 dB   -0.94 dB 17
-q_qam16_m2500 6.81 dB   7.41 dB   -0.60 dB 9
-q_qam16_p0    6.06 dB   6.78 dB   -0.72 dB 50
-q_qam16_p2500 6.46 dB   7.43 dB   -0.97 dB 20
-q_qam16_p5000 6.65 dB   7.43 dB   -0.78 dB 9
-============= ========= ========= ======== ======================================
+============= ========= ========= ======== ================ ====== ==========================
+Run           Design Q  Model Q   Figure   Unflagged blocks Needed Unflagged blocks a
+                                                                   quadrant off
+============= ========= ========= ======== ================ ====== ==========================
+q_qpsk_m5000  11.14 dB  11.02 dB  +0.13 dB 43,692 of 43,722 43,662 0
+q_qpsk_m2500  10.97 dB  11.00 dB  -0.03 dB 43,673 of 43,722 43,668 1
+q_qpsk_p0     10.72 dB  10.69 dB  +0.03 dB 21,559 of 21,609 21,532 0
+q_qpsk_p2500  11.19 dB  11.07 dB  +0.12 dB 43,704 of 43,722 43,686 0
+q_qpsk_p5000  11.29 dB  11.07 dB  +0.22 dB 43,708 of 43,722 43,689 0
+q_qam16_m5000 8.92 dB   9.31 dB   -0.39 dB 43,303 of 43,722 43,307 1
+q_qam16_m2500 8.64 dB   9.31 dB   -0.67 dB 43,280 of 43,722 43,297 3
+q_qam16_p0    8.28 dB   8.50 dB   -0.22 dB 42,892 of 43,722 42,283 11
+q_qam16_p2500 8.91 dB   9.31 dB   -0.40 dB 43,344 of 43,722 43,291 3
+q_qam16_p5000 8.57 dB   9.30 dB   -0.73 dB 43,293 of 43,722 43,284 2
+============= ========= ========= ======== ================ ====== ==========================
+
+At the reset scale of 32 the same runs had read 6.1 to 6.8 dB for the design and 6.8 to 7.4 dB
+for the model in 16QAM, because most of the counted errors were erasures. ``q_qpsk_p0`` reached
+TRACK only at cycle 37,413, so fewer blocks could follow it.
 
 The model is no reference for the loss-of-signal run. Over the 85,328 cycles of noise it loses
 the frame, before these changes as after them, and the ``los`` target does not use its result.
