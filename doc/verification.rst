@@ -1019,11 +1019,11 @@ Poisson count and its variance is twice its mean. In ``q_qpsk_p0`` at NS = 8, fo
 model flags 92 of its 44,100 blocks, and 21,609 blocks could follow TRACK, so at least 21,532
 must arrive unflagged.
 
-Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
-that shows TRACK, which the interface specification makes the point of frame lock, and the run
-stops 2,048 cycles later. Every run also fails if a beat leaves before TRACK. The random polarization is a random
-unitary matrix on each side of the fiber, so it also sets the carrier phase. The sampling phase
-and the frame position are drawn by the generator from the seed.
+Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample that
+shows TRACK, which the interface specification makes the point of frame lock, and the run stops
+2,048 cycles later. Every run also fails if a beat leaves before TRACK. The random polarization is
+a random unitary matrix on each side of the fiber, so it also sets the carrier phase. The sampling
+phase and the frame position are drawn by the generator from the seed.
 
 A sweep run stops 4,096 cycles after TRACK. The judge looks at the complete superframes that end
 in the last 2,048 cycles (32 superframe periods) and compares each polarization on its own with
@@ -1043,14 +1043,16 @@ Outcome            Rule
 ================== ==============================================================================
 
 Only ``lost`` is a source loss, and the target counts it. A case without a verdict on its sources
-(``no-track``, ``no-payload`` or no result file) cannot show that its sources stayed apart, so
-the target fails on it as well, and the summary reports those cases apart from the losses. The reference document (Signal processing for high-speed coherent optical networks,
-section 5.6) sweeps the rotation against the receiver's polarization beam splitter from 35 to
-55 degrees in steps of 1 degree, PDL of 2 and 3 dB and DGD from 10 to 80 ps in steps of 10 ps,
-with a 1 GHz offset and 1 MHz linewidth and no CD, which gives 336 points. ``draw.py`` draws 40
-of them without replacement (draw seed 40), and each case gets its own seed (101 to 140). The
-document gives no SNR for this sweep, so the cases use the 20 dB of the clean channel. The rotation
-is a real rotation ahead of the DGD and PDL, whose axes are those of the receiver.
+(``no-track``, ``no-payload`` or no result file) cannot show that its sources stayed apart, so the
+target fails on it as well, and the summary reports those cases apart from the losses.
+
+The reference document (Signal processing for high-speed coherent optical networks, section 5.6)
+sweeps the rotation against the receiver's polarization beam splitter from 35 to 55 degrees in
+steps of 1 degree, PDL of 2 and 3 dB and DGD from 10 to 80 ps in steps of 10 ps, with a 1 GHz
+offset and 1 MHz linewidth and no CD, which gives 336 points. ``draw.py`` draws 40 of them without
+replacement (draw seed 40), and each case gets its own seed (101 to 140). The document gives no SNR
+for this sweep, so the cases use the 20 dB of the clean channel. The rotation is a real rotation
+ahead of the DGD and PDL, whose axes are those of the receiver.
 
 The 20 quarter turns of a phase-step run start at cycle 20,000 and follow every 512 cycles, on X
 and Y in turn, one or three quarters, each in a data block drawn once by ``make_cases.py`` and in
@@ -1060,12 +1062,12 @@ that falls before TRACK has no delivered symbols and counts as not corrected, an
 missing from the generator's event list. A run must hold exactly 20 steps, and the target needs
 20 steps per run.
 
-At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the
-cycles from the return of the signal (the first cycle of valid codes) to TRACK, and fails on a
-cold start in between or when the sequencer never entered LOS_HOLD, because only that state
-holds the taps for a warm restart. It also fails when the link was not in TRACK as the signal was lost, taken
-from the testbench's list of sequencer states, because a link that first locks after the loss
-would time a cold acquisition and not a warm restart.
+At NS = 128 the loss-of-signal run keeps every register but the LLR scale at its reset value. It
+reports the cycles from the return of the signal (the first cycle of valid codes) to TRACK, and
+fails on a cold start in between or when the sequencer never entered LOS_HOLD, because only that
+state holds the taps for a warm restart. It also fails when the link was not in TRACK as the signal
+was lost, taken from the testbench's list of sequencer states, because a link that first locks
+after the loss would time a cold acquisition and not a warm restart.
 
 Invariants
 ~~~~~~~~~~
