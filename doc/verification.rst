@@ -1344,6 +1344,9 @@ sweep cases keep dropping it.
 
 Before the coarse correction moved ahead of the CD equalizer, ``make accept-ci`` failed on
 acquisition (0 of 2), the sweep and the warm restart, and passed the phase steps. The full
-acquisition, sweep, phase-step and loss-of-signal sets have not been run again since. The
+phase-step set was run again at NS = 8 with the rules above (``make -j2 NS=8 ACCEPT_SET=full
+ACCEPT_ONLY=slips accept-summary``) and corrects 200 of 200 steps within 128 symbols, with every
+run failing its other checks on the missing bit-true comparison alone. The full acquisition and
+sweep sets have not been run again since. The
 assertion failures at the first clock edges that the runs with a seed other than 1 showed then
 (from the random initial state while ``rst_n`` was low) did not recur in the runs above.
