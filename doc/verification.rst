@@ -1346,7 +1346,10 @@ Before the coarse correction moved ahead of the CD equalizer, ``make accept-ci``
 acquisition (0 of 2), the sweep and the warm restart, and passed the phase steps. The full
 phase-step set was run again at NS = 8 with the rules above (``make -j2 NS=8 ACCEPT_SET=full
 ACCEPT_ONLY=slips accept-summary``) and corrects 200 of 200 steps within 128 symbols, with every
-run failing its other checks on the missing bit-true comparison alone. The full acquisition and
-sweep sets have not been run again since. The
+run failing its other checks on the missing bit-true comparison alone. Sweep cases 5 to 8 were
+run as well (``make -j2 NS=8 build/accept/ns8/sweep_05.result`` and so on). None of them reaches
+TRACK in 100,000 cycles, each with timing lock falling soon after EQUALIZE starts, so over cases
+1 to 8 the sweep reads no source loss in 8 cases with 7 acquisition failures. The other 32 sweep
+cases and the full acquisition set have not been run again since. The
 assertion failures at the first clock edges that the runs with a seed other than 1 showed then
 (from the random initial state while ``rst_n`` was low) did not recur in the runs above.
