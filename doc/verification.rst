@@ -1349,7 +1349,10 @@ ACCEPT_ONLY=slips accept-summary``) and corrects 200 of 200 steps within 128 sym
 run failing its other checks on the missing bit-true comparison alone. Sweep cases 5 to 8 were
 run as well (``make -j2 NS=8 build/accept/ns8/sweep_05.result`` and so on). None of them reaches
 TRACK in 100,000 cycles, each with timing lock falling soon after EQUALIZE starts, so over cases
-1 to 8 the sweep reads no source loss in 8 cases with 7 acquisition failures. The other 32 sweep
-cases and the full acquisition set have not been run again since. The
+1 to 8 the sweep reads no source loss in 8 cases with 7 acquisition failures. Acquisition seeds
+3 to 8 were run the same way. Seven of the eight seeds reach TRACK within 12,241 to 35,763
+cycles (bound 960,000), and seed 7 (1.37 GHz, -183.1 ppm) reaches no TRACK in 100,000 cycles,
+because timing lock falls each time EQUALIZE starts, while the model locks its equalizer near
+cycle 15,677. The other 32 sweep cases and seeds 9 to 16 have not been run again since. The
 assertion failures at the first clock edges that the runs with a seed other than 1 showed then
 (from the random initial state while ``rst_n`` was low) did not recur in the runs above.
