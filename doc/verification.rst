@@ -1118,62 +1118,104 @@ Make target            Runs      Channel                                Target
 ====================== ========= ====================================== ======================================
 ``accept-q``           10        DP-16QAM at 17 dB and DP-QPSK at       Q-factor from the BER of the delivered
                                  12 dB SNR, 500 kHz per laser, random   bits within 0.5 dB of the model's, at
-                                 polarization, 10,000 ps/nm, offsets    every offset
-                                 of -5, -2.5, 0, 2.5 and 5 GHz, 70,000
+                                 polarization, 10,000 ps/nm, offsets    every offset, over at least the
+                                 of -5, -2.5, 0, 2.5 and 5 GHz, 70,000  unflagged blocks given below
                                  cycles
-``accept-acquire``     16        DP-QPSK at 12 dB, 500 kHz, random      TRACK at most 60,000 cycles after
-                                 polarization, 10,000 ps/nm, offset     ``CTRL.ENABLE``, on every seed
-                                 drawn in ±5 GHz and clock in
+``accept-acquire``     16        DP-QPSK at 12 dB, 500 kHz, random      TRACK (frame lock) at most 60,000
+                                 polarization, 10,000 ps/nm, offset     cycles after ``CTRL.ENABLE``, on every
+                                 drawn in ±5 GHz and clock in           seed
                                  ±200 ppm
-``accept-sweep``       40        DP-QPSK at 20 dB, 1 GHz offset, 1 MHz  source loss in at most 1 case
-                                 per laser, no CD, one point of the
+``accept-sweep``       40        DP-QPSK at 20 dB, 1 GHz offset, 1 MHz  source loss in at most 1 case, and
+                                 per laser, no CD, one point of the     every case either separated or lost
                                  singularity sweep
 ``accept-slips``       10        clean channel, 20 quarter turns per    at least 95% of the 200 steps
                                  run                                    corrected within 128 symbols
-``accept-los``         1         clean channel, loss of signal for      warm restart (no cold start) to TRACK
-                                 5,333 cycles from cycle 20,000         within 10,000 cycles of the signal's
-                                                                        return
+``accept-los``         1         clean channel, loss of signal for      warm restart (LOS_HOLD and no cold
+                                 5,333 cycles from cycle 20,000         start) to TRACK within 10,000 cycles
+                                                                        of the signal's return
 ====================== ========= ====================================== ======================================
 
 ``make accept`` runs all five. Every run also checks the invariants below, and a run that breaks
 one fails whatever its figure.
 
+Every acceptance run programs ``DEMAP_CFG.LLR_SCALE`` to 128, the scale of the link tests, before
+the start-up sequence, and the model erases the LLRs that the same scale rounds to zero. The
+reset scale of 32 would not do, because its zero zone reaches 64 LSB, 0.28 of the 16QAM level
+``a``, to either side of a threshold, and the 16QAM figure would then mostly count erasures
+(9,632 of the model's 9,770 errors in ``q_qam16_p2500`` at NS = 8). At 128 the zone is 16 LSB.
+A run whose result or model shows another scale fails its checks.
+
 The Q-factor of the design is taken from its bit error ratio, Q = 20 log10(sqrt(2) erfcinv(2 BER)),
 over the unflagged beats of the complete superframes that end after TRACK and after the first
 quarter of the record. A zero LLR counts as an error. The model's Q-factor is computed the same
-way from its own BER after the first quarter, with the LLRs that the reset scale of 32 rounds to
-zero counted as errors and its slip blocks skipped. At that scale the zero zone reaches 64 LSB,
-0.28 of the 16QAM level ``a``, to either side of a threshold, so in 16QAM the figure mostly counts
-erasures (9,632 of the model's 9,770 errors in ``q_qam16_p2500`` at NS = 8). The margin applies in both directions, so a model that fails to follow the channel
-fails the run instead of passing it.
+way from its own BER after the first quarter, with its zero LLRs counted as errors and its slip
+blocks skipped. The margin applies in both directions, so a model that fails to follow the
+channel fails the run instead of passing it.
 
-Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample
-that shows TRACK, and the run stops 2,048 cycles later. The random polarization is a random
-unitary matrix on each side of the fiber, so it also sets the carrier phase. The sampling phase
-and the frame position are drawn by the generator from the seed.
+Because flagged blocks are left out of the figure, a design could reach it by flagging the hard
+parts of the record, so the figure also needs enough unflagged blocks behind it. The blocks that
+could have been delivered are those of the superframes from the first to the last one matched
+after the start of the measurement, together with every whole superframe period (64 valid
+cycles) after the last one and before the first one. Two periods before the first one are not
+counted, because the superframe in progress at TRACK cannot leave and the latency of the chain
+delays the next. If the model flags a share ``p`` of its blocks and ``n`` blocks could have been
+delivered, the design must deliver at least ``n - (np + 3 sqrt(2np) + 3)`` of them unflagged.
+This is the count of flagged blocks that the model predicts, plus three standard deviations and
+three blocks, as the link tests allow for error counts. A pilot decided wrongly in noise flags
+two blocks (tg_frm specification, Quadrant correction and slips), so the flagged count is twice a
+Poisson count and its variance is twice its mean. In ``q_qpsk_p0`` at NS = 8, for example, the
+model flags 92 of its 44,100 blocks, and 21,609 blocks could follow TRACK, so at least 21,532
+must arrive unflagged.
 
-A sweep case counts as a source loss when the link reaches no TRACK, when fewer than 16 complete
-superframes arrive in the last 2,048 cycles of the run, or when either polarization of one of
-those superframes has more than 10% of its unflagged bits wrong. The run stops 4,096 cycles after
-TRACK. The reference document (Signal processing for high-speed coherent optical networks,
-section 5.6) sweeps the rotation against the receiver's polarization beam splitter from 35 to
-55 degrees in steps of 1 degree, PDL of 2 and 3 dB and DGD from 10 to 80 ps in steps of 10 ps,
-with a 1 GHz offset and 1 MHz linewidth and no CD, which gives 336 points. ``draw.py`` draws 40
-of them without replacement (draw seed 40), and each case gets its own seed (101 to 140). The
-document gives no SNR for this sweep, so the cases use the 20 dB of the clean channel. The rotation
-is a real rotation ahead of the DGD and PDL, whose axes are those of the receiver.
+Acquisition is timed from the write that sets ``CTRL.ENABLE`` to the first ``STATUS`` sample that
+shows TRACK, which the interface specification makes the point of frame lock, and the run stops
+2,048 cycles later. Every run also fails if a beat leaves before TRACK. The random polarization is
+a random unitary matrix on each side of the fiber, so it also sets the carrier phase. The sampling
+phase and the frame position are drawn by the generator from the seed.
+
+A sweep run stops 4,096 cycles after TRACK. The judge looks at the complete superframes that end
+in the last 2,048 cycles (32 superframe periods) and compares each polarization on its own with
+the payload of every transmitted superframe, where a polarization is right when at most 10% of
+its unflagged bits are wrong. Every case ends in one of four outcomes:
+
+================== ==============================================================================
+Outcome            Rule
+================== ==============================================================================
+``separated``      TRACK, at least 16 of those superframes, and both polarizations right in every
+                   one of them
+``lost``           TRACK, and one polarization right and the other wrong in at least one of them
+                   (source loss)
+``no-track``       no TRACK in the stimulus (acquisition failure)
+``no-payload``     TRACK but neither of the first two, for example no complete superframe at the
+                   end of the run
+================== ==============================================================================
+
+Only ``lost`` is a source loss, and the target counts it. A case without a verdict on its sources
+(``no-track``, ``no-payload`` or no result file) cannot show that its sources stayed apart, so the
+target fails on it as well, and the summary reports those cases apart from the losses.
+
+The reference document (Signal processing for high-speed coherent optical networks, section 5.6)
+sweeps the rotation against the receiver's polarization beam splitter from 35 to 55 degrees in
+steps of 1 degree, PDL of 2 and 3 dB and DGD from 10 to 80 ps in steps of 10 ps, with a 1 GHz
+offset and 1 MHz linewidth and no CD, which gives 336 points. ``draw.py`` draws 40 of them without
+replacement (draw seed 40), and each case gets its own seed (101 to 140). The document gives no SNR
+for this sweep, so the cases use the 20 dB of the clean channel. The rotation is a real rotation
+ahead of the DGD and PDL, whose axes are those of the receiver.
 
 The 20 quarter turns of a phase-step run start at cycle 20,000 and follow every 512 cycles, on X
 and Y in turn, one or three quarters, each in a data block drawn once by ``make_cases.py`` and in
 the middle lane of that block. A step counts as corrected when every data symbol of its
 polarization from 128 to 511 symbols after the step arrives right on an unflagged beat. A step
-that falls before TRACK has no delivered symbols and counts as not corrected.
+that falls before TRACK has no delivered symbols and counts as not corrected, and so does a step
+missing from the generator's event list. A run must hold exactly 20 steps, and the target needs
+20 steps per run.
 
-At NS = 128 the loss-of-signal run keeps every register at its reset value. It reports the
-cycles from the return of the signal (the first cycle of valid codes) to TRACK, and fails on a
-cold start in between. It also fails when the link was not in TRACK as the signal was lost, taken
-from the testbench's list of sequencer states, because a link that first locks after the loss
-would time a cold acquisition and not a warm restart.
+At NS = 128 the loss-of-signal run keeps every register but the LLR scale at its reset value. It
+reports the cycles from the return of the signal (the first cycle of valid codes) to TRACK, and
+fails on a cold start in between or when the sequencer never entered LOS_HOLD, because only that
+state holds the taps for a warm restart. It also fails when the link was not in TRACK as the signal
+was lost, taken from the testbench's list of sequencer states, because a link that first locks
+after the loss would time a cold acquisition and not a warm restart.
 
 Invariants
 ~~~~~~~~~~
@@ -1182,9 +1224,9 @@ Invariants
 Invariant                        Check at the ports
 ================================ ===================================================================
 symbols conserved through the    every superframe has 63 beats or is closed by a tlast and tuser
-re-packer and the pilot strip    beat (scoreboard), every complete superframe matches a transmitted
-                                 superframe, and consecutive superframes without a cut or a pause
-                                 match consecutive transmitted ones
+re-packer and the pilot strip    beat (scoreboard and judge), every complete superframe matches a
+                                 transmitted superframe, and consecutive superframes without a cut
+                                 or a pause match consecutive transmitted ones
 unwrapped phase step at most     no unflagged beat carries a polarization with more than 25% of its
 π/4 except at a corrected slip   bits wrong, which is what an uncorrected quadrant error leaves
 no unflagged output while        no beat without tuser in a cycle for which ``STATUS`` shows a
@@ -1196,9 +1238,8 @@ The unwrapped phase of tg_cpr is not visible at the ports, and neither is a step
 unwrap takes and tg_frm corrects within the same block. What the ports show is the result of a
 step that is not corrected: a block whose symbols sit one quadrant off, about half of whose bits
 are wrong. Noise at the acceptance SNRs leaves a few errors in 1,000, so the 25% threshold
-separates the two. A sweep case with a source loss is allowed unmatched superframes, which it
-counts as its figure, so a sweep run passes when its invariants hold and the target counts the
-losses over all 40.
+separates the two. A sweep case is allowed unmatched superframes, because a source loss leaves
+them and its outcome is already the figure that the target counts over all 40.
 
 Smaller sizes and CI
 ~~~~~~~~~~~~~~~~~~~~
@@ -1212,7 +1253,7 @@ that fails there. At NS = 8 the CD of the accuracy and acquisition runs is 200 p
 16-sample overlap of tg_cdc covers about 700 ps/nm, and the accuracy runs are 60,000 cycles long.
 The loss of signal
 exceeds the LOS_HOLD reset value of 65,536 cycles at NS = 8, so that run raises the timeout just
-beyond the loss, which is the only register that an acceptance run changes. NS = 8 figures show
+beyond the loss. Besides the LLR scale, this is the only register that an acceptance run changes. NS = 8 figures show
 the behaviour of the control loops and never stand for product figures.
 
 ``make accept-ci`` runs the CI subset at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4,
@@ -1224,22 +1265,31 @@ run after ``make test`` (``make test accept-ci`` without ``-j``).
 Simulation budget
 ~~~~~~~~~~~~~~~~~
 
-Every run stops at the event it measures, so the stimulus length below is the most that a run
-simulates.
+The full set at NS = 128 (``make accept``) is 77 runs and at most 4,674,000 cycles. Acquisition
+and sweep runs stop 2,048 and 4,096 cycles after TRACK, so their stimulus length is an upper
+bound. The testbench column takes the full-size rate of 114 cycles per second (``make
+full-rate``, NS = 128). The Python columns scale the NS = 128 step times below by cycles: the
+generator took 1.7 to 4.7 ms per cycle and the model 1.5 ms per cycle.
 
-============ ====== ================ ===========
-Target       Runs   Cycles per run   Cycles
-============ ====== ================ ===========
-q            10     70,000           700,000
-acquire      16     at most 66,000   1,056,000
-sweep        40     at most 64,000   2,560,000
-slips        10     32,000           320,000
-los          1      at most 38,000   38,000
-total        77                      4,674,000
-============ ====== ================ ===========
+============ ====== ============== =========== ============ ============== ==========
+Target       Runs   Cycles per run Cycles      Testbench    Generator      Model
+============ ====== ============== =========== ============ ============== ==========
+q            10     70,000         700,000     1.7 h        0.3 to 0.9 h   0.3 h
+acquire      16     at most 66,000 1,056,000   2.6 h        0.5 to 1.4 h   0.4 h
+sweep        40     at most 64,000 2,560,000   6.2 h        1.2 to 3.4 h   1.1 h
+slips        10     32,000         320,000     0.8 h        0.2 to 0.4 h   0.1 h
+los          1      at most 38,000 38,000      0.1 h        under 0.1 h    under 0.1 h
+total        77                    4,674,000   11.4 h       2.2 to 6.2 h   2.0 h
+============ ====== ============== =========== ============ ============== ==========
 
-The Python steps cost as much as the testbench at these rates. Each run's ``steps.txt`` records
-its steps, and the figures below were measured on the shared build machine under load.
+That is about 16 to 20 core-hours in all, or 8 to 10 hours with two runs side by side, and every
+Python step of a 70,000-cycle run needs up to 4 GB, so memory limits the runs side by side as
+much as cores do. ``make accept-prepare`` runs the Python steps of a set ahead of the testbench
+build. The full set therefore runs before a release and never in CI, as the plan's review
+expected once the rate fell below its estimate of 300 to 1,000 cycles per second.
+
+Each run's ``steps.txt`` records its steps. The figures below were measured on the shared build
+machine under load.
 
 =================================== ============== =========== ============ ==================
 Step                                NS             Cycles      Wall time    Peak memory
@@ -1259,6 +1309,10 @@ testbench                           8              32,000 to   11 to 109 s  10 t
 generator (``q_qpsk_p0``)           128            70,000      332 s        3.9 GB
 model (``q_qpsk_p0``)               128            70,000      stopped      3.8 GB after
                                                                after 131 s  131 s
+generator (``q_qpsk_p0``, again)    128            70,000      120 s        3.8 GB
+model (``q_qpsk_p0``, again)        128            70,000      105 s        3.8 GB
+testbench (``q_qpsk_p0``)           128            69,492      634 s (110   not recorded
+                                                               cycles/s)
 generator (``accept_q_qpsk``)       128            6,000       12.5 s       0.4 GB
 model (``accept_q_qpsk``)           128            6,000       11 s         0.4 GB
 generator (``slips_01``)            128            32,000      61 s         1.8 GB
@@ -1266,16 +1320,6 @@ model (``slips_01``)                128            32,000      51 s         1.8 
 testbench (``slips_01``)            128            31,498      243 s (130   77 MB
                                                                cycles/s)
 =================================== ============== =========== ============ ==================
-
-At NS = 128 a 70,000-cycle run holds 19 times the samples of a 60,000-cycle run at NS = 8, and the
-generator grew about that much. The model spends most of its NS = 8 time in the per-vector loop of
-its Gardner recovery, which costs about the same per vector at any width, and at NS = 128 it took
-about as long as the generator. Scaled by the number of cycles, the 4.7 million cycles of the full
-set need roughly 3 to 6 core-hours of generator and about 2.5 of model, with up to 5 GB per run at
-70,000 cycles. The full-size testbench ran at 110 to 130 cycles per second (``make full-rate`` gives 114), below the 300 to 1,000 that
-the plan estimated, so the simulation of the full set takes about 10 core-hours, or about 5 hours
-with two runs side by side. ``make accept-prepare`` runs the Python steps of a set ahead of the
-testbench build.
 
 Running
 ~~~~~~~
@@ -1309,30 +1353,31 @@ its timeout at cycle 40,985, then cold starts), while the model gave Q 11.08 dB.
 took 120 s and its model 105 s (3.8 GB each), and the testbench 634 s at 110 cycles per second.
 The other 75 runs have not been made.
 
-``make accept-ci`` was run with the flow described above, four steps per run, with these results
-at NS = 8. They are not product figures.
+``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
+the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not
+product figures.
 
 =========== ====================================================================== ====== ======
 Run         Figure at NS = 8                                                       Figure Checks
 =========== ====================================================================== ====== ======
-acquire_01  TRACK 16,307 cycles after ``ENABLE``, 1,968 beats equal to the model   PASS   PASS
-acquire_02  TRACK 35,767 cycles after ``ENABLE``, 1,967 beats equal to the model   PASS   PASS
-sweep_01    source loss (no superframe matched at the end), 1,898 beats equal to   FAIL   PASS
-            the model
-sweep_02    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
-sweep_03    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
-sweep_04    source loss, no TRACK, so no beat to compare                           FAIL   FAIL
-slips_01    20 of 20 steps corrected within 128 symbols, 19,314 beats equal to     PASS   PASS
-            the model
-los_01      TRACK 8,594 cycles after the signal returns (bound 160,000), 9,007     PASS   PASS
-            beats equal to the model
+acquire_01  TRACK 13,677 cycles after ``CTRL.ENABLE`` (bound 960,000)              PASS   FAIL
+acquire_02  TRACK 35,763 cycles after ``CTRL.ENABLE``                              PASS   FAIL
+sweep_01    separated: TRACK at cycle 21,979, and both polarizations right in the  PASS   FAIL
+            32 superframes of the last 2,048 cycles
+sweep_02    no TRACK in 100,000 cycles (acquisition failure, not counted)          FAIL   FAIL
+sweep_03    no TRACK in 100,000 cycles (acquisition failure, not counted)          FAIL   FAIL
+sweep_04    no TRACK in 100,000 cycles (acquisition failure, not counted)          FAIL   FAIL
+slips_01    20 of 20 steps corrected within 128 symbols                            PASS   FAIL
+los_01      TRACK 8,598 cycles after the signal returns (bound 160,000), through   PASS   FAIL
+            LOS_HOLD and with no cold start
 =========== ====================================================================== ====== ======
 
-In sweep_02 to sweep_04 the model takes the same sequencer path as the design, but a comparison
-that covers no symbol fails. The eight runs simulated 519,570 cycles in 238 s of testbench time
-(2,181 cycles per second). An earlier run of the flow on ``q_qpsk_p0`` (DP-QPSK, 0 GHz) gave
--1.32 dB (design 9.81 dB, model 11.13 dB), with TRACK only at cycle 37,407 and one unflagged
-block a quadrant off.
+Every run fails its other checks on the missing bit-true comparison and on nothing else. The
+sweep target therefore reads no source loss in 4 cases, with 3 acquisition failures that leave
+it failed. In the three failed cases timing lock drops within 500 cycles of every entry to
+EQUALIZE, and the sequencer goes from TIMING through EQUALIZE and HOLDOVER to COLD over and
+over, as described below for the earlier runs. The eight runs simulated 526,062 cycles in 366 s
+of testbench time (1,436 cycles per second on the loaded build machine).
 
 The full set at NS = 8, run once before the steps were recorded apart, gave the figures below
 with bounds scaled as above (``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target> accept-summary``).
@@ -1359,28 +1404,34 @@ Make target        Figure at NS = 8                                             
                    cold start, and one beat leaves unflagged as the loss starts.
 ================== ================================================================ ======
 
-After the model took up the DC removal, the pre-rotator, the erasures and the skipped slip
-blocks, the accuracy set was run again at NS = 8
+The accuracy set was last run at NS = 8 with the LLR scale of 128 and the unflagged share above
 (``make -j2 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary``). Every run reached TRACK and
-gave a Q-factor. The QPSK figures now meet the target, where ``q_qpsk_p0`` read -1.38 dB against
-a model that counted no erasures and left the offset ahead of its matched filter. The 16QAM
-runs fail with 9 to 50 unflagged blocks a quadrant off, which the slips of the 16QAM link tests
-also show. Every run also fails its other checks on the missing bit-true comparison.
+gave a Q-factor. The five DP-QPSK runs meet the target. Of the DP-16QAM runs, two meet it,
+``q_qam16_m5000`` is within the margin but 4 blocks short of the unflagged blocks it needs, and
+``q_qam16_m2500`` and ``q_qam16_p5000`` are more than 0.5 dB below the model. Every 16QAM run
+and ``q_qpsk_m2500`` also leave unflagged blocks a quadrant off, which the slips of the 16QAM
+link tests also show, and every run fails its other checks on the missing bit-true comparison.
+The ten runs simulated 594,976 cycles in 418 s of testbench time.
 
-============= ========= ========= ======== ======================================
-Run           Design Q  Model Q   Figure   Unflagged blocks a quadrant off
-============= ========= ========= ======== ======================================
-q_qpsk_m5000  10.15 dB  10.07 dB  +0.09 dB 0
-q_qpsk_m2500  10.13 dB  10.11 dB  +0.02 dB 1
-q_qpsk_p0     9.70 dB   9.72 dB   -0.03 dB 1
-q_qpsk_p2500  10.29 dB  10.18 dB  +0.11 dB 0
-q_qpsk_p5000  10.40 dB  10.19 dB  +0.22 dB 0
-q_qam16_m5000 6.50 dB   7.44 dB   -0.94 dB 17
-q_qam16_m2500 6.81 dB   7.41 dB   -0.60 dB 9
-q_qam16_p0    6.06 dB   6.78 dB   -0.72 dB 50
-q_qam16_p2500 6.46 dB   7.43 dB   -0.97 dB 20
-q_qam16_p5000 6.65 dB   7.43 dB   -0.78 dB 9
-============= ========= ========= ======== ======================================
+============= ========= ========= ======== ================ ====== ==========================
+Run           Design Q  Model Q   Figure   Unflagged blocks Needed Unflagged blocks a
+                                                                   quadrant off
+============= ========= ========= ======== ================ ====== ==========================
+q_qpsk_m5000  11.14 dB  11.02 dB  +0.13 dB 43,692 of 43,722 43,662 0
+q_qpsk_m2500  10.97 dB  11.00 dB  -0.03 dB 43,673 of 43,722 43,668 1
+q_qpsk_p0     10.72 dB  10.69 dB  +0.03 dB 21,559 of 21,609 21,532 0
+q_qpsk_p2500  11.19 dB  11.07 dB  +0.12 dB 43,704 of 43,722 43,686 0
+q_qpsk_p5000  11.29 dB  11.07 dB  +0.22 dB 43,708 of 43,722 43,689 0
+q_qam16_m5000 8.92 dB   9.31 dB   -0.39 dB 43,303 of 43,722 43,307 1
+q_qam16_m2500 8.64 dB   9.31 dB   -0.67 dB 43,280 of 43,722 43,297 3
+q_qam16_p0    8.28 dB   8.50 dB   -0.22 dB 42,892 of 43,722 42,283 11
+q_qam16_p2500 8.91 dB   9.31 dB   -0.40 dB 43,344 of 43,722 43,291 3
+q_qam16_p5000 8.57 dB   9.30 dB   -0.73 dB 43,293 of 43,722 43,284 2
+============= ========= ========= ======== ================ ====== ==========================
+
+At the reset scale of 32 the same runs had read 6.1 to 6.8 dB for the design and 6.8 to 7.4 dB
+for the model in 16QAM, because most of the counted errors were erasures. ``q_qpsk_p0`` reached
+TRACK only at cycle 37,413, so fewer blocks could follow it.
 
 The model is no reference for the loss-of-signal run. Over the 85,328 cycles of noise it loses
 the frame, before these changes as after them, and the ``los`` target does not use its result.
@@ -1439,10 +1490,17 @@ contrast. The acquisition seeds also lose their clock tone to the carrier offset
 which the pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
 sweep cases keep dropping it.
 
-``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
-warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
-the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
-warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. The full sets
-were not run again. Besides its figure, every run with a seed
-other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
-the random initial state while ``rst_n`` is low and not from the channel.
+Before the coarse correction moved ahead of the CD equalizer, ``make accept-ci`` failed on
+acquisition (0 of 2), the sweep and the warm restart, and passed the phase steps. The full
+phase-step set was run again at NS = 8 with the rules above (``make -j2 NS=8 ACCEPT_SET=full
+ACCEPT_ONLY=slips accept-summary``) and corrects 200 of 200 steps within 128 symbols, with every
+run failing its other checks on the missing bit-true comparison alone. Sweep cases 5 to 8 were
+run as well (``make -j2 NS=8 build/accept/ns8/sweep_05.result`` and so on). None of them reaches
+TRACK in 100,000 cycles, each with timing lock falling soon after EQUALIZE starts, so over cases
+1 to 8 the sweep reads no source loss in 8 cases with 7 acquisition failures. Acquisition seeds
+3 to 8 were run the same way. Seven of the eight seeds reach TRACK within 12,241 to 35,763
+cycles (bound 960,000), and seed 7 (1.37 GHz, -183.1 ppm) reaches no TRACK in 100,000 cycles,
+because timing lock falls each time EQUALIZE starts, while the model locks its equalizer near
+cycle 15,677. The other 32 sweep cases and seeds 9 to 16 have not been run again since. The
+assertion failures at the first clock edges that the runs with a seed other than 1 showed then
+(from the random initial state while ``rst_n`` was low) did not recur in the runs above.
