@@ -58,6 +58,18 @@ int64_t l1(const Sample& x, const Sample& y) {
   return std::llabs(x.i) + std::llabs(x.q) + std::llabs(y.i) + std::llabs(y.q);
 }
 
+// Approximate 4 sqrt(|x|^2 + |y|^2): the leading one p of the energy, then
+// (e + 2^p) >> (p/2 - 1) for even p and (e + 2^(p+1)) >> ((p + 3)/2 - 2) for odd p, on e << 2
+int64_t norm(const Sample& x, const Sample& y) {
+  int64_t energy = x.i * x.i + x.q * x.q + y.i * y.i + y.q * y.q;
+  if (energy == 0) return 0;
+  int top = 0;
+  while ((energy >> (top + 1)) != 0) ++top;
+  int64_t marked = (top & 1) ? energy + (int64_t(1) << (top + 1)) : energy + (int64_t(1) << top);
+  int shift = (top >> 1) + ((top & 1) ? 2 : 1);
+  return (marked << 2) >> shift;
+}
+
 }  // namespace
 
 std::array<int64_t, 4> farrow_taps(int mu) {
@@ -177,12 +189,14 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   Slots slots = interpolate(in);
   const int64_t pairs = static_cast<int64_t>(slots.pairs.size());
 
-  // Lock detector contrast and power, always on X and Y
-  int64_t contrast = 0, power = 0;
+  // Tone contrasts and power, always on X and Y: L1 for the frequency detector, the norm for the
+  // lock detector
+  int64_t contrast = 0, power = 0, tone = 0;
   for (const Pair& pair : slots.pairs) {
     int64_t a = l1(pair.x, pair.y), am = l1(pair.xm, pair.ym);
     contrast += a - am;
     power += a + am;
+    tone += norm(pair.x, pair.y) - norm(pair.xm, pair.ym);
   }
   contrast_[n] = contrast;
   slots_[n] = slots;
@@ -228,13 +242,13 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   freq_ = freq_next;
 
   // Smoothed tone metric
-  qs_ += contrast - (qs_ >> 6);
+  qs_ += tone - (qs_ >> 6);
   ps_ += power - (ps_ >> 6);
   if ((n & ((long(1) << block_log2_) - 1)) == 0) {
     ds_ += std::llabs(qb_) - (ds_ >> (6 - block_log2_));
-    qb_ = contrast;
+    qb_ = tone;
   } else {
-    qb_ += contrast;
+    qb_ += tone;
   }
   metric_[n] = Metric{qs_ >> 6, ds_ >> 6, ps_ >> 12};
 

@@ -326,6 +326,7 @@ module tg_tr #(
   wire signed [35:0] ted_sum;
   wire signed [22:0] quality_sum;
   wire        [22:0] power_sum;
+  wire signed [22:0] norm_sum;
 
   tg_tr_gardner #(
       .NS(NS)
@@ -339,7 +340,8 @@ module tg_tr #(
       .out_live   (ted_live),
       .ted_sum    (ted_sum),
       .quality_sum(quality_sum),
-      .power_sum  (power_sum)
+      .power_sum  (power_sum),
+      .norm_sum   (norm_sum)
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
@@ -476,14 +478,14 @@ module tg_tr #(
 
   wire signed [METRIC_W-1:0] qm_full = quality_smooth_reg[QS_W-1:METRIC_SHIFT];
   wire signed [QS_W-1:0] quality_leak = quality_smooth_reg >>> 6;
-  wire signed [QS_W-1:0] quality_add = {{(QS_W - 23) {quality_sum[22]}}, quality_sum};
+  wire signed [QS_W-1:0] quality_add = {{(QS_W - 23) {norm_sum[22]}}, norm_sum};
   wire [16:0] pm_full = power_smooth_reg[QS_W-1:12];
   wire [METRIC_W-1:0] dm_full = coherence_smooth_reg[QS_W-1:METRIC_SHIFT];
 
   // Block contrast magnitude
   wire block_start = (BLOCK_LOG == 0) || (block_index_reg == {BLOCK_W{1'b0}});
   wire [BLOCK_Q_W-1:0] block_magnitude = block_quality_reg[BLOCK_Q_W-1] ? -block_quality_reg : block_quality_reg;
-  wire signed [BLOCK_Q_W-1:0] block_add = {{(BLOCK_Q_W - 23) {quality_sum[22]}}, quality_sum};
+  wire signed [BLOCK_Q_W-1:0] block_add = {{(BLOCK_Q_W - 23) {norm_sum[22]}}, norm_sum};
 
   always @(posedge clk) begin
     if (clear) begin

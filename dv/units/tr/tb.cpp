@@ -27,6 +27,16 @@ int g_lock_off = 16384;
 
 int64_t clamp(int64_t value, int64_t lo, int64_t hi) { return value < lo ? lo : (value > hi ? hi : value); }
 
+// Lock detector norm of a symbol or midpoint, near 4 sqrt(XI^2 + XQ^2 + YI^2 + YQ^2)
+int64_t root_norm(int64_t xi, int64_t xq, int64_t yi, int64_t yq) {
+  uint64_t e = uint64_t(xi * xi + xq * xq + yi * yi + yq * yq);
+  if (e == 0) return 0;
+  int p = 63 - __builtin_clzll(e);
+  uint64_t raised = p % 2 == 0 ? e + (uint64_t(1) << p) : e + (uint64_t(2) << p);
+  int down = p % 2 == 0 ? p / 2 + 1 : (p + 3) / 2;
+  return int64_t((raised * 4) >> down);
+}
+
 struct Cplx {
   int64_t i = 0;
   int64_t q = 0;
@@ -234,7 +244,7 @@ struct Model {
     }
 
     // Detector
-    int64_t e_sum = 0, q_sum = 0, p_sum = 0;
+    int64_t e_sum = 0, q_sum = 0, p_sum = 0, n_sum = 0;
     for (int i = 0; i < count; i++) {
       const Pair& pr = pend.pairs[i];
       Cplx a[2], am[2];
@@ -261,6 +271,8 @@ struct Model {
       int64_t lm = std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
       q_sum += ls - lm;
       p_sum += ls + lm;
+      n_sum += root_norm(pr.sym_x.i, pr.sym_x.q, pr.sym_y.i, pr.sym_y.q) -
+               root_norm(pr.mid_x.i, pr.mid_x.q, pr.mid_y.i, pr.mid_y.q);
       if (i == count - 1) {
         last_a[0] = a[0];
         last_a[1] = a[1];
@@ -278,15 +290,15 @@ struct Model {
     tone_fd.push_back(tone_sin * tone_cos_prev - tone_cos * tone_sin_prev);
     tone_sin_prev = tone_sin;
     tone_cos_prev = tone_cos;
-    qs = qs - (qs >> 6) + q_sum;
+    qs = qs - (qs >> 6) + n_sum;
     ps = ps - (ps >> 6) + p_sum;
     // Blocks of 64 / NSYM vectors (one at NSYM >= 64)
     int block_log = log_nsym < 6 ? 6 - log_nsym : 0;
     if ((n & ((1L << block_log) - 1)) == 0) {
       ds = ds - (ds >> (6 - block_log)) + std::llabs(qb);
-      qb = q_sum;
+      qb = n_sum;
     } else {
-      qb += q_sum;
+      qb += n_sum;
     }
     qs_hist.push_back(qs);
     ds_hist.push_back(ds);
