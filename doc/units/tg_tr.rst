@@ -341,17 +341,21 @@ sample RMS and slip cycles on some seeds of the unit test, while ``cfg_kp_shift 
 Acquisition frequency detector
 ------------------------------
 
-The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
-the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
-product of two consecutive vectors measures how fast:
+The Gardner sum and the L1 contrast between the symbol instants and the midpoints are the sine
+and the cosine of the phase of the symbol-rate clock tone. While the clock slips, that phase
+turns, and the cross product of two consecutive vectors measures how fast:
 
 .. code-block:: text
 
+   l_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|           symbol samples
+   lm_i = same on the midpoints
+   C_w  = sum over i < count_w of (l_i - lm_i)         23-bit signed
    s_w  = sat(ted_w, -32767, 32767)
-   c_w  = sat(Q_w >>> L, -32767, 32767)
+   c_w  = sat(C_w >>> L, -32767, 32767)
    fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
 
-``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
+The L1 contrast is taken on X and Y whatever ``seq_ted_select`` is. ``fd`` is positive when we
+drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
 the tone by a quarter cycle within the 20-vector loop delay, and at that phase lag the Gardner
 loop alone pulls the integrator the wrong way, out to its limit. At NS = 8 the same offset moves
@@ -386,28 +390,49 @@ Lock detector
 -------------
 
 The lock detector measures how steady the clock tone is rather than how large it is. The tone's
-cosine is the L1 contrast between the symbol instants and the midpoints, always taken on X and Y
-whatever ``seq_ted_select`` is. Constant-modulus symbol samples have a larger mean
-``|I| + |Q|`` than the midpoints, so the contrast is positive when we sample on time and changes
-sign every half symbol while the clock slips. We compare its smoothed mean with the smoothed
-magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1 when the
-tone stands still and near 0 when it turns. Noise and a polarization rotation shrink the contrast
-and widen its spread, but they barely move this ratio once a block holds 64 slots.
+cosine is taken here as the contrast of the norm of (X, Y) between the symbol instants and the
+midpoints, always on X and Y whatever ``seq_ted_select`` is. A Nyquist pulse puts more energy in
+the symbol instants than in the midpoints, so the contrast is positive when we sample on time and
+changes sign every half symbol while the clock slips. We compare its smoothed mean with the
+smoothed magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1
+when the tone stands still and near 0 when it turns.
 
-Note that the contrast must not be divided by the total L1 amplitude instead. That ratio is 0.117
-for a clean signal on time, but at 12 dB SNR behind a polarization rotation it falls to about
-0.025, because noise lifts the midpoints and adds to the normalizer, and it can no longer be told
-from a slipping clock.
+The norm ``sqrt(|X|^2 + |Y|^2)`` depends only on the summed power of the two polarizations. A
+polarization rotation ahead of us and the carrier phase leave it unchanged, and the modulation
+only sets the scale of its contrast, which the ratio removes. The L1 amplitude ``|I| + |Q|`` of
+the earlier design had none of these properties. A rotation of 53 degrees shrank its contrast
+from 21% of the symbol-instant level to 1%, at 45 degrees it turned negative, and on 16QAM the
+ratio was too weak to hold the lock. We take the root rather than the power itself because it
+compresses the large midpoint values, whose spread is the noise of the contrast. On QPSK the
+symbol instants then carry the same norm whatever the rotation, and the power contrast would need
+several times as many slots for the same spread.
 
-Per vector, with blocks of ``B = 2^K`` vectors, ``K = max(6 - L, 0)`` (16 vectors at NS = 8,
-one at NS = 128):
+The root is a piecewise-linear approximation that needs no multiplier or table. With ``e`` the
+energy of a point and ``p`` the position of the leading one of ``e``:
 
 .. code-block:: text
 
-   a_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|         symbol samples
-   am_i = same on the midpoints
-   Q_v  = sum over i < count_v of (a_i - am_i)
-   P_v  = sum over i < count_v of (a_i + am_i)
+   e  = XI^2 + XQ^2 + YI^2 + YQ^2                   0 to 2^24
+   r  = 0                                           e = 0
+   r  = ((e + 2^p) << 2) >> (p/2 + 1)               p even
+   r  = ((e + 2^(p+1)) << 2) >> ((p + 3)/2)         p odd
+
+``r`` is continuous and monotonic in ``e``, lies between 0.99 and 1.061 times ``4 sqrt(e)``, and
+is at most 16,384. Any function of ``e`` alone keeps the invariance, so the error of the
+approximation only changes the scale of the contrast. In hardware the squares are formed in the
+first detector stage, the energy in the next, and the leading one in the third, where the add of
+``2^p`` or ``2^(p+1)`` is a change of two bits because bit ``p`` is set and bit ``p + 1`` is
+clear. The shift and the slot contrast follow in the fourth stage, so the sums are complete at
+the same stage as the detector sums.
+
+Per vector, with blocks of ``B = 2^K`` vectors, ``K = max(6 - L, 0)`` (16 vectors at NS = 8,
+one at NS = 128), ``r_i`` and ``rm_i`` the norms of the symbol and the midpoint of slot i, and
+``l_i`` and ``lm_i`` the L1 amplitudes of the frequency detector:
+
+.. code-block:: text
+
+   Q_v  = sum over i < count_v of (r_i - rm_i)       22-bit signed
+   P_v  = sum over i < count_v of (l_i + lm_i)
    Qs  += Q_v - (Qs >>> 6)                          29-bit signed, reset 0
    Ps  += P_v - (Ps >> 6)                           29-bit unsigned, reset 0
    if v mod B == 0:
@@ -419,11 +444,15 @@ one at NS = 128):
 
 The smoothing time constant is 64 vectors for ``Qs`` and ``Ps`` and ``2^(6 - K)`` blocks, also
 64 vectors, for ``Ds``, so at steady state ``qm/dm`` is the mean of the block contrast over its
-mean magnitude. ``P_v`` stays below 2^22 (65 slots at NS = 128), and so does ``|Qb|``, which
-keeps every sum below 2^28 without saturation. ``qm`` (signed) and ``dm`` are 23 bits and ``pm``
-is 17 bits. ``Ps`` only checks that there is a signal. The contrast keeps six more bits than the
-power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is often below 5, and
-the ratio of two such numbers drops the lock at random.
+mean magnitude. ``|Q_v|`` is at most 65 x 16,384, below 2^21, ``P_v`` stays below 2^22 and
+``|Qb|`` below 2^21 (80 slots in a block of 16 vectors at NS = 8), which keeps every sum below
+2^28 without saturation. ``qm`` (signed) and ``dm`` are 23 bits and ``pm`` is 17 bits. ``Ps``
+only checks that there is a signal. The contrast keeps six more bits than the power because it
+is only a few percent of it.
+
+Note that the contrast must not be divided by the total amplitude instead. That ratio is only a
+few percent on time, and noise lifts the midpoints and adds to the normalizer, so its level would
+depend on the SNR and no fixed threshold would suit it.
 
 ``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
 products with ``dm`` is formed as four nibble products, two byte sums and the full sum over the
@@ -442,13 +471,14 @@ A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_l
 ``dm`` decay to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
 
 The recommended thresholds are ``cfg_lock_on = 32768`` (0.5) and ``cfg_lock_off = 16384``
-(0.25). For raised-cosine QPSK with a roll-off of 0.1 the ratio is about 0.98 in a locked loop
-at 12 dB SNR per symbol behind a random polarization rotation, and close to 1 without noise.
-While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128 before the
-frequency detector has pulled in, it stays near zero. At NS = 8 the tone turns slowly enough
-that the ratio reaches the lock-on level while the clock is still within a quarter symbol of
-the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is at vector
-278 after a reset.
+(0.25). While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128
+before the frequency detector has pulled in, the ratio stays near zero. At NS = 8 the tone turns
+slowly enough that the ratio reaches the lock-on level while the clock is still within a quarter
+symbol of the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is
+at vector 278 after a reset.
+
+The ``qm`` values quoted under Carrier offset, Acquisition frequency detector and Holdover were
+measured on the L1 contrast of the earlier design.
 
 Holdover
 --------
