@@ -58,16 +58,9 @@ int64_t l1(const Sample& x, const Sample& y) {
   return std::llabs(x.i) + std::llabs(x.q) + std::llabs(y.i) + std::llabs(y.q);
 }
 
-// Approximate 4 sqrt(|x|^2 + |y|^2): the leading one p of the energy, then
-// (e + 2^p) >> (p/2 - 1) for even p and (e + 2^(p+1)) >> ((p + 3)/2 - 2) for odd p, on e << 2
-int64_t norm(const Sample& x, const Sample& y) {
-  int64_t energy = x.i * x.i + x.q * x.q + y.i * y.i + y.q * y.q;
-  if (energy == 0) return 0;
-  int top = 0;
-  while ((energy >> (top + 1)) != 0) ++top;
-  int64_t marked = (top & 1) ? energy + (int64_t(1) << (top + 1)) : energy + (int64_t(1) << top);
-  int shift = (top >> 1) + ((top & 1) ? 2 : 1);
-  return (marked << 2) >> shift;
+// Energy of a point at 2^-10
+int64_t energy(const Sample& x, const Sample& y) {
+  return (int64_t(x.i) * x.i + int64_t(x.q) * x.q + int64_t(y.i) * y.i + int64_t(y.q) * y.q) >> 10;
 }
 
 }  // namespace
@@ -100,7 +93,10 @@ void TrModel::clear() {
   ted_.clear();
   error_.clear();
   fd_.clear();
-  qs_ = ps_ = ds_ = qb_ = 0;
+  energy_ = Coherence{};
+  level_ = Coherence{};
+  ps_ = 0;
+  steady_ = 0;
   metric_.clear();
   lock_ = false;
   hold_ = false;
@@ -189,14 +185,13 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   Slots slots = interpolate(in);
   const int64_t pairs = static_cast<int64_t>(slots.pairs.size());
 
-  // Tone contrasts and power, always on X and Y: L1 for the frequency detector, the norm for the
-  // lock detector
+  // Tone contrasts and power, always on X and Y
   int64_t contrast = 0, power = 0, tone = 0;
   for (const Pair& pair : slots.pairs) {
     int64_t a = l1(pair.x, pair.y), am = l1(pair.xm, pair.ym);
     contrast += a - am;
     power += a + am;
-    tone += norm(pair.x, pair.y) - norm(pair.xm, pair.ym);
+    tone += energy(pair.x, pair.y) - energy(pair.xm, pair.ym);
   }
   contrast_[n] = contrast;
   slots_[n] = slots;
@@ -242,21 +237,31 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   freq_ = freq_next;
 
   // Smoothed tone metric
-  qs_ += tone - (qs_ >> 6);
+  const bool block_start = (n & ((long(1) << block_log2_) - 1)) == 0;
+  auto smooth = [&](Coherence& c, int64_t value) {
+    c.qs += value - (c.qs >> 6);
+    if (block_start) {
+      c.ds += std::llabs(c.qb) - (c.ds >> (6 - block_log2_));
+      c.qb = value;
+    } else {
+      c.qb += value;
+    }
+  };
+  smooth(energy_, tone);
+  smooth(level_, contrast);
   ps_ += power - (ps_ >> 6);
-  if ((n & ((long(1) << block_log2_) - 1)) == 0) {
-    ds_ += std::llabs(qb_) - (ds_ >> (6 - block_log2_));
-    qb_ = tone;
-  } else {
-    qb_ += tone;
-  }
-  metric_[n] = Metric{qs_ >> 6, ds_ >> 6, ps_ >> 12};
+  metric_[n] = Metric{energy_.qs >> 6, energy_.ds >> 6, level_.qs >> 6, level_.ds >> 6, ps_ >> 12};
 
   // Lock decision on the metric of the vector 22 back
   if (n >= kDecisionDelay) {
     const Metric& m = metric_.at(n - kDecisionDelay);
-    bool rise = !lock_ && warm_ >= 256 && m.pm >= 16 && m.qm * 65536 >= m.dm * cfg.lock_on;
-    bool fall = lock_ && (m.pm < 16 || m.qm * 65536 < m.dm * cfg.lock_off);
+    // Either tone steady for 64 decisions in a row to rise, both unsteady to fall
+    bool power_ok = m.pm >= 16;
+    bool steady = m.qm_energy * 65536 >= m.dm_energy * cfg.lock_on || m.qm_level * 65536 >= m.dm_level * cfg.lock_on;
+    bool unsteady = m.qm_energy * 65536 < m.dm_energy * cfg.lock_off && m.qm_level * 65536 < m.dm_level * cfg.lock_off;
+    steady_ = power_ok && steady ? std::min(steady_ + 1, 64) : 0;
+    bool rise = !lock_ && warm_ >= 256 && steady_ == 64;
+    bool fall = lock_ && (!power_ok || unsteady);
     if (fall) {
       lock_ = false;
       hold_ = true;

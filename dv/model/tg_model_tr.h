@@ -100,14 +100,20 @@ class TrModel {
   int centroid_weight_in_ = 0;
 
   // Lock detector
-  int64_t qs_ = 0, ps_ = 0, ds_ = 0, qb_ = 0;
+  // Steadiness of one tone contrast
+  struct Coherence {
+    int64_t qs = 0, ds = 0, qb = 0;
+  };
+  Coherence energy_, level_;
+  int64_t ps_ = 0;
   struct Metric {
-    int64_t qm = 0, dm = 0, pm = 0;
+    int64_t qm_energy = 0, dm_energy = 0, qm_level = 0, dm_level = 0, pm = 0;
   };
   std::map<long, Metric> metric_;
   bool lock_ = false;
   bool hold_ = false;
   int warm_ = 0;
+  int steady_ = 0;
 
   // Re-packer
   std::deque<Pair> fifo_;

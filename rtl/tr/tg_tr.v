@@ -68,14 +68,8 @@ module tg_tr #(
   localparam FD_SHIFT = 12;
   localparam signed [F_W-1:0] TONE_REACH = 8192;
   localparam MIN_POWER = 16;
-  // The coherence reference sums the contrast over blocks of about 64 slots at any NS
-  localparam BLOCK_LOG = (LOG_NSYM < 6) ? 6 - LOG_NSYM : 0;
-  localparam BLOCK_W = (BLOCK_LOG > 0) ? BLOCK_LOG : 1;
-  localparam COHERENCE_SHIFT = 6 - BLOCK_LOG;
-  localparam BLOCK_Q_W = 24;
-  // The contrast is a few percent of the power, so it keeps more bits than the power check
-  localparam METRIC_SHIFT = 6;
-  localparam METRIC_W = QS_W - METRIC_SHIFT;
+  localparam STEADY = 64;
+  localparam STEADY_W = 7;
 
   genvar i;
 
@@ -326,7 +320,7 @@ module tg_tr #(
   wire signed [35:0] ted_sum;
   wire signed [22:0] quality_sum;
   wire        [22:0] power_sum;
-  wire signed [22:0] norm_sum;
+  wire signed [22:0] energy_sum;
 
   tg_tr_gardner #(
       .NS(NS)
@@ -341,7 +335,7 @@ module tg_tr #(
       .ted_sum    (ted_sum),
       .quality_sum(quality_sum),
       .power_sum  (power_sum),
-      .norm_sum   (norm_sum)
+      .energy_sum (energy_sum)
   );
 
   // Stage 18: loop error with the centroid term, whose product is registered with the vector
@@ -440,82 +434,14 @@ module tg_tr #(
   assign tone_fd = fd21_reg;
 
   // Lock detector, advancing with the loop but kept on the free clock so that re-packer errors
-  // reach it in any cycle
+  // reach it in any cycle. The energy contrast holds the lock behind any polarization rotation
+  // and in 16QAM, and the L1 contrast, which is far less noisy on QPSK, keeps it in noise.
   wire advance = in_valid && !clear;
   wire repack_error;
 
-  reg signed [QS_W-1:0] quality_smooth_reg;
-  reg [QS_W-1:0] power_smooth_reg;
-  reg [QS_W-1:0] coherence_smooth_reg;
-  reg signed [BLOCK_Q_W-1:0] block_quality_reg;
-  reg [BLOCK_W-1:0] block_index_reg;
-  reg [8:0] warm_reg;
-  reg [3:0] metric_live_reg;
-  reg signed [METRIC_W-1:0] qm19_reg;
-  reg [16:0] pm19_reg;
-  reg [METRIC_W+3:0] on_nibble19_reg[0:3];
-  reg [METRIC_W+3:0] off_nibble19_reg[0:3];
-  reg signed [METRIC_W+17:0] q_scaled20_reg;
   reg [15:0] lock_on_reg;
   reg [15:0] lock_off_reg;
-  reg [METRIC_W+7:0] on_high20_reg;
-  reg [METRIC_W+7:0] on_low20_reg;
-  reg [METRIC_W+7:0] off_high20_reg;
-  reg [METRIC_W+7:0] off_low20_reg;
-  reg power_ok20_reg;
-  reg signed [METRIC_W+17:0] q_scaled21_reg;
-  reg [METRIC_W+15:0] on21_reg;
-  reg [METRIC_W+15:0] off21_reg;
-  reg power_ok21_reg;
 
-  wire lock_rise = !lock_reg && metric_live_reg[3] && (warm_reg >= WARM) && power_ok21_reg &&
-      (q_scaled21_reg >= $signed(
-      {2'b00, on21_reg}
-  ));
-  wire lock_fall = lock_reg && metric_live_reg[3] && (!power_ok21_reg || (q_scaled21_reg < $signed(
-      {2'b00, off21_reg}
-  )));
-
-  wire signed [METRIC_W-1:0] qm_full = quality_smooth_reg[QS_W-1:METRIC_SHIFT];
-  wire signed [QS_W-1:0] quality_leak = quality_smooth_reg >>> 6;
-  wire signed [QS_W-1:0] quality_add = {{(QS_W - 23) {norm_sum[22]}}, norm_sum};
-  wire [16:0] pm_full = power_smooth_reg[QS_W-1:12];
-  wire [METRIC_W-1:0] dm_full = coherence_smooth_reg[QS_W-1:METRIC_SHIFT];
-
-  // Block contrast magnitude
-  wire block_start = (BLOCK_LOG == 0) || (block_index_reg == {BLOCK_W{1'b0}});
-  wire [BLOCK_Q_W-1:0] block_magnitude = block_quality_reg[BLOCK_Q_W-1] ? -block_quality_reg : block_quality_reg;
-  wire signed [BLOCK_Q_W-1:0] block_add = {{(BLOCK_Q_W - 23) {norm_sum[22]}}, norm_sum};
-
-  always @(posedge clk) begin
-    if (clear) begin
-      quality_smooth_reg <= {QS_W{1'b0}};
-      power_smooth_reg <= {QS_W{1'b0}};
-      coherence_smooth_reg <= {QS_W{1'b0}};
-      block_quality_reg <= {BLOCK_Q_W{1'b0}};
-      block_index_reg <= {BLOCK_W{1'b0}};
-      metric_live_reg <= 4'd0;
-    end else if (advance) begin
-      metric_live_reg <= {metric_live_reg[2:0], ted_live};
-      if (ted_live) begin
-        quality_smooth_reg <= quality_smooth_reg - quality_leak + quality_add;
-        power_smooth_reg <= power_smooth_reg - (power_smooth_reg >> 6) + {{(QS_W - 23) {1'b0}}, power_sum};
-        if (BLOCK_LOG > 0) begin
-          block_index_reg <= block_index_reg + 1'b1;
-        end
-        if (block_start) begin
-          coherence_smooth_reg <= coherence_smooth_reg - (coherence_smooth_reg >> COHERENCE_SHIFT) +
-              {{(QS_W - BLOCK_Q_W) {1'b0}}, block_magnitude};
-          block_quality_reg <= block_add;
-        end else begin
-          block_quality_reg <= block_quality_reg + block_add;
-        end
-      end
-    end
-  end
-
-  // Thresholds are registered. Each product takes three stages: nibble products, byte sums,
-  // then the full sum. A whole byte product in one stage missed the clock.
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_on_reg  <= 16'd0;
@@ -526,28 +452,86 @@ module tg_tr #(
     end
   end
 
-  integer nibble;
+  wire energy_steady;
+  wire energy_unsteady;
+  wire l1_steady;
+  wire l1_unsteady;
+
+  tg_tr_coherence #(
+      .NS(NS)
+  ) u_energy_coherence (
+      .clk     (clk),
+      .clear   (clear),
+      .advance (advance),
+      .live    (ted_live),
+      .contrast(energy_sum),
+      .lock_on (lock_on_reg),
+      .lock_off(lock_off_reg),
+      .steady  (energy_steady),
+      .unsteady(energy_unsteady)
+  );
+
+  tg_tr_coherence #(
+      .NS(NS)
+  ) u_l1_coherence (
+      .clk     (clk),
+      .clear   (clear),
+      .advance (advance),
+      .live    (ted_live),
+      .contrast(quality_sum),
+      .lock_on (lock_on_reg),
+      .lock_off(lock_off_reg),
+      .steady  (l1_steady),
+      .unsteady(l1_unsteady)
+  );
+
+  // Signal power, checked in step with the threshold products
+  reg [QS_W-1:0] power_smooth_reg;
+  reg [3:0] metric_live_reg;
+  reg [16:0] pm19_reg;
+  reg power_ok20_reg;
+  reg power_ok21_reg;
+  wire [16:0] pm_full = power_smooth_reg[QS_W-1:12];
+
+  always @(posedge clk) begin
+    if (clear) begin
+      power_smooth_reg <= {QS_W{1'b0}};
+      metric_live_reg  <= 4'd0;
+    end else if (advance) begin
+      metric_live_reg <= {metric_live_reg[2:0], ted_live};
+      if (ted_live) begin
+        power_smooth_reg <= power_smooth_reg - (power_smooth_reg >> 6) + {{(QS_W - 23) {1'b0}}, power_sum};
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (advance) begin
-      qm19_reg <= qm_full;
       pm19_reg <= pm_full;
-      for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
-        on_nibble19_reg[nibble]  <= dm_full * lock_on_reg[4*nibble+:4];
-        off_nibble19_reg[nibble] <= dm_full * lock_off_reg[4*nibble+:4];
-      end
-      q_scaled20_reg <= {{2{qm19_reg[METRIC_W-1]}}, qm19_reg, 16'd0};
-      on_high20_reg <= {on_nibble19_reg[3], 4'd0} + {4'd0, on_nibble19_reg[2]};
-      on_low20_reg <= {on_nibble19_reg[1], 4'd0} + {4'd0, on_nibble19_reg[0]};
-      off_high20_reg <= {off_nibble19_reg[3], 4'd0} + {4'd0, off_nibble19_reg[2]};
-      off_low20_reg <= {off_nibble19_reg[1], 4'd0} + {4'd0, off_nibble19_reg[0]};
       power_ok20_reg <= pm19_reg >= MIN_POWER;
-      q_scaled21_reg <= q_scaled20_reg;
-      on21_reg <= {on_high20_reg, 8'd0} + {8'd0, on_low20_reg};
-      off21_reg <= {off_high20_reg, 8'd0} + {8'd0, off_low20_reg};
       power_ok21_reg <= power_ok20_reg;
     end
   end
 
+  // Decisions. A rise needs either tone steady for STEADY decisions in a row, because a tone
+  // slipping by a symbol in about 50 vectors still lifts the energy ratio over the lock-on level
+  // for a few decisions at a time. A fall needs both tones unsteady.
+  reg [8:0] warm_reg;
+  reg [STEADY_W-1:0] steady_reg;
+  wire decide = advance && metric_live_reg[3];
+  wire qualify = power_ok21_reg && (energy_steady || l1_steady);
+  wire [STEADY_W-1:0] steady_next = !qualify ? {STEADY_W{1'b0}} :
+      (steady_reg == STEADY[STEADY_W-1:0]) ? steady_reg : steady_reg + 1'b1;
+  wire lock_rise = !lock_reg && (warm_reg >= WARM) && (steady_next == STEADY[STEADY_W-1:0]);
+  wire lock_fall = lock_reg && (!power_ok21_reg || (energy_unsteady && l1_unsteady));
+
+  always @(posedge clk) begin
+    if (clear) begin
+      steady_reg <= {STEADY_W{1'b0}};
+    end else if (decide) begin
+      steady_reg <= steady_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (clear) begin
@@ -558,7 +542,7 @@ module tg_tr #(
       lock_reg <= 1'b0;
       hold_reg <= 1'b1;
       warm_reg <= 9'd0;
-    end else if (advance && metric_live_reg[3]) begin
+    end else if (decide) begin
       if (lock_fall) begin
         lock_reg <= 1'b0;
         hold_reg <= 1'b1;

@@ -2,10 +2,10 @@
 
 // Gardner detector and clock-tone sums over all symbol slots of a vector. The detector input is one
 // or two channels picked by the sequencer's selection (X and Y, X alone, or a projection), and the
-// first slot pairs with the last symbol of the previous vector. Beside it we sum the L1 contrast
-// between symbol instants and midpoints for the frequency detector, and the contrast of the
-// approximate norm of (X, Y) for the lock detector. Six gated stages, so the sums of a vector
-// leave six vectors after its samples arrive.
+// first slot pairs with the last symbol of the previous vector. Beside it we sum two clock-tone
+// contrasts between symbol instants and midpoints, one on the L1 amplitude and one on the energy
+// of (X, Y), and the L1 amplitude itself. Six gated stages, so the sums of a vector leave six
+// vectors after its samples arrive.
 module tg_tr_gardner #(
     parameter NS = 128
 ) (
@@ -19,7 +19,7 @@ module tg_tr_gardner #(
     output wire signed [                 35:0] ted_sum,
     output wire signed [                 22:0] quality_sum,
     output wire        [                 22:0] power_sum,
-    output wire signed [                 22:0] norm_sum
+    output wire signed [                 22:0] energy_sum
 );
 
   localparam NSYM = NS / 2;
@@ -40,9 +40,9 @@ module tg_tr_gardner #(
   localparam QP_W = 23;
   localparam SQ_W = 2 * DW - 1;
   localparam ENERGY_W = SQ_W + 2;
-  localparam EXP_W = $clog2(ENERGY_W);
-  localparam ROOT_W = 15;
-  localparam NORM_W = ROOT_W + 1;
+  localparam ENERGY_DROP = 10;
+  localparam SCALED_W = ENERGY_W - ENERGY_DROP;
+  localparam CONTRAST_W = SCALED_W + 1;
 
   localparam SEL_XY = 2'd0;
   localparam SEL_X = 2'd1;
@@ -106,20 +106,6 @@ module tg_tr_gardner #(
     begin
       product = $signed(value) * $signed(value);
       square  = product[SQ_W-1:0];
-    end
-  endfunction
-
-  // Leading one of a nonzero energy
-  function [EXP_W-1:0] leading_one;
-    input [ENERGY_W-1:0] value;
-    integer b;
-    begin
-      leading_one = {EXP_W{1'b0}};
-      for (b = 0; b < ENERGY_W; b = b + 1) begin
-        if (value[b]) begin
-          leading_one = b[EXP_W-1:0];
-        end
-      end
     end
   endfunction
 
@@ -231,32 +217,32 @@ module tg_tr_gardner #(
     end
   endgenerate
 
-  // Stages 13 to 15: detector products in two stages, then the slot terms. The norm takes the
-  // same stages: energy, leading one, then the root and the contrast.
-  reg signed [TERM_W-1:0] term15_reg   [0:SLOTS-1];
-  reg signed [    L1_W:0] quality15_reg[0:SLOTS-1];
-  reg        [    L1_W:0] power15_reg  [0:SLOTS-1];
-  reg signed [NORM_W-1:0] norm15_reg   [0:SLOTS-1];
+  // Stages 13 to 15: detector products in two stages, then the slot terms. The energy contrast
+  // takes the energies in stage 13 and their difference in stage 14.
+  reg signed [    TERM_W-1:0] term15_reg   [0:SLOTS-1];
+  reg signed [        L1_W:0] quality15_reg[0:SLOTS-1];
+  reg        [        L1_W:0] power15_reg  [0:SLOTS-1];
+  reg signed [CONTRAST_W-1:0] energy15_reg [0:SLOTS-1];
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_products
-      reg signed [  PROD_W-1:0] p13_reg          [0:3];
-      reg signed [  PROD_W-1:0] p14_reg          [0:3];
-      reg                       mask13_reg;
-      reg                       mask14_reg;
-      reg                       used13_reg;
-      reg                       used14_reg;
-      reg        [    L1_W-1:0] sym_l1_13_reg;
-      reg        [    L1_W-1:0] sym_l1_14_reg;
-      reg        [    L1_W-1:0] mid_l1_13_reg;
-      reg        [    L1_W-1:0] mid_l1_14_reg;
-      reg        [ENERGY_W-1:0] sym_energy13_reg;
-      reg        [ENERGY_W-1:0] mid_energy13_reg;
-      reg        [ENERGY_W+1:0] sym_mark14_reg;
-      reg        [ENERGY_W+1:0] mid_mark14_reg;
-      reg        [   EXP_W-1:0] sym_shift14_reg;
-      reg        [   EXP_W-1:0] mid_shift14_reg;
-      integer                   c;
+      reg signed [    PROD_W-1:0] p13_reg          [0:3];
+      reg signed [    PROD_W-1:0] p14_reg          [0:3];
+      reg                         mask13_reg;
+      reg                         mask14_reg;
+      reg                         used13_reg;
+      reg                         used14_reg;
+      reg        [      L1_W-1:0] sym_l1_13_reg;
+      reg        [      L1_W-1:0] sym_l1_14_reg;
+      reg        [      L1_W-1:0] mid_l1_13_reg;
+      reg        [      L1_W-1:0] mid_l1_14_reg;
+      // Energy bits below the contrast's scale only serve the carry
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg        [  ENERGY_W-1:0] sym_energy13_reg;
+      reg        [  ENERGY_W-1:0] mid_energy13_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg signed [CONTRAST_W-1:0] energy14_reg;
+      integer                     c;
 
       // Energy of the symbol and of the midpoint
       always @(posedge gclk) begin
@@ -268,32 +254,17 @@ module tg_tr_gardner #(
             {2'b00, mid_square12_reg[i][3*SQ_W+:SQ_W]};
       end
 
-      // Root in two steps. The leading one at p moves up to p + 1 (p even) or a one is set at
-      // p + 1 (p odd), which is the add of 2^p or 2^(p+1) without a carry, then the next stage
-      // shifts right by p/2 + 1 or (p + 3)/2.
-      wire [EXP_W-1:0] sym_top = leading_one(sym_energy13_reg);
-      wire [EXP_W-1:0] mid_top = leading_one(mid_energy13_reg);
-      wire [ENERGY_W+1:0] sym_top_bit = {{(ENERGY_W + 1) {1'b0}}, |sym_energy13_reg} << sym_top;
-      wire [ENERGY_W+1:0] mid_top_bit = {{(ENERGY_W + 1) {1'b0}}, |mid_energy13_reg} << mid_top;
-      wire [ENERGY_W+1:0] sym_flip = sym_top[0] ? (sym_top_bit << 1) : (sym_top_bit | (sym_top_bit << 1));
-      wire [ENERGY_W+1:0] mid_flip = mid_top[0] ? (mid_top_bit << 1) : (mid_top_bit | (mid_top_bit << 1));
+      // Energy contrast of the slot, at 2^-10 of the energy
+      wire [SCALED_W-1:0] sym_scaled = sym_energy13_reg[ENERGY_W-1:ENERGY_DROP];
+      wire [SCALED_W-1:0] mid_scaled = mid_energy13_reg[ENERGY_W-1:ENERGY_DROP];
 
       always @(posedge gclk) begin
-        sym_mark14_reg  <= {2'b00, sym_energy13_reg} ^ sym_flip;
-        mid_mark14_reg  <= {2'b00, mid_energy13_reg} ^ mid_flip;
-        sym_shift14_reg <= (sym_top >> 1) + (sym_top[0] ? 2'd2 : 2'd1);
-        mid_shift14_reg <= (mid_top >> 1) + (mid_top[0] ? 2'd2 : 2'd1);
-      end
-
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [ENERGY_W+3:0] sym_root_wide = {sym_mark14_reg, 2'b00} >> sym_shift14_reg;
-      wire [ENERGY_W+3:0] mid_root_wide = {mid_mark14_reg, 2'b00} >> mid_shift14_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [NORM_W-1:0] sym_root = {1'b0, sym_root_wide[ROOT_W-1:0]};
-      wire signed [NORM_W-1:0] mid_root = {1'b0, mid_root_wide[ROOT_W-1:0]};
-
-      always @(posedge gclk) begin
-        norm15_reg[i] <= used14_reg ? (sym_root - mid_root) : {NORM_W{1'b0}};
+        energy14_reg <= used13_reg ? $signed(
+            {1'b0, sym_scaled}
+        ) - $signed(
+            {1'b0, mid_scaled}
+        ) : {CONTRAST_W{1'b0}};
+        energy15_reg[i] <= energy14_reg;
       end
 
       always @(posedge gclk) begin
@@ -330,7 +301,7 @@ module tg_tr_gardner #(
   reg signed [SUM_W-1:0] group16_ted_reg    [0:GROUPS-1];
   reg signed [ QP_W-1:0] group16_quality_reg[0:GROUPS-1];
   reg        [ QP_W-1:0] group16_power_reg  [0:GROUPS-1];
-  reg signed [ QP_W-1:0] group16_norm_reg   [0:GROUPS-1];
+  reg signed [ QP_W-1:0] group16_energy_reg [0:GROUPS-1];
 
   generate
     for (i = 0; i < GROUPS; i = i + 1) begin : g_groups
@@ -338,18 +309,18 @@ module tg_tr_gardner #(
       reg signed [SUM_W-1:0] ted_total;
       reg signed [QP_W-1:0] quality_total;
       reg [QP_W-1:0] power_total;
-      reg signed [QP_W-1:0] norm_total;
+      reg signed [QP_W-1:0] energy_total;
       always @(*) begin
         ted_total = {SUM_W{1'b0}};
         quality_total = {QP_W{1'b0}};
         power_total = {QP_W{1'b0}};
-        norm_total = {QP_W{1'b0}};
+        energy_total = {QP_W{1'b0}};
         for (s = 8 * i; s < 8 * i + 8; s = s + 1) begin
           if (s < SLOTS) begin
             ted_total = ted_total + {{(SUM_W - TERM_W) {term15_reg[s][TERM_W-1]}}, term15_reg[s]};
             quality_total = quality_total + {{(QP_W - L1_W - 1) {quality15_reg[s][L1_W]}}, quality15_reg[s]};
             power_total = power_total + {{(QP_W - L1_W - 1) {1'b0}}, power15_reg[s]};
-            norm_total = norm_total + {{(QP_W - NORM_W) {norm15_reg[s][NORM_W-1]}}, norm15_reg[s]};
+            energy_total = energy_total + {{(QP_W - CONTRAST_W) {energy15_reg[s][CONTRAST_W-1]}}, energy15_reg[s]};
           end
         end
       end
@@ -357,7 +328,7 @@ module tg_tr_gardner #(
         group16_ted_reg[i] <= ted_total;
         group16_quality_reg[i] <= quality_total;
         group16_power_reg[i] <= power_total;
-        group16_norm_reg[i] <= norm_total;
+        group16_energy_reg[i] <= energy_total;
       end
     end
   endgenerate
@@ -365,23 +336,23 @@ module tg_tr_gardner #(
   reg signed [SUM_W-1:0] ted17_reg;
   reg signed [ QP_W-1:0] quality17_reg;
   reg        [ QP_W-1:0] power17_reg;
-  reg signed [ QP_W-1:0] norm17_reg;
+  reg signed [ QP_W-1:0] energy17_reg;
 
   integer                g;
   reg signed [SUM_W-1:0] ted_all;
   reg signed [ QP_W-1:0] quality_all;
   reg        [ QP_W-1:0] power_all;
-  reg signed [ QP_W-1:0] norm_all;
+  reg signed [ QP_W-1:0] energy_all;
   always @(*) begin
     ted_all = {SUM_W{1'b0}};
     quality_all = {QP_W{1'b0}};
     power_all = {QP_W{1'b0}};
-    norm_all = {QP_W{1'b0}};
+    energy_all = {QP_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       ted_all = ted_all + group16_ted_reg[g];
       quality_all = quality_all + group16_quality_reg[g];
       power_all = power_all + group16_power_reg[g];
-      norm_all = norm_all + group16_norm_reg[g];
+      energy_all = energy_all + group16_energy_reg[g];
     end
   end
 
@@ -389,7 +360,7 @@ module tg_tr_gardner #(
     ted17_reg <= ted_all;
     quality17_reg <= quality_all;
     power17_reg <= power_all;
-    norm17_reg <= norm_all;
+    energy17_reg <= energy_all;
   end
 
   // Live bits of stages 12 to 17
@@ -406,6 +377,6 @@ module tg_tr_gardner #(
   assign ted_sum = ted17_reg;
   assign quality_sum = quality17_reg;
   assign power_sum = power17_reg;
-  assign norm_sum = norm17_reg;
+  assign energy_sum = energy17_reg;
 
 endmodule

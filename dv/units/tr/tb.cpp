@@ -27,16 +27,6 @@ int g_lock_off = 16384;
 
 int64_t clamp(int64_t value, int64_t lo, int64_t hi) { return value < lo ? lo : (value > hi ? hi : value); }
 
-// Lock detector norm of a symbol or midpoint, near 4 sqrt(XI^2 + XQ^2 + YI^2 + YQ^2)
-int64_t root_norm(int64_t xi, int64_t xq, int64_t yi, int64_t yq) {
-  uint64_t e = uint64_t(xi * xi + xq * xq + yi * yi + yq * yq);
-  if (e == 0) return 0;
-  int p = 63 - __builtin_clzll(e);
-  uint64_t raised = p % 2 == 0 ? e + (uint64_t(1) << p) : e + (uint64_t(2) << p);
-  int down = p % 2 == 0 ? p / 2 + 1 : (p + 3) / 2;
-  return int64_t((raised * 4) >> down);
-}
-
 struct Cplx {
   int64_t i = 0;
   int64_t q = 0;
@@ -89,8 +79,10 @@ struct Model {
   bool have_prev = false;
   Cplx last_a[2], last_am[2];
   bool last_valid = false;
-  int64_t qs = 0, ps = 0, ds = 0, qb = 0;
-  std::vector<int64_t> qs_hist, ps_hist, ds_hist;
+  // Tone steadiness on the energy (index 0) and the L1 amplitude (index 1)
+  int64_t qs[2] = {0, 0}, ds[2] = {0, 0}, qb[2] = {0, 0}, ps = 0;
+  std::vector<int64_t> qs_hist[2], ds_hist[2], ps_hist;
+  int steady = 0;
   std::vector<int64_t> tone_fd;
   int64_t tone_sin_prev = 0, tone_cos_prev = 0;
   static constexpr int kToneLag = 22;
@@ -167,12 +159,17 @@ struct Model {
     // Lock decision from the metric of vector n - 22
     if (n >= kLockLag) {
       long w = n - kLockLag;
-      int64_t qm = qs_hist[w] >> 6;
       int64_t pm = ps_hist[w] >> 12;
-      int64_t dm = ds_hist[w] >> 6;
       bool power_ok = pm >= 16;
-      bool rise = !lock && warm >= 256 && power_ok && (qm << 16) >= dm * ctl.lock_on;
-      bool fall = lock && (!power_ok || (qm << 16) < dm * ctl.lock_off);
+      bool any_steady = false, all_unsteady = true;
+      for (int t = 0; t < 2; t++) {
+        int64_t qm = qs_hist[t][w] >> 6, dm = ds_hist[t][w] >> 6;
+        any_steady = any_steady || (qm << 16) >= dm * ctl.lock_on;
+        all_unsteady = all_unsteady && (qm << 16) < dm * ctl.lock_off;
+      }
+      steady = power_ok && any_steady ? std::min(steady + 1, 64) : 0;
+      bool rise = !lock && warm >= 256 && steady == 64;
+      bool fall = lock && (!power_ok || all_unsteady);
       if (fall) {
         lock = false;
         hold = true;
@@ -271,8 +268,9 @@ struct Model {
       int64_t lm = std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
       q_sum += ls - lm;
       p_sum += ls + lm;
-      n_sum += root_norm(pr.sym_x.i, pr.sym_x.q, pr.sym_y.i, pr.sym_y.q) -
-               root_norm(pr.mid_x.i, pr.mid_x.q, pr.mid_y.i, pr.mid_y.q);
+      int64_t es = pr.sym_x.i * pr.sym_x.i + pr.sym_x.q * pr.sym_x.q + pr.sym_y.i * pr.sym_y.i + pr.sym_y.q * pr.sym_y.q;
+      int64_t em = pr.mid_x.i * pr.mid_x.i + pr.mid_x.q * pr.mid_x.q + pr.mid_y.i * pr.mid_y.i + pr.mid_y.q * pr.mid_y.q;
+      n_sum += (es >> 10) - (em >> 10);
       if (i == count - 1) {
         last_a[0] = a[0];
         last_a[1] = a[1];
@@ -290,18 +288,21 @@ struct Model {
     tone_fd.push_back(tone_sin * tone_cos_prev - tone_cos * tone_sin_prev);
     tone_sin_prev = tone_sin;
     tone_cos_prev = tone_cos;
-    qs = qs - (qs >> 6) + n_sum;
     ps = ps - (ps >> 6) + p_sum;
     // Blocks of 64 / NSYM vectors (one at NSYM >= 64)
     int block_log = log_nsym < 6 ? 6 - log_nsym : 0;
-    if ((n & ((1L << block_log) - 1)) == 0) {
-      ds = ds - (ds >> (6 - block_log)) + std::llabs(qb);
-      qb = n_sum;
-    } else {
-      qb += n_sum;
+    const int64_t tone[2] = {n_sum, q_sum};
+    for (int t = 0; t < 2; t++) {
+      qs[t] = qs[t] - (qs[t] >> 6) + tone[t];
+      if ((n & ((1L << block_log) - 1)) == 0) {
+        ds[t] = ds[t] - (ds[t] >> (6 - block_log)) + std::llabs(qb[t]);
+        qb[t] = tone[t];
+      } else {
+        qb[t] += tone[t];
+      }
+      qs_hist[t].push_back(qs[t]);
+      ds_hist[t].push_back(ds[t]);
     }
-    qs_hist.push_back(qs);
-    ds_hist.push_back(ds);
     ps_hist.push_back(ps);
     produced.push_back(pend);
 
