@@ -389,96 +389,108 @@ none with the present detector.
 Lock detector
 -------------
 
-The lock detector measures how steady the clock tone is rather than how large it is. The tone's
-cosine is taken here as the contrast of the norm of (X, Y) between the symbol instants and the
-midpoints, always on X and Y whatever ``seq_ted_select`` is. A Nyquist pulse puts more energy in
-the symbol instants than in the midpoints, so the contrast is positive when we sample on time and
-changes sign every half symbol while the clock slips. We compare its smoothed mean with the
-smoothed magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1
-when the tone stands still and near 0 when it turns.
+The lock detector measures how steady the clock tone is rather than how large it is. It looks at
+the tone's cosine through two contrasts between the symbol instants and the midpoints, both
+always taken on X and Y whatever ``seq_ted_select`` is. The first is taken on the energy
+``|X|^2 + |Y|^2`` and the second on the L1 amplitude ``|XI| + |XQ| + |YI| + |YQ|``, which is
+the contrast the frequency detector uses. A Nyquist pulse puts more energy in the symbol
+instants than in the midpoints, and constant-modulus symbols also have a larger L1 amplitude
+there, so both contrasts are positive when we sample on time and change sign every half symbol
+while the clock slips. For each contrast we compare its smoothed mean with the smoothed
+magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1 when the
+tone stands still and near 0 when it turns.
 
-The norm ``sqrt(|X|^2 + |Y|^2)`` depends only on the summed power of the two polarizations. A
-polarization rotation ahead of us and the carrier phase leave it unchanged, and the modulation
-only sets the scale of its contrast, which the ratio removes. The L1 amplitude ``|I| + |Q|`` of
-the earlier design had none of these properties. A rotation of 53 degrees shrank its contrast
-from 21% of the symbol-instant level to 1%, at 45 degrees it turned negative, and on 16QAM the
-ratio was too weak to hold the lock. We take the root rather than the power itself because it
-compresses the large midpoint values, whose spread is the noise of the contrast. On QPSK the
-symbol instants then carry the same norm whatever the rotation, and the power contrast would need
-several times as many slots for the same spread.
+The energy contrast depends only on the pulse and the symbol power. A polarization rotation ahead
+of us and the carrier phase leave it unchanged, and it is the same in QPSK and 16QAM. The L1
+contrast has neither property. Behind a rotation of 53 degrees it shrinks from 21% of the
+symbol-instant level to 1%, at 45 degrees it turns negative, and in 16QAM at 17 dB its ratio
+drops below the release level often enough to lose the lock. On QPSK without such a rotation,
+however, the symbol instants all carry the same L1 amplitude, and the L1 ratio is much less
+noisy than the energy ratio. At 12 dB SNR in the unit testbench the energy ratio alone falls
+below 0.25 several percent of the time, while the L1 ratio almost never does. Both are
+therefore used. The lock rises when either ratio has been at the lock-on level for 64 decisions
+in a row, and it falls when both are below the release level.
 
-The root is a piecewise-linear approximation that needs no multiplier or table. With ``e`` the
-energy of a point and ``p`` the position of the leading one of ``e``:
+The 64 decisions keep a slipping clock from raising the lock. While the tone turns once in about
+50 vectors, as after a clock step of 5,000 ppm at NS = 8, the energy ratio still passes the
+lock-on level for a few decisions at a time. The fall has no such delay, so a real loss drops
+the lock as fast as the smoothing allows. A longer smoothing of the energy contrast (256
+vectors) would make the lock-on count unnecessary, but it delays the fall on that clock step by
+about 400 cycles, long enough for the phase and frame stages to fail first and the sequencer to
+go cold without a holdover.
 
-.. code-block:: text
-
-   e  = XI^2 + XQ^2 + YI^2 + YQ^2                   0 to 2^24
-   r  = 0                                           e = 0
-   r  = ((e + 2^p) << 2) >> (p/2 + 1)               p even
-   r  = ((e + 2^(p+1)) << 2) >> ((p + 3)/2)         p odd
-
-``r`` is continuous and monotonic in ``e``, lies between 0.99 and 1.061 times ``4 sqrt(e)``, and
-is at most 16,384. Any function of ``e`` alone keeps the invariance, so the error of the
-approximation only changes the scale of the contrast. In hardware the squares are formed in the
-first detector stage, the energy in the next, and the leading one in the third, where the add of
-``2^p`` or ``2^(p+1)`` is a change of two bits because bit ``p`` is set and bit ``p + 1`` is
-clear. The shift and the slot contrast follow in the fourth stage, so the sums are complete at
-the same stage as the detector sums.
+Note that a contrast must not be divided by the total energy or amplitude instead. That ratio is
+only a few percent on time, and noise adds to the normalizer but not to the contrast, so its
+level would depend on the SNR and no fixed threshold would suit it.
 
 Per vector, with blocks of ``B = 2^K`` vectors, ``K = max(6 - L, 0)`` (16 vectors at NS = 8,
-one at NS = 128), ``r_i`` and ``rm_i`` the norms of the symbol and the midpoint of slot i, and
-``l_i`` and ``lm_i`` the L1 amplitudes of the frequency detector:
+one at NS = 128):
 
 .. code-block:: text
 
-   Q_v  = sum over i < count_v of (r_i - rm_i)       22-bit signed
+   e_i  = (XI_i^2 + XQ_i^2 + YI_i^2 + YQ_i^2) >> 10  symbol samples, 0 to 2^14
+   em_i = same on the midpoints
+   l_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|           symbol samples
+   lm_i = same on the midpoints
+   E_v  = sum over i < count_v of (e_i - em_i)         22-bit signed
+   C_v  = sum over i < count_v of (l_i - lm_i)         23-bit signed
    P_v  = sum over i < count_v of (l_i + lm_i)
-   Qs  += Q_v - (Qs >>> 6)                          29-bit signed, reset 0
-   Ps  += P_v - (Ps >> 6)                           29-bit unsigned, reset 0
+   Ps  += P_v - (Ps >> 6)                            29-bit unsigned, reset 0
+   pm   = Ps >> 12
+
+and for each contrast ``Z_v`` (``E_v`` and ``C_v``) a state of its own:
+
+.. code-block:: text
+
+   Qs  += Z_v - (Qs >>> 6)                           29-bit signed, reset 0
    if v mod B == 0:
-     Ds += |Qb| - (Ds >> (6 - K))                   29-bit unsigned, reset 0
-     Qb  = Q_v                                      24-bit signed, reset 0
+     Ds += |Qb| - (Ds >> (6 - K))                    29-bit unsigned, reset 0
+     Qb  = Z_v                                       24-bit signed, reset 0
    else:
-     Qb += Q_v
-   qm   = Qs >>> 6,  dm = Ds >> 6,  pm = Ps >> 12
+     Qb += Z_v
+   qm   = Qs >>> 6,  dm = Ds >> 6
 
 The smoothing time constant is 64 vectors for ``Qs`` and ``Ps`` and ``2^(6 - K)`` blocks, also
 64 vectors, for ``Ds``, so at steady state ``qm/dm`` is the mean of the block contrast over its
-mean magnitude. ``|Q_v|`` is at most 65 x 16,384, below 2^21, ``P_v`` stays below 2^22 and
-``|Qb|`` below 2^21 (80 slots in a block of 16 vectors at NS = 8), which keeps every sum below
-2^28 without saturation. ``qm`` (signed) and ``dm`` are 23 bits and ``pm`` is 17 bits. ``Ps``
-only checks that there is a signal. The contrast keeps six more bits than the power because it
-is only a few percent of it.
+mean magnitude. A slot adds at most 2^14 to ``|E_v|`` and 2^15 to ``P_v``, so ``|E_v|`` stays
+below 2^21 and ``P_v`` below 2^22 (65 slots at NS = 128). ``|Qb|`` stays below 2^22 (80 slots
+in a block of 16 vectors at NS = 8), which keeps every sum below 2^28 without saturation. ``qm``
+(signed) and ``dm`` are 23 bits and ``pm`` is 17 bits. ``Ps`` only checks that there is a
+signal. The contrasts keep six more bits than the power because they are only a few percent of
+it. The squares are formed in the first detector stage, the energies in the next and the energy
+contrast in the third, so its sum is complete at the same stage as the other sums.
 
-Note that the contrast must not be divided by the total amplitude instead. That ratio is only a
-few percent on time, and noise lifts the midpoints and adds to the normalizer, so its level would
-depend on the SNR and no fixed threshold would suit it.
-
-``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
-products with ``dm`` is formed as four nibble products, two byte sums and the full sum over the
-three stages after the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
-``Qs``, ``Ps`` and ``Ds`` as they were after vector n - 22 was added (the sums are complete 18
-vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
-restart or the last loss (saturating at 256, and counted after the decision):
+``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each product of a
+threshold with a ``dm`` is formed as four nibble products, two byte sums and the full sum over
+the three stages after the smoothed sums. A lock decision is made when vector n arrives, for
+every n >= 22, from the sums as they were after vector n - 22 was added (the sums are complete
+18 vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number
+of decisions since reset, restart or the last loss (saturating at 256, and counted after the
+decision), and ``steady`` the number of decisions in a row, this one included, at which
+``pm >= 16`` and either contrast passed the lock-on level (saturating at 64, and cleared only
+by reset and restart):
 
 .. code-block:: text
 
-   rise = !tr_lock && warm >= 256 && pm >= 16 && qm * 65536 >= dm * cfg_lock_on
-   fall = tr_lock && (pm < 16 || qm * 65536 < dm * cfg_lock_off)
+   on(E)  = qm(E) * 65536 >= dm(E) * cfg_lock_on,   likewise on(C)
+   off(E) = qm(E) * 65536 <  dm(E) * cfg_lock_off,  likewise off(C)
+   steady = (pm >= 16 && (on(E) || on(C))) ? min(steady + 1, 64) : 0
+   rise   = !tr_lock && warm >= 256 && steady == 64
+   fall   = tr_lock && (pm < 16 || (off(E) && off(C)))
 
 A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
-``hold``. The ``pm`` term of the fall drops the lock on a dead input, where both ``qm`` and
-``dm`` decay to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
+``hold``. The ``pm`` term of the fall drops the lock on a dead input, where every ``qm`` and
+``dm`` decays to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
 
 The recommended thresholds are ``cfg_lock_on = 32768`` (0.5) and ``cfg_lock_off = 16384``
 (0.25). While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128
-before the frequency detector has pulled in, the ratio stays near zero. At NS = 8 the tone turns
-slowly enough that the ratio reaches the lock-on level while the clock is still within a quarter
+before the frequency detector has pulled in, both ratios stay near zero. At NS = 8 the tone turns
+slowly enough that a ratio reaches the lock-on level while the clock is still within a quarter
 symbol of the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is
 at vector 278 after a reset.
 
-The ``qm`` values quoted under Carrier offset, Acquisition frequency detector and Holdover were
-measured on the L1 contrast of the earlier design.
+The ``qm`` values quoted under Carrier offset, Acquisition frequency detector and Holdover are
+those of the L1 contrast ``C``, measured when it alone drove the lock.
 
 Holdover
 --------
