@@ -255,12 +255,14 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   // Lock decision on the metric of the vector 22 back
   if (n >= kDecisionDelay) {
     const Metric& m = metric_.at(n - kDecisionDelay);
-    // Either tone steady for 64 decisions in a row to rise, both unsteady to fall
+    // The L1 tone steady, or the energy tone steady for 64 decisions in a row, to rise, and both
+    // unsteady to fall
     bool power_ok = m.pm >= 16;
-    bool steady = m.qm_energy * 65536 >= m.dm_energy * cfg.lock_on || m.qm_level * 65536 >= m.dm_level * cfg.lock_on;
+    bool level_on = m.qm_level * 65536 >= m.dm_level * cfg.lock_on;
+    bool energy_on = m.qm_energy * 65536 >= m.dm_energy * cfg.lock_on;
     bool unsteady = m.qm_energy * 65536 < m.dm_energy * cfg.lock_off && m.qm_level * 65536 < m.dm_level * cfg.lock_off;
-    steady_ = power_ok && steady ? std::min(steady_ + 1, 64) : 0;
-    bool rise = !lock_ && warm_ >= 256 && steady_ == 64;
+    steady_ = power_ok && energy_on ? std::min(steady_ + 1, 64) : 0;
+    bool rise = !lock_ && warm_ >= 256 && power_ok && (level_on || steady_ == 64);
     bool fall = lock_ && (!power_ok || unsteady);
     if (fall) {
       lock_ = false;

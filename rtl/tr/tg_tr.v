@@ -513,16 +513,17 @@ module tg_tr #(
     end
   end
 
-  // Decisions. A rise needs either tone steady for STEADY decisions in a row, because a tone
-  // slipping by a symbol in about 50 vectors still lifts the energy ratio over the lock-on level
-  // for a few decisions at a time. A fall needs both tones unsteady.
+  // Decisions. The L1 tone raises the lock as soon as it is steady. The energy tone must be
+  // steady for STEADY decisions in a row, because a tone slipping by a symbol in about 50 vectors
+  // still lifts the energy ratio over the lock-on level for a few decisions at a time. A fall
+  // needs both tones unsteady.
   reg [8:0] warm_reg;
   reg [STEADY_W-1:0] steady_reg;
   wire decide = advance && metric_live_reg[3];
-  wire qualify = power_ok21_reg && (energy_steady || l1_steady);
-  wire [STEADY_W-1:0] steady_next = !qualify ? {STEADY_W{1'b0}} :
+  wire [STEADY_W-1:0] steady_next = !(power_ok21_reg && energy_steady) ? {STEADY_W{1'b0}} :
       (steady_reg == STEADY[STEADY_W-1:0]) ? steady_reg : steady_reg + 1'b1;
-  wire lock_rise = !lock_reg && (warm_reg >= WARM) && (steady_next == STEADY[STEADY_W-1:0]);
+  wire lock_rise = !lock_reg && (warm_reg >= WARM) && power_ok21_reg &&
+      (l1_steady || (steady_next == STEADY[STEADY_W-1:0]));
   wire lock_fall = lock_reg && (!power_ok21_reg || (energy_unsteady && l1_unsteady));
 
   always @(posedge clk) begin

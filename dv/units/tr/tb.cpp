@@ -161,14 +161,15 @@ struct Model {
       long w = n - kLockLag;
       int64_t pm = ps_hist[w] >> 12;
       bool power_ok = pm >= 16;
-      bool any_steady = false, all_unsteady = true;
+      bool on[2], all_unsteady = true;
       for (int t = 0; t < 2; t++) {
         int64_t qm = qs_hist[t][w] >> 6, dm = ds_hist[t][w] >> 6;
-        any_steady = any_steady || (qm << 16) >= dm * ctl.lock_on;
+        on[t] = (qm << 16) >= dm * ctl.lock_on;
         all_unsteady = all_unsteady && (qm << 16) < dm * ctl.lock_off;
       }
-      steady = power_ok && any_steady ? std::min(steady + 1, 64) : 0;
-      bool rise = !lock && warm >= 256 && steady == 64;
+      // The energy tone needs 64 steady decisions in a row, the L1 tone one
+      steady = power_ok && on[0] ? std::min(steady + 1, 64) : 0;
+      bool rise = !lock && warm >= 256 && power_ok && (on[1] || steady == 64);
       bool fall = lock && (!power_ok || all_unsteady);
       if (fall) {
         lock = false;
@@ -661,6 +662,59 @@ void test_noise(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("noise_12db", ok, stats_text(st, h, model) + text);
 }
 
+// +200 ppm behind a rotation of 45 degrees, where the L1 contrast is negative on time. The energy
+// contrast alone must raise the lock and hold it.
+void test_rotation(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  long drops = 0;
+  bool before = false;
+  auto hook = [&](long, long, Controls&) {
+    if (before && !h.dut->tr_lock) drops++;
+    before = h.dut->tr_lock;
+  };
+  RunStats st = run(h, model, rec, 22000, ctl, 0.0, 61, hook);
+  double jitter = timing_error(model, 200.0, 0.37);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && dut->tr_lock && drops == 0 &&
+            jitter < 0.15;
+  char text[160];
+  std::snprintf(text, sizeof text, ", lock at cycle %ld, %ld drops, locked at the end %d, timing error %.3f sample RMS",
+                st.lock_cycle, drops, int(dut->tr_lock), jitter);
+  report("rotation_45", ok, stats_text(st, h, model) + text);
+}
+
+// A clock step of -5,000 ppm after 6,000 vectors, beyond the loop's reach. The lock must drop
+// within 200 vectors and stay down while the clock slips, although the energy ratio passes the
+// lock-on level now and then.
+void test_clock_step(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  const long step = 6000;
+  bool locked_before = false;
+  long fall = -1, rises_after = 0;
+  bool before = false;
+  auto hook = [&](long, long v, Controls&) {
+    bool lock = h.dut->tr_lock;
+    if (v == step) locked_before = lock;
+    if (v > step && before && !lock && fall < 0) fall = v - step;
+    if (fall >= 0 && !before && lock) rises_after++;
+    before = lock;
+  };
+  RunStats st = run(h, model, rec, 22000, ctl, 0.0, 71, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && fall >= 0 && fall <= 200 &&
+            rises_after == 0;
+  char text[160];
+  std::snprintf(text, sizeof text, ", locked at the step %d, lock dropped %ld vectors after it, %ld rises after",
+                int(locked_before), fall, rises_after);
+  report("clock_step", ok, stats_text(st, h, model) + text);
+}
+
 void test_bubbles(Vtg_tr* dut, const std::vector<Vec>& rec) {
   std::vector<Pair> first;
   std::vector<bool> first_suspect;
@@ -809,7 +863,9 @@ int main(int argc, char** argv) {
   std::vector<Vec> minus = load_record("minus", nvec);
   std::vector<Vec> zero = load_record("zero", nvec);
   std::vector<Vec> noisy = load_record("noisy", nvec);
-  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty()) {
+  std::vector<Vec> rotated = load_record("rotated", nvec);
+  std::vector<Vec> slip = load_record("slip", nvec);
+  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty()) {
     std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
     return 1;
   }
@@ -825,6 +881,8 @@ int main(int argc, char** argv) {
     test_ppm(dut, minus, "minus200", 0.0, -200.0, 0.81);
   }
   if (want("noise")) test_noise(dut, noisy);
+  if (want("rotation")) test_rotation(dut, rotated);
+  if (want("slip")) test_clock_step(dut, slip);
   if (want("bubbles")) test_bubbles(dut, zero);
   if (want("modes")) test_modes(dut, plus);
   if (want("lock")) test_lock_loss_freewheel(dut, plus);
