@@ -28,19 +28,25 @@ def sample_qpsk(symbols, times, beta=0.1, span=24):
     return wave
 
 
-def stream(rng, nsamples, ppm, delay, snr_db=None):
+def stream(rng, nsamples, ppm, delay, snr_db=None, rotation_deg=None, step=None):
     """Two polarizations; sample k is taken at k/2 (1 + ppm 1e-6) + delay symbols.
 
     With snr_db the two polarizations go through a random unitary Jones matrix and get white
     Gaussian noise at that SNR per symbol (noise power per sample 2 Ps / (Es/N0) at two samples
-    per symbol).
+    per symbol). rotation_deg mixes them by a real rotation instead, and step = (sample, ppm)
+    moves the clock by that much more from the given sample on.
     """
     times = np.arange(nsamples) / 2.0 * (1.0 + ppm * 1e-6) + delay + 40.0
+    if step is not None:
+        times = times + np.maximum(np.arange(nsamples) - step[0], 0) / 2.0 * step[1] * 1e-6
     nsym = int(times[-1]) + 80
     pols = []
     for _ in range(2):
         symbols = (rng.choice([-1.0, 1.0], nsym) + 1j * rng.choice([-1.0, 1.0], nsym))
         pols.append(sample_qpsk(symbols, times))
+    if rotation_deg is not None:
+        angle = np.radians(rotation_deg)
+        pols = [np.cos(angle) * pols[0] - np.sin(angle) * pols[1], np.sin(angle) * pols[0] + np.cos(angle) * pols[1]]
     if snr_db is not None:
         theta = rng.uniform(0.0, np.pi / 2.0)
         phi = rng.uniform(-np.pi, np.pi, 2)
@@ -69,10 +75,13 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     # Vectors per record: a run covers 20,000 cycles and more at any NS
     nvec = 24000
-    cases = (("plus", 200.0, 0.37, None), ("minus", -200.0, 0.81, None), ("zero", 0.0, 0.5, None),
-             ("noisy", 200.0, 0.23, 12.0))
-    for name, ppm, delay, snr_db in cases:
-        data = stream(rng, nvec * ns, ppm, delay, snr_db)
+    # A rotation of 45 degrees, where the L1 contrast turns negative, and a clock step of
+    # -5,000 ppm after 6,000 vectors, which the loop cannot follow
+    cases = (("plus", 200.0, 0.37, {}), ("minus", -200.0, 0.81, {}), ("zero", 0.0, 0.5, {}),
+             ("noisy", 200.0, 0.23, {"snr_db": 12.0}), ("rotated", 200.0, 0.37, {"rotation_deg": 45.0}),
+             ("slip", 0.0, 0.5, {"step": (6000 * ns, -5000.0)}))
+    for name, ppm, delay, options in cases:
+        data = stream(rng, nvec * ns, ppm, delay, **options)
         # Layout: vector, polarization, sample, component
         data.reshape(nvec, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
     with open(os.path.join(args.out, "tr_params.txt"), "w") as handle:
