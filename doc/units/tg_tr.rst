@@ -406,18 +406,21 @@ contrast has neither property. Behind a rotation of 53 degrees it shrinks from 2
 symbol-instant level to 1%, at 45 degrees it turns negative, and in 16QAM at 17 dB its ratio
 drops below the release level often enough to lose the lock. On QPSK without such a rotation,
 however, the symbol instants all carry the same L1 amplitude, and the L1 ratio is much less
-noisy than the energy ratio. At 12 dB SNR in the unit testbench the energy ratio alone falls
-below 0.25 several percent of the time, while the L1 ratio almost never does. Both are
-therefore used. The lock rises when either ratio has been at the lock-on level for 64 decisions
-in a row, and it falls when both are below the release level.
+noisy than the energy ratio. On the unit test ``noise_12db`` (``make unit-tr NS=8``), with the
+energy contrast alone driving the lock, its ratio fell below 0.25 in 1,153 of 20,978 decisions,
+where the L1 ratio did so in 13. Both are therefore used. The lock rises when the L1 ratio
+reaches the lock-on level, as it always has, or when the energy ratio has been at that level for
+64 decisions in a row. It falls when both ratios are below the release level. Where the L1 tone
+is clean, the lock therefore behaves as it did with the L1 contrast alone, and the energy tone
+takes over where rotation or modulation weaken it.
 
-The 64 decisions keep a slipping clock from raising the lock. While the tone turns once in about
-50 vectors, as after a clock step of 5,000 ppm at NS = 8, the energy ratio still passes the
-lock-on level for a few decisions at a time. The fall has no such delay, so a real loss drops
-the lock as fast as the smoothing allows. A longer smoothing of the energy contrast (256
-vectors) would make the lock-on count unnecessary, but it delays the fall on that clock step by
-about 400 cycles, long enough for the phase and frame stages to fail first and the sequencer to
-go cold without a holdover.
+The 64 decisions keep a slipping clock from raising the lock through the energy tone. While the
+tone turns once in about 50 vectors, as after a clock step of 5,000 ppm at NS = 8, the energy
+ratio still passes the lock-on level for a few decisions at a time. The fall has no such delay,
+so a real loss drops the lock as fast as the smoothing allows. A smoothing of the energy
+contrast over 256 vectors instead of 64 would make the count unnecessary, but it delays the fall
+on that clock step long enough for the phase and frame stages to fail first, and the sequencer
+then goes cold without a holdover (``make top-test NS=8 TEST=timing_loss``).
 
 Note that a contrast must not be divided by the total energy or amplitude instead. That ratio is
 only a few percent on time, and noise adds to the normalizer but not to the contrast, so its
@@ -467,15 +470,15 @@ every n >= 22, from the sums as they were after vector n - 22 was added (the sum
 18 vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number
 of decisions since reset, restart or the last loss (saturating at 256, and counted after the
 decision), and ``steady`` the number of decisions in a row, this one included, at which
-``pm >= 16`` and either contrast passed the lock-on level (saturating at 64, and cleared only
-by reset and restart):
+``pm >= 16`` and the energy contrast passed the lock-on level (saturating at 64, and cleared
+only by reset and restart):
 
 .. code-block:: text
 
    on(E)  = qm(E) * 65536 >= dm(E) * cfg_lock_on,   likewise on(C)
    off(E) = qm(E) * 65536 <  dm(E) * cfg_lock_off,  likewise off(C)
-   steady = (pm >= 16 && (on(E) || on(C))) ? min(steady + 1, 64) : 0
-   rise   = !tr_lock && warm >= 256 && steady == 64
+   steady = (pm >= 16 && on(E)) ? min(steady + 1, 64) : 0
+   rise   = !tr_lock && warm >= 256 && pm >= 16 && (on(C) || steady == 64)
    fall   = tr_lock && (pm < 16 || (off(E) && off(C)))
 
 A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
