@@ -613,6 +613,13 @@ overflow, and that the loop only moves on a valid vector.
      - 22,000 cycles at +200 ppm behind a random polarization rotation with white Gaussian
        noise at 12 dB SNR per symbol: lock, still locked at the end, ``|f|`` below 16,000
        throughout, and a timing error below 0.2 sample RMS
+   * - rotation_45
+     - 22,000 cycles at +200 ppm behind a real rotation of 45 degrees without noise, where the L1
+       contrast is negative on time: the energy contrast raises the lock, which never drops, and
+       a timing error below 0.15 sample RMS
+   * - clock_step
+     - lock at 0 ppm, then a clock step of -5,000 ppm after 6,000 vectors, which the loop cannot
+       follow: the lock drops within 200 vectors of the step and does not rise again
    * - bubble_independence
      - one input with the idle cycle alone and with 1% random bubbles added gives the same
        pairs and flags
