@@ -1196,6 +1196,24 @@ contrast. The acquisition seeds also lose their clock tone to the carrier offset
 which the pre-rotator removes. With the offset taken out ahead of tg_cdc their timing holds, while the
 sweep cases keep dropping it.
 
+The runs above were made with the L1 contrast alone. The lock detector now also takes a contrast
+on the energy ``|X|^2 + |Y|^2``, which the rotation leaves alone (tg_tr specification, Lock
+detector), and the same front of the model then gives the following.
+
+====================================== ========= ===================================================
+Stimulus at NS = 8                     Cycles    ``tr_lock`` in the model
+====================================== ========= ===================================================
+rotation 45 or 53 degrees only         30,000    rises once at cycle 534 and holds
+sweep cases 1 to 3                     100,000   rises once or twice and holds
+sweep case 4                           100,000   rises 40 times, high in 64% of the cycles
+sweep case 4, 1 GHz removed            100,000   rises 7 times, high in 97% of the cycles
+====================================== ========= ===================================================
+
+``make accept-ci`` on the sweep subset (``make NS=8 ACCEPT_SET=ci ACCEPT_ONLY=sweep
+accept-summary``) then brings all four cases to TRACK, between cycles 12,535 and 16,939, and
+only case 4 (54 degrees, 3 dB of PDL, 70 ps of DGD) ends in source loss after a later cold
+start. Timing lock still drops a few times in its EQUALIZE states.
+
 ``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
 warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
 the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
