@@ -26,7 +26,8 @@ module tg_tr_farrow (
   localparam N_W = 24;
   localparam NPART_W = N_W + 9;
   localparam NPROD_W = N_W + 18;
-  localparam signed [8:0] K_SIXTH_85 = 9'sd85;
+  localparam MU85_W = MU_W + 7;
+  localparam POLY85_W = POLY_W + 7;
   localparam H_W = 16;
   localparam H_HALF = 8;
   localparam XH_HIGH_W = DW + H_HALF;
@@ -40,8 +41,9 @@ module tg_tr_farrow (
   genvar k;
   genvar r;
 
-  // Stage 4: tap selection, mu and mu^2
+  // Stage 4: tap selection, mu, 85 mu and mu^2
   reg  [    MU_W-1:0] mu4_reg;
+  reg  [  MU85_W-1:0] mu85_4_reg;
   reg  [  2*MU_W-1:0] mu_sq4_reg;
   reg  [REALS*DW-1:0] taps4_reg;
 
@@ -61,22 +63,31 @@ module tg_tr_farrow (
 
   always @(posedge gclk) begin
     mu4_reg <= mu;
+    mu85_4_reg <= mu * 7'd85;
     mu_sq4_reg <= mu * mu;
     taps4_reg <= taps_in;
   end
 
-  // Stage 5: mu^3
-  reg  [  POLY_W-1:0] a5_reg;
-  reg  [  POLY_W-1:0] b5_reg;
-  reg  [  POLY_W-1:0] c5_reg;
-  reg  [REALS*DW-1:0] taps5_reg;
+  // Stage 5: mu^3, and 85 times mu, mu^2 and mu^3 for the division by 6
+  reg [POLY_W-1:0] a5_reg;
+  reg [POLY_W-1:0] b5_reg;
+  reg [POLY_W-1:0] c5_reg;
+  reg [POLY85_W-1:0] a85_5_reg;
+  reg [POLY85_W-1:0] b85_5_reg;
+  reg [POLY85_W-1:0] c85_5_reg;
+  reg [REALS*DW-1:0] taps5_reg;
 
-  wire [  2*MU_W-1:0] mu_cube = mu_sq4_reg[2*MU_W-1:MU_W] * mu4_reg;
+  wire [2*MU_W-1:0] mu_cube = mu_sq4_reg[2*MU_W-1:MU_W] * mu4_reg;
+  wire [MU_W+MU85_W-1:0] mu_cube85 = mu_sq4_reg[2*MU_W-1:MU_W] * mu85_4_reg;
+  wire [POLY85_W-2:0] mu_sq85 = mu_sq4_reg * 7'd85;
 
   always @(posedge gclk) begin
     a5_reg <= {1'b0, mu4_reg, 10'd0};
     b5_reg <= {1'b0, mu_sq4_reg};
     c5_reg <= {1'b0, mu_cube};
+    a85_5_reg <= {1'b0, mu85_4_reg, 10'd0};
+    b85_5_reg <= {1'b0, mu_sq85};
+    c85_5_reg <= {1'b0, mu_cube85};
     taps5_reg <= taps4_reg;
   end
 
@@ -85,7 +96,12 @@ module tg_tr_farrow (
   wire signed [N_W-1:0] b6 = {{(N_W - POLY_W) {1'b0}}, b5_reg};
   wire signed [N_W-1:0] c6 = {{(N_W - POLY_W) {1'b0}}, c5_reg};
 
+  wire signed [NPART_W-1:0] a85 = {{(NPART_W - POLY85_W) {1'b0}}, a85_5_reg};
+  wire signed [NPART_W-1:0] b85 = {{(NPART_W - POLY85_W) {1'b0}}, b85_5_reg};
+  wire signed [NPART_W-1:0] c85 = {{(NPART_W - POLY85_W) {1'b0}}, c85_5_reg};
+
   reg signed [N_W-1:0] n6_reg[0:3];
+  reg signed [NPART_W-1:0] n85_6_reg[0:3];
   reg [REALS*DW-1:0] taps6_reg;
 
   always @(posedge gclk) begin
@@ -93,15 +109,20 @@ module tg_tr_farrow (
     n6_reg[1] <= 3 * c6 - 6 * b6 - 3 * a6 + 6 * ONE;
     n6_reg[2] <= -3 * c6 + 3 * b6 + 6 * a6;
     n6_reg[3] <= c6 - a6;
+    n85_6_reg[0] <= -c85 + 3 * b85 - 2 * a85;
+    n85_6_reg[1] <= 3 * c85 - 6 * b85 - 3 * a85 + 6 * 85 * ONE;
+    n85_6_reg[2] <= -3 * c85 + 3 * b85 + 6 * a85;
+    n85_6_reg[3] <= c85 - a85;
     taps6_reg <= taps5_reg;
   end
 
   // Stages 7 and 8: division by 6 as the constant product 43691 = 257 * 170 + 1 with
-  // 170 = 2 * 85, so that stage 7 holds the product by 85 and stage 8 one sum, then rounding to
-  // Q1.14. A product by 171 in stage 7 missed the clock at NS = 128.
-  reg signed [ NPART_W-1:0] np85_7_reg[0:3];
-  reg signed [     N_W-1:0] n7_reg    [0:3];
-  reg signed [     H_W-1:0] h8_reg    [0:3];
+  // 170 = 2 * 85. The taps times 85 come from 85 mu, 85 mu^2 and 85 mu^3 of stage 5, stage 7
+  // multiplies them by 514, and stage 8 adds the taps and the rounding to Q1.14. The product by
+  // 85 in stage 7 missed the clock at NS = 128.
+  reg signed [ NPROD_W-1:0] np514_7_reg[0:3];
+  reg signed [     N_W-1:0] n7_reg     [0:3];
+  reg signed [     H_W-1:0] h8_reg     [0:3];
   reg        [REALS*DW-1:0] taps7_reg;
   reg        [REALS*DW-1:0] taps8_reg;
 
@@ -110,15 +131,15 @@ module tg_tr_farrow (
       // The rounding drops the low 24 bits, and a tap never exceeds 16 bits
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [NPROD_W-1:0] np85 = {
-        {(NPROD_W - NPART_W) {np85_7_reg[k][NPART_W-1]}}, np85_7_reg[k]
+        {(NPROD_W - NPART_W) {n85_6_reg[k][NPART_W-1]}}, n85_6_reg[k]
       };
-      wire signed [NPROD_W-1:0] rounded = (np85 <<< 9) + (np85 <<< 1) +
+      wire signed [NPROD_W-1:0] rounded = np514_7_reg[k] +
           {{(NPROD_W - N_W) {n7_reg[k][N_W-1]}}, n7_reg[k]} + (42'sd1 <<< 23);
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge gclk) begin
-        np85_7_reg[k] <= n6_reg[k] * K_SIXTH_85;
-        n7_reg[k]     <= n6_reg[k];
-        h8_reg[k]     <= rounded[24+H_W-1:24];
+        np514_7_reg[k] <= (np85 <<< 9) + (np85 <<< 1);
+        n7_reg[k]      <= n6_reg[k];
+        h8_reg[k]      <= rounded[24+H_W-1:24];
       end
     end
   endgenerate
