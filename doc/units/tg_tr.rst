@@ -179,9 +179,12 @@ component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index 
 
 Each ``x * h`` product is 12 x 16 bits. It is formed as two 12 x 8 halves, on the signed high
 byte and the unsigned low byte of ``h_k``, and the next stage adds the eight halves of a point
-together with the rounding constant. The division by 6 is split over two stages as
-``43691 = 85 * 514 + 1``, with the product by 85 in the first and
-``(N*85 << 9) + (N*85 << 1) + N`` with the rounding constant in the second. The sum of a point is
+together with the rounding constant. The division by 6 uses ``43691 = 85 * 514 + 1``. The taps times 85
+(``N*85``) are formed like the taps themselves, from ``85 a``, ``85 b`` and
+``85 c = (b >> 10)*(85 m)``, which the stages of ``b`` and ``c`` compute beside them. The next
+stage forms
+``(N*85 << 9) + (N*85 << 1)``, and the one after it adds ``N`` and the rounding constant. A
+product by 85 in a stage of its own missed the clock at NS = 128. The sum of a point is
 30 bits and cannot overflow. At ``mu = 0`` the taps
 are exactly (0, 16384, 0, 0), so the interpolator returns the input sample. Against a
 double-precision cubic Lagrange interpolator at the same ``mu`` the error is within 1 LSB, and the
