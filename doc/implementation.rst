@@ -119,10 +119,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +3
      - spectrum power term ``u_spec.g_term[23].low_reg`` to ``power_reg``
    * - tg_tr
-     - 129,086
-     - 23,804
-     - -30
-     - ``seq_ted_select`` to the detector difference ``u_gardner.diff12_reg``
+     - 144,888
+     - 27,049
+     - +27
+     - detector product ``u_gardner.g_products[3].p14_reg`` to its slot term ``term15_reg``
    * - tg_mimo
      - 781,519
      - 96,677
@@ -543,20 +543,11 @@ These paths miss the clock and must be fixed in the RTL. The clock is never rela
 Each case gives the unit, the path, its slack by synthesis's estimate (or after layout, where
 stated) and the logic in between.
 
-.. list-table:: Failing paths at NS = 8
-   :header-rows: 1
-
-   * - Unit
-     - Start and end
-     - Slack (ps)
-     - Logic on the path
-   * - tg_tr
-     - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[1][26]``
-     - -30
-     - the detector's channel selection (a sum or difference of the two polarizations) and the
-       symbol difference behind it. Registering the select at the unit input meets the path but
-       moves the mode change by one cycle, which the bit-true model of tg_tr does not follow yet,
-       so it is not in the design.
+No path misses at NS = 8 in the latest synthesis of each unit. The last one, from
+``seq_ted_select`` into the detector difference of tg_tr (-30 ps), did not miss in the synthesis
+that followed the lock detector's energy contrast and the new division by 6 of the Farrow taps
+(tg_tr at +27 ps, ``make synth-unit DESIGN=tg_tr NS=8``). The squares and energies of the lock
+detector added 12% to the cells of tg_tr at NS = 8.
 
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase
