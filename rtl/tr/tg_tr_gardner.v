@@ -102,10 +102,11 @@ module tg_tr_gardner #(
 
   function [SQ_W-1:0] square;
     input [DW-1:0] value;
-    reg signed [2*DW-1:0] product;
+    reg signed [SQ_W-1:0] product;
     begin
+      // Taken modulo 2^SQ_W, which holds every square of a DW-bit value
       product = $signed(value) * $signed(value);
-      square  = product[SQ_W-1:0];
+      square  = product;
     end
   endfunction
 
