@@ -340,12 +340,12 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 16:45
      - 8.5 GB
    * - tg_tr
-     - 1,588,878
-     - 289,764
-     - 241,350
-     - -73
-     - 3:07
-     - 1.3 GB
+     - 1,763,922
+     - 322,081
+     - 267,128
+     - -8
+     - 2:38
+     - 1.6 GB
    * - tg_mimo
      - 8,224,372
      - 877,785
@@ -409,9 +409,11 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
        and by 42 ps from the rotator's lane phases into the derotators (``make synth-block
        DESIGN=tg_foe``)
    * - tg_tr
-     - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[63][12]``
-     - -73
-     - the detector select, as at NS = 8 (see "Failing paths"), not fixed yet
+     - ``g_slot[0].u_farrow/mu_sq4_reg[12]`` to ``g_slot[0].u_farrow/c85_5_reg[26]``
+     - -8
+     - the product of ``mu^2 >> 10`` by ``85 mu`` (10 x 17 bits) in the Farrow's stage 5, not fixed
+       yet. Before the taps times 85 moved ahead, the product by 85 of stage 7 missed by 69 ps, and
+       the detector select (-73 ps) no longer shows (``make synth-block DESIGN=tg_tr``)
    * - tg_demap
      - ``u_mon.group_s2_reg[3][1]`` to ``u_mon.quad_reg[2][26]``
      - -59
