@@ -120,10 +120,10 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +3
      - spectrum power term ``u_spec.g_term[23].low_reg`` to ``power_reg``
    * - tg_tr
-     - 129,086
-     - 23,804
-     - -30
-     - ``seq_ted_select`` to the detector difference ``u_gardner.diff12_reg``
+     - 144,888
+     - 27,049
+     - +27
+     - detector product ``u_gardner.g_products[3].p14_reg`` to its slot term ``term15_reg``
    * - tg_mimo
      - 781,519
      - 96,677
@@ -347,12 +347,12 @@ the machine under a load of about 20 to 25.
      - 16:45
      - 8.5 GB
    * - tg_tr
-     - 1,588,878
-     - 289,764
-     - 241,350
-     - -73
-     - 3:07
-     - 1.3 GB
+     - 1,763,922
+     - 322,081
+     - 267,128
+     - -8
+     - 2:38
+     - 1.6 GB
    * - tg_mimo
      - 8,224,372
      - 877,785
@@ -410,9 +410,11 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
      - Slack (ps)
      - Cause
    * - tg_tr
-     - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[63][12]``
-     - -73
-     - the detector select, as at NS = 8 (see "Failing paths"), not fixed yet
+     - ``g_slot[0].u_farrow/mu_sq4_reg[12]`` to ``g_slot[0].u_farrow/c85_5_reg[26]``
+     - -8
+     - the product of ``mu^2 >> 10`` by ``85 mu`` (10 x 17 bits) in the Farrow's stage 5, not fixed
+       yet. Before the taps times 85 moved ahead, the product by 85 of stage 7 missed by 69 ps, and
+       the detector select (-73 ps) no longer shows (``make synth-block DESIGN=tg_tr``)
    * - tg_frm
      - ``u_hunt_y/diff_prev_reg[38]`` to ``u_hunt_y/part_a_reg[61][4]``, inside the header hunt
      - -57
@@ -581,13 +583,6 @@ stated) and the logic in between.
      - Start and end
      - Slack (ps)
      - Logic on the path
-   * - tg_tr
-     - ``seq_ted_select[0]`` (input) to ``u_gardner.diff12_reg[1][26]``
-     - -30
-     - the detector's channel selection (a sum or difference of the two polarizations) and the
-       symbol difference behind it. Registering the select at the unit input meets the path but
-       moves the mode change by one cycle, which the bit-true model of tg_tr does not follow yet,
-       so it is not in the design.
    * - tg_foe
      - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]``
      - -229
@@ -595,6 +590,11 @@ stated) and the logic in between.
        Layout meets the unit with 18.4 ps to spare at the slow corner, so only the estimate
        misses. Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by
        one cycle, which the specification and model of tg_foe would have to follow.
+
+The path from ``seq_ted_select`` into the detector difference of tg_tr (-30 ps) did not miss in
+the synthesis that followed the lock detector's energy contrast and the new division by 6 of the
+Farrow taps (tg_tr at +27 ps, ``make synth-unit DESIGN=tg_tr NS=8``). The squares and energies of
+the lock detector added 12% to the cells of tg_tr at NS = 8.
 
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase

@@ -1504,3 +1504,22 @@ because timing lock falls each time EQUALIZE starts, while the model locks its e
 cycle 15,677. The other 32 sweep cases and seeds 9 to 16 have not been run again since. The
 assertion failures at the first clock edges that the runs with a seed other than 1 showed then
 (from the random initial state while ``rst_n`` was low) did not recur in the runs above.
+
+The runs above were made with the L1 contrast alone. The lock detector now also takes a contrast
+on the energy ``|X|^2 + |Y|^2``, which the rotation leaves alone (tg_tr specification, Lock
+detector), and the same front of the model then gives the following.
+
+====================================== ========= ===================================================
+Stimulus at NS = 8                     Cycles    ``tr_lock`` in the model
+====================================== ========= ===================================================
+rotation 45 or 53 degrees only         30,000    rises once at cycle 534 and holds
+sweep cases 1 to 3                     100,000   rises once or twice and holds
+sweep case 4                           100,000   rises 40 times, high in 64% of the cycles
+sweep case 4, 1 GHz removed            100,000   rises 7 times, high in 97% of the cycles
+====================================== ========= ===================================================
+
+``make accept-ci`` on the sweep subset (``make NS=8 ACCEPT_SET=ci ACCEPT_ONLY=sweep
+accept-summary``) then brings all four cases to TRACK, between cycles 12,535 and 16,939, and
+only case 4 (54 degrees, 3 dB of PDL, 70 ps of DGD) ends in source loss after a later cold
+start. Timing lock still drops a few times in its EQUALIZE states.
+

@@ -179,9 +179,12 @@ component (I and Q separately), with ``x(j)`` the 12-bit buffer sample at index 
 
 Each ``x * h`` product is 12 x 16 bits. It is formed as two 12 x 8 halves, on the signed high
 byte and the unsigned low byte of ``h_k``, and the next stage adds the eight halves of a point
-together with the rounding constant. The division by 6 is split over two stages as
-``43691 = 85 * 514 + 1``, with the product by 85 in the first and
-``(N*85 << 9) + (N*85 << 1) + N`` with the rounding constant in the second. The sum of a point is
+together with the rounding constant. The division by 6 uses ``43691 = 85 * 514 + 1``. The taps times 85
+(``N*85``) are formed like the taps themselves, from ``85 a``, ``85 b`` and
+``85 c = (b >> 10)*(85 m)``, which the stages of ``b`` and ``c`` compute beside them. The next
+stage forms
+``(N*85 << 9) + (N*85 << 1)``, and the one after it adds ``N`` and the rounding constant. A
+product by 85 in a stage of its own missed the clock at NS = 128. The sum of a point is
 30 bits and cannot overflow. At ``mu = 0`` the taps
 are exactly (0, 16384, 0, 0), so the interpolator returns the input sample. Against a
 double-precision cubic Lagrange interpolator at the same ``mu`` the error is within 1 LSB, and the
@@ -341,17 +344,21 @@ sample RMS and slip cycles on some seeds of the unit test, while ``cfg_kp_shift 
 Acquisition frequency detector
 ------------------------------
 
-The Gardner sum and the L1 contrast ``Q_v`` of the lock detector are the sine and the cosine of
-the phase of the symbol-rate clock tone. While the clock slips, that phase turns, and the cross
-product of two consecutive vectors measures how fast:
+The Gardner sum and the L1 contrast between the symbol instants and the midpoints are the sine
+and the cosine of the phase of the symbol-rate clock tone. While the clock slips, that phase
+turns, and the cross product of two consecutive vectors measures how fast:
 
 .. code-block:: text
 
+   l_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|           symbol samples
+   lm_i = same on the midpoints
+   C_w  = sum over i < count_w of (l_i - lm_i)         23-bit signed
    s_w  = sat(ted_w, -32767, 32767)
-   c_w  = sat(Q_w >>> L, -32767, 32767)
+   c_w  = sat(C_w >>> L, -32767, 32767)
    fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
 
-``fd`` is positive when we drift late. It drives the integrator until the lock detector declares
+The L1 contrast is taken on X and Y whatever ``seq_ted_select`` is. ``fd`` is positive when we
+drift late. It drives the integrator until the lock detector declares
 lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
 the tone by a quarter cycle within the 20-vector loop delay, and at that phase lag the Gardner
 loop alone pulls the integrator the wrong way, out to its limit. At NS = 8 the same offset moves
@@ -385,70 +392,111 @@ none with the present detector.
 Lock detector
 -------------
 
-The lock detector measures how steady the clock tone is rather than how large it is. The tone's
-cosine is the L1 contrast between the symbol instants and the midpoints, always taken on X and Y
-whatever ``seq_ted_select`` is. Constant-modulus symbol samples have a larger mean
-``|I| + |Q|`` than the midpoints, so the contrast is positive when we sample on time and changes
-sign every half symbol while the clock slips. We compare its smoothed mean with the smoothed
+The lock detector measures how steady the clock tone is rather than how large it is. It looks at
+the tone's cosine through two contrasts between the symbol instants and the midpoints, both
+always taken on X and Y whatever ``seq_ted_select`` is. The first is taken on the energy
+``|X|^2 + |Y|^2`` and the second on the L1 amplitude ``|XI| + |XQ| + |YI| + |YQ|``, which is
+the contrast the frequency detector uses. A Nyquist pulse puts more energy in the symbol
+instants than in the midpoints, and constant-modulus symbols also have a larger L1 amplitude
+there, so both contrasts are positive when we sample on time and change sign every half symbol
+while the clock slips. For each contrast we compare its smoothed mean with the smoothed
 magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1 when the
-tone stands still and near 0 when it turns. Noise and a polarization rotation shrink the contrast
-and widen its spread, but they barely move this ratio once a block holds 64 slots.
+tone stands still and near 0 when it turns.
 
-Note that the contrast must not be divided by the total L1 amplitude instead. That ratio is 0.117
-for a clean signal on time, but at 12 dB SNR behind a polarization rotation it falls to about
-0.025, because noise lifts the midpoints and adds to the normalizer, and it can no longer be told
-from a slipping clock.
+The energy contrast depends only on the pulse and the symbol power. A polarization rotation ahead
+of us and the carrier phase leave it unchanged, and it is the same in QPSK and 16QAM. The L1
+contrast has neither property. Behind a rotation of 53 degrees it shrinks from 21% of the
+symbol-instant level to 1%, at 45 degrees it turns negative, and in 16QAM at 17 dB its ratio
+drops below the release level often enough to lose the lock. On QPSK without such a rotation,
+however, the symbol instants all carry the same L1 amplitude, and the L1 ratio is much less
+noisy than the energy ratio. On the unit test ``noise_12db`` (``make unit-tr NS=8``), with the
+energy contrast alone driving the lock, its ratio fell below 0.25 in 1,153 of 20,978 decisions,
+where the L1 ratio did so in 13. Both are therefore used. The lock rises when the L1 ratio
+reaches the lock-on level, as it always has, or when the energy ratio has been at that level for
+64 decisions in a row. It falls when both ratios are below the release level. Where the L1 tone
+is clean, the lock therefore behaves as it did with the L1 contrast alone, and the energy tone
+takes over where rotation or modulation weaken it.
+
+The 64 decisions keep a slipping clock from raising the lock through the energy tone. While the
+tone turns once in about 50 vectors, as after a clock step of 5,000 ppm at NS = 8, the energy
+ratio still passes the lock-on level for a few decisions at a time. The fall has no such delay,
+so a real loss drops the lock as fast as the smoothing allows. A smoothing of the energy
+contrast over 256 vectors instead of 64 would make the count unnecessary, but it delays the fall
+on that clock step long enough for the phase and frame stages to fail first, and the sequencer
+then goes cold without a holdover (``make top-test NS=8 TEST=timing_loss``).
+
+Note that a contrast must not be divided by the total energy or amplitude instead. That ratio is
+only a few percent on time, and noise adds to the normalizer but not to the contrast, so its
+level would depend on the SNR and no fixed threshold would suit it.
 
 Per vector, with blocks of ``B = 2^K`` vectors, ``K = max(6 - L, 0)`` (16 vectors at NS = 8,
 one at NS = 128):
 
 .. code-block:: text
 
-   a_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|         symbol samples
-   am_i = same on the midpoints
-   Q_v  = sum over i < count_v of (a_i - am_i)
-   P_v  = sum over i < count_v of (a_i + am_i)
-   Qs  += Q_v - (Qs >>> 6)                          29-bit signed, reset 0
-   Ps  += P_v - (Ps >> 6)                           29-bit unsigned, reset 0
-   if v mod B == 0:
-     Ds += |Qb| - (Ds >> (6 - K))                   29-bit unsigned, reset 0
-     Qb  = Q_v                                      24-bit signed, reset 0
-   else:
-     Qb += Q_v
-   qm   = Qs >>> 6,  dm = Ds >> 6,  pm = Ps >> 12
+   e_i  = (XI_i^2 + XQ_i^2 + YI_i^2 + YQ_i^2) >> 10  symbol samples, 0 to 2^14
+   em_i = same on the midpoints
+   l_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|           symbol samples
+   lm_i = same on the midpoints
+   E_v  = sum over i < count_v of (e_i - em_i)         22-bit signed
+   C_v  = sum over i < count_v of (l_i - lm_i)         23-bit signed
+   P_v  = sum over i < count_v of (l_i + lm_i)
+   Ps  += P_v - (Ps >> 6)                            29-bit unsigned, reset 0
+   pm   = Ps >> 12
 
-The smoothing time constant is 64 vectors for ``Qs`` and ``Ps`` and ``2^(6 - K)`` blocks, also
-64 vectors, for ``Ds``, so at steady state ``qm/dm`` is the mean of the block contrast over its
-mean magnitude. ``P_v`` stays below 2^22 (65 slots at NS = 128), and so does ``|Qb|``, which
-keeps every sum below 2^28 without saturation. ``qm`` (signed) and ``dm`` are 23 bits and ``pm``
-is 17 bits. ``Ps`` only checks that there is a signal. The contrast keeps six more bits than the
-power because it is only a few percent of it. At 12 dB SNR ``Qs >>> 12`` is often below 5, and
-the ratio of two such numbers drops the lock at random.
-
-``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each of their
-products with ``dm`` is formed as four nibble products, two byte sums and the full sum over the
-three stages after the smoothed sums. A lock decision is made when vector n arrives, for every n >= 22, from
-``Qs``, ``Ps`` and ``Ds`` as they were after vector n - 22 was added (the sums are complete 18
-vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number of decisions since reset,
-restart or the last loss (saturating at 256, and counted after the decision):
+and for each contrast ``Z_v`` (``E_v`` and ``C_v``) a state of its own:
 
 .. code-block:: text
 
-   rise = !tr_lock && warm >= 256 && pm >= 16 && qm * 65536 >= dm * cfg_lock_on
-   fall = tr_lock && (pm < 16 || qm * 65536 < dm * cfg_lock_off)
+   Qs  += Z_v - (Qs >>> 6)                           29-bit signed, reset 0
+   if v mod B == 0:
+     Ds += |Qb| - (Ds >> (6 - K))                    29-bit unsigned, reset 0
+     Qb  = Z_v                                       24-bit signed, reset 0
+   else:
+     Qb += Z_v
+   qm   = Qs >>> 6,  dm = Ds >> 6
+
+The smoothing time constant is 64 vectors for ``Qs`` and ``Ps`` and ``2^(6 - K)`` blocks, also
+64 vectors, for ``Ds``, so at steady state ``qm/dm`` is the mean of the block contrast over its
+mean magnitude. A slot adds at most 2^14 to ``|E_v|`` and 2^15 to ``P_v``, so ``|E_v|`` stays
+below 2^21 and ``P_v`` below 2^22 (65 slots at NS = 128). ``|Qb|`` stays below 2^22 (80 slots
+in a block of 16 vectors at NS = 8), which keeps every sum below 2^28 without saturation. ``qm``
+(signed) and ``dm`` are 23 bits and ``pm`` is 17 bits. ``Ps`` only checks that there is a
+signal. The contrasts keep six more bits than the power because they are only a few percent of
+it. The squares are formed in the first detector stage, the energies in the next and the energy
+contrast in the third, so its sum is complete at the same stage as the other sums.
+
+``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each product of a
+threshold with a ``dm`` is formed as four nibble products, two byte sums and the full sum over
+the three stages after the smoothed sums. A lock decision is made when vector n arrives, for
+every n >= 22, from the sums as they were after vector n - 22 was added (the sums are complete
+18 vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number
+of decisions since reset, restart or the last loss (saturating at 256, and counted after the
+decision), and ``steady`` the number of decisions in a row, this one included, at which
+``pm >= 16`` and the energy contrast passed the lock-on level (saturating at 64, and cleared
+only by reset and restart):
+
+.. code-block:: text
+
+   on(E)  = qm(E) * 65536 >= dm(E) * cfg_lock_on,   likewise on(C)
+   off(E) = qm(E) * 65536 <  dm(E) * cfg_lock_off,  likewise off(C)
+   steady = (pm >= 16 && on(E)) ? min(steady + 1, 64) : 0
+   rise   = !tr_lock && warm >= 256 && pm >= 16 && (on(C) || steady == 64)
+   fall   = tr_lock && (pm < 16 || (off(E) && off(C)))
 
 A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
-``hold``. The ``pm`` term of the fall drops the lock on a dead input, where both ``qm`` and
-``dm`` decay to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
+``hold``. The ``pm`` term of the fall drops the lock on a dead input, where every ``qm`` and
+``dm`` decays to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
 
 The recommended thresholds are ``cfg_lock_on = 32768`` (0.5) and ``cfg_lock_off = 16384``
-(0.25). For raised-cosine QPSK with a roll-off of 0.1 the ratio is about 0.98 in a locked loop
-at 12 dB SNR per symbol behind a random polarization rotation, and close to 1 without noise.
-While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128 before the
-frequency detector has pulled in, it stays near zero. At NS = 8 the tone turns slowly enough
-that the ratio reaches the lock-on level while the clock is still within a quarter symbol of
-the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is at vector
-278 after a reset.
+(0.25). While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128
+before the frequency detector has pulled in, both ratios stay near zero. At NS = 8 the tone turns
+slowly enough that a ratio reaches the lock-on level while the clock is still within a quarter
+symbol of the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is
+at vector 278 after a reset.
+
+The ``qm`` values quoted under Carrier offset, Acquisition frequency detector and Holdover are
+those of the L1 contrast ``C``, measured when it alone drove the lock.
 
 Holdover
 --------
@@ -568,6 +616,13 @@ overflow, and that the loop only moves on a valid vector.
      - 22,000 cycles at +200 ppm behind a random polarization rotation with white Gaussian
        noise at 12 dB SNR per symbol: lock, still locked at the end, ``|f|`` below 16,000
        throughout, and a timing error below 0.2 sample RMS
+   * - rotation_45
+     - 22,000 cycles at +200 ppm behind a real rotation of 45 degrees without noise, where the L1
+       contrast is negative on time: the energy contrast raises the lock, which never drops, and
+       a timing error below 0.15 sample RMS
+   * - clock_step
+     - lock at 0 ppm, then a clock step of -5,000 ppm after 6,000 vectors, which the loop cannot
+       follow: the lock drops within 200 vectors of the step and does not rise again
    * - bubble_independence
      - one input with the idle cycle alone and with 1% random bubbles added gives the same
        pairs and flags

@@ -58,6 +58,11 @@ int64_t l1(const Sample& x, const Sample& y) {
   return std::llabs(x.i) + std::llabs(x.q) + std::llabs(y.i) + std::llabs(y.q);
 }
 
+// Energy of a point at 2^-10
+int64_t energy(const Sample& x, const Sample& y) {
+  return (int64_t(x.i) * x.i + int64_t(x.q) * x.q + int64_t(y.i) * y.i + int64_t(y.q) * y.q) >> 10;
+}
+
 }  // namespace
 
 std::array<int64_t, 4> farrow_taps(int mu) {
@@ -88,7 +93,10 @@ void TrModel::clear() {
   ted_.clear();
   error_.clear();
   fd_.clear();
-  qs_ = ps_ = ds_ = qb_ = 0;
+  energy_ = Coherence{};
+  level_ = Coherence{};
+  ps_ = 0;
+  steady_ = 0;
   metric_.clear();
   lock_ = false;
   hold_ = false;
@@ -177,12 +185,13 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   Slots slots = interpolate(in);
   const int64_t pairs = static_cast<int64_t>(slots.pairs.size());
 
-  // Lock detector contrast and power, always on X and Y
-  int64_t contrast = 0, power = 0;
+  // Tone contrasts and power, always on X and Y
+  int64_t contrast = 0, power = 0, tone = 0;
   for (const Pair& pair : slots.pairs) {
     int64_t a = l1(pair.x, pair.y), am = l1(pair.xm, pair.ym);
     contrast += a - am;
     power += a + am;
+    tone += energy(pair.x, pair.y) - energy(pair.xm, pair.ym);
   }
   contrast_[n] = contrast;
   slots_[n] = slots;
@@ -228,21 +237,33 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   freq_ = freq_next;
 
   // Smoothed tone metric
-  qs_ += contrast - (qs_ >> 6);
+  const bool block_start = (n & ((long(1) << block_log2_) - 1)) == 0;
+  auto smooth = [&](Coherence& c, int64_t value) {
+    c.qs += value - (c.qs >> 6);
+    if (block_start) {
+      c.ds += std::llabs(c.qb) - (c.ds >> (6 - block_log2_));
+      c.qb = value;
+    } else {
+      c.qb += value;
+    }
+  };
+  smooth(energy_, tone);
+  smooth(level_, contrast);
   ps_ += power - (ps_ >> 6);
-  if ((n & ((long(1) << block_log2_) - 1)) == 0) {
-    ds_ += std::llabs(qb_) - (ds_ >> (6 - block_log2_));
-    qb_ = contrast;
-  } else {
-    qb_ += contrast;
-  }
-  metric_[n] = Metric{qs_ >> 6, ds_ >> 6, ps_ >> 12};
+  metric_[n] = Metric{energy_.qs >> 6, energy_.ds >> 6, level_.qs >> 6, level_.ds >> 6, ps_ >> 12};
 
   // Lock decision on the metric of the vector 22 back
   if (n >= kDecisionDelay) {
     const Metric& m = metric_.at(n - kDecisionDelay);
-    bool rise = !lock_ && warm_ >= 256 && m.pm >= 16 && m.qm * 65536 >= m.dm * cfg.lock_on;
-    bool fall = lock_ && (m.pm < 16 || m.qm * 65536 < m.dm * cfg.lock_off);
+    // The L1 tone steady, or the energy tone steady for 64 decisions in a row, to rise, and both
+    // unsteady to fall
+    bool power_ok = m.pm >= 16;
+    bool level_on = m.qm_level * 65536 >= m.dm_level * cfg.lock_on;
+    bool energy_on = m.qm_energy * 65536 >= m.dm_energy * cfg.lock_on;
+    bool unsteady = m.qm_energy * 65536 < m.dm_energy * cfg.lock_off && m.qm_level * 65536 < m.dm_level * cfg.lock_off;
+    steady_ = power_ok && energy_on ? std::min(steady_ + 1, 64) : 0;
+    bool rise = !lock_ && warm_ >= 256 && power_ok && (level_on || steady_ == 64);
+    bool fall = lock_ && (!power_ok || unsteady);
     if (fall) {
       lock_ = false;
       hold_ = true;

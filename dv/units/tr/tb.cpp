@@ -79,8 +79,10 @@ struct Model {
   bool have_prev = false;
   Cplx last_a[2], last_am[2];
   bool last_valid = false;
-  int64_t qs = 0, ps = 0, ds = 0, qb = 0;
-  std::vector<int64_t> qs_hist, ps_hist, ds_hist;
+  // Tone steadiness on the energy (index 0) and the L1 amplitude (index 1)
+  int64_t qs[2] = {0, 0}, ds[2] = {0, 0}, qb[2] = {0, 0}, ps = 0;
+  std::vector<int64_t> qs_hist[2], ds_hist[2], ps_hist;
+  int steady = 0;
   std::vector<int64_t> tone_fd;
   int64_t tone_sin_prev = 0, tone_cos_prev = 0;
   static constexpr int kToneLag = 22;
@@ -157,12 +159,18 @@ struct Model {
     // Lock decision from the metric of vector n - 22
     if (n >= kLockLag) {
       long w = n - kLockLag;
-      int64_t qm = qs_hist[w] >> 6;
       int64_t pm = ps_hist[w] >> 12;
-      int64_t dm = ds_hist[w] >> 6;
       bool power_ok = pm >= 16;
-      bool rise = !lock && warm >= 256 && power_ok && (qm << 16) >= dm * ctl.lock_on;
-      bool fall = lock && (!power_ok || (qm << 16) < dm * ctl.lock_off);
+      bool on[2], all_unsteady = true;
+      for (int t = 0; t < 2; t++) {
+        int64_t qm = qs_hist[t][w] >> 6, dm = ds_hist[t][w] >> 6;
+        on[t] = (qm << 16) >= dm * ctl.lock_on;
+        all_unsteady = all_unsteady && (qm << 16) < dm * ctl.lock_off;
+      }
+      // The energy tone needs 64 steady decisions in a row, the L1 tone one
+      steady = power_ok && on[0] ? std::min(steady + 1, 64) : 0;
+      bool rise = !lock && warm >= 256 && power_ok && (on[1] || steady == 64);
+      bool fall = lock && (!power_ok || all_unsteady);
       if (fall) {
         lock = false;
         hold = true;
@@ -234,7 +242,7 @@ struct Model {
     }
 
     // Detector
-    int64_t e_sum = 0, q_sum = 0, p_sum = 0;
+    int64_t e_sum = 0, q_sum = 0, p_sum = 0, n_sum = 0;
     for (int i = 0; i < count; i++) {
       const Pair& pr = pend.pairs[i];
       Cplx a[2], am[2];
@@ -261,6 +269,9 @@ struct Model {
       int64_t lm = std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
       q_sum += ls - lm;
       p_sum += ls + lm;
+      int64_t es = pr.sym_x.i * pr.sym_x.i + pr.sym_x.q * pr.sym_x.q + pr.sym_y.i * pr.sym_y.i + pr.sym_y.q * pr.sym_y.q;
+      int64_t em = pr.mid_x.i * pr.mid_x.i + pr.mid_x.q * pr.mid_x.q + pr.mid_y.i * pr.mid_y.i + pr.mid_y.q * pr.mid_y.q;
+      n_sum += (es >> 10) - (em >> 10);
       if (i == count - 1) {
         last_a[0] = a[0];
         last_a[1] = a[1];
@@ -278,18 +289,21 @@ struct Model {
     tone_fd.push_back(tone_sin * tone_cos_prev - tone_cos * tone_sin_prev);
     tone_sin_prev = tone_sin;
     tone_cos_prev = tone_cos;
-    qs = qs - (qs >> 6) + q_sum;
     ps = ps - (ps >> 6) + p_sum;
     // Blocks of 64 / NSYM vectors (one at NSYM >= 64)
     int block_log = log_nsym < 6 ? 6 - log_nsym : 0;
-    if ((n & ((1L << block_log) - 1)) == 0) {
-      ds = ds - (ds >> (6 - block_log)) + std::llabs(qb);
-      qb = q_sum;
-    } else {
-      qb += q_sum;
+    const int64_t tone[2] = {n_sum, q_sum};
+    for (int t = 0; t < 2; t++) {
+      qs[t] = qs[t] - (qs[t] >> 6) + tone[t];
+      if ((n & ((1L << block_log) - 1)) == 0) {
+        ds[t] = ds[t] - (ds[t] >> (6 - block_log)) + std::llabs(qb[t]);
+        qb[t] = tone[t];
+      } else {
+        qb[t] += tone[t];
+      }
+      qs_hist[t].push_back(qs[t]);
+      ds_hist[t].push_back(ds[t]);
     }
-    qs_hist.push_back(qs);
-    ds_hist.push_back(ds);
     ps_hist.push_back(ps);
     produced.push_back(pend);
 
@@ -648,6 +662,59 @@ void test_noise(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("noise_12db", ok, stats_text(st, h, model) + text);
 }
 
+// +200 ppm behind a rotation of 45 degrees, where the L1 contrast is negative on time. The energy
+// contrast alone must raise the lock and hold it.
+void test_rotation(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  long drops = 0;
+  bool before = false;
+  auto hook = [&](long, long, Controls&) {
+    if (before && !h.dut->tr_lock) drops++;
+    before = h.dut->tr_lock;
+  };
+  RunStats st = run(h, model, rec, 22000, ctl, 0.0, 61, hook);
+  double jitter = timing_error(model, 200.0, 0.37);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && dut->tr_lock && drops == 0 &&
+            jitter < 0.15;
+  char text[160];
+  std::snprintf(text, sizeof text, ", lock at cycle %ld, %ld drops, locked at the end %d, timing error %.3f sample RMS",
+                st.lock_cycle, drops, int(dut->tr_lock), jitter);
+  report("rotation_45", ok, stats_text(st, h, model) + text);
+}
+
+// A clock step of -5,000 ppm after 6,000 vectors, beyond the loop's reach. The lock must drop
+// within 200 vectors and stay down while the clock slips, although the energy ratio passes the
+// lock-on level now and then.
+void test_clock_step(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  const long step = 6000;
+  bool locked_before = false;
+  long fall = -1, rises_after = 0;
+  bool before = false;
+  auto hook = [&](long, long v, Controls&) {
+    bool lock = h.dut->tr_lock;
+    if (v == step) locked_before = lock;
+    if (v > step && before && !lock && fall < 0) fall = v - step;
+    if (fall >= 0 && !before && lock) rises_after++;
+    before = lock;
+  };
+  RunStats st = run(h, model, rec, 22000, ctl, 0.0, 71, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && fall >= 0 && fall <= 200 &&
+            rises_after == 0;
+  char text[160];
+  std::snprintf(text, sizeof text, ", locked at the step %d, lock dropped %ld vectors after it, %ld rises after",
+                int(locked_before), fall, rises_after);
+  report("clock_step", ok, stats_text(st, h, model) + text);
+}
+
 void test_bubbles(Vtg_tr* dut, const std::vector<Vec>& rec) {
   std::vector<Pair> first;
   std::vector<bool> first_suspect;
@@ -796,7 +863,9 @@ int main(int argc, char** argv) {
   std::vector<Vec> minus = load_record("minus", nvec);
   std::vector<Vec> zero = load_record("zero", nvec);
   std::vector<Vec> noisy = load_record("noisy", nvec);
-  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty()) {
+  std::vector<Vec> rotated = load_record("rotated", nvec);
+  std::vector<Vec> slip = load_record("slip", nvec);
+  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty()) {
     std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
     return 1;
   }
@@ -812,6 +881,8 @@ int main(int argc, char** argv) {
     test_ppm(dut, minus, "minus200", 0.0, -200.0, 0.81);
   }
   if (want("noise")) test_noise(dut, noisy);
+  if (want("rotation")) test_rotation(dut, rotated);
+  if (want("slip")) test_clock_step(dut, slip);
   if (want("bubbles")) test_bubbles(dut, zero);
   if (want("modes")) test_modes(dut, plus);
   if (want("lock")) test_lock_loss_freewheel(dut, plus);
