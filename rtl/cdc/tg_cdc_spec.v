@@ -31,9 +31,6 @@ module tg_cdc_spec #(
   localparam POWER_W = 2 * BIN_W - PS;
   localparam TERMS = 2 * P;
   localparam LEVELS = $clog2(TERMS);
-  localparam SUM_W = POWER_W + LEVELS;
-  localparam TOTAL_W = SUM_W + 2;
-  localparam [TOTAL_W-1:0] SPEC_MAX = {{(TOTAL_W - `TG_SPEC_W) {1'b0}}, {`TG_SPEC_W{1'b1}}};
 
   // natural bin index of lane p in cycle c
   function [IDX_W-1:0] bin_index;
@@ -103,59 +100,126 @@ module tg_cdc_spec #(
     end
   endgenerate
 
-  // adder trees
+  // Adder trees in split form. Every node keeps its low SPEC_W bits, the carry out of their last
+  // add and its high bits apart, and the carry joins the high bits one level later. We do this
+  // because a full-width node (up to 45 bits at NS = 128) was built as a ripple chain that missed
+  // the clock, and no add in this form is wider than SPEC_W bits.
+  localparam SPLIT = `TG_SPEC_W;
+  localparam HIGH0_W = POWER_W - SPLIT + 1;
+
   genvar level;
   genvar node;
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
       localparam NODES = TERMS >> level;
-      localparam NODE_W = POWER_W + level;
-      wire [NODES*NODE_W-1:0] pos_sum;
-      wire [NODES*NODE_W-1:0] neg_sum;
+      localparam HIGH_W = HIGH0_W + level;
+      wire [ NODES*SPLIT-1:0] pos_low;
+      wire [ NODES*SPLIT-1:0] neg_low;
+      wire [       NODES-1:0] pos_carry;
+      wire [       NODES-1:0] neg_carry;
+      wire [NODES*HIGH_W-1:0] pos_high;
+      wire [NODES*HIGH_W-1:0] neg_high;
       if (level == 0) begin : g_leaf
-        assign pos_sum = pos_terms;
-        assign neg_sum = neg_terms;
+        for (node = 0; node < NODES; node = node + 1) begin : g_split
+          wire [POWER_W:0] pos_term = {1'b0, pos_terms[node*POWER_W+:POWER_W]};
+          wire [POWER_W:0] neg_term = {1'b0, neg_terms[node*POWER_W+:POWER_W]};
+          assign pos_low[node*SPLIT+:SPLIT] = pos_term[SPLIT-1:0];
+          assign neg_low[node*SPLIT+:SPLIT] = neg_term[SPLIT-1:0];
+          assign pos_high[node*HIGH_W+:HIGH_W] = pos_term[POWER_W:SPLIT];
+          assign neg_high[node*HIGH_W+:HIGH_W] = neg_term[POWER_W:SPLIT];
+        end
+        assign pos_carry = {NODES{1'b0}};
+        assign neg_carry = {NODES{1'b0}};
       end else begin : g_node
         for (node = 0; node < NODES; node = node + 1) begin : g_add
-          reg  [NODE_W-1:0] pos_reg;
-          reg  [NODE_W-1:0] neg_reg;
-          wire [NODE_W-2:0] pos_a = g_level[level-1].pos_sum[(2*node)*(NODE_W-1)+:NODE_W-1];
-          wire [NODE_W-2:0] pos_b = g_level[level-1].pos_sum[(2*node+1)*(NODE_W-1)+:NODE_W-1];
-          wire [NODE_W-2:0] neg_a = g_level[level-1].neg_sum[(2*node)*(NODE_W-1)+:NODE_W-1];
-          wire [NODE_W-2:0] neg_b = g_level[level-1].neg_sum[(2*node+1)*(NODE_W-1)+:NODE_W-1];
+          localparam LEFT = 2 * node;
+          localparam RIGHT = 2 * node + 1;
+          reg [SPLIT-1:0] pos_low_reg;
+          reg [SPLIT-1:0] neg_low_reg;
+          reg pos_carry_reg;
+          reg neg_carry_reg;
+          reg [HIGH_W-1:0] pos_high_reg;
+          reg [HIGH_W-1:0] neg_high_reg;
+          wire [HIGH_W-2:0] pos_high_a = g_level[level-1].pos_high[LEFT*(HIGH_W-1)+:HIGH_W-1];
+          wire [HIGH_W-2:0] pos_high_b = g_level[level-1].pos_high[RIGHT*(HIGH_W-1)+:HIGH_W-1];
+          wire [HIGH_W-2:0] neg_high_a = g_level[level-1].neg_high[LEFT*(HIGH_W-1)+:HIGH_W-1];
+          wire [HIGH_W-2:0] neg_high_b = g_level[level-1].neg_high[RIGHT*(HIGH_W-1)+:HIGH_W-1];
+          wire [1:0] pos_carries = {1'b0, g_level[level-1].pos_carry[LEFT]} +
+              {1'b0, g_level[level-1].pos_carry[RIGHT]};
+          wire [1:0] neg_carries = {1'b0, g_level[level-1].neg_carry[LEFT]} +
+              {1'b0, g_level[level-1].neg_carry[RIGHT]};
+
           always @(posedge clk) begin
-            pos_reg <= {1'b0, pos_a} + {1'b0, pos_b};
-            neg_reg <= {1'b0, neg_a} + {1'b0, neg_b};
+            {pos_carry_reg, pos_low_reg} <= {1'b0, g_level[level-1].pos_low[LEFT*SPLIT+:SPLIT]} +
+                {1'b0, g_level[level-1].pos_low[RIGHT*SPLIT+:SPLIT]};
+            {neg_carry_reg, neg_low_reg} <= {1'b0, g_level[level-1].neg_low[LEFT*SPLIT+:SPLIT]} +
+                {1'b0, g_level[level-1].neg_low[RIGHT*SPLIT+:SPLIT]};
+            pos_high_reg <= {1'b0, pos_high_a} + {1'b0, pos_high_b} +
+                {{(HIGH_W - 2) {1'b0}}, pos_carries};
+            neg_high_reg <= {1'b0, neg_high_a} + {1'b0, neg_high_b} +
+                {{(HIGH_W - 2) {1'b0}}, neg_carries};
           end
-          assign pos_sum[node*NODE_W+:NODE_W] = pos_reg;
-          assign neg_sum[node*NODE_W+:NODE_W] = neg_reg;
+
+          assign pos_low[node*SPLIT+:SPLIT] = pos_low_reg;
+          assign neg_low[node*SPLIT+:SPLIT] = neg_low_reg;
+          assign pos_carry[node] = pos_carry_reg;
+          assign neg_carry[node] = neg_carry_reg;
+          assign pos_high[node*HIGH_W+:HIGH_W] = pos_high_reg;
+          assign neg_high[node*HIGH_W+:HIGH_W] = neg_high_reg;
         end
       end
     end
   endgenerate
 
-  wire [  SUM_W-1:0] pos_cycle = g_level[LEVELS].pos_sum;
-  wire [  SUM_W-1:0] neg_cycle = g_level[LEVELS].neg_sum;
+  // block sums, in the same split form
+  localparam CYCLE_HIGH_W = HIGH0_W + LEVELS;
+  localparam ACC_HIGH_W = CYCLE_HIGH_W + 2;
+  wire [SPLIT-1:0] pos_cycle_low = g_level[LEVELS].pos_low;
+  wire [SPLIT-1:0] neg_cycle_low = g_level[LEVELS].neg_low;
+  wire pos_cycle_carry = g_level[LEVELS].pos_carry;
+  wire neg_cycle_carry = g_level[LEVELS].neg_carry;
+  wire [ACC_HIGH_W-1:0] pos_cycle_high = {2'b00, g_level[LEVELS].pos_high};
+  wire [ACC_HIGH_W-1:0] neg_cycle_high = {2'b00, g_level[LEVELS].neg_high};
 
-  // block sums
-  reg  [TOTAL_W-1:0] pos_acc_reg;
-  reg  [TOTAL_W-1:0] neg_acc_reg;
-  wire               cycle_valid = valid_pipe_reg[DELAY-1];
-  wire [        1:0] cycle_index = cyc_pipe_reg[DELAY-1];
-  wire [TOTAL_W-1:0] pos_total = pos_acc_reg + {{(TOTAL_W - SUM_W) {1'b0}}, pos_cycle};
-  wire [TOTAL_W-1:0] neg_total = neg_acc_reg + {{(TOTAL_W - SUM_W) {1'b0}}, neg_cycle};
+  reg [SPLIT-1:0] pos_acc_low_reg;
+  reg [SPLIT-1:0] neg_acc_low_reg;
+  reg pos_acc_carry_reg;
+  reg neg_acc_carry_reg;
+  reg [ACC_HIGH_W-1:0] pos_acc_high_reg;
+  reg [ACC_HIGH_W-1:0] neg_acc_high_reg;
+  wire cycle_valid = valid_pipe_reg[DELAY-1];
+  wire [1:0] cycle_index = cyc_pipe_reg[DELAY-1];
+  wire [SPLIT:0] pos_low_total = {1'b0, pos_acc_low_reg} + {1'b0, pos_cycle_low};
+  wire [SPLIT:0] neg_low_total = {1'b0, neg_acc_low_reg} + {1'b0, neg_cycle_low};
+  wire [1:0] pos_acc_carries = {1'b0, pos_acc_carry_reg} + {1'b0, pos_cycle_carry};
+  wire [1:0] neg_acc_carries = {1'b0, neg_acc_carry_reg} + {1'b0, neg_cycle_carry};
 
   always @(posedge clk) begin
     if (cycle_valid) begin
       if (cycle_index == 2'd0) begin
-        pos_acc_reg <= {{(TOTAL_W - SUM_W) {1'b0}}, pos_cycle};
-        neg_acc_reg <= {{(TOTAL_W - SUM_W) {1'b0}}, neg_cycle};
+        pos_acc_low_reg   <= pos_cycle_low;
+        neg_acc_low_reg   <= neg_cycle_low;
+        pos_acc_carry_reg <= pos_cycle_carry;
+        neg_acc_carry_reg <= neg_cycle_carry;
+        pos_acc_high_reg  <= pos_cycle_high;
+        neg_acc_high_reg  <= neg_cycle_high;
       end else begin
-        pos_acc_reg <= pos_total;
-        neg_acc_reg <= neg_total;
+        {pos_acc_carry_reg, pos_acc_low_reg} <= pos_low_total;
+        {neg_acc_carry_reg, neg_acc_low_reg} <= neg_low_total;
+        pos_acc_high_reg <= pos_acc_high_reg + pos_cycle_high +
+            {{(ACC_HIGH_W - 2) {1'b0}}, pos_acc_carries};
+        neg_acc_high_reg <= neg_acc_high_reg + neg_cycle_high +
+            {{(ACC_HIGH_W - 2) {1'b0}}, neg_acc_carries};
       end
     end
   end
+
+  // Every part is a sum of powers, so the block sum reaches 2^SPEC_W exactly when a high part, a
+  // pending carry or the carry of the last low add is set. The high parts need no add here.
+  wire pos_over = pos_low_total[SPLIT] | pos_acc_carry_reg | pos_cycle_carry |
+      (|pos_acc_high_reg) | (|pos_cycle_high);
+  wire neg_over = neg_low_total[SPLIT] | neg_acc_carry_reg | neg_cycle_carry |
+      (|neg_acc_high_reg) | (|neg_cycle_high);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -165,8 +229,8 @@ module tg_cdc_spec #(
     end else begin
       spec_valid <= cycle_valid && cycle_index == 2'd3;
       if (cycle_valid && cycle_index == 2'd3) begin
-        spec_pos <= (pos_total > SPEC_MAX) ? SPEC_MAX[`TG_SPEC_W-1:0] : pos_total[`TG_SPEC_W-1:0];
-        spec_neg <= (neg_total > SPEC_MAX) ? SPEC_MAX[`TG_SPEC_W-1:0] : neg_total[`TG_SPEC_W-1:0];
+        spec_pos <= pos_over ? {`TG_SPEC_W{1'b1}} : pos_low_total[SPLIT-1:0];
+        spec_neg <= neg_over ? {`TG_SPEC_W{1'b1}} : neg_low_total[SPLIT-1:0];
       end
     end
   end
