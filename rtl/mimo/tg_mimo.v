@@ -170,9 +170,16 @@ module tg_mimo #(
 
   wire [WIN*CW-1:0] win_x = {cur_x_reg[HEAD*CW-1:0], prev_x_reg, tail_x_reg};
   wire [WIN*CW-1:0] win_y = {cur_y_reg[HEAD*CW-1:0], prev_y_reg, tail_y_reg};
+  wire [WIN*CW-1:0] win_x_next = {
+    in_x_data[HEAD*CW-1:0], cur_x_reg, prev_x_reg[(NS-TAIL)*CW+:TAIL*CW]
+  };
+  wire [WIN*CW-1:0] win_y_next = {
+    in_y_data[HEAD*CW-1:0], cur_y_reg, prev_y_reg[(NS-TAIL)*CW+:TAIL*CW]
+  };
 
   // Filters
   wire [NCOEF*`TG_TW-1:0] taps;
+  wire [NCOEF*`TG_TW-1:0] taps_next;
   wire [NSYM*CW-1:0] fir_x;
   wire [NSYM*CW-1:0] fir_y;
   wire [NSYM*CW-1:0] fir_grad_x;
@@ -181,14 +188,16 @@ module tg_mimo #(
   tg_mimo_fir #(
       .NS(NS)
   ) u_fir (
-      .clk   (data_clk),
-      .win_x (win_x),
-      .win_y (win_y),
-      .taps  (taps),
-      .out_x (fir_x),
-      .out_y (fir_y),
-      .grad_x(fir_grad_x),
-      .grad_y(fir_grad_y)
+      .clk       (data_clk),
+      .win_clk   (in_clk),
+      .tap_clk   (ctrl_clk),
+      .win_x_next(win_x_next),
+      .win_y_next(win_y_next),
+      .taps_next (taps_next),
+      .out_x     (fir_x),
+      .out_y     (fir_y),
+      .grad_x    (fir_grad_x),
+      .grad_y    (fir_grad_y)
   );
 
   // Suspect flag beside the filter pipeline
@@ -279,6 +288,7 @@ module tg_mimo #(
       .shift_early(shift_early),
       .delta      (step_enable ? delta_step : delta),
       .taps       (taps),
+      .taps_next  (taps_next),
       .sat_toggle (sat_toggle)
   );
 

@@ -2,8 +2,8 @@
 
 // One output symbol of the four-filter butterfly, X and Y: 30 complex products per
 // polarization over the 15 window samples of the symbol, summed, rounded to 12 bits and
-// clipped to +-2047, five clocks after the window and taps. The gradient path reads its own
-// copy of the result.
+// clipped to +-2047, five clocks after the window and taps. The result also leaves ahead of the
+// output register, for the gradient path's own copy.
 module tg_mimo_fir_symbol (
     input  wire                           clk,
     input  wire [    `TG_NTAP*`TG_CW-1:0] win_x,
@@ -11,8 +11,8 @@ module tg_mimo_fir_symbol (
     input  wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
     output wire [             `TG_CW-1:0] out_x,
     output wire [             `TG_CW-1:0] out_y,
-    output wire [             `TG_CW-1:0] grad_x,
-    output wire [             `TG_CW-1:0] grad_y
+    output wire [             `TG_CW-1:0] result_x,
+    output wire [             `TG_CW-1:0] result_y
 );
 
   localparam DW = `TG_DW;
@@ -142,21 +142,14 @@ module tg_mimo_fir_symbol (
     out_y_next[DW+:DW] = round_clip(sum_im[AW+:AW], ROUND_IM);
   end
 
-  // The gradient path gets copies of its own, kept apart from the output registers, because
-  // one register driving both the unit output and the MUCMA products is late at full size.
-  (* keep *)reg [`TG_CW-1:0] grad_x_reg;
-  (* keep *)reg [`TG_CW-1:0] grad_y_reg;
-
   always @(posedge clk) begin
-    out_x_reg  <= out_x_next;
-    out_y_reg  <= out_y_next;
-    grad_x_reg <= out_x_next;
-    grad_y_reg <= out_y_next;
+    out_x_reg <= out_x_next;
+    out_y_reg <= out_y_next;
   end
 
-  assign out_x  = out_x_reg;
-  assign out_y  = out_y_reg;
-  assign grad_x = grad_x_reg;
-  assign grad_y = grad_y_reg;
+  assign out_x    = out_x_reg;
+  assign out_y    = out_y_reg;
+  assign result_x = out_x_next;
+  assign result_y = out_y_next;
 
 endmodule

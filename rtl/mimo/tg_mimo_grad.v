@@ -293,7 +293,6 @@ module tg_mimo_grad #(
   reg [LANES*2*DW-1:0] mucma_term5_reg;
   reg [LANES*2*2*DW-1:0] z5_reg;
   reg [LANES*2*2*DW-1:0] z5_next;
-  reg [LANES*2*2*DW-1:0] z6_reg;
   reg [LANES*2*2*DW-1:0] z6_next;
   integer c;
   reg signed [DW-1:0] err_value;
@@ -346,7 +345,6 @@ module tg_mimo_grad #(
     mucma_term_reg  <= mucma_term_next;
     mucma_term5_reg <= mucma_term_reg;
     z5_reg          <= z5_next;
-    z6_reg          <= z6_next;
   end
 
   // Error power for the lock metric
@@ -375,7 +373,7 @@ module tg_mimo_grad #(
       ) u_lane (
           .clk     (clk),
           .window  (window_sub[gj*2*NTAP*CW+:2*NTAP*CW]),
-          .z       (z6_reg[gj*4*DW+:4*DW]),
+          .z_next  (z6_next[gj*4*DW+:4*DW]),
           .products(products)
       );
 

@@ -1,14 +1,15 @@
 `include "tg_defs.vh"
 
 // Gradient products of one lane: the 15 X and Y window samples of the lane wait in a delay
-// line for their error terms, and each of the 60 complex taps gets its two real products.
+// line for their error terms, and each of the 60 complex taps gets its two real products. The
+// error terms arrive as the next value of their register, which is held here once per filter.
 module tg_mimo_grad_lane #(
     parameter DEPTH = 11,
     parameter PW    = 24
 ) (
     input  wire                         clk,
     input  wire [2*`TG_NTAP*`TG_CW-1:0] window,
-    input  wire [         4*`TG_DW-1:0] z,
+    input  wire [         4*`TG_DW-1:0] z_next,
     output wire [4*`TG_NTAP*2*2*PW-1:0] products
 );
 
@@ -29,12 +30,21 @@ module tg_mimo_grad_lane #(
     end
   end
 
+  // Error terms, one copy per filter. Each copy still drives 30 multipliers, and one register
+  // for all four filters made the lane's products late at full size.
+  (* keep *) reg [2*DW-1:0] z_reg[0:3];
+
+  always @(posedge clk) begin
+    for (d = 0; d < 4; d = d + 1) begin
+      z_reg[d] <= z_next[(d/2)*2*DW+:2*DW];
+    end
+  end
+
   // products
   reg        [NCOEF*2*PW-1:0] products_reg;
   reg        [NCOEF*2*PW-1:0] products_next;
   integer                     f;
   integer                     k;
-  integer                     p;
   integer                     q;
   integer                     tap_idx;
   reg signed [        DW-1:0] z_re;
@@ -49,10 +59,9 @@ module tg_mimo_grad_lane #(
   always @* begin
     for (f = 0; f < 4; f = f + 1) begin
       for (k = 0; k < NTAP; k = k + 1) begin
-        p = f / 2;
         q = f % 2;
-        z_re = z[(p*2)*DW+:DW];
-        z_im = z[(p*2+1)*DW+:DW];
+        z_re = z_reg[f][0+:DW];
+        z_im = z_reg[f][DW+:DW];
         v_re = delay_reg[DEPTH-1][(q*NTAP+k)*CW+:DW];
         v_im = delay_reg[DEPTH-1][(q*NTAP+k)*CW+DW+:DW];
         gprod_a = z_re * v_re;

@@ -2,7 +2,8 @@
 
 // Tap accumulators of the four equalizer filters. They take the block update, the centering
 // shift, the Y reload from the X filters and the reset to a center spike, and present the top
-// 14 bits of each accumulator to the filters.
+// 14 bits of each accumulator to the filters, together with the value they take at the next
+// clock for the filters' own copies.
 module tg_mimo_taps #(
     parameter SAT_GROUPS = 15
 ) (
@@ -15,6 +16,7 @@ module tg_mimo_taps #(
     input  wire                           shift_early,
     input  wire [    4*`TG_NTAP*2*32-1:0] delta,
     output wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
+    output wire [4*`TG_NTAP*2*`TG_TW-1:0] taps_next,
     output wire [         SAT_GROUPS-1:0] sat_toggle
 );
 
@@ -131,7 +133,9 @@ module tg_mimo_taps #(
   genvar g;
   generate
     for (g = 0; g < NCOEF; g = g + 1) begin : g_taps
+      localparam [ACCW-1:0] START = (g == SPIKE_XX || g == SPIKE_YY) ? SPIKE : {ACCW{1'b0}};
       assign taps[g*TW+:TW] = acc_reg[g][ACCW-1:FRAC];
+      assign taps_next[g*TW+:TW] = rst_n ? acc_next[g][ACCW-1:FRAC] : START[ACCW-1:FRAC];
     end
   endgenerate
 

@@ -174,6 +174,16 @@ class Bench {
       set_bits(root->tg_mimo__DOT__taps.data(), i * 14, 14, acc[i] >> kFrac);
     }
     top_->eval();
+    // The filters multiply by copies of the taps that load on the tap clock, so three idle
+    // cycles with the taps held carry the written values into them before the next vector
+    const uint8_t hold = top_->seq_hold;
+    const uint8_t valid = top_->in_valid;
+    top_->seq_hold = 1;
+    top_->in_valid = 0;
+    for (int i = 0; i < 3; i++) tick();
+    top_->seq_hold = hold;
+    top_->in_valid = valid;
+    top_->eval();
   }
 
   std::vector<Output>& outputs() { return outputs_; }
