@@ -142,6 +142,13 @@ register levels (the radix-4 sums of pairs, then the combination) and every
 twiddle or coefficient product has two (partial products, then their sum and
 rounding), so the in-cycle transform is 4S − 2 registers deep.
 
+Where a butterfly or the cross merge feeds a twiddle, its last register sits
+at the twiddle's input, together with the block cycle that picks the cross
+factor. The coefficient product likewise registers its own copy of the
+rounded bin and of the coefficient, which the store hands over unregistered.
+At full size every multiplier then starts at a register of the slice that is
+built apart. None of this moves a result by a cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -406,8 +413,10 @@ which is \|X_k\|²/N in input LSB² with the low bits dropped (Ps = 4 at
 NS = 8, 5 at NS = 16 and 4 at NS = 128). spec_pos is the sum of p_k over
 both polarizations and K in [cfg_spec_lo, cfg_spec_hi]. spec_neg is the same
 over K = (N − k) mod N for k in [cfg_spec_lo, cfg_spec_hi]. The sums are
-exact and saturate once, at 2^32 − 1. By Parseval the total over all bins
-is at most 4·N·2048², so the limit can only be reached from NS = 32 up. A range with cfg_spec_lo = 0 counts DC
+exact and saturate once, at 2^32 − 1. The adder trees keep the low 32 bits
+of every partial sum apart from its carry and its high bits, and the carry
+joins the high bits one level later, so no stage adds more than 32 bits.
+By Parseval the total over all bins is at most 4·N·2048², so the limit can only be reached from NS = 32 up. A range with cfg_spec_lo = 0 counts DC
 in both sums, and an empty range (lo > hi) gives 0. The range must be held
 steady while blocks run. At the nominal RMS of 512 each bin contributes
 about 2^19 per polarization. spec_pos and spec_neg change with the

@@ -44,16 +44,15 @@ module tg_cdc #(
   localparam SB = LOG_N / 2 - 2;
   localparam WB = WF - SB;
   localparam TW = `TG_TW;
-  localparam ENTRY_W = `TG_COEF_W + 1;
   localparam HIST = 7;
 
-  // tag positions, cycles after issue
+  // Tag positions, cycles after issue. The twiddles take the block cycle with the word at their
+  // input register, the merge for the cross twiddle and AT_INVERSE for the inverse one.
   localparam AT_MERGE = 1;
-  localparam AT_TWIDDLE = 2;
   localparam AT_COEF_READ = 2 + 4 * STAGES;
   localparam AT_BINS = 3 + 4 * STAGES;
   localparam AT_PARITY = 4 + 4 * STAGES;
-  localparam AT_INVERSE = 4 + 8 * STAGES;
+  localparam AT_INVERSE = 3 + 8 * STAGES;
   localparam AT_ACC = 6 + 8 * STAGES;
   localparam TAG_DEPTH = AT_ACC + 1;
   localparam LATENCY = 12 + 8 * STAGES;
@@ -132,8 +131,8 @@ module tg_cdc #(
   endgenerate
 
   // coefficient store
-  wire [P*ENTRY_W-1:0] coef_entries;
-  wire [P*2*TW-1:0] coef_values;
+  wire [P*2*TW-1:0] coef_next;
+  wire [     P-1:0] read_error;
 
   tg_cdc_coef #(
       .NS(NS)
@@ -149,15 +148,9 @@ module tg_cdc #(
       .active_bank (active_bank),
       .read_valid  (tag[AT_COEF_READ][TAG_VALID]),
       .read_cyc    (tag[AT_COEF_READ][TAG_CYC+:2]),
-      .read_data   (coef_entries)
+      .read_next   (coef_next),
+      .read_error  (read_error)
   );
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < P; lane = lane + 1) begin : g_coef_lane
-      assign coef_values[lane*2*TW+:2*TW] = coef_entries[lane*ENTRY_W+:2*TW];
-    end
-  endgenerate
 
   // parity check, first failure of the block
   reg  [    P-1:0] lane_error_reg;
@@ -171,11 +164,7 @@ module tg_cdc #(
   wire [      1:0] parity_cyc = tag[AT_PARITY][TAG_CYC+:2];
   wire             earlier_error = parity_cyc != 2'd0 && block_error_reg;
 
-  generate
-    for (lane = 0; lane < P; lane = lane + 1) begin : g_parity
-      always @(posedge clk) lane_error_reg[lane] <= ^coef_entries[lane*ENTRY_W+:ENTRY_W];
-    end
-  endgenerate
+  always @(posedge clk) lane_error_reg <= read_error;
 
   // lowest failing lane, a tree of 2:1 picks
   genvar level;
@@ -269,8 +258,8 @@ module tg_cdc #(
       .in_data      (in_x_data),
       .cross_odd    (tag[0][TAG_CYC]),
       .merge_cyc    (tag[AT_MERGE][TAG_CYC+:2]),
-      .twiddle_cyc  (tag[AT_TWIDDLE][TAG_CYC+:2]),
-      .coef         (coef_values),
+      .twiddle_cyc  (tag[AT_MERGE][TAG_CYC+:2]),
+      .coef_next    (coef_next),
       .inverse_cyc  (tag[AT_INVERSE][TAG_CYC+:2]),
       .acc_valid    (acc_valid),
       .acc_cyc      (acc_cyc),
@@ -289,8 +278,8 @@ module tg_cdc #(
       .in_data      (in_y_data),
       .cross_odd    (tag[0][TAG_CYC]),
       .merge_cyc    (tag[AT_MERGE][TAG_CYC+:2]),
-      .twiddle_cyc  (tag[AT_TWIDDLE][TAG_CYC+:2]),
-      .coef         (coef_values),
+      .twiddle_cyc  (tag[AT_MERGE][TAG_CYC+:2]),
+      .coef_next    (coef_next),
       .inverse_cyc  (tag[AT_INVERSE][TAG_CYC+:2]),
       .acc_valid    (acc_valid),
       .acc_cyc      (acc_cyc),

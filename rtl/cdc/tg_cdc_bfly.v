@@ -3,13 +3,16 @@
 // One radix-4 or radix-2 butterfly stage across a P-lane vector, in two
 // register levels. The forward stage grows by log2(R) bits and is exact; the
 // inverse stage (INV = 1) divides by R, rounding half up, and keeps its width.
+// A stage that feeds a twiddle leaves its second register to the twiddle's input
+// (OUT_REG = 0).
 module tg_cdc_bfly #(
-    parameter P   = 16,
-    parameter L   = 16,
-    parameter R   = 4,
-    parameter W   = 16,
-    parameter INV = 0,
-    parameter OW  = (INV != 0) ? W : W + $clog2(R)
+    parameter P       = 16,
+    parameter L       = 16,
+    parameter R       = 4,
+    parameter W       = 16,
+    parameter INV     = 0,
+    parameter OUT_REG = 1,
+    parameter OW      = (INV != 0) ? W : W + $clog2(R)
 ) (
     input  wire              clk,
     input  wire [ P*2*W-1:0] in_data,
@@ -80,18 +83,24 @@ module tg_cdc_bfly #(
             localparam POS = BASE + (out_index / 2) * SPACING;
             localparam PART = out_index % 2;
             wire signed [FULL_W-1:0] value = $signed(b_all[out_index*FULL_W+:FULL_W]);
-            reg [OW-1:0] out_reg;
+            wire [OW-1:0] result;
             if (INV != 0) begin : g_round
               // An average of R inputs fits the input width, so the top bits
               // of the rounded sum are sign copies.
               /* verilator lint_off UNUSEDSIGNAL */
               wire signed [FULL_W-1:0] rounded = (value + HALF_LSB4) >>> 2;
               /* verilator lint_on UNUSEDSIGNAL */
-              always @(posedge clk) out_reg <= rounded[OW-1:0];
+              assign result = rounded[OW-1:0];
             end else begin : g_exact
-              always @(posedge clk) out_reg <= value[OW-1:0];
+              assign result = value[OW-1:0];
             end
-            assign out_data[POS*2*OW+PART*OW+:OW] = out_reg;
+            if (OUT_REG != 0) begin : g_reg
+              reg [OW-1:0] out_reg;
+              always @(posedge clk) out_reg <= result;
+              assign out_data[POS*2*OW+PART*OW+:OW] = out_reg;
+            end else begin : g_wire
+              assign out_data[POS*2*OW+PART*OW+:OW] = result;
+            end
           end
         end else begin : g_radix2
           wire signed [W-1:0] a0_re = $signed(in_data[(BASE)*2*W+:W]);
@@ -118,18 +127,24 @@ module tg_cdc_bfly #(
             localparam POS = BASE + (out_index / 2) * SPACING;
             localparam PART = out_index % 2;
             wire signed [HALF_W-1:0] value = $signed(b_all[out_index*HALF_W+:HALF_W]);
-            reg [OW-1:0] out_reg;
+            wire [OW-1:0] result;
             if (INV != 0) begin : g_round
               // An average of R inputs fits the input width, so the top bits
               // of the rounded sum are sign copies.
               /* verilator lint_off UNUSEDSIGNAL */
               wire signed [HALF_W-1:0] rounded = (value + HALF_LSB2) >>> 1;
               /* verilator lint_on UNUSEDSIGNAL */
-              always @(posedge clk) out_reg <= rounded[OW-1:0];
+              assign result = rounded[OW-1:0];
             end else begin : g_exact
-              always @(posedge clk) out_reg <= value[OW-1:0];
+              assign result = value[OW-1:0];
             end
-            assign out_data[POS*2*OW+PART*OW+:OW] = out_reg;
+            if (OUT_REG != 0) begin : g_reg
+              reg [OW-1:0] out_reg;
+              always @(posedge clk) out_reg <= result;
+              assign out_data[POS*2*OW+PART*OW+:OW] = out_reg;
+            end else begin : g_wire
+              assign out_data[POS*2*OW+PART*OW+:OW] = result;
+            end
           end
         end
       end

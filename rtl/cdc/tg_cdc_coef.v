@@ -4,28 +4,32 @@
 // multipliers. Writes and reads from the register block use the inactive
 // bank. The datapath reads one lane slice per block cycle from the bank that
 // the block took at its boundary. The bank state sits on the hard reset only.
+// The lane words leave unregistered, because each coefficient product holds
+// its own register of them, and only their parity is registered here.
 module tg_cdc_coef #(
     parameter NS = 8
 ) (
-    input  wire                           clk,
-    input  wire                           csr_rst_n,
-    input  wire [     `TG_CIDX_W(NS)-1:0] coef_addr,
-    input  wire                           coef_wr_en,
-    input  wire [         `TG_COEF_W-1:0] coef_wr_data,
-    output reg  [         `TG_COEF_W-1:0] coef_rd_data,
-    input  wire                           swap_req,
-    output wire                           swap_pending,
-    output wire                           active_bank,
-    input  wire                           read_valid,
-    input  wire [                    1:0] read_cyc,
-    output reg  [2*NS*(`TG_COEF_W+1)-1:0] read_data
+    input  wire                       clk,
+    input  wire                       csr_rst_n,
+    input  wire [ `TG_CIDX_W(NS)-1:0] coef_addr,
+    input  wire                       coef_wr_en,
+    input  wire [     `TG_COEF_W-1:0] coef_wr_data,
+    output reg  [     `TG_COEF_W-1:0] coef_rd_data,
+    input  wire                       swap_req,
+    output wire                       swap_pending,
+    output wire                       active_bank,
+    input  wire                       read_valid,
+    input  wire [                1:0] read_cyc,
+    output wire [2*NS*`TG_COEF_W-1:0] read_next,
+    output reg  [           2*NS-1:0] read_error
 );
   localparam N = 8 * NS;
   localparam P = 2 * NS;
   localparam LOG_P = $clog2(P);
   localparam IDX_W = $clog2(N);
   localparam STAGES = (LOG_P + 1) / 2;
-  localparam ENTRY_W = `TG_COEF_W + 1;
+  localparam COEF_W = `TG_COEF_W;
+  localparam ENTRY_W = COEF_W + 1;
 
   // Natural bin K sits at c*P + p with c = K mod 4 and p the digit reversal
   // of K/4, using the digits of the in-cycle stages.
@@ -118,10 +122,11 @@ module tg_cdc_coef #(
         endcase
       end
 
-      always @(posedge clk) begin
-        if (read_bank) read_data[lane*ENTRY_W+:ENTRY_W] <= entry1;
-        else read_data[lane*ENTRY_W+:ENTRY_W] <= entry0;
-      end
+      wire [ENTRY_W-1:0] entry = read_bank ? entry1 : entry0;
+
+      assign read_next[lane*COEF_W+:COEF_W] = entry[COEF_W-1:0];
+
+      always @(posedge clk) read_error[lane] <= ^entry;
     end
   endgenerate
 

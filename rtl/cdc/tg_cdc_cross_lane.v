@@ -1,7 +1,8 @@
 `include "tg_defs.vh"
 
-// Cross-stage twiddle of one lane: the factor of the block cycle is picked from the four
-// that the caller supplies, and the lane is multiplied by it in two register stages.
+// Cross-stage twiddle of one lane: the word and its block cycle are registered, the factor of
+// that cycle is picked from the four that the caller supplies, and the word is multiplied by it
+// in two more register stages.
 module tg_cdc_cross_lane #(
     parameter W = 16
 ) (
@@ -14,7 +15,14 @@ module tg_cdc_cross_lane #(
 
   localparam TW_W = 16;
 
-  wire [2*TW_W-1:0] factor = factors[cyc*2*TW_W+:2*TW_W];
+  reg  [   2*W-1:0] in_reg;
+  reg  [       1:0] cyc_reg;
+  wire [2*TW_W-1:0] factor = factors[cyc_reg*2*TW_W+:2*TW_W];
+
+  always @(posedge clk) begin
+    in_reg  <= in_data;
+    cyc_reg <= cyc;
+  end
 
   tg_cdc_cmul #(
       .AW   (W),
@@ -23,7 +31,7 @@ module tg_cdc_cross_lane #(
       .OW   (W)
   ) u_mul (
       .clk(clk),
-      .a  (in_data),
+      .a  (in_reg),
       .b  (factor),
       .p  (out_data)
   );

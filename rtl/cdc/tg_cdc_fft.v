@@ -4,7 +4,9 @@
 // transpose for the inverse (INV = 1). The forward stages run radix 4 from the
 // full length down, with one radix-2 stage last when log2(P) is odd, and leave
 // the bins digit reversed. The inverse runs the same stages backwards, takes
-// digit-reversed bins and returns natural order.
+// digit-reversed bins and returns natural order. Every butterfly that feeds a
+// twiddle, which is all of the inverse, hands its result to the twiddle's input
+// register, so the inverse output is not registered here.
 module tg_cdc_fft #(
     parameter P   = 16,
     parameter W   = 15,
@@ -37,11 +39,12 @@ module tg_cdc_fft #(
         end
 
         tg_cdc_bfly #(
-            .P  (P),
-            .L  (LENGTH),
-            .R  (RADIX),
-            .W  (IN_W),
-            .INV(0)
+            .P      (P),
+            .L      (LENGTH),
+            .R      (RADIX),
+            .W      (IN_W),
+            .INV    (0),
+            .OUT_REG(step == STAGES - 1)
         ) u_bfly (
             .clk     (clk),
             .in_data (stage_in),
@@ -102,11 +105,12 @@ module tg_cdc_fft #(
         end
 
         tg_cdc_bfly #(
-            .P  (P),
-            .L  (LENGTH),
-            .R  (RADIX),
-            .W  (W),
-            .INV(1)
+            .P      (P),
+            .L      (LENGTH),
+            .R      (RADIX),
+            .W      (W),
+            .INV    (1),
+            .OUT_REG(0)
         ) u_bfly (
             .clk     (clk),
             .in_data (twiddle_out),

@@ -4,7 +4,8 @@
 // current one are captured as a block, transformed over four cycles, scaled
 // by the shared coefficients and transformed back into an accumulator that
 // keeps the center 6*NS samples. The top level supplies the block cycle of
-// each stage from its tag pipeline.
+// each stage from its tag pipeline, and the coefficients as they will stand
+// at the next clock.
 module tg_cdc_pol #(
     parameter NS    = 8,
     parameter BIN_W = 13 + $clog2(8 * NS) - ($clog2(8 * NS) / 2 - 2)
@@ -16,7 +17,7 @@ module tg_cdc_pol #(
     input  wire                     cross_odd,
     input  wire [              1:0] merge_cyc,
     input  wire [              1:0] twiddle_cyc,
-    input  wire [2*NS*2*`TG_TW-1:0] coef,
+    input  wire [2*NS*2*`TG_TW-1:0] coef_next,
     input  wire [              1:0] inverse_cyc,
     input  wire                     acc_valid,
     input  wire [              1:0] acc_cyc,
@@ -113,8 +114,8 @@ module tg_cdc_pol #(
       wire signed [CROSS_W-1:0] v_im = $signed(
           {{(CROSS_W - HALF_W) {v_im_reg[HALF_W-1]}}, v_im_reg}
       );
-      reg signed [CROSS_W-1:0] y_re_reg;
-      reg signed [CROSS_W-1:0] y_im_reg;
+      reg signed [CROSS_W-1:0] y_re;
+      reg signed [CROSS_W-1:0] y_im;
 
       always @(posedge clk) begin
         if (cross_odd) begin
@@ -130,28 +131,29 @@ module tg_cdc_pol #(
         end
       end
 
-      always @(posedge clk) begin
+      // The merged word is registered at the cross twiddle's input.
+      always @* begin
         case (merge_cyc)
           2'd0: begin
-            y_re_reg <= u_re + v_re;
-            y_im_reg <= u_im + v_im;
+            y_re = u_re + v_re;
+            y_im = u_im + v_im;
           end
           2'd1: begin
-            y_re_reg <= u_re + v_im;
-            y_im_reg <= u_im - v_re;
+            y_re = u_re + v_im;
+            y_im = u_im - v_re;
           end
           2'd2: begin
-            y_re_reg <= u_re - v_re;
-            y_im_reg <= u_im - v_im;
+            y_re = u_re - v_re;
+            y_im = u_im - v_im;
           end
           default: begin
-            y_re_reg <= u_re - v_im;
-            y_im_reg <= u_im + v_re;
+            y_re = u_re - v_im;
+            y_im = u_im + v_re;
           end
         endcase
       end
 
-      assign cross_data[lane*2*CROSS_W+:2*CROSS_W] = {y_im_reg, y_re_reg};
+      assign cross_data[lane*2*CROSS_W+:2*CROSS_W] = {y_im, y_re};
     end
   endgenerate
 
@@ -184,7 +186,8 @@ module tg_cdc_pol #(
       .out_data(forward_bins)
   );
 
-  // bin rounding
+  // Bin rounding for the spectrum sums. Each coefficient product rounds and registers its own
+  // copy, so that its multiplier starts at a register of its slice.
   reg [P*2*WB-1:0] bins_reg;
   generate
     for (lane = 0; lane < 2 * P; lane = lane + 1) begin : g_bin
@@ -205,12 +208,13 @@ module tg_cdc_pol #(
       wire [2*WB-1:0] scaled;
 
       tg_cdc_scale #(
-          .WB(WB)
+          .WF(WF),
+          .SB(SB)
       ) u_scale (
-          .clk   (clk),
-          .bin   (bins_reg[lane*2*WB+:2*WB]),
-          .coef  (coef[lane*2*TW+:2*TW]),
-          .scaled(scaled)
+          .clk      (clk),
+          .bin_full (forward_bins[lane*2*WF+:2*WF]),
+          .coef_next(coef_next[lane*2*TW+:2*TW]),
+          .scaled   (scaled)
       );
 
       genvar part;

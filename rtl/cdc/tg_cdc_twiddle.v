@@ -1,9 +1,12 @@
 `include "tg_defs.vh"
 
-// Twiddle multiply of one P-lane vector in two register stages.
-// In an in-cycle stage lane g*L + i + u*(L/R) is multiplied by W_L^(i*u);
-// in the cross stage (CROSS = 1) lane m is multiplied by W_L^(m*c) with c the
-// block cycle of the word. INV conjugates the twiddle for the inverse.
+// Twiddle multiply of one P-lane vector in three register stages: the input,
+// the partial products, and their sum. The input register is the second level
+// of the butterfly in front, so that every multiplier starts at a register of
+// the stage, which is built apart at full size. In an in-cycle stage lane
+// g*L + i + u*(L/R) is multiplied by W_L^(i*u); in the cross stage (CROSS = 1)
+// lane m is multiplied by W_L^(m*c) with c the block cycle of the word, given
+// with the word at the input. INV conjugates the twiddle for the inverse.
 module tg_cdc_twiddle #(
     parameter P     = 16,
     parameter L     = 16,
@@ -82,17 +85,20 @@ module tg_cdc_twiddle #(
             .out_data(lane_out)
         );
       end else if (EXPONENT == 0) begin : g_unit
-        reg [2*W-1:0] delay_reg[0:1];
+        reg [2*W-1:0] delay_reg[0:2];
         always @(posedge clk) begin
           delay_reg[0] <= lane_in;
           delay_reg[1] <= delay_reg[0];
+          delay_reg[2] <= delay_reg[1];
         end
-        assign lane_out = delay_reg[1];
+        assign lane_out = delay_reg[2];
       end else begin : g_const
         localparam integer RE_VALUE = twiddle_re(EXPONENT, L);
         localparam [TW_W-1:0] RE = RE_VALUE[TW_W-1:0];
         localparam integer IM_VALUE = twiddle_im(EXPONENT, L, INV);
         localparam [TW_W-1:0] IM = IM_VALUE[TW_W-1:0];
+        reg [2*W-1:0] in_reg;
+        always @(posedge clk) in_reg <= lane_in;
         tg_cdc_cmul #(
             .AW   (W),
             .BW   (TW_W),
@@ -100,7 +106,7 @@ module tg_cdc_twiddle #(
             .OW   (W)
         ) u_mul (
             .clk(clk),
-            .a  (lane_in),
+            .a  (in_reg),
             .b  ({IM, RE}),
             .p  (lane_out)
         );

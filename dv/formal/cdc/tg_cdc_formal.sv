@@ -67,7 +67,8 @@ module tg_cdc_formal (
       .active_bank (),
       .read_valid  (issue_valid_reg),
       .read_cyc    (issue_cyc_reg),
-      .read_data   ()
+      .read_next   (),
+      .read_error  ()
   );
 
   // An arbitrary entry of the active bank holds its value while that bank stays active.
