@@ -224,9 +224,10 @@ place:
      - 512
      - power and range masks of one bin
    * - tg_mimo
-     - tg_mimo_fir_symbol
-     - 64
-     - one output symbol of the four-filter butterfly, X and Y
+     - tg_mimo_fir_group
+     - 16
+     - four output symbols of the four-filter butterfly, X and Y, with their copies of the
+       window and the taps
    * - tg_mimo
      - tg_mimo_grad_lane
      - 16

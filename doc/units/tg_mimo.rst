@@ -124,7 +124,10 @@ that follows input vector ``u + 5``. Without bubbles that is seven cycles after 
 
 The FIR pipeline has five stages: registered products (the taps and the window registers are the
 multiplier inputs), three adder stages that each add groups of up to four terms, and the rounding
-and clipping into the output register. ``out_suspect`` of block ``u`` is the OR of the suspect
+and clipping into the output register. The multipliers read copies of the taps and of the window
+that sit in the filter slices, one copy per four output symbols. A copy loads the next value of
+the register it follows, on the same clock, so it always holds the same contents and no result
+moves. Each gradient lane keeps its own register of the error terms in the same way. ``out_suspect`` of block ``u`` is the OR of the suspect
 flags of input vectors ``u - 1``, ``u`` and ``u + 1`` and of ``mimo_lock`` being low when the
 block enters the output register.
 
@@ -351,7 +354,8 @@ MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s grad
 ================== ==============================================================
 
 Every multiplier has a registered product, and all but the gradient path's squares and MUCMA
-products have registered inputs. Those take the output register through the 4:1 lane select. The MUCMA weight product
+products have registered inputs. Those take the gradient path's copy of the output register
+through the 4:1 lane select. The MUCMA weight product
 ``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
