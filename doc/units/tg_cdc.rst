@@ -147,7 +147,11 @@ at the twiddle's input, together with the block cycle that picks the cross
 factor. The coefficient product likewise registers its own copy of the
 rounded bin and of the coefficient, which the store hands over unregistered.
 At full size every multiplier then starts at a register of the slice that is
-built apart. None of this moves a result by a cycle.
+built apart. A product by a fixed twiddle registers each of its four real
+products as two carry-save rows rather than as partial products, and every
+sum of more than about 28 bits ends in a carry-select add, because synthesis
+builds a plain add as one ripple chain. None of this moves a result by a
+cycle or changes a bit.
 
 .. list-table::
    :header-rows: 1

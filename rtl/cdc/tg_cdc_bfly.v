@@ -22,8 +22,10 @@ module tg_cdc_bfly #(
   localparam GROUPS = P / L;
   localparam HALF_W = W + 1;
   localparam FULL_W = W + 2;
-  localparam signed [FULL_W-1:0] HALF_LSB4 = 2;
-  localparam signed [HALF_W-1:0] HALF_LSB2 = 1;
+  // The inverse adds its rounding constant to the outer pairs of the first level, so the second
+  // level holds one add. With the constant the radix-4 pairs need one more bit.
+  localparam PAIR_W = (INV != 0 && R == 4) ? FULL_W : HALF_W;
+  localparam signed [PAIR_W-1:0] HALF_LSB = (INV == 0) ? 0 : (R == 4) ? 2 : 1;
 
   genvar group;
   genvar index;
@@ -43,20 +45,25 @@ module tg_cdc_bfly #(
           wire signed [W-1:0] a3_im = $signed(in_data[(BASE+3*SPACING)*2*W+W+:W]);
 
           // sums and differences of the outer pairs
-          reg signed [HALF_W-1:0] s02_re_reg;
-          reg signed [HALF_W-1:0] s02_im_reg;
-          reg signed [HALF_W-1:0] d02_re_reg;
-          reg signed [HALF_W-1:0] d02_im_reg;
+          reg signed [PAIR_W-1:0] s02_re_reg;
+          reg signed [PAIR_W-1:0] s02_im_reg;
+          reg signed [PAIR_W-1:0] d02_re_reg;
+          reg signed [PAIR_W-1:0] d02_im_reg;
           reg signed [HALF_W-1:0] s13_re_reg;
           reg signed [HALF_W-1:0] s13_im_reg;
           reg signed [HALF_W-1:0] d13_re_reg;
           reg signed [HALF_W-1:0] d13_im_reg;
 
+          wire signed [PAIR_W-1:0] x0_re = $signed({{(PAIR_W - W) {a0_re[W-1]}}, a0_re});
+          wire signed [PAIR_W-1:0] x0_im = $signed({{(PAIR_W - W) {a0_im[W-1]}}, a0_im});
+          wire signed [PAIR_W-1:0] x2_re = $signed({{(PAIR_W - W) {a2_re[W-1]}}, a2_re});
+          wire signed [PAIR_W-1:0] x2_im = $signed({{(PAIR_W - W) {a2_im[W-1]}}, a2_im});
+
           always @(posedge clk) begin
-            s02_re_reg <= a0_re + a2_re;
-            s02_im_reg <= a0_im + a2_im;
-            d02_re_reg <= a0_re - a2_re;
-            d02_im_reg <= a0_im - a2_im;
+            s02_re_reg <= x0_re + x2_re + HALF_LSB;
+            s02_im_reg <= x0_im + x2_im + HALF_LSB;
+            d02_re_reg <= x0_re - x2_re + HALF_LSB;
+            d02_im_reg <= x0_im - x2_im + HALF_LSB;
             s13_re_reg <= a1_re + a3_re;
             s13_im_reg <= a1_im + a3_im;
             d13_re_reg <= a1_re - a3_re;
@@ -88,7 +95,7 @@ module tg_cdc_bfly #(
               // An average of R inputs fits the input width, so the top bits
               // of the rounded sum are sign copies.
               /* verilator lint_off UNUSEDSIGNAL */
-              wire signed [FULL_W-1:0] rounded = (value + HALF_LSB4) >>> 2;
+              wire signed [FULL_W-1:0] rounded = value >>> 2;
               /* verilator lint_on UNUSEDSIGNAL */
               assign result = rounded[OW-1:0];
             end else begin : g_exact
@@ -114,10 +121,10 @@ module tg_cdc_bfly #(
           reg signed [HALF_W-1:0] b1_im_reg;
 
           always @(posedge clk) begin
-            b0_re_reg <= a0_re + a1_re;
-            b0_im_reg <= a0_im + a1_im;
-            b1_re_reg <= a0_re - a1_re;
-            b1_im_reg <= a0_im - a1_im;
+            b0_re_reg <= a0_re + a1_re + HALF_LSB;
+            b0_im_reg <= a0_im + a1_im + HALF_LSB;
+            b1_re_reg <= a0_re - a1_re + HALF_LSB;
+            b1_im_reg <= a0_im - a1_im + HALF_LSB;
           end
 
           wire [4*HALF_W-1:0] b_all = {b1_im_reg, b1_re_reg, b0_im_reg, b0_re_reg};
@@ -132,7 +139,7 @@ module tg_cdc_bfly #(
               // An average of R inputs fits the input width, so the top bits
               // of the rounded sum are sign copies.
               /* verilator lint_off UNUSEDSIGNAL */
-              wire signed [HALF_W-1:0] rounded = (value + HALF_LSB2) >>> 1;
+              wire signed [HALF_W-1:0] rounded = value >>> 1;
               /* verilator lint_on UNUSEDSIGNAL */
               assign result = rounded[OW-1:0];
             end else begin : g_exact

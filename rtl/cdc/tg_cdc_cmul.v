@@ -69,8 +69,73 @@ module tg_cdc_cmul #(
   wire signed [SUM_W-1:0] ii_low = $signed({{(SUM_W - LP_W) {ii_low_reg[LP_W-1]}}, ii_low_reg});
   wire signed [SUM_W-1:0] ri_low = $signed({{(SUM_W - LP_W) {ri_low_reg[LP_W-1]}}, ri_low_reg});
   wire signed [SUM_W-1:0] ir_low = $signed({{(SUM_W - LP_W) {ir_low_reg[LP_W-1]}}, ir_low_reg});
-  wire signed [SUM_W-1:0] re_sum = rr_high - ii_high + rr_low - ii_low + ROUND;
-  wire signed [SUM_W-1:0] im_sum = ri_high + ir_high + ri_low + ir_low + ROUND;
+  // The real sum subtracts by inverting, so its constant carries the two missing ones. Each sum
+  // is reduced to two rows by carry-save adds and finished by one carry-select add.
+  localparam [SUM_W-1:0] ROUND_RE = ROUND + 2;
+  localparam [SUM_W-1:0] ROUND_IM = ROUND;
+
+  function [SUM_W-1:0] csa_sum;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [SUM_W-1:0] z;
+    begin
+      csa_sum = x ^ y ^ z;
+    end
+  endfunction
+
+  // The carry out of the top bit is dropped, the sums are exact modulo 2^SUM_W
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SUM_W-1:0] csa_carry;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [SUM_W-1:0] z;
+    begin
+      csa_carry = {
+        (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
+                   (y[SUM_W-2:0] & z[SUM_W-2:0]),
+        1'b0
+      };
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [SUM_W-1:0] re_s0 = csa_sum(rr_high, ~ii_high, rr_low);
+  wire [SUM_W-1:0] re_c0 = csa_carry(rr_high, ~ii_high, rr_low);
+  wire [SUM_W-1:0] re_s1 = csa_sum(re_s0, re_c0, ~ii_low);
+  wire [SUM_W-1:0] re_c1 = csa_carry(re_s0, re_c0, ~ii_low);
+  wire [SUM_W-1:0] re_s2 = csa_sum(re_s1, re_c1, ROUND_RE);
+  wire [SUM_W-1:0] re_c2 = csa_carry(re_s1, re_c1, ROUND_RE);
+  wire [SUM_W-1:0] im_s0 = csa_sum(ri_high, ir_high, ri_low);
+  wire [SUM_W-1:0] im_c0 = csa_carry(ri_high, ir_high, ri_low);
+  wire [SUM_W-1:0] im_s1 = csa_sum(im_s0, im_c0, ir_low);
+  wire [SUM_W-1:0] im_c1 = csa_carry(im_s0, im_c0, ir_low);
+  wire [SUM_W-1:0] im_s2 = csa_sum(im_s1, im_c1, ROUND_IM);
+  wire [SUM_W-1:0] im_c2 = csa_carry(im_s1, im_c1, ROUND_IM);
+
+  // The carry out is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  SUM_W:0] re_total;
+  wire [  SUM_W:0] im_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_cdc_add #(
+      .W(SUM_W)
+  ) u_add_re (
+      .a  (re_s2),
+      .b  (re_c2),
+      .sum(re_total)
+  );
+
+  tg_cdc_add #(
+      .W(SUM_W)
+  ) u_add_im (
+      .a  (im_s2),
+      .b  (im_c2),
+      .sum(im_total)
+  );
+
+  wire signed [SUM_W-1:0] re_sum = $signed(re_total[SUM_W-1:0]);
+  wire signed [SUM_W-1:0] im_sum = $signed(im_total[SUM_W-1:0]);
 
   // Only OW bits of the shifted sums are kept; the callers size OW so the
   // dropped high bits are sign copies.

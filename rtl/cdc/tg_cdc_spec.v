@@ -103,7 +103,7 @@ module tg_cdc_spec #(
   // Adder trees in split form. Every node keeps its low SPEC_W bits, the carry out of their last
   // add and its high bits apart, and the carry joins the high bits one level later. We do this
   // because a full-width node (up to 45 bits at NS = 128) was built as a ripple chain that missed
-  // the clock, and no add in this form is wider than SPEC_W bits.
+  // the clock. The low add is a carry-select add, because a 32-bit ripple chain still missed.
   localparam SPLIT = `TG_SPEC_W;
   localparam HIGH0_W = POWER_W - SPLIT + 1;
 
@@ -149,11 +149,28 @@ module tg_cdc_spec #(
           wire [1:0] neg_carries = {1'b0, g_level[level-1].neg_carry[LEFT]} +
               {1'b0, g_level[level-1].neg_carry[RIGHT]};
 
+          wire [SPLIT:0] pos_low_sum;
+          wire [SPLIT:0] neg_low_sum;
+
+          tg_cdc_add #(
+              .W(SPLIT)
+          ) u_add_pos (
+              .a  (g_level[level-1].pos_low[LEFT*SPLIT+:SPLIT]),
+              .b  (g_level[level-1].pos_low[RIGHT*SPLIT+:SPLIT]),
+              .sum(pos_low_sum)
+          );
+
+          tg_cdc_add #(
+              .W(SPLIT)
+          ) u_add_neg (
+              .a  (g_level[level-1].neg_low[LEFT*SPLIT+:SPLIT]),
+              .b  (g_level[level-1].neg_low[RIGHT*SPLIT+:SPLIT]),
+              .sum(neg_low_sum)
+          );
+
           always @(posedge clk) begin
-            {pos_carry_reg, pos_low_reg} <= {1'b0, g_level[level-1].pos_low[LEFT*SPLIT+:SPLIT]} +
-                {1'b0, g_level[level-1].pos_low[RIGHT*SPLIT+:SPLIT]};
-            {neg_carry_reg, neg_low_reg} <= {1'b0, g_level[level-1].neg_low[LEFT*SPLIT+:SPLIT]} +
-                {1'b0, g_level[level-1].neg_low[RIGHT*SPLIT+:SPLIT]};
+            {pos_carry_reg, pos_low_reg} <= pos_low_sum;
+            {neg_carry_reg, neg_low_reg} <= neg_low_sum;
             pos_high_reg <= {1'b0, pos_high_a} + {1'b0, pos_high_b} +
                 {{(HIGH_W - 2) {1'b0}}, pos_carries};
             neg_high_reg <= {1'b0, neg_high_a} + {1'b0, neg_high_b} +
@@ -189,8 +206,24 @@ module tg_cdc_spec #(
   reg [ACC_HIGH_W-1:0] neg_acc_high_reg;
   wire cycle_valid = valid_pipe_reg[DELAY-1];
   wire [1:0] cycle_index = cyc_pipe_reg[DELAY-1];
-  wire [SPLIT:0] pos_low_total = {1'b0, pos_acc_low_reg} + {1'b0, pos_cycle_low};
-  wire [SPLIT:0] neg_low_total = {1'b0, neg_acc_low_reg} + {1'b0, neg_cycle_low};
+  wire [SPLIT:0] pos_low_total;
+  wire [SPLIT:0] neg_low_total;
+
+  tg_cdc_add #(
+      .W(SPLIT)
+  ) u_total_pos (
+      .a  (pos_acc_low_reg),
+      .b  (pos_cycle_low),
+      .sum(pos_low_total)
+  );
+
+  tg_cdc_add #(
+      .W(SPLIT)
+  ) u_total_neg (
+      .a  (neg_acc_low_reg),
+      .b  (neg_cycle_low),
+      .sum(neg_low_total)
+  );
   wire [1:0] pos_acc_carries = {1'b0, pos_acc_carry_reg} + {1'b0, pos_cycle_carry};
   wire [1:0] neg_acc_carries = {1'b0, neg_acc_carry_reg} + {1'b0, neg_cycle_carry};
 

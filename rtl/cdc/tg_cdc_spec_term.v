@@ -54,23 +54,68 @@ module tg_cdc_spec_term #(
     end
   endgenerate
 
-  // v^2 = h^2 2^(2L) + 2 h l 2^L + l^2. The sum is never negative, and
-  // its low PS bits are dropped by the definition of the bin power.
+  // v^2 = h^2 2^(2L) + 2 h l 2^L + l^2. The sum is never negative, and its low PS bits are
+  // dropped by the definition of the bin power. The six rows are reduced by carry-save adds and
+  // finished by one carry-select add.
+  localparam SUM_W = SQ_W + 1;
+
+  function [SUM_W-1:0] csa_sum;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [SUM_W-1:0] z;
+    begin
+      csa_sum = x ^ y ^ z;
+    end
+  endfunction
+
+  // The carry out of the top bit is dropped, the sum is exact modulo 2^SUM_W
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SQ_W:0] square_sum = ($signed(
-      {{(SQ_W + 1 - 2 * HIGH_W) {high_reg[0][2*HIGH_W-1]}}, high_reg[0]}
-  ) <<< (2 * LOW_W)) + ($signed(
-      {{(SQ_W + 1 - 2 * HIGH_W) {high_reg[1][2*HIGH_W-1]}}, high_reg[1]}
-  ) <<< (2 * LOW_W)) + ($signed(
-      {{(SQ_W - HIGH_W - LOW_W) {cross_reg[0][HIGH_W+LOW_W]}}, cross_reg[0]}
-  ) <<< (LOW_W + 1)) + ($signed(
-      {{(SQ_W - HIGH_W - LOW_W) {cross_reg[1][HIGH_W+LOW_W]}}, cross_reg[1]}
-  ) <<< (LOW_W + 1)) + $signed(
-      {{(SQ_W + 1 - 2 * LOW_W) {1'b0}}, low_reg[0]}
-  ) + $signed(
-      {{(SQ_W + 1 - 2 * LOW_W) {1'b0}}, low_reg[1]}
-  );
+  function [SUM_W-1:0] csa_carry;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [SUM_W-1:0] z;
+    begin
+      csa_carry = {
+        (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
+                   (y[SUM_W-2:0] & z[SUM_W-2:0]),
+        1'b0
+      };
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [SUM_W-1:0] high_0 = {{(SUM_W - 2 * HIGH_W) {high_reg[0][2*HIGH_W-1]}}, high_reg[0]} <<
+      (2 * LOW_W);
+  wire [SUM_W-1:0] high_1 = {{(SUM_W - 2 * HIGH_W) {high_reg[1][2*HIGH_W-1]}}, high_reg[1]} <<
+      (2 * LOW_W);
+  wire [SUM_W-1:0] cross_0 = {
+    {(SQ_W - HIGH_W - LOW_W) {cross_reg[0][HIGH_W+LOW_W]}}, cross_reg[0]
+  } << (LOW_W + 1);
+  wire [SUM_W-1:0] cross_1 = {
+    {(SQ_W - HIGH_W - LOW_W) {cross_reg[1][HIGH_W+LOW_W]}}, cross_reg[1]
+  } << (LOW_W + 1);
+  wire [SUM_W-1:0] low_0 = {{(SUM_W - 2 * LOW_W) {1'b0}}, low_reg[0]};
+  wire [SUM_W-1:0] low_1 = {{(SUM_W - 2 * LOW_W) {1'b0}}, low_reg[1]};
+  wire [SUM_W-1:0] row_s0 = csa_sum(high_0, high_1, cross_0);
+  wire [SUM_W-1:0] row_c0 = csa_carry(high_0, high_1, cross_0);
+  wire [SUM_W-1:0] row_s1 = csa_sum(cross_1, low_0, low_1);
+  wire [SUM_W-1:0] row_c1 = csa_carry(cross_1, low_0, low_1);
+  wire [SUM_W-1:0] row_s2 = csa_sum(row_s0, row_c0, row_s1);
+  wire [SUM_W-1:0] row_c2 = csa_carry(row_s0, row_c0, row_s1);
+  wire [SUM_W-1:0] row_s3 = csa_sum(row_s2, row_c2, row_c1);
+  wire [SUM_W-1:0] row_c3 = csa_carry(row_s2, row_c2, row_c1);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W:0] square_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_cdc_add #(
+      .W(SUM_W)
+  ) u_add (
+      .a  (row_s3),
+      .b  (row_c3),
+      .sum(square_sum)
+  );
 
   always @(posedge clk) begin
     pos_take_reg <= pos_mask_reg;

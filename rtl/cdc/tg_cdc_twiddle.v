@@ -99,15 +99,16 @@ module tg_cdc_twiddle #(
         localparam [TW_W-1:0] IM = IM_VALUE[TW_W-1:0];
         reg [2*W-1:0] in_reg;
         always @(posedge clk) in_reg <= lane_in;
-        tg_cdc_cmul #(
+        tg_cdc_cmul_const #(
             .AW   (W),
             .BW   (TW_W),
+            .B_RE (RE),
+            .B_IM (IM),
             .SHIFT(14),
             .OW   (W)
         ) u_mul (
             .clk(clk),
             .a  (in_reg),
-            .b  ({IM, RE}),
             .p  (lane_out)
         );
       end
