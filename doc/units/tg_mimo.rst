@@ -408,10 +408,13 @@ Test                  Check                                                     
                       last third                                                   some seeds
 ===================== ============================================================ ==========
 
-With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passes on seeds 1, 3, 4, 5, 7 and 8. On
-seed 2 the Y error ends at 0.341 in ``mucma`` and 0.321 in ``mucma_off``, and on seed 6 at 1.517 in
-``mucma_off``, while ``mucma`` ends at a correlation of 0.30, not below its limit. Both seeds are
-listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
+With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passed on seeds 1, 3, 4, 5, 7 and 8
+before the filter slices took copies of the taps. Since then the testbench follows a tap write
+with three held idle cycles, so the MUCMA tests, which write taps right after a run, start a few
+blocks differently. Seeds 1, 2 and 6 were run again. Every test passes on seed 1. On seed 2 the Y
+error ends at 0.575 in ``mucma`` while ``mucma_off`` now passes (0.181), and on seed 6 the Y
+error ends at 0.662 in ``mucma_off``, while ``mucma`` ends at a correlation of 0.33, not below
+its limit. Both seeds are listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
 Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
 gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
 noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
