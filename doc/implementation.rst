@@ -334,12 +334,12 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 3:13
      - 1.8 GB
    * - tg_cdc
-     - 11,747,542
-     - 1,840,073
-     - 1,700,437
-     - -38
-     - 16:45
-     - 8.5 GB
+     - 12,634,732
+     - 1,924,545
+     - 1,831,304
+     - -30
+     - 18:19
+     - 6.0 GB
    * - tg_tr
      - 1,588,878
      - 289,764
@@ -348,12 +348,12 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 3:07
      - 1.3 GB
    * - tg_mimo
-     - 8,224,372
-     - 877,785
-     - 1,169,696
-     - -54
-     - 5:26
-     - 5.2 GB
+     - 7,678,108
+     - 923,032
+     - 1,161,541
+     - +1
+     - 13:08
+     - 4.1 GB
    * - tg_cpr
      - 4,554,100
      - 886,386
@@ -369,22 +369,22 @@ load of about 20, with two threads (``SYNTH_THREADS=2``) and a limit of 11 GB
      - 0:04
      - 0.2 GB
    * - whole
-     - 28,674,317
-     - 4,174,313
-     - 4,114,636
+     - 29,015,243
+     - 4,304,032
+     - 4,237,348
      - -365
-     - 42:58
-     - 8.5 GB
+     - 52:14
+     - 6.0 GB
 
-The stages of tg_cdc, tg_mimo and tg_cpr above come from the first run that finished with the
-present lane slices. The tg_cdc stage ended in the timing of the whole flat netlist, which ran out
-of memory after synthesis had finished and written its netlist and estimate, so its figures are
-those of its log. The script no longer runs that timing. tg_mimo and tg_cpr were run before the
-fixes of the next section and before the adder trees, the arctangent and the unwrap left the list
-of repeated modules.
+The stage of tg_cpr above comes from the first run that finished with the present lane slices,
+before the fixes of the next section and before the arctangent and the unwrap left the list of
+repeated modules. The stages of tg_cdc and tg_mimo were run again alone
+(``make synth-block DESIGN=tg_cdc`` and ``DESIGN=tg_mimo``, ``NS = 128``) after the slice borders
+described below were registered, with limits of 10.9 GB and 9.9 GB.
 
 All stages together took 43 minutes (2,578 s) in one call of ``make synth``, and the largest
-stage, tg_cdc, took 17 minutes at a peak of 8.5 GB. The earlier runs of tg_cdc, with only the
+stage, tg_cdc, took 17 minutes at a peak of 8.5 GB. With the later stages of tg_cdc and tg_mimo
+the sum of the stages is 52 minutes, and tg_cdc peaked at 6.0 GB. The earlier runs of tg_cdc, with only the
 polarization and a few lane modules built once, ran out of memory at 11 GB after 6 and 19
 minutes.
 
@@ -422,22 +422,25 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
      - -57
      - the hunt's compare and partial count, not fixed yet
    * - tg_cdc
-     - ``u_spec`` adder tree, ``g_level[4].g_node.g_add[6].neg_reg[0]`` to
-       ``g_level[5].g_node.g_add[3].neg_reg[38]``
-     - -38
-     - one 39-bit add per stage, which synthesis built as a chain of full adders. A faster
-       stage needs the tree in carry-save form with its last add split over two stages, which
-       keeps the latency but has not been done
+     - ``u_ifft`` butterfly, ``g_radix4.d02_re_reg`` to its output towards the next twiddle's
+       input register (``tg_cdc_bfly``)
+     - -30
+     - the combination add of an inverse butterfly (28 bits) as one ripple chain, with about
+       100 ps left to the twiddle's side of the border, not fixed yet
    * - tg_cdc
-     - ``u_coef.read_data`` to the coefficient port of ``u_pol_x``
-     - -34
-     - a border: the coefficient register drives both polarizations and the first multiplier
-       stage of every ``tg_cdc_scale``, and the register side of the border got 136 ps
+     - ``tag_reg[38]`` to the ``acc_cyc`` port of ``u_pol_x``
+     - -12
+     - a border: the block cycle of the accumulators drives 1,536 of them, not fixed yet
    * - tg_cdc
-     - a butterfly output register to the next twiddle stage, and ``bins_reg`` to
-       ``tg_cdc_scale``
-     - -25 and -17
-     - borders between stages that are built apart, each in front of a multiplier
+     - a bin power ``u_term/pos_term`` to the first node of the spectrum tree
+       (``g_level[1]...pos_carry_reg``)
+     - -10
+     - a border in front of a 32-bit carry-select add, not fixed yet
+   * - tg_cdc
+     - ``bins_reg`` to the spectrum terms, the cross twiddle's output to the first butterfly,
+       ``merge_cyc`` to the cross twiddle's input register, a fixed-twiddle sum
+     - -8 to -5
+     - borders without logic on the sending side, and one carry-select sum, not fixed yet
    * - tg_ingress
      - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[1].g_sample[0].p11_4_reg``
      - -8
@@ -445,13 +448,42 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
 
 These were fixed in the RTL after the runs above, without a change of cycle behaviour. In tg_mimo
 a FIR output register drove both the unit output and the MUCMA products of the gradient path
-(-54 ps to ``u_grad.mucma_re_reg``, and -17 ps to ``out_y_data``). Each FIR symbol now has a second,
-kept copy of its output register for the gradient path. The one fresh flag of the step adaptation
+(-54 ps to ``u_grad.mucma_re_reg``, and -17 ps to ``out_y_data``). The gradient path now has its
+own copy of the outputs. The one fresh flag of the step adaptation
 selected every step level ahead of the step products (-49 ps from ``u_step.fresh_reg`` to
 ``u_step.part_reg``). Each of the 120 step components now has its own kept copy of the flag. In
 tg_cpr the arctangent's output (-17 ps) and the unwrap's input (-40 ps) were borders of modules
 built apart, and in tg_mimo the adder tree outputs (-15 ps). These modules are now built with their
 callers.
+
+A multiplier behind a border was the other kind of miss. Where a register in one module that is
+built apart fed a multiplier in another, synthesis gave the register's side 100 to 140 ps, less
+than a clock-to-output with its fan-out. tg_mimo missed by 43 ps from its window and tap
+registers into the FIR symbols and by 29 ps from the symbols' gradient copies into the MUCMA
+products (a run of ``make synth-block DESIGN=tg_mimo`` on the RTL above). So every multiplier in a
+module that is built apart now starts at a register of that module, which loads the same next
+value as the register it follows, on the same clock. tg_mimo's filter slice is now four output
+symbols (``tg_mimo_fir_group``) with copies of their 21 window samples and of the taps, the
+gradient copies of the outputs sit outside the slices, and each gradient lane registers its own
+error terms, once per filter. In tg_cdc a butterfly or the cross merge hands its last register to
+the twiddle behind it, and each coefficient product registers its rounded bin and its
+coefficient, which the store now hands over unregistered. tg_mimo then met the clock with 1 ps
+to spare, its latest path being the first adder stage of a FIR symbol.
+
+The same run of tg_cdc missed by 34 ps on paths that are whole inside its slices. Synthesis built
+every plain add of those slices as one ripple chain of full adders at about 53 ps a bit, so an
+add of 32 bits took 1.7 ns. The sums of the fixed-twiddle products (-34 ps), the products by a
+fixed twiddle themselves (-29 ps) and the 32-bit low words of the spectrum tree (-30 ps) missed
+that way, and the inverse butterfly's rounding behind its combination (-14 ps) and the bin power
+(-3 ps) as well. A product by a fixed twiddle is now registered as two carry-save rows per real
+product, every such sum ends in a carry-select add (``tg_cdc_add``), and the inverse butterfly
+adds its rounding constant in its first level. The second run of tg_cdc, whose figures are in
+the table of stages, then missed by 30 ps. Those misses were gone, apart from a fixed-twiddle
+sum at -5 ps and the spectrum tree's first node at -10 ps, but an inverse butterfly whose 28-bit
+combination add had met by 8 ps missed by 30 ps in front of its twiddle, and the borders above
+remained. The area grew by 8% between the two runs, from 1,698,397 to 1,831,304 um2, most of it
+in the carry-save rows of the fixed twiddles. The first run of tg_cdc had 11,586,306 cells,
+1,873,841 of them registers.
 
 Layout of the units
 -------------------
@@ -659,7 +691,9 @@ together, so that build was stopped.
      - all 17 checks passed, among them ``fft_bins`` (max 3.17 LSB of the 20-bit bins),
        ``unit_reproduce`` (178,688 samples within 1 LSB, 178,075 exact), ``cd_filter`` (max
        1.24 LSB) and ``bank_swap`` under traffic, in 17 minutes of CPU for build and run
-       together (49 minutes of wall time), with a peak of 1.2 GB
+       together (49 minutes of wall time), with a peak of 1.2 GB. After the slice borders of
+       tg_cdc were registered it passed again with the same figures, in 36 minutes of wall time
+       with ``JOBS=2``
 
 ``make full-top`` builds the testbench at ``NS = 128`` and runs the clean DP-QPSK channel at
 20 dB with 10,000 ps/nm of CD (case ``clean_cd``) through the product framing. It checks frame
@@ -853,9 +887,9 @@ size: tg_srcmon (63,313 cells) took 20 minutes while the machine was busy, and t
 under 3 minutes once it was quieter. The layout of tg_cdc (418,587 cells) was not run, so its run
 time is not known.
 
-At full size, ``make synth`` has run every stage, but the fixes of tg_mimo and tg_cpr described
-under "Paths that miss at full size" have not been measured by a second run of those stages, so
-their figures above are of the earlier RTL. The testbench at ``NS = 128`` was built (66 minutes
+At full size, ``make synth`` has run every stage, but the fixes of tg_cpr described under "Paths
+that miss at full size" have not been measured by a second run of its stage, so its figures
+above are of the earlier RTL. The testbench at ``NS = 128`` was built (66 minutes
 under load) and the rate and the clean full-size run were measured, as given above. The clean
 run does not lock, and no other top-level test has been run at ``NS = 128``. ``make lint`` was
 timed as a whole once, under load, and tg_mimo and tg_cpr were not linted alone.
