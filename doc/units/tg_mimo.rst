@@ -124,7 +124,10 @@ that follows input vector ``u + 5``. Without bubbles that is seven cycles after 
 
 The FIR pipeline has five stages: registered products (the taps and the window registers are the
 multiplier inputs), three adder stages that each add groups of up to four terms, and the rounding
-and clipping into the output register. ``out_suspect`` of block ``u`` is the OR of the suspect
+and clipping into the output register. The multipliers read copies of the taps and of the window
+that sit in the filter slices, one copy per four output symbols. A copy loads the next value of
+the register it follows, on the same clock, so it always holds the same contents and no result
+moves. Each gradient lane keeps its own register of the error terms in the same way. ``out_suspect`` of block ``u`` is the OR of the suspect
 flags of input vectors ``u - 1``, ``u`` and ``u + 1`` and of ``mimo_lock`` being low when the
 block enters the output register.
 
@@ -351,7 +354,8 @@ MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s grad
 ================== ==============================================================
 
 Every multiplier has a registered product, and all but the gradient path's squares and MUCMA
-products have registered inputs. Those take the output register through the 4:1 lane select. The MUCMA weight product
+products have registered inputs. Those take the gradient path's copy of the output register
+through the 4:1 lane select. The MUCMA weight product
 ``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
@@ -404,10 +408,13 @@ Test                  Check                                                     
                       last third                                                   some seeds
 ===================== ============================================================ ==========
 
-With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passes on seeds 1, 3, 4, 5, 7 and 8. On
-seed 2 the Y error ends at 0.341 in ``mucma`` and 0.321 in ``mucma_off``, and on seed 6 at 1.517 in
-``mucma_off``, while ``mucma`` ends at a correlation of 0.30, not below its limit. Both seeds are
-listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
+With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passed on seeds 1, 3, 4, 5, 7 and 8
+before the filter slices took copies of the taps. Since then the testbench follows a tap write
+with three held idle cycles, so the MUCMA tests, which write taps right after a run, start a few
+blocks differently. Seeds 1, 2 and 6 were run again. Every test passes on seed 1. On seed 2 the Y
+error ends at 0.575 in ``mucma`` while ``mucma_off`` now passes (0.181), and on seed 6 the Y
+error ends at 0.662 in ``mucma_off``, while ``mucma`` ends at a correlation of 0.33, not below
+its limit. Both seeds are listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
 Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
 gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
 noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
