@@ -225,6 +225,17 @@ matrices are the fixed scaling below. ``gsop_settled`` is set when the first goo
 applied and stays set until reset, so it rises with the first vector of window 2 at the earliest
 (512 vectors after reset at ``cfg_gsop_period = 0``).
 
+The matrices hold through a loss of signal. A result from window j is discarded, as if it were
+not good, when ``los`` is set after the decision of any vector of window j or of the first half
+of window j + 1 (vectors (j+1) Wv to (j+1) Wv + Wv/2 - 1). The second half of the rule catches
+the dead vectors that arrive before ``los`` is declared, because the window of the declaration
+holds at most 32 vectors and the shortest GSOP window has 256. Without the rule the receiver's
+own noise during the loss gives results that pass the power test and set gains of up to 32, and
+the warm restart would start from them. For example, with ``cfg_gsop_period = 0``, a loss
+declared at vector 1,009 and released at vector 1,610 discards the results of windows 3 to 6,
+so the matrix from window 2, applied at vector 1,024, stays in use until the result of window 7
+is applied at vector 2,304.
+
 Matrix
 ------
 
@@ -334,6 +345,10 @@ asserts the valid latency, the quiet reset and the sticky GSOP state.
      - random clipped samples on all lanes
    * - loss_of_signal
      - declaration exactly at the tenth dead vector and release within the hysteresis rule
+   * - gsop_los_hold
+     - 600 vectors of 3 LSB receiver noise between two stretches of an unbalanced signal, with
+       GSOP on and windows of 512 vectors: output equal to the model throughout, and the level
+       within 25% of 512 after the loss, where the matrix from before it is still in use
    * - reset_mid_traffic
      - reset under traffic, quiet outputs during reset, and the vector presented in the first
        cycle after reset coming out eight cycles later and equal to the model's first vector

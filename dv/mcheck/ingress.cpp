@@ -28,6 +28,7 @@ struct Scenario {
   std::array<int, 4> deskew{{0, 3, 9, 15}};
   long dead_from = -1;          // ADC silent from this cycle on for dead_cycles
   long dead_cycles = 0;
+  double dead_noise = 0.0;      // receiver noise in LSB RMS while dead, else codes -1 to 1
   int orient_rate = 0;          // about one orientation change in this many cycles
 };
 
@@ -86,7 +87,7 @@ void run(Bench<Vtg_ingress>& bench, const Args& args, const Scenario& sc, uint64
         double level[2] = {sc.rms * i + sc.dc[2 * p], sc.rms * qh + sc.dc[2 * p + 1]};
         for (int h = 0; h < 2; ++h) {
           long v = std::lround(level[h]);
-          if (dead) v = static_cast<long>(rng() % 3) - 1;
+          if (dead) v = sc.dead_noise > 0.0 ? std::lround(sc.dead_noise * gauss(rng)) : static_cast<long>(rng() % 3) - 1;
           if (sc.clip_rate > 0 && std::generate_canonical<double, 32>(rng) < sc.clip_rate) v = rng() & 1 ? 127 : -128;
           if (sc.quiet_q && h == 1) v = 0;
           adc.lane[2 * p + h][n] = static_cast<int>(std::max(-128L, std::min(127L, v)));
@@ -179,6 +180,16 @@ int main(int argc, char** argv) {
   bubbles.dead_cycles = 120;
   bubbles.deskew = {{15, 0, 7, 2}};
   run(bench, args, bubbles, args.seed * 11 + 2, score);
+
+  // Receiver noise during a loss that spans several GSOP windows gives good results, which must
+  // not be applied
+  Scenario noise = gsop;
+  noise.name = "los_noise_hold";
+  noise.bubble_gap = 8;
+  noise.dead_from = cycles / 4;
+  noise.dead_cycles = 900;
+  noise.dead_noise = 4.0;
+  run(bench, args, noise, args.seed * 11 + 5, score);
 
   Scenario quiet = gsop;
   quiet.name = "quiet_q";

@@ -177,12 +177,6 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
       power += zi[n] * zi[n] + zq[n] * zq[n];
     }
   }
-  const long window = long(1) << (config.gsop_period + 8);
-  if ((k + 1) % window == 0) {
-    pending_.emplace_back(k + 1 + window, gsop_coefficients(sums_, ns_, config.gsop_period));
-    ++results_;
-    for (auto& s : sums_) s.fill(0);
-  }
 
   // Loss of signal
   power >>= 2 + log2_of(ns_ / 8);
@@ -195,6 +189,25 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
     }
   } else {
     los_run_ = 0;
+  }
+
+  // Window results. A result seen under loss of signal is dropped, and so is the waiting one
+  // when the first half of this window saw it.
+  const long window = long(1) << (config.gsop_period + 8);
+  const long position = k % window;
+  if (los_) {
+    window_los_ = true;
+    if (position < window / 2) early_los_ = true;
+  }
+  if (position == window - 1) {
+    if (early_los_ && !pending_.empty()) pending_.front().second.good = false;
+    GsopResult result = gsop_coefficients(sums_, ns_, config.gsop_period);
+    if (window_los_) result.good = false;
+    pending_.emplace_back(k + 1 + window, result);
+    ++results_;
+    for (auto& s : sums_) s.fill(0);
+    window_los_ = false;
+    early_los_ = false;
   }
 
   out.los = los_;

@@ -86,6 +86,8 @@ class IngressModel {
 
   bool los_ = false;
   int los_run_ = 0;
+  bool window_los_ = false;
+  bool early_los_ = false;
 };
 
 // Cycle view: outputs as they show after the clock edge of each cycle. gsop_settled rises here with

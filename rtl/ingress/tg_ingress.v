@@ -221,6 +221,7 @@ module tg_ingress #(
   reg [IDX_W-1:0] index3_reg;
   wire [IDX_W-1:0]         window_mask = ({{(IDX_W - 1) {1'b0}}, 1'b1} << ({1'b0, cfg_gsop_period} + 5'd8)) - 1'b1;
   wire window_last3 = valid3_reg && ((index3_reg & window_mask) == window_mask);
+  wire window_early3 = !index3_reg[{1'b0, cfg_gsop_period}+5'd7];
   localparam EXPONENT_INT = 8 + LOG_NDEC;
   localparam [5:0] EXPONENT_BASE = EXPONENT_INT[5:0];
   wire        [       5:0] exponent = {2'b00, cfg_gsop_period} + EXPONENT_BASE;
@@ -232,6 +233,9 @@ module tg_ingress #(
   wire signed [COEF_W-1:0] pend_m22                                            [0:1];
   reg                      pending_good_reg;
   reg                      applied_reg;
+  reg                      window_los_reg;
+  reg                      early_los_reg;
+  reg                      snap_los_reg;
   reg signed  [COEF_W-1:0] m11_reg                                             [0:1];
   reg signed  [COEF_W-1:0] m21_reg                                             [0:1];
   reg signed  [COEF_W-1:0] m22_reg                                             [0:1];
@@ -252,11 +256,11 @@ module tg_ingress #(
         index3_reg <= index3_reg + 1'b1;
       end
       if (gsop_done) begin
-        pending_good_reg <= gsop_good;
-      end else if (window_last3 && pending_good_reg) begin
+        pending_good_reg <= gsop_good && !snap_los_reg;
+      end else if (window_last3) begin
         pending_good_reg <= 1'b0;
       end
-      if (window_last3 && pending_good_reg) begin
+      if (window_last3 && pending_good_reg && !early_los_reg) begin
         applied_reg <= 1'b1;
         for (pol_index = 0; pol_index < 2; pol_index = pol_index + 1) begin
           m11_reg[pol_index] <= pend_m11[pol_index];
@@ -272,6 +276,8 @@ module tg_ingress #(
   reg             valid5_reg;
   reg             last4_reg;
   reg             last5_reg;
+  reg             early4_reg;
+  reg             early5_reg;
   reg             start_susp4_reg;
   reg             start_susp5_reg;
 
@@ -378,6 +384,8 @@ module tg_ingress #(
     end
     last4_reg <= window_last3;
     last5_reg <= last4_reg;
+    early4_reg <= window_early3;
+    early5_reg <= early4_reg;
     start_susp4_reg <= cfg_gsop_en && !applied_reg;
     start_susp5_reg <= start_susp4_reg;
   end
@@ -485,6 +493,26 @@ module tg_ingress #(
 
   always @(posedge clk) begin
     susp6_reg <= start_susp5_reg || los_next;
+  end
+
+  // Windows seen under loss of signal. A result is dropped when los was set after any vector of
+  // its own window or of the first half of the next one, which catches the dead vectors ahead of
+  // the declaration, so the matrices hold through the loss and resume from their old values.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_los_reg <= 1'b0;
+      early_los_reg  <= 1'b0;
+      snap_los_reg   <= 1'b0;
+    end else if (valid5_reg) begin
+      if (last5_reg) begin
+        window_los_reg <= 1'b0;
+        early_los_reg  <= 1'b0;
+        snap_los_reg   <= window_los_reg || los_next;
+      end else begin
+        window_los_reg <= window_los_reg || los_next;
+        early_los_reg  <= early_los_reg || (early5_reg && los_next);
+      end
+    end
   end
 
   // Conjugation and swap

@@ -114,6 +114,8 @@ struct Model {
   bool applied = false;
   bool los = false;
   int los_count = 0;
+  bool window_los = false;
+  bool early_los = false;
 
   explicit Model(int ns_value) : ns(ns_value) {
     for (auto& h : hist) h.assign(15, 0);
@@ -176,22 +178,6 @@ struct Model {
       acc_qq[pol] += vec_qq[pol];
       acc_iq[pol] += vec_iq[pol];
     }
-    if (last) {
-      if (pending_good) {
-        coef[0] = pending[0];
-        coef[1] = pending[1];
-        applied = true;
-      }
-      bool good = true;
-      for (int pol = 0; pol < 2; pol++) {
-        pending[pol] = gsop_coef(acc_ii[pol], acc_qq[pol], acc_iq[pol], e);
-        good = good && (acc_ii[pol] >> e) >= 16 && (acc_qq[pol] >> e) >= 16;
-        acc_ii[pol] = acc_qq[pol] = 0;
-        acc_iq[pol] = 0;
-      }
-      pending_good = good;
-    }
-    index++;
 
     uint64_t power = (vec_ii[0] + vec_qq[0] + vec_ii[1] + vec_qq[1]) >> (2 + log_ndec);
     bool run = los ? power >= uint64_t(2 * cfg.los_threshold) : power < uint64_t(cfg.los_threshold);
@@ -203,6 +189,31 @@ struct Model {
     } else {
       los_count = 0;
     }
+
+    // A window result seen under loss of signal is never used, nor the waiting one once the
+    // first half of the next window saw it
+    if (los) {
+      window_los = true;
+      if ((index % window) < window / 2) early_los = true;
+    }
+    if (last) {
+      if (pending_good && !early_los) {
+        coef[0] = pending[0];
+        coef[1] = pending[1];
+        applied = true;
+      }
+      bool good = true;
+      for (int pol = 0; pol < 2; pol++) {
+        pending[pol] = gsop_coef(acc_ii[pol], acc_qq[pol], acc_iq[pol], e);
+        good = good && (acc_ii[pol] >> e) >= 16 && (acc_qq[pol] >> e) >= 16;
+        acc_ii[pol] = acc_qq[pol] = 0;
+        acc_iq[pol] = 0;
+      }
+      pending_good = good && !window_los;
+      window_los = false;
+      early_los = false;
+    }
+    index++;
 
     bool conj = cfg.conj ^ seq_conj;
     bool swap = cfg.swap ^ seq_swap;
@@ -606,6 +617,49 @@ void test_los(Vtg_ingress* dut, uint32_t seed) {
          summary(r) + text);
 }
 
+void test_gsop_los(Vtg_ingress* dut, uint32_t seed) {
+  Harness h(dut);
+  Config cfg;
+  cfg.gsop_en = true;
+  cfg.gsop_period = 1;
+  cfg.los_threshold = 400;
+  cfg.los_window = 9;
+  h.apply(cfg);
+  h.reset(4);
+  Model model(g_ns);
+  model.cfg = cfg;
+  std::mt19937 rng(seed);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  // I/Q gains of 0.8 and 1.15 around an RMS of 25 LSB, then receiver noise of 3 LSB from vector
+  // 1000 to 1599. The noise alone gives good GSOP results that would saturate every gain.
+  auto source = [&](long v, std::vector<int> adc[4]) {
+    bool dead = v >= 1000 && v < 1600;
+    for (int lane = 0; lane < 4; lane++) {
+      double level = dead ? 3.0 : 25.0 * ((lane % 2) ? 1.15 : 0.8);
+      adc[lane].resize(g_ns);
+      for (int n = 0; n < g_ns; n++) adc[lane][n] = int(clamp(std::lround(level * noise(rng)), -128, 127));
+    }
+  };
+  RunResult r = run_stream(h, model, 2400, 0.02, seed, source, true);
+
+  // Windows of 512 vectors: the matrix from window 0, applied at vector 1024, stays to the end
+  double worst = 0.0;
+  for (int lane = 0; lane < 4; lane++) {
+    double power = 0.0;
+    long count = 0;
+    for (long v = 1700; v < long(r.outputs[lane].size()); v++) {
+      for (int n = 0; n < g_ns; n++) power += double(r.outputs[lane][v][n]) * r.outputs[lane][v][n];
+      count += g_ns;
+    }
+    double rms = count ? std::sqrt(power / count) : 0.0;
+    worst = std::max(worst, std::fabs(rms / 512.0 - 1.0));
+  }
+  char text[120];
+  std::snprintf(text, sizeof text, ", level after the loss within %.1f%% of 512", 100 * worst);
+  // A matrix taken from the noise would give about eight times the level and clip
+  report("gsop_los_hold", clean(r, 2400) && worst < 0.25, summary(r) + text);
+}
+
 void test_reset(Vtg_ingress* dut, uint32_t seed) {
   Harness h(dut);
   Config cfg;
@@ -696,7 +750,10 @@ int main(int argc, char** argv) {
     test_gsop_quiet_q(dut, seed);
   }
   if (want("clip")) test_clip(dut, seed);
-  if (want("los")) test_los(dut, seed);
+  if (want("los")) {
+    test_los(dut, seed);
+    test_gsop_los(dut, seed);
+  }
   if (want("reset")) test_reset(dut, seed);
   dut->final();
   delete dut;
