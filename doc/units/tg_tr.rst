@@ -310,13 +310,14 @@ state (below) as it is when vector v arrives:
 
 .. code-block:: text
 
-   prop_v  = fw_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
+   prop_v  = sf_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
    d_v     = fd_{v-22} >>> 12
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
    f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
 
-Here ``tr_lock`` is the lock state when vector v arrives and ``fd`` is the acquisition frequency
+Here ``sf_v`` is ``seq_freewheel`` as it is when vector v arrives, ``tr_lock`` is the lock state
+then, and ``fd`` is the acquisition frequency
 detector below (``fd_w = 0`` for w < 0). The detector may move ``f`` outward only while
 ``|f|`` is below 8,192 (250 ppm), which is explained with the detector.
 
@@ -326,7 +327,7 @@ pipeline behind the delay is: NCO (1 vector), slot products and positions (2), t
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
 over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
 are registered, and so are the step candidates with and without ``prop`` together with
-``fw_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``sf_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
 ``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
@@ -456,17 +457,15 @@ Holdover
 ``fw_v = seq_freewheel | hold``. ``hold`` is set when ``tr_lock`` falls and on a re-packer
 overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``seq_restart``. An
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
-or not a vector arrives. In holdover the integrator is frozen and the proportional path is muted,
-so the NCO keeps its last frequency and the interpolator keeps producing pairs, which leave
-flagged suspect.
+or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
+frequency and the interpolator keeps producing pairs, which leave flagged suspect.
 
-Note that after a long loss of signal the timing phase is arbitrary, and with the proportional
-path muted by ``hold`` the lock can only rise again where the tone happens to stand within about a
-quarter cycle of the symbol instants. On the top-level loss-of-signal test
-(``make top-test NS=8 TEST=los_warm``) it came back at the midpoints (``qm`` near -1,100), and
-the lock took about 1,800 cycles to rise. Leaving the proportional path on in the unit's own ``hold``, with only
-``seq_freewheel`` muting it, lets the lock rise about 100 cycles after the warm restart. That
-change has not been through the full regression yet and is not in the design.
+The proportional path is muted by ``seq_freewheel`` alone, so in the unit's own ``hold`` the
+loop still steers the phase. After a long loss of signal the timing phase is arbitrary, and the
+proportional path lets the loop pull it in again with the held frequency as soon as the sequencer
+releases its freewheel command. With the path muted by ``hold`` as well, the lock could only rise
+where the tone happened to stand within about a quarter cycle of the symbol instants, which on the
+top-level loss-of-signal test (``make top-test NS=8 TEST=los_warm``) took about 1,800 cycles.
 
 Re-packer
 ---------

@@ -218,7 +218,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
 
   // Loop filter
   int64_t u = n >= kLoopDelay ? error_.at(n - kLoopDelay) : 0;
-  int64_t prop = freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  int64_t prop = in.freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
   int64_t detector = n >= kFrequencyDelay ? (fd_.at(n - kFrequencyDelay) >> 12) : 0;
   bool outward = (detector < 0 && freq_ >= 8192) || (detector >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : detector;

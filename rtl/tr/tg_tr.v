@@ -131,9 +131,11 @@ module tg_tr #(
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
   // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
-  // proportional step. Each candidate is one sum. The holdover state of the vector is
-  // registered beside them and picks the muted set in the NCO update, so seq_freewheel starts no
-  // adder. Synthesis would otherwise fold a select in front of the registers into the sums.
+  // proportional step. Each candidate is one sum. seq_freewheel is registered beside them and
+  // picks the muted set in the NCO update, so it starts no adder. Synthesis would otherwise fold
+  // a select in front of the registers into the sums. The unit's own hold freezes only the
+  // integrator, because with the proportional path muted too the phase could not pull in again
+  // after a long loss of signal.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
   wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
@@ -195,7 +197,7 @@ module tg_tr #(
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
       step_more_reg <= step_more;
-      step_hold_reg <= freewheel;
+      step_hold_reg <= seq_freewheel;
       move_less_reg <= move_less;
       move_mid_reg <= move_mid;
       move_more_reg <= move_more;

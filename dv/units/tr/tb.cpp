@@ -178,7 +178,7 @@ struct Model {
 
     // Loop filter
     int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
-    int64_t prop = fw ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
+    int64_t prop = ctl.freewheel ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
     int64_t fd = n >= kToneLag ? tone_fd[n - kToneLag] : 0;
     int64_t tone_step = fd >> 12;
     bool outward = (tone_step < 0 && freq >= 8192) || (tone_step > 0 && freq <= -8192);
