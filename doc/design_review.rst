@@ -116,10 +116,9 @@ Where no test covers a case yet, the table says so.
      - After a loss of signal at half-symbol DGD the warm restart starts with timing acquisition,
        where the summed S-curve is zero, and every cold attempt times out the same way.
      - high
-     - After a timing failure (a TIMING or HOLDOVER timeout, or a timing row that goes cold) the
-       sequencer retries with the Gardner detector on one projection at a time (X, X+Y, X+jY),
-       and keeps the one that acquired. At least one keeps 58% of the S-curve.
-     - tg_tr testbench ``modes`` (each projection locks) and tg_seq testbench ``conj and ted select`` (the select steps after each timing failure); top-level test ``los_cold`` (loss of signal with half-symbol DGD at 45 degrees switched on during it), which fails and is listed
+     - After a timing timeout the sequencer retries with the Gardner detector on one projection
+       at a time (X, X+Y, X+jY). At least one keeps 58% of the S-curve.
+     - tg_tr testbench ``modes`` (each projection locks) and tg_seq testbench ``timing`` (the select steps after a timeout); top-level test ``los_cold`` (loss of signal with half-symbol DGD at 45 degrees switched on during it), which fails and is listed
    * - S3
      - A FEC that keeps "63 of any 64 cycles, gaps of at most 8" can hold tready low 8, high 1,
        low 8, which needs 16 FIFO entries, and a 12-beat FIFO overflows.

@@ -256,7 +256,7 @@ With this sign ``ted`` is positive when we sample late. For raised-cosine QPSK w
 and has a slope of about 2,300 per sample at the origin. The projections in modes 2 and 3
 exist because at half-symbol DGD at 45 degrees the S-curves of the two polarizations cancel in
 the sum while one projection keeps at least 58% of it. The sequencer steps through modes 1 to 3
-after each timing failure and keeps the mode that acquired. ``seq_ted_select`` fans out to every slot, so it is registered with the
+after a timing timeout. ``seq_ted_select`` fans out to every slot, so it is registered with the
 vectors. The detector terms of vector v are formed when vector v + 12 arrives, with the value the
 select had when vector v + 11 arrived. This holds for slot 0 as well, because the last pair of the
 previous vector is kept as samples and projected together with the slots of vector v.
