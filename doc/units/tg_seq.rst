@@ -188,19 +188,11 @@ Hypotheses
 ----------
 
 ``seq_conj`` flips on every entry into COLD other than from IDLE, so successive cold attempts
-alternate the ingress conjugation. Every timing failure that ends in COLD also steps
-``tr_ted_select`` (0, 1, 2, 3 and round again), so the timing detector tries the single
-projections after the combined one has failed. A timing failure is a timeout of TIMING or of
-HOLDOVER, or a timing loss that the timing row sends cold. The mode is kept from then on, through
-SOURCE and TRACK, until the next timing failure or IDLE. Conjugation and TED then change together
-on timing failures, which costs nothing because conjugation does not affect the timing detector.
-
-At half-symbol DGD at 45 degrees the combined detector has no S-curve, but at a small clock
-offset the clock tone stands still and ``tr_lock`` still rises, so TIMING seldom times out. The
-failure shows instead as a timing lock that drops again and again in EQUALIZE, until the timing
-row escalates or HOLDOVER times out, and those moves must step the mode as well. A projection that
-acquired must then stay in use, because the return to the combined detector would collapse the
-S-curve again just as tracking starts.
+alternate the ingress conjugation. A timing timeout also steps ``tr_ted_select`` (0, 1, 2, 3
+and round again), so the timing detector tries the single projections after the combined one has
+failed. It returns to 0 when ``mimo_lock`` takes EQUALIZE to SOURCE. Conjugation and TED then
+change together on timing failures, which costs nothing because conjugation does not affect the
+timing detector.
 
 Fallbacks
 ---------

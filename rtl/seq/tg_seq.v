@@ -184,7 +184,6 @@ module tg_seq (
     end else if (watch_timing && !tr_lock) begin
       if (count_timing >= row_limit) begin
         state_next = COLD;
-        ted_next   = ted_reg + 1'b1;
       end else begin
         state_next = HOLDOVER;
         count_next[ROW_TIMING*COUNT_W+:COUNT_W] = count_timing + 1'b1;
@@ -243,6 +242,7 @@ module tg_seq (
         EQUALIZE: begin
           if (mimo_lock) begin
             state_next = SOURCE;
+            ted_next   = 2'd0;
           end else if (time_up) begin
             state_next   = COLD;
             timeout_next = 1'b1;
@@ -296,7 +296,6 @@ module tg_seq (
           end else if (time_up) begin
             state_next   = COLD;
             timeout_next = 1'b1;
-            ted_next     = ted_reg + 1'b1;
           end
         end
         LOS_HOLD: begin

@@ -311,7 +311,7 @@ void test_hypotheses() {
     tick();
   }
 
-  // After three steps the equalizer locks and the TED keeps the projection that worked
+  // After three steps the equalizer locks and the TED returns to combined
   start();
   for (int attempt = 0; attempt < 3; ++attempt) {
     acquire_to(TIMING);
@@ -325,40 +325,8 @@ void test_hypotheses() {
   check(dut->tr_ted_select == 3, "ted changed before mimo_lock");
   locks.mimo = true;
   tick();
-  check(state() == SOURCE && dut->tr_ted_select == 3, "ted %d after mimo_lock",
+  check(state() == SOURCE && dut->tr_ted_select == 0, "ted %d after mimo_lock",
         dut->tr_ted_select);
-
-  // A HOLDOVER timeout steps the TED, and so does a timing loss that escalates to COLD
-  default_timeouts();
-  timeouts[HOLDOVER] = 1;
-  start();
-  acquire_to(EQUALIZE);
-  int ted = dut->tr_ted_select;
-  locks.tr = false;
-  tick();
-  check(state() == HOLDOVER, "no HOLDOVER on timing loss in EQUALIZE (%s)", kStateName[state()]);
-  if (wait_state(COLD, 200) < 0) check(false, "no HOLDOVER timeout");
-  check(dut->tr_ted_select == ((ted + 1) & 3), "ted %d after a HOLDOVER timeout, expected %d",
-        dut->tr_ted_select, (ted + 1) & 3);
-  timeouts[HOLDOVER] = 8;
-  ted = dut->tr_ted_select;
-  tick();
-  acquire_to(EQUALIZE);
-  for (int loss = 0; loss <= fallback_limit; ++loss) {
-    locks.tr = false;
-    tick();
-    tick();
-    if (loss < fallback_limit) {
-      check(state() == HOLDOVER, "timing loss %d went to %s", loss, kStateName[state()]);
-      locks.tr = true;
-      tick();
-      tick();
-      check(state() == EQUALIZE, "no return to EQUALIZE after timing loss %d", loss);
-    }
-  }
-  check(state() == COLD, "timing loss past the limit went to %s", kStateName[state()]);
-  check(dut->tr_ted_select == ((ted + 1) & 3), "ted %d after the timing row went cold, expected %d",
-        dut->tr_ted_select, (ted + 1) & 3);
 
   // An equalizer timeout also flips the conjugation
   default_timeouts();
