@@ -204,8 +204,7 @@ Where no test covers a case yet, the table says so.
      - Only ``tr_restart`` clears ``W``. ``seq_freq_hold`` (HOLDOVER, LOS_HOLD and the warm path up
        to FINE) stops both the load and the transfer.
      - bound checker of tg_foe (``a_word_hold``); acceptance subset ``accept_ci_los`` (back in TRACK
-       8,594 cycles after the signal returns); top-level test ``los_warm``, which fails on timing
-       lock drops of its own and is listed
+       2,674 cycles after the signal returns, ``make accept-ci NS=8``); top-level test ``los_warm``
    * - C6
      - The word counts turns per symbol at the ADC clock and the fine term at the recovered symbol
        clock. At +5 GHz and +200 ppm the two differ by 1 MHz, so the transfer and the

@@ -420,9 +420,9 @@ drift                 pass    114 s
 source_loss           pass    23 s
 escalation            pass    42 s
 timing_loss           pass    84 s
-los_warm              fail    111 s    timing lock drops in EQUALIZE, escalation to COLD
-los_cold              fail    144 s    no cold start acquires at half-symbol DGD
-los_dgd               fail    185 s    tracking lost near 12.8 ps DGD, before the loss
+los_warm              pass    112 s
+los_cold              fail    162 s    no cold start acquires at half-symbol DGD
+los_dgd               fail    232 s    tracking lost after the last DGD step, before the loss
 timeouts              pass    43 s
 timeout_timing        pass    23 s
 timeout_coarse        pass    26 s
@@ -431,6 +431,12 @@ timeout_los_hold      pass    29 s
                                        before it
 timeout_y_restart     pass    28 s
 ===================== ======= ======== ===================================================================
+
+In los_warm (``make top-test NS=8 TEST=los_warm``) the warm restart reaches TRACK 2,592 cycles
+after the signal returns, with no cold start. It needs two things. tg_ingress drops the GSOP
+results taken from the receiver noise during the loss, so the warm restart starts from the
+matrices of before it, and tg_tr's own hold freezes only the integrator, so the loop can pull the
+timing phase in again with the held frequency.
 
 The drift, timing-loss and loss-of-signal tests run 86,000 to 150,000 cycles each and stay out of
 CI. They are listed as comments in the regression list and run with ``make top-test``.
@@ -1199,7 +1205,9 @@ sweep cases keep dropping it.
 ``make accept-ci`` fails on acquisition (0 of 2), the sweep (source loss in 4 of 4) and the
 warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
 the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
-warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. The full sets
-were not run again. Besides its figure, every run with a seed
+warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. Since tg_ingress
+drops the GSOP results taken during a loss of signal and tg_tr's own hold no longer mutes the
+proportional path, the warm restart of ``make accept-ci NS=8`` reaches TRACK 2,674 cycles after
+the signal returns. The full sets were not run again. Besides its figure, every run with a seed
 other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
 the random initial state while ``rst_n`` is low and not from the channel.
