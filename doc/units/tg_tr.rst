@@ -310,14 +310,14 @@ state (below) as it is when vector v arrives:
 
 .. code-block:: text
 
-   prop_v  = sf_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
+   prop_v  = mute_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
    d_v     = fd_{v-22} >>> 12
    out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : d_v
    f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
 
-Here ``sf_v`` is ``seq_freewheel`` as it is when vector v arrives, ``tr_lock`` is the lock state
-then, and ``fd`` is the acquisition frequency
+Here ``mute_v`` is the mute of the proportional path (see Holdover), ``tr_lock`` is the lock
+state when vector v arrives, and ``fd`` is the acquisition frequency
 detector below (``fd_w = 0`` for w < 0). The detector may move ``f`` outward only while
 ``|f|`` is below 8,192 (250 ppm), which is explained with the detector.
 
@@ -327,7 +327,7 @@ pipeline behind the delay is: NCO (1 vector), slot products and positions (2), t
 Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
 over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
 are registered, and so are the step candidates with and without ``prop`` together with
-``sf_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
+``mute_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
 ``seq_freewheel`` only reaches a register.
 
 At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
@@ -460,12 +460,21 @@ overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after th
 or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
 frequency and the interpolator keeps producing pairs, which leave flagged suspect.
 
-The proportional path is muted by ``seq_freewheel`` alone, so in the unit's own ``hold`` the
-loop still steers the phase. After a long loss of signal the timing phase is arbitrary, and the
-proportional path lets the loop pull it in again with the held frequency as soon as the sequencer
-releases its freewheel command. With the path muted by ``hold`` as well, the lock could only rise
-where the tone happened to stand within about a quarter cycle of the symbol instants, which on the
-top-level loss-of-signal test (``make top-test NS=8 TEST=los_warm``) took about 1,800 cycles.
+The proportional path is muted in holdover too, with one exception. With ``sf_v`` the value of
+``seq_freewheel`` when vector v arrives and ``rel`` a flag that is 0 after a reset or restart:
+
+.. code-block:: text
+
+   mute_v  = sf_v | (hold_v & !rel_v)
+   rel_v+1 = hold_v & (rel_v | sf_v)
+
+So once the sequencer has commanded a freewheel during the unit's own ``hold``, the fall of that
+command unmutes the proportional path while the integrator stays frozen until the lock rises.
+This is the warm restart after a loss of signal. The timing phase is arbitrary by then, and with
+the path muted the lock could only rise where the tone happened to stand within about a quarter
+cycle of the symbol instants, which on the top-level loss-of-signal test (``make top-test NS=8
+TEST=los_warm``) took about 1,800 cycles. A lock that falls outside a freewheel keeps the path
+muted, so that acquisition and the HOLDOVER after a timing loss run exactly as with a full mute.
 
 Re-packer
 ---------

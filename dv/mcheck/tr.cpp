@@ -250,6 +250,17 @@ int main(int argc, char** argv) {
   holdover.restart_at = 3 * cycles / 4;
   run(bench, args, holdover, args.seed * 13 + 3, score);
 
+  // A freewheel that spans a dead input and ends after it, as in a warm restart, where the
+  // proportional path comes back while the lock is still down
+  Scenario warm = plus;
+  warm.name = "freewheel_over_dead";
+  warm.bubble_gap = 7;
+  warm.dead_from = cycles / 3;
+  warm.dead_cycles = 600;
+  warm.freewheel_from = cycles / 3 - 100;
+  warm.freewheel_cycles = 1000;
+  run(bench, args, warm, args.seed * 13 + 7, score);
+
   // Detector mode changed in traffic, bubbles and idle cycles included
   Scenario select = minus;
   select.name = "mode_changes";

@@ -92,6 +92,7 @@ void TrModel::clear() {
   metric_.clear();
   lock_ = false;
   hold_ = false;
+  released_ = false;
   warm_ = 0;
   fifo_.clear();
   cycle_ = 0;
@@ -171,6 +172,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   const long n = count_;
   const bool lock = lock_;
   const bool freewheel = in.freewheel || hold_;
+  const bool mute = in.freewheel || (hold_ && !released_);
+  released_ = hold_ && (released_ || in.freewheel);
 
   // NCO and interpolator
   const int64_t step = (int64_t(1) << 25) + freq_;
@@ -218,7 +221,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
 
   // Loop filter
   int64_t u = n >= kLoopDelay ? error_.at(n - kLoopDelay) : 0;
-  int64_t prop = in.freewheel ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  int64_t prop = mute ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
   int64_t detector = n >= kFrequencyDelay ? (fd_.at(n - kFrequencyDelay) >> 12) : 0;
   bool outward = (detector < 0 && freq_ >= 8192) || (detector >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : detector;

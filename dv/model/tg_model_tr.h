@@ -107,6 +107,7 @@ class TrModel {
   std::map<long, Metric> metric_;
   bool lock_ = false;
   bool hold_ = false;
+  bool released_ = false;  // seq_freewheel seen during the present hold
   int warm_ = 0;
 
   // Re-packer

@@ -93,7 +93,9 @@ module tg_tr #(
   // Holdover and lock state (free clock, see below)
   reg lock_reg;
   reg hold_reg;
+  reg released_reg;
   wire freewheel = seq_freewheel || hold_reg;
+  wire mute = seq_freewheel || (hold_reg && !released_reg);
 
   // Loop error (stage 18) and its scaled copies (stage 19). The gain shifts get a stage of their
   // own so that the NCO update starts from registers.
@@ -131,11 +133,11 @@ module tg_tr #(
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
   // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
-  // proportional step. Each candidate is one sum. seq_freewheel is registered beside them and
-  // picks the muted set in the NCO update, so it starts no adder. Synthesis would otherwise fold
-  // a select in front of the registers into the sums. The unit's own hold freezes only the
-  // integrator, because with the proportional path muted too the phase could not pull in again
-  // after a long loss of signal.
+  // proportional step. Each candidate is one sum. The mute is registered beside them and picks
+  // the muted set in the NCO update, so seq_freewheel starts no adder. Synthesis would otherwise
+  // fold a select in front of the registers into the sums. Once seq_freewheel has been seen during
+  // the unit's own hold, its fall unmutes the proportional path while the integrator stays frozen,
+  // because after a long loss of signal the phase could not pull in again otherwise.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
   wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
@@ -186,6 +188,7 @@ module tg_tr #(
       step_mid_reg <= {POS_W{1'b0}};
       step_more_reg <= {POS_W{1'b0}};
       step_hold_reg <= 1'b0;
+      released_reg <= 1'b0;
       move_less_reg <= {POS_W{1'b0}};
       move_mid_reg <= {POS_W{1'b0}};
       move_more_reg <= {POS_W{1'b0}};
@@ -197,7 +200,8 @@ module tg_tr #(
       step_less_reg <= step_less;
       step_mid_reg <= step_mid;
       step_more_reg <= step_more;
-      step_hold_reg <= seq_freewheel;
+      step_hold_reg <= mute;
+      released_reg <= hold_reg && (released_reg || seq_freewheel);
       move_less_reg <= move_less;
       move_mid_reg <= move_mid;
       move_more_reg <= move_more;

@@ -84,7 +84,7 @@ struct Model {
   std::vector<int64_t> tone_fd;
   int64_t tone_sin_prev = 0, tone_cos_prev = 0;
   static constexpr int kToneLag = 22;
-  bool lock = false, hold = false;
+  bool lock = false, hold = false, released = false;
   int warm = 0;
   long n = 0;
   struct Pending {
@@ -142,6 +142,8 @@ struct Model {
   // One valid vector arrives (edge n). Returns nothing; fills written/written_suspect.
   void step(const Vec& in, const Controls& ctl) {
     bool fw = ctl.freewheel || hold;
+    bool mute = ctl.freewheel || (hold && !released);
+    released = hold && (released || ctl.freewheel);
     bool lock_before = lock;
 
     // Write of vector n - 12, seen with the lock state before this edge
@@ -178,7 +180,7 @@ struct Model {
 
     // Loop filter
     int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
-    int64_t prop = ctl.freewheel ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
+    int64_t prop = mute ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
     int64_t fd = n >= kToneLag ? tone_fd[n - kToneLag] : 0;
     int64_t tone_step = fd >> 12;
     bool outward = (tone_step < 0 && freq >= 8192) || (tone_step > 0 && freq <= -8192);
