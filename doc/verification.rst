@@ -427,16 +427,15 @@ timeouts              pass    43 s
 timeout_timing        pass    23 s
 timeout_coarse        pass    26 s
 timeout_rehunt        pass    32 s
-timeout_los_hold      pass    29 s
-                                       before it
+timeout_los_hold      fail    70 s     20 unflagged zero-LLR bit errors after TRACK (known issue)
 timeout_y_restart     pass    28 s
 ===================== ======= ======== ===================================================================
 
 In los_warm (``make top-test NS=8 TEST=los_warm``) the warm restart reaches TRACK 2,592 cycles
 after the signal returns, with no cold start. It needs two things. tg_ingress drops the GSOP
 results taken from the receiver noise during the loss, so the warm restart starts from the
-matrices of before it, and tg_tr's own hold freezes only the integrator, so the loop can pull the
-timing phase in again with the held frequency.
+matrices of before it, and tg_tr unmutes its proportional path when the sequencer's freewheel
+ends during its own hold, so the loop can pull the timing phase in again with the held frequency.
 
 The drift, timing-loss and loss-of-signal tests run 86,000 to 150,000 cycles each and stay out of
 CI. They are listed as comments in the regression list and run with ``make top-test``.
@@ -1206,8 +1205,8 @@ sweep cases keep dropping it.
 warm restart, and passes the phase steps (20 of 20). After the coarse correction moved ahead of
 the CD equalizer it passes acquisition (both seeds in TRACK, at 16,307 and 35,767 cycles), the
 warm restart (TRACK 8,594 cycles after the signal returns) and the phase steps. Since tg_ingress
-drops the GSOP results taken during a loss of signal and tg_tr's own hold no longer mutes the
-proportional path, the warm restart of ``make accept-ci NS=8`` reaches TRACK 2,674 cycles after
+drops the GSOP results taken during a loss of signal and tg_tr's proportional path comes back
+when the sequencer's freewheel ends, the warm restart of ``make accept-ci NS=8`` reaches TRACK 2,674 cycles after
 the signal returns. The full sets were not run again. Besides its figure, every run with a seed
 other than 1 fails on assertions of the bound checkers at the first clock edges, which come from
 the random initial state while ``rst_n`` is low and not from the channel.
