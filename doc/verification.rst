@@ -601,17 +601,22 @@ drift                 pass    114 s
 source_loss           pass    23 s
 escalation            pass    42 s
 timing_loss           pass    84 s
-los_warm              fail    111 s    timing lock drops in EQUALIZE, escalation to COLD
-los_cold              fail    144 s    no cold start acquires at half-symbol DGD
-los_dgd               fail    185 s    tracking lost near 12.8 ps DGD, before the loss
+los_warm              pass    112 s
+los_cold              fail    162 s    no cold start acquires at half-symbol DGD
+los_dgd               fail    232 s    tracking lost after the last DGD step, before the loss
 timeouts              pass    43 s
 timeout_timing        pass    23 s
 timeout_coarse        pass    26 s
 timeout_rehunt        pass    32 s
-timeout_los_hold      pass    29 s
-                                       before it
+timeout_los_hold      fail    70 s     20 unflagged zero-LLR bit errors after TRACK (known issue)
 timeout_y_restart     pass    28 s
 ===================== ======= ======== ===================================================================
+
+In los_warm (``make top-test NS=8 TEST=los_warm``) the warm restart reaches TRACK 2,592 cycles
+after the signal returns, with no cold start. It needs two things. tg_ingress drops the GSOP
+results taken from the receiver noise during the loss, so the warm restart starts from the
+matrices of before it, and tg_tr unmutes its proportional path when the sequencer's freewheel
+ends during its own hold, so the loop can pull the timing phase in again with the held frequency.
 
 The drift, timing-loss and loss-of-signal tests run 86,000 to 150,000 cycles each and stay out of
 CI. They are listed as comments in the regression list and run with ``make top-test``.
@@ -1522,4 +1527,8 @@ sweep case 4, 1 GHz removed            100,000   rises 7 times, high in 97% of t
 accept-summary``) then brings all four cases to TRACK, between cycles 12,535 and 16,939, and
 only case 4 (54 degrees, 3 dB of PDL, 70 ps of DGD) ends in source loss after a later cold
 start. Timing lock still drops a few times in its EQUALIZE states.
+
+Since tg_ingress drops the GSOP results taken during a loss of signal and tg_tr's proportional
+path comes back when the sequencer's freewheel ends, the warm restart of ``make accept-ci`` reaches
+TRACK 2,674 cycles after the signal returns (NS = 8).
 
