@@ -85,6 +85,12 @@ The state codes are the ``TG_SEQ_*`` macros of the shared definitions and appear
      - ``frm_lock``
      - TRACK
 
+The adaptive units stay in restart through SETTLE, because GSOP changes the signal level when
+its first result is applied. At NS = 128 tg_tr and tg_mimo would otherwise lock on the fixed
+ingress scaling well before that. The equalizer's outputs then grow by the level step
+(``make full-top``, NS = 128, about 1.6 times in amplitude), and the error metric drops ``mimo_lock``
+within a few hundred cycles of SOURCE, which sends the sequencer to COLD.
+
 tg_srcmon holds ``src_ok`` high until it has seen enough windows to declare a loss, so SOURCE
 cannot pass on ``src_ok`` alone. It waits out its programmed time instead, and a fall of
 ``src_ok`` meanwhile is a source loss. The timeout of SOURCE is therefore its check time and not
@@ -102,9 +108,9 @@ Commands
    * - Command
      - High in
    * - ``tr_restart``, ``mimo_taps_reset``, ``cpr_restart``
-     - IDLE, COLD
+     - IDLE, COLD, SETTLE
    * - ``src_restart``
-     - IDLE, COLD, the first 64 cycles of Y_RESTART
+     - IDLE, COLD, SETTLE, the first 64 cycles of Y_RESTART
    * - ``mimo_y_restart``
      - the first 64 cycles of Y_RESTART
    * - ``tr_freewheel``

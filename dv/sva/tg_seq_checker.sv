@@ -104,7 +104,8 @@ module tg_seq_checker (
 
   a_restart_states :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_restart || mimo_taps_reset |-> state == `TG_SEQ_IDLE || state == `TG_SEQ_COLD);
+      tr_restart || mimo_taps_reset |->
+      state == `TG_SEQ_IDLE || state == `TG_SEQ_COLD || state == `TG_SEQ_SETTLE);
 
   a_y_restart_state :
   assert property (@(posedge clk) disable iff (!rst_n)

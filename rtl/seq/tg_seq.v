@@ -377,7 +377,7 @@ module tg_seq (
   end
 
   // Commands
-  wire in_reset = (state_reg == IDLE) || (state_reg == COLD);
+  wire in_reset = (state_reg == IDLE) || (state_reg == COLD) || (state_reg == SETTLE);
   wire in_hold = (state_reg == HOLDOVER) || (state_reg == LOS_HOLD);
   wire warm_front = converged_reg &&
       ((state_reg == TIMING) || (state_reg == EQUALIZE) || (state_reg == SOURCE));
@@ -395,8 +395,7 @@ module tg_seq (
   assign mimo_y_restart = y_reload;
   assign mimo_mucma_en = first_acquire || ((state_reg == Y_RESTART) && mucma_retry_reg);
   assign src_restart = in_reset || y_reload;
-  assign foe_coarse_run  = !in_reset && (state_reg != SETTLE) &&
-      !((state_reg == COARSE) && coarse_retry_reg && first_unit);
+  assign foe_coarse_run = !in_reset && !((state_reg == COARSE) && coarse_retry_reg && first_unit);
   assign foe_fine_en = fine_on_reg;
   assign foe_freq_hold = in_hold || warm_front;
   assign cpr_restart = in_reset;

@@ -165,7 +165,7 @@ void check_outputs() {
         dut->lock_down, kStateName[s]);
   check(dut->out_enable == !down, "cycle %llu out_enable %d in %s",
         (unsigned long long)cycle, dut->out_enable, kStateName[s]);
-  bool restart = s == IDLE || s == COLD;
+  bool restart = s == IDLE || s == COLD || s == SETTLE;
   check(dut->tr_restart == restart && dut->mimo_taps_reset == restart &&
             dut->cpr_restart == restart,
         "restart commands in %s", kStateName[s]);
@@ -208,6 +208,9 @@ void test_order() {
 
   for (int i = 0; i < 20; ++i) tick();
   check(state() == SETTLE, "SETTLE left without gsop_settled");
+  check(dut->tr_restart && dut->mimo_taps_reset && dut->src_restart && dut->cpr_restart,
+        "restarts dropped in SETTLE");
+  check(!dut->foe_coarse_run, "coarse run in SETTLE");
   locks.gsop = true;
   locks.los = true;
   for (int i = 0; i < 5; ++i) tick();
