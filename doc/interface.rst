@@ -721,17 +721,17 @@ are stored and read back all the same.
      - ``MIMO_STEP``
      - 4:0
      - ``mimo_cfg_mu_shift``
-     - 12
+     - 12 + log2(NS/8) (12 at NS = 8, 16 at NS = 128)
    * -
      -
      - 12:8
      - ``mimo_cfg_step_min``
-     - 2
+     - 2 + log2(NS/8) (2 at NS = 8, 6 at NS = 128)
    * -
      -
      - 20:16
      - ``mimo_cfg_step_max``
-     - 12
+     - 12 + log2(NS/8) (12 at NS = 8, 16 at NS = 128)
    * - 0x134
      - ``MIMO_CMA``
      - 15:0

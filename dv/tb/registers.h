@@ -53,6 +53,7 @@ inline std::vector<RegisterSpec> register_map(int ns) {
   int nsym = ns / 2;
   uint32_t bin_mask = (1u << log2_int(8 * ns)) - 1;
   uint32_t ki = static_cast<uint32_t>(3 + log2_int(ns / 8) / 2);
+  uint32_t step = static_cast<uint32_t>(log2_int(nsym / 4));
   uint32_t hunt = static_cast<uint32_t>(nsym - nsym / 8);
   return {
       {"ID", 0x000, Access::ro, 0x54470100u | static_cast<uint32_t>(ns & 0xFF), 0},
@@ -81,7 +82,7 @@ inline std::vector<RegisterSpec> register_map(int ns) {
       {"CD_SWAP", 0x114, Access::wp, 0, 0x1},
       {"TR_LOOP", 0x120, Access::rw, 6u | (ki << 8) | (16u << 16), 0xFF1F1F},
       {"TR_LOCK", 0x124, Access::rw, 0x8000u | (0x4000u << 16), 0xFFFFFFFF},
-      {"MIMO_STEP", 0x130, Access::rw, 12u | (2u << 8) | (12u << 16), 0x1F1F1F},
+      {"MIMO_STEP", 0x130, Access::rw, (12u + step) | ((2u + step) << 8) | ((12u + step) << 16), 0x1F1F1F},
       {"MIMO_CMA", 0x134, Access::rw, 0x8000, 0xFFFF},
       {"MIMO_RDE01", 0x138, Access::rw, 0x8008199Bu, 0xFFFFFFFF},
       {"MIMO_RDE2", 0x13C, Access::rw, 0xE674, 0xFFFF},

@@ -95,6 +95,12 @@ module tg_csr_config #(
   localparam [31:0] KI_RESET = 3 + $clog2(NS / 8) / 2;
   localparam [31:0] TR_LOOP_RESET = 32'h0010_0006 | (KI_RESET << 8);
 
+  // Equalizer step exponents. The block sums grow with the NSYM/4 gradient lanes, so every
+  // exponent grows by log2(NSYM/4) to keep the per-vector step of NS = 8. With the NS = 8 values
+  // at NS = 128 the per-tap steps reach 16 times that step and the update loop oscillates.
+  localparam [31:0] STEP_LOG = $clog2(NSYM / 4);
+  localparam [31:0] MIMO_STEP_RESET = ((12 + STEP_LOG) << 16) | ((2 + STEP_LOG) << 8) | (12 + STEP_LOG);
+
   function [15:0] shadow_addr;
     input integer index;
     begin
@@ -178,7 +184,7 @@ module tg_csr_config #(
         SH_CD_SPEC:      shadow_reset = SPEC_RESET;
         SH_TR_LOOP:      shadow_reset = TR_LOOP_RESET;
         SH_TR_LOCK:      shadow_reset = 32'h4000_8000;
-        SH_MIMO_STEP:    shadow_reset = 32'h000C_020C;
+        SH_MIMO_STEP:    shadow_reset = MIMO_STEP_RESET;
         SH_MIMO_CMA:     shadow_reset = 32'h0000_8000;
         SH_MIMO_RDE01:   shadow_reset = 32'h8008_199B;
         SH_MIMO_RDE2:    shadow_reset = 32'h0000_E674;

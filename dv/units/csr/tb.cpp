@@ -187,6 +187,8 @@ std::vector<Register> register_table() {
   uint32_t spec = ((3 * ns) << 16) | (ns / 2);
   uint32_t ki = 3;
   for (int ratio = ns / 8; ratio >= 4; ratio /= 4) ki++;
+  uint32_t step = 0;
+  for (int ratio = ns / 8; ratio >= 2; ratio /= 2) step++;
   uint32_t spec_mask = (cidx_mask() << 16) | cidx_mask();
   return {
       {TG_ID, "ID", 'R', 0x54470100u | static_cast<uint32_t>(ns), 0},
@@ -214,7 +216,7 @@ std::vector<Register> register_table() {
       {TG_CD_SWAP, "CD_SWAP", 'P', 0, 0},
       {TG_TR_LOOP, "TR_LOOP", 'W', 0x00100006u | (ki << 8), 0x00FF1F1F},
       {TG_TR_LOCK, "TR_LOCK", 'W', 0x40008000, 0xFFFFFFFF},
-      {TG_MIMO_STEP, "MIMO_STEP", 'W', 0x000C020C, 0x001F1F1F},
+      {TG_MIMO_STEP, "MIMO_STEP", 'W', 0x000C020Cu + step * 0x00010101u, 0x001F1F1F},
       {TG_MIMO_CMA, "MIMO_CMA", 'W', 0x8000, 0xFFFF},
       {TG_MIMO_RDE01, "MIMO_RDE01", 'W', 0x8008199B, 0xFFFFFFFF},
       {TG_MIMO_RDE2, "MIMO_RDE2", 'W', 0xE674, 0xFFFF},
