@@ -665,8 +665,9 @@ not run.
 
 At NS = 128 only the clean channel has been run (``make full-top``, case ``clean_cd``, seed 1:
 DP-QPSK at 20 dB with 10,000 ps/nm of CD, no offset, no clock error, no rotation, 70,000 cycles,
-0.15% of the ADC samples clipped). It fails, listed as ``full_top``. The frame never locks, so
-no beat leaves the block and there is no lock time. The sequencer went through these states.
+0.15% of the ADC samples clipped). Before tg_seq held the adaptive units through SETTLE and before
+the equalizer's step defaults grew with NS, it never locked the frame and is listed as
+``full_top``. The sequencer went through these states.
 
 ====== ========== ========== =================================================
 Cycle  State      STATUS     Locks up
@@ -682,10 +683,25 @@ Cycle  State      STATUS     Locks up
 64,148 TIMING     0x00043043 timing and equalizer lost
 ====== ========== ========== =================================================
 
-Expected is a first beat within 60,000 cycles and every payload bit right after it. Seen is a
-loop that repeats every 17,400 cycles. The equalizer converges and the link reaches SOURCE, and
-about 1,030 cycles later the timing lock drops and the sequencer falls back to TIMING. The same
-channel without CD locks at NS = 8 (``clean``), and the run took 682 s at 103 cycles per second.
+A trace of the loop state on the same build and channel shows three causes. The timing loss is
+not one of them, because the lock detector's ratio ``qm/dm`` stayed near 1.0 whenever the
+timing loop had settled.
+
+* tg_tr and tg_mimo adapted during SETTLE on the fixed ingress scaling. At cycle 8,200 the first
+  GSOP result raised the level at tg_tr by about 1.6 times in amplitude (``pm`` from 2,270 to
+  3,620). The sequencer then passed TIMING and EQUALIZE at once, and the equalizer's error metric
+  ``M`` climbed past the unlock level within a few hundred cycles of SOURCE.
+* At NS = 128 the per-tap steps may fall to their minimum exponent of 2, which there is 16 times
+  the per-vector step that the defaults were chosen for at NS = 8. The equalizer taps spread over
+  four positions and ``M`` swung between about 4,500 and its 65,535 limit every
+  600 cycles, with centering shifts at each swing. ``mimo_lock`` fell in SOURCE, and the
+  sequencer went to COLD, whose restart also clears the timing lock.
+* Every cold start flips the ingress conjugation. Under 10,000 ps/nm a conjugated input sees
+  20,000 ps/nm after the CD equalizer, so the clock tone is gone (``qm`` near 0 and ``dm`` near
+  1,800 against about 26,000 on the right hypothesis), and TIMING runs out after 16,384 cycles.
+  This gives the period of about 17,400 cycles, and it is the expected cost of a wrong
+  hypothesis.
+
 
 Running
 -------

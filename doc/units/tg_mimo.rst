@@ -188,10 +188,10 @@ steps cost accuracy at 12 dB. A larger step is needed only while the equalizer a
 
 The register defaults of ``cfg_mu_shift``, ``cfg_step_min`` and ``cfg_step_max`` therefore add
 ``log2(NSYM/4)`` to the exponents chosen at NS = 8 (12, 2 and 12), which keeps the per-vector steps
-of NS = 8 at every NS (16, 6 and 16 at NS = 128). With the NS = 8 exponents at NS = 128, the
-per-tap steps of the clean channel of ``make full-top`` grew to their minimum within a few hundred
-cycles, the error metric ``M`` swung between about 4,500 and its 65,535 limit every 600 cycles,
-and ``mimo_lock`` never held for long.
+of NS = 8 at every NS (16, 6 and 16 at NS = 128). With the NS = 8 exponents at NS = 128, on the
+clean channel of ``make full-top``, the taps spread over four positions, the error metric ``M``
+swung between about 4,500 and its 65,535 limit every 600 cycles, and ``mimo_lock`` never held
+for long.
 
 Per-tap steps
 ~~~~~~~~~~~~~
