@@ -74,30 +74,7 @@ module tg_cdc_cmul #(
   localparam [SUM_W-1:0] ROUND_RE = ROUND + 2;
   localparam [SUM_W-1:0] ROUND_IM = ROUND;
 
-  function [SUM_W-1:0] csa_sum;
-    input [SUM_W-1:0] x;
-    input [SUM_W-1:0] y;
-    input [SUM_W-1:0] z;
-    begin
-      csa_sum = x ^ y ^ z;
-    end
-  endfunction
-
-  // The carry out of the top bit is dropped, the sums are exact modulo 2^SUM_W
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [SUM_W-1:0] csa_carry;
-    input [SUM_W-1:0] x;
-    input [SUM_W-1:0] y;
-    input [SUM_W-1:0] z;
-    begin
-      csa_carry = {
-        (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
-                   (y[SUM_W-2:0] & z[SUM_W-2:0]),
-        1'b0
-      };
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  `include "tg_csa.vh"
 
   wire [SUM_W-1:0] re_s0 = csa_sum(rr_high, ~ii_high, rr_low);
   wire [SUM_W-1:0] re_c0 = csa_carry(rr_high, ~ii_high, rr_low);

@@ -28,30 +28,7 @@ module tg_cdc_cmul_const #(
   localparam [SUM_W-1:0] CONST_RE = ROUND + 2 + RE_SIGN - IM_SIGN;
   localparam [SUM_W-1:0] CONST_IM = ROUND + RE_SIGN + IM_SIGN;
 
-  function [SUM_W-1:0] csa_sum;
-    input [SUM_W-1:0] x;
-    input [SUM_W-1:0] y;
-    input [SUM_W-1:0] z;
-    begin
-      csa_sum = x ^ y ^ z;
-    end
-  endfunction
-
-  // The carry out of the top bit is dropped, the sums are exact modulo 2^SUM_W
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [SUM_W-1:0] csa_carry;
-    input [SUM_W-1:0] x;
-    input [SUM_W-1:0] y;
-    input [SUM_W-1:0] z;
-    begin
-      csa_carry = {
-        (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
-                   (y[SUM_W-2:0] & z[SUM_W-2:0]),
-        1'b0
-      };
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  `include "tg_csa.vh"
 
   // product by the factor as two rows {carry, sum}, short of the sign bit's one
   function [2*SUM_W-1:0] rows;

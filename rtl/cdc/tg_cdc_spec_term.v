@@ -59,30 +59,7 @@ module tg_cdc_spec_term #(
   // finished by one carry-select add.
   localparam SUM_W = SQ_W + 1;
 
-  function [SUM_W-1:0] csa_sum;
-    input [SUM_W-1:0] x;
-    input [SUM_W-1:0] y;
-    input [SUM_W-1:0] z;
-    begin
-      csa_sum = x ^ y ^ z;
-    end
-  endfunction
-
-  // The carry out of the top bit is dropped, the sum is exact modulo 2^SUM_W
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [SUM_W-1:0] csa_carry;
-    input [SUM_W-1:0] x;
-    input [SUM_W-1:0] y;
-    input [SUM_W-1:0] z;
-    begin
-      csa_carry = {
-        (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
-                   (y[SUM_W-2:0] & z[SUM_W-2:0]),
-        1'b0
-      };
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  `include "tg_csa.vh"
 
   wire [SUM_W-1:0] high_0 = {{(SUM_W - 2 * HIGH_W) {high_reg[0][2*HIGH_W-1]}}, high_reg[0]} <<
       (2 * LOW_W);
