@@ -179,8 +179,9 @@ Synthesis at full size
 ----------------------
 
 ``make synth`` runs one synthesis stage for each unit at ``NS = 128`` and one for the top-level
-logic of tg_top, in which the units are black boxes. The pre-rotator is not a stage of its own
-yet, so it is part of the top-level logic, and the top-level figures below are from before it. Each stage writes its netlist, its reports
+logic of tg_top, in which the units are black boxes. The pre-rotator is a stage of its own, but
+it has not been synthesized at full size since its lanes were shared with tg_foe's rotator, so
+the table below has no row for it and the top-level figures are from before it. Each stage writes its netlist, its reports
 and a one-line result below ``build/synth_ns128/<block>/``, and make skips a stage whose result is
 newer than its sources, the constraints, the list of repeated modules and the synthesis script. A
 stage that was stopped therefore costs only that stage, and ``make synth`` can be called again on
@@ -379,13 +380,16 @@ the machine under a load of about 20 to 25.
      - 29,120,392
      - 4,354,510
      - 4,255,981
-     - -57
+     - -30
      - 53:56
      - 6.0 GB
 
 The whole is the sum of the rows above, and its wall time is the sum of the stage times of
 separate runs. tg_seq, tg_csr, tg_frm and tg_ingress come from the first call of ``make synth``,
-and every other unit from its latest ``make synth-block DESIGN=<unit>`` run. The stages of tg_cdc and tg_mimo were run again alone
+and every other unit from its latest ``make synth-block DESIGN=<unit>`` run. tg_frm (-57 ps in
+the header hunt's compare) and tg_ingress (-8 ps from ``cfg_gsop_en`` into a GSOP product) were
+fixed after that call and synthesized again alone. tg_frm then met the clock by 10 ps with
+151,132 cells and tg_ingress by 30 ps, so the worst path of the whole is tg_cdc's, at -30 ps. The stages of tg_cdc and tg_mimo were run again alone
 (``make synth-block DESIGN=tg_cdc`` and ``DESIGN=tg_mimo``, ``NS = 128``) after the slice borders
 described below were registered, with limits of 10.9 GB and 9.9 GB.
 
@@ -415,10 +419,6 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
      - the product of ``mu^2 >> 10`` by ``85 mu`` (10 x 17 bits) in the Farrow's stage 5, not fixed
        yet. Before the taps times 85 moved ahead, the product by 85 of stage 7 missed by 69 ps, and
        the detector select (-73 ps) no longer shows (``make synth-block DESIGN=tg_tr``)
-   * - tg_frm
-     - ``u_hunt_y/diff_prev_reg[38]`` to ``u_hunt_y/part_a_reg[61][4]``, inside the header hunt
-     - -57
-     - the hunt's compare and partial count, not fixed yet
    * - tg_cdc
      - ``u_ifft`` butterfly, ``g_radix4.d02_re_reg`` to its output towards the next twiddle's
        input register (``tg_cdc_bfly``)
@@ -439,10 +439,6 @@ gave one side. Such a path holds a clock-to-output, a wire and one multiplier st
        ``merge_cyc`` to the cross twiddle's input register, a fixed-twiddle sum
      - -8 to -5
      - borders without logic on the sending side, and one carry-select sum, not fixed yet
-   * - tg_ingress
-     - ``cfg_gsop_en`` (input) to a GSOP product register ``g_matrix[1].g_sample[0].p11_4_reg``
-     - -8
-     - a unit input into a product, not fixed yet
    * - tg_cpr
      - ``u_unwrap_y.unwrapped_reg[654]`` to the phase port of ``g_lane[40].u_derotate_y``
      - -12
