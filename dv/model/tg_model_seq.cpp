@@ -33,7 +33,8 @@ long SeqModel::limit(const SeqConfig& config, int state) {
 SeqCommands SeqModel::commands() const {
   SeqCommands c;
   const int s = state_;
-  const bool restart = s == kSeqIdle || s == kSeqCold;
+  // The adaptive units stay in restart through SETTLE, so that they start on the GSOP level
+  const bool restart = s == kSeqIdle || s == kSeqCold || s == kSeqSettle;
   const bool first_cycles = timer_ < kCommandCycles;
   c.tr_restart = restart;
   c.mimo_taps_reset = restart;
@@ -44,7 +45,7 @@ SeqCommands SeqModel::commands() const {
   c.mimo_hold = s == kSeqTiming || s == kSeqRehunt || s == kSeqHoldover || s == kSeqLosHold;
   c.mimo_center_en = s == kSeqEqualize && !warm_;
   c.mimo_mucma_en = c.mimo_center_en || (s == kSeqYRestart && escalated_);
-  c.foe_coarse_run = !(restart || s == kSeqSettle) && !(s == kSeqCoarse && coarse_fallback_ && first_cycles);
+  c.foe_coarse_run = !restart && !(s == kSeqCoarse && coarse_fallback_ && first_cycles);
   c.foe_fine_en = fine_on_;
   c.foe_freq_hold = s == kSeqHoldover || s == kSeqLosHold ||
                     (warm_ && (s == kSeqTiming || s == kSeqEqualize || s == kSeqSource));

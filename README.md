@@ -50,6 +50,8 @@ The status of each feature is kept in the known-issues list below.
 | `make mutants` | the 30 deliberate test bugs, each on a copy of the tree |
 | `make unit-<unit> NS=8`, `make mcheck-<unit> NS=8` | one unit testbench, one unit against its bit-true model |
 | `make top-test NS=8 TEST=<case> SEED=1` | one top-level test on its channel case `dv/tests/cases/<case>.json` |
+| `make bittrue-top NS=8 TEST=<case> SEED=1` | one top-level test compared beat for beat with the whole-block bit-true model |
+| `ARGS=+trace=<N>` | with `top-test`, a trace of the acquisition loops every N cycles in the run folder |
 | `make accept`, `make accept-<target>` | the acceptance targets at NS = 128 (`q`, `acquire`, `sweep`, `slips`, `los`), one resumable run per seed or case, each with the channel generator, the double-precision model, the testbench and the bit-true comparison (outside CI) |
 | `make accept-ci` | the fixed CI subset of the acceptance runs at NS = 8: acquisition seeds 1 and 2, sweep cases 1 to 4, one run of 20 phase steps and the loss of signal, with bounds kept in symbols (not product figures) |
 | `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area, slack, wall time and peak memory (outside CI) |
@@ -68,66 +70,64 @@ The register map and the software view are in `doc/interface.rst` and `sw/tg_reg
 
 Each row names the NS it was measured at. The top-level tests at NS = 8 ran with seed 1, and
 none of them stands for the product size. The system targets of the requirements are specified
-at NS = 128, where only two of the acceptance runs have been made (see the known issues).
+at NS = 128, where the clean run passes and only two of the 77 acceptance runs have been made
+(see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,977, every payload bit right, no suspect beat after lock; seeds 2 to 7 pass as well | `make top-test NS=8 TEST=clean SEED=1` |
-| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,094, BER 8.8e-4 against 8.7e-4 for the double-precision model on the same stimulus, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
+| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,232; 14,558,292 payload bits with no error; 917 superframes with tlast every 63 beats; no suspect beat after lock; 113 cycles/s. Measured on the RTL before the new lock detector of tg_tr, the loss-of-signal changes and the tg_cdc and tg_mimo timing changes were merged, and not run again since | `make full-top` |
+| testbench build at NS = 128 (flat, four to six compilers) | 61 to 65 min wall at a load of 20 to 32 on 8 cores (4,514 s user and 199 s system CPU), peak 4.77 GB, over the 45-minute budget | `make top-build NS=128` |
+| simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
+| tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
+| acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
+| top-level tests, NS = 8 | 43 of 60 pass; the 17 that fail are listed with their causes | `python3 dv/regress.py --only top_` (see the verification document) |
+| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,855, 331,884 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
+| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 12,370, 284 counted errors in 561,348 bits (5.1e-4, 276 of them zero LLRs) against 6.6e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
-| top-level tests, NS = 8 | 38 of 60 pass; every QPSK channel from -5 to +5 GHz locks with BER and monitors within the model's margins | `python3 dv/regress.py --only top_` (see the verification document) |
-| acceptance subset (NS = 8, not product figures) | 20 of 20 phase steps corrected within 128 symbols; 2 of 2 acquisition seeds in TRACK (16,307 and 35,767 cycles); source loss in 4 of 4 sweep cases; warm restart to TRACK 8,594 cycles after the signal returns; every run fails the bit-true comparison, which has no command yet | `make accept-ci` |
-| acceptance targets at NS = 128 | 2 of 77 runs made: 0 of 20 phase steps corrected in `slips_01`, because the link never reached TRACK in 31,498 cycles of the clean channel (TIMING, SOURCE, COLD about every 800 cycles); testbench at 110 to 130 cycles/s, about 10 core-hours for the full set | `make accept-slips` |
-| Q-factor at NS = 128, DP-QPSK 12 dB, 0 Hz (`q_qpsk_p0`) | none: no TRACK in 69,492 cycles, model Q 11.08 dB; target within 0.5 dB of the model | `make accept-q` |
+| whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
+| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (17,845 and 17,827 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,668 cycles after the signal returns | `make accept-ci` |
+| Q-factor set at NS = 8 (LLR scale 128, not product figures) | DP-QPSK within -0.03 to +0.22 dB of the model at -5, -2.5, 0, +2.5 and +5 GHz; DP-16QAM -0.22 to -0.73 dB, 3 of 5 outside 0.5 dB or short of unflagged blocks. Measured before the lock detector and sequencer changes, not run again | `make -j2 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
-| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below) | `make mutants` |
+| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below), in the last CI run | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
-| testbench build at NS = 128 (flat, six compilers) | 66 min wall at a load of 12 to 40 on 8 cores, 76 min of CPU; peak 4.4 GB in the translator, 5.8 GB for the compilers together | `make top-build NS=128` |
-| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | fails: no frame lock, so no lock time; timing and equalizer lock, but timing lock drops about 1,030 cycles after each entry to SOURCE and the sequencer falls back to TIMING every 17,400 cycles (at 103 cycles/s) | `make full-top` |
-| simulation rate at NS = 128 | 114 cycles/s (8,192 cycles in 72 s, 97% of one core) | `make full-rate` |
-| tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic | `make unit-cdc NS=128` |
 
-Full-size synthesis at NS = 128, slow corner, by the layout estimate (`make synth`). The whole is
-the sum of the unit stages and the top-level stage, whose units are black boxes, and its wall time
-is that of all stages in one call of make on a shared 8-core machine with two threads per stage.
-tg_mimo and tg_cpr are figures of the RTL before their last timing fixes, which have not been
-measured again (see the implementation document, "Synthesis at full size").
+Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr, tg_frm and
+tg_ingress come from the one call of `make synth` that ran every stage (43 minutes), and every
+other unit from its latest run alone (`make synth-block DESIGN=<unit>`). tg_frm and tg_ingress
+were fixed after that call and met the clock alone, by 10 ps (151,132 cells) and 30 ps. The
+whole is the sum of the rows, and its wall time the sum of the stage times. The pre-rotator has
+not been synthesized at full size since its lanes were shared with tg_foe's rotator.
 
 | block | cells | registers | area (um2) | worst slack (ps) | wall time | peak memory |
 |---|---|---|---|---|---|---|
 | tg_seq | 595 | 72 | 74 | +235 | 0:01 | 0.1 GB |
 | tg_csr | 15,050 | 3,936 | 2,168 | +2 | 0:06 | 0.1 GB |
-| tg_frm | 259,610 | 24,267 | 32,634 | -57 | 2:56 | 0.7 GB |
-| tg_demap | 271,824 | 35,133 | 41,783 | -59 | 0:52 | 0.6 GB |
-| tg_ingress | 474,052 | 69,626 | 68,024 | -8 | 3:46 | 1.8 GB |
-| tg_srcmon | 619,264 | 64,445 | 95,404 | +50 | 4:50 | 2.1 GB |
-| tg_foe | 919,012 | 82,825 | 118,930 | -365 | 3:13 | 1.8 GB |
-| tg_cdc | 11,747,542 | 1,840,073 | 1,700,437 | -38 | 16:45 | 8.5 GB |
-| tg_tr | 1,588,878 | 289,764 | 241,350 | -73 | 3:07 | 1.3 GB |
-| tg_mimo | 8,224,372 | 877,785 | 1,169,696 | -54 | 5:26 | 5.2 GB |
-| tg_cpr | 4,554,100 | 886,386 | 644,135 | -40 | 1:52 | 3.3 GB |
+| tg_frm | 259,610 | 24,267 | 32,634 | -57 (+10 alone after its fix) | 2:56 | 0.7 GB |
+| tg_demap | 280,201 | 40,470 | 43,341 | +41 | 1:17 | 0.6 GB |
+| tg_ingress | 474,052 | 69,626 | 68,024 | -8 (+30 alone after its fix) | 3:46 | 1.8 GB |
+| tg_srcmon | 708,133 | 84,479 | 103,255 | +17 | 6:29 | 2.2 GB |
+| tg_foe | 778,863 | 80,735 | 105,409 | +35 | 3:36 | 1.8 GB |
+| tg_cdc | 12,634,732 | 1,924,545 | 1,831,304 | -30 | 18:19 | 6.0 GB |
+| tg_tr | 1,763,922 | 322,081 | 267,128 | -8 | 2:38 | 1.6 GB |
+| tg_mimo | 7,678,108 | 923,032 | 1,161,541 | +1 | 13:08 | 4.1 GB |
+| tg_cpr | 4,527,108 | 881,266 | 641,102 | -12 | 1:36 | 1.9 GB |
 | top-level logic | 18 | 1 | 1 | +11 | 0:04 | 0.2 GB |
-| whole | 28,674,317 | 4,174,313 | 4,114,636 | -365 | 42:58 | 8.5 GB |
+| whole | 29,120,392 | 4,354,510 | 4,255,981 | -30 | 53:56 | 6.0 GB |
 
-tg_frm, tg_ingress, tg_demap and tg_srcmon were changed for timing after this run and synthesized
-again alone (`make synth-block DESIGN=<unit>`): tg_frm +10 ps with 150,899 cells, tg_ingress
-+30 ps, tg_demap -19 ps and tg_srcmon -68 ps. The implementation document gives their figures in
-"Timing at full size". tg_foe was synthesized again after its coarse window length was
-registered: 923,043 cells and -282 ps.
-
-Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`).
+Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`;
+the implementation document says which rows come from a layout run's synthesis step).
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
 | tg_ingress | 39,035 | 6,439 | +1 |
 | tg_cdc | 418,587 | 68,947 | +3 |
-| tg_tr | 129,086 | 23,804 | -30 |
+| tg_tr | 144,888 | 27,049 | +27 |
 | tg_mimo | 781,519 | 96,677 | +7 |
-| tg_srcmon | 61,036 | 8,291 | +17 |
-| tg_foe | 69,866 | 10,067 | +74 |
+| tg_srcmon | 67,852 | 9,731 | +2 |
+| tg_foe | 68,664 | 10,099 | -229 (layout meets) |
 | tg_cpr | 306,683 | 62,889 | +20 |
 | tg_frm | 11,105 | 2,359 | +9 |
-| tg_demap | 32,525 | 6,940 | +1 |
+| tg_demap | 32,907 | 7,084 | +14 |
 | tg_seq | 595 | 72 | +235 |
 | tg_csr | 14,570 | 3,844 | +1 |
 
@@ -139,81 +139,63 @@ router violation, and the routed netlist is proved equal to the RTL in every run
 | tg_seq | +484.6 | +57.1 | +740.5 | +18.8 |
 | tg_frm | +356.3 | +69.5 | +931.9 | +16.6 |
 | tg_csr | +282.0 | +67.5 | +561.1 | +4.0 |
-| tg_demap | +23.2 | +84.7 | +716.2 | +17.6 |
+| tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
 | tg_ingress | +28.7 | +90.6 | +653.1 | +16.0 |
-| tg_foe | +8.1 | +87.3 | +704.5 | +15.8 |
-| tg_srcmon | +67.9 | +74.7 | +817.2 | +14.6 |
+| tg_foe | +18.4 | +58.9 | +623.8 | +2.4 |
+| tg_srcmon | +70.8 | +59.1 | +807.9 | +4.8 |
 
-The tg_frm, tg_demap, tg_ingress, tg_foe and tg_srcmon layouts are from the RTL before the latest
-changes to those units.
+The tg_frm and tg_ingress layouts are from the RTL before the latest changes to those units.
 
 ## Known issues
 
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- The full-size testbench build took 66 minutes on the shared machine under load, over its
-  budget of 45. Its 76 minutes of CPU would take about 20 minutes on a quiet machine with 8
-  cores (the translator's 9 minutes, then six compilers), but that has not been measured.
-- The first full-size clean run (`make full-top`, `full_top`) does not reach frame lock. The
-  equalizer converges, and the link then loses timing lock in SOURCE and starts again from
-  TIMING. The two acceptance runs made at NS = 128 (`slips_01`, `q_qpsk_p0`) fail the same way,
-  and the other 75 have not been run.
-- `make lint` takes about 13 minutes on the shared machine under load. Its length is the
-  Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling passes to find
-  UNOPTFLAT loops, so it fits the 10-minute budget only where a core is free for it.
-- Timing acquisition at +200 ppm on the 12 dB channel (`top_operating_pos`) fails. Before lock
-  the acquisition frequency detector of tg_tr is biased by slot 0, which reuses the last pair of
-  the vector before, and at NS = 8 it is mostly noise. Leaving slot 0 out and averaging over
-  blocks of 64 slots pulls the clock frequency the right way and the frame locks, but the timing
-  lock still drops in TRACK on this weak-tone channel, and the change costs the 16QAM mode change
-  test two bit errors, so it is not in the design.
-- The coarse frequency offset is removed ahead of the CD equalizer by tg_foe's pre-rotator, so
-  the matched filter in the CD coefficients sees the signal near baseband. Every QPSK link from
-  -5 to +5 GHz and at +-0.98 Rs/8 now locks with its BER and monitors within the margins of the
-  model, and the 0 to 3 GHz drift passes. `top_freq_qpsk_m5000` and `top_freq_qpsk_m2500` still
-  fail the exact pilot and header bit-error counts (one error over the model's none, and four
-  header errors against three allowed). With `FOE_KAPPA` at 0 the correction is off and timing
-  cannot hold at 4.18 GHz (`top_edge_qpsk_*_held`). The 16QAM channels at 17 dB now lock at every
-  offset but slip and read about 2 dB low, as at 0 Hz. Nothing of this was run at NS = 128.
-- DP-16QAM locks on clean channels with every bit right, but its monitors read SNR and Q 3 dB
-  low against the model. At NS = 8 the known symbols of X carry a DC line that the ingress DC
-  removal takes out while the model keeps it. The 17 dB operating channels do not lock, and the
-  17 dB offset channels lock but slip and read about 2 dB low. Cold acquisition at
-  half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) and the warm restart after a loss
-  of signal (`top_los_warm`) fail. The warm restart fails because tg_ingress applies GSOP results
-  from the noise during the loss and because tg_tr's own hold mutes the proportional path.
+- Full size: the clean 10,000 ps/nm run passes (`make full-top`), after tg_seq began to hold the
+  adaptive units through SETTLE and the equalizer's step defaults began to grow with log2(NS/8).
+  It was measured before the lock detector, loss-of-signal and timing changes of tg_tr, tg_ingress,
+  tg_cdc and tg_mimo were merged and has not been run on the present RTL. Only 2 of the 77
+  acceptance runs at NS = 128 have been made, both before the clean run passed, so no system
+  target of the requirements is measured at the product size yet.
+- The full-size testbench build takes 61 to 65 minutes on the shared machine under load, over
+  its budget of 45. It has not been measured on a quiet machine.
+- `make lint` takes about 13 minutes on the shared machine under load, over its budget of 10.
+  Its length is the Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling
+  passes to find UNOPTFLAT loops. Turning off its graph optimizations made it slower and raised
+  warnings, so it fits the budget only where a core is free for it.
+- Timing at full size: tg_cdc misses by 30 ps in an inverse butterfly's 28-bit combination add,
+  and by 5 to 12 ps at slice borders, after two attempts. tg_tr misses by 8 ps in a Farrow
+  product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
+  clock. The pre-rotator has not been synthesized at full size since its last change, and tg_foe
+  misses by 229 ps at NS = 8 by the estimate on `cfg_fine_shift`, which its layout meets.
+- tg_tr's lock detector now takes an energy contrast on |X|^2 + |Y|^2 beside the L1 contrast,
+  so timing lock holds behind a polarization rotation and in 16QAM, and the four sweep cases of
+  the acceptance subset keep their sources apart. Together with the sequencer's hold through
+  SETTLE it changed three QPSK and 16QAM offset tests: `top_freq_qpsk_m5000` no longer reaches
+  frame lock, and `top_freq_qam16_0` and `top_freq_qam16_m5000` fail their BER margins. Which
+  change moved them is not examined yet.
+- DP-16QAM at 17 dB reads 0.3 to 0.85 dB below the double-precision model and fails its BER
+  margin at several offsets (`top_freq_qam16_*`, `top_edge_qam16_*`). By stages, tg_cpr stays
+  within 0.04 dB of a double-precision search on its own input, and the loss arises in tg_mimo.
+  The 17 dB operating channels (`top_qam16_operating_*`) now keep timing lock but do not reach
+  frame lock. `top_qam16_clean` reads 3 dB low on X at NS = 8 and 0 Hz for the DC line of X's
+  known symbols.
+- Cold acquisition at half-symbol DGD at 45 degrees (`top_los_cold`, `top_los_dgd`) fails,
+  because tg_tr's frequency detector and lock metric collapse with the S-curve, and `top_los_dgd`
+  sends 26 payload bits unflagged and wrong while it drifts. The warm restart after a loss of
+  signal reaches TRACK 2,590 cycles after the signal returns with no cold start, now that
+  tg_ingress drops GSOP results taken under loss of signal, but `top_los_warm` fails its check
+  that TIMING follows LOS_HOLD, which the polled state log does not show.
+- The double-precision model now follows the specified chain (ingress DC removal, pre-rotator
+  ahead of the CD equalizer, zero LLRs and slip blocks counted as the scoreboard does). Against
+  it `top_imp_combined` (slips) and the clamped run of `top_step_adapt` fail their BER margins.
 - MUCMA leaves Y on a mixture of sources for some seeds (`mimo_ns8_seed2`, `mimo_ns8_seed6`).
-- The sweep cases of the acceptance subset end in source loss because timing lock keeps
-  dropping. tg_tr's lock detector takes its contrast on |I| + |Q|, which a polarization rotation
-  ahead of the receiver shrinks from 21% of the symbol-instant level to 1% at 53 degrees and turns
-  negative at 45. A 53-degree rotation alone, with no DGD, PDL or offset, makes tr_lock drop
-  within 10 cycles of every entry into EQUALIZE at NS = 8, while 60 ps of DGD or a 1 GHz offset
-  alone reach TRACK. On the test pulse a contrast on |I|^2 + |Q|^2 stays at 5% of the power
-  whatever the rotation. A lock detector on squared magnitudes was built and tried, but it made
-  four passing tests fail (`top_timing_loss`, `top_mode_change`, `top_imp_combined`,
-  `top_cd_bank_swap`) and did not lock the 16QAM operating channels, so it is not in the design.
-- No bit-true model of the whole block exists (there is no sequencer model), so no acceptance run
-  can compare the design with it symbol for symbol, and every acceptance run fails that check.
-- The Python steps of the full-size acceptance runs are a large part of their budget: at
-  NS = 128 the channel generator took 332 s and 3.9 GB for one 70,000-cycle run on the loaded
-  machine, and the generator and the model each took about 12 s for 6,000 cycles. Scaled by the
-  cycles, the 77 runs need roughly 5 to 9 core-hours of Python before any simulation.
-- At NS = 8 a gradient block holds one lane per polarization, so a fixed step adapts 16 times
-  slower than at NS = 128. With clamped steps the equalizer now locks at cycle 33,508 of the
-  60,000 (`top_step_adapt` passes), which leaves little margin.
+- With `FOE_KAPPA` at 0 the coarse correction is off and timing cannot hold at 4.18 GHz
+  (`top_edge_qpsk_*_held`), as the tg_foe specification predicts.
 - The interface gives no way to corrupt a coefficient's parity from the ports (`top_cd_parity`).
-- Timing at full size: the whole missed the clock by 365 ps, in tg_foe from the input
-  `cfg_coarse_avg_log2` into the coarse estimator's moving sums. That input is now registered, and
-  tg_foe alone then misses by 282 ps from the input `seq_coarse_run` into the pre-rotator's word
-  and by 42 ps from its rotator's lane phases into the derotators (`make synth-block
-  DESIGN=tg_foe`). tg_tr misses by 73 ps at a unit
-  input that feeds the detector, tg_srcmon by 68 ps in its 12 x 12 lag products, whose register
-  inputs each drive some fifteen multipliers, tg_demap by 19 ps in the monitor's group sums, and
-  tg_cdc by 38 ps in its spectrum adder tree and by up to 34 ps at the borders of its lane slices.
-  tg_mimo and tg_cpr missed by 54 ps and 40 ps before their last fixes, which have not been
-  measured again. tg_tr at NS = 8 misses by 61 ps in the lock threshold products (an earlier run
-  of the same products met with 33 ps to spare).
+- The bit-true model parts from the design in a few symbols where the specification leaves reset
+  contents undefined (tg_cpr's unwrap start, tg_ingress's deskew history), and the
+  `gsop_settled` cycle of the tg_ingress model check at NS = 16 differs by two cycles.
 - Layout has not been run for tg_cdc, tg_tr, tg_mimo and tg_cpr, and the synthesized netlist has
   not been simulated from X.
 - The coverage target (90% of lines and branches, cover points) is not built, so CI does not run
@@ -221,5 +203,3 @@ regression reads, each with its reason. The main causes behind them are these.
 - Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
   first output vector after a reset or restart, which is flagged suspect and whose value the
   specification leaves open.
-- The unit testbenches share their score, input files and port bit fields, but each still drives
-  its own clock and reset, and the tg_ingress and tg_tr models repeat a few fixed-point helpers.
