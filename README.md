@@ -89,7 +89,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | Q-factor set at NS = 8 (LLR scale 128, not product figures) | DP-QPSK within -0.03 to +0.22 dB of the model at -5, -2.5, 0, +2.5 and +5 GHz; DP-16QAM -0.22 to -0.73 dB, 3 of 5 outside 0.5 dB or short of unflagged blocks. Measured before the lock detector and sequencer changes, not run again | `make -j2 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below), in the last CI run | `make mutants` |
-| lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 776 s wall at a load of about 25 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (402 s CPU on one thread, 4.2 GB) | `make lint` |
+| lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 611 s wall in CI at a load of about 6 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (604 s CPU on one thread, 6.7 GB) | `make lint` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr, tg_frm and
 tg_ingress come from the one call of `make synth` that ran every stage (43 minutes), and every
@@ -159,10 +159,10 @@ regression reads, each with its reason. The main causes behind them are these.
   target of the requirements is measured at the product size yet.
 - The full-size testbench build takes 61 to 65 minutes on the shared machine under load, over
   its budget of 45. It has not been measured on a quiet machine.
-- `make lint` takes about 13 minutes on the shared machine under load, over its budget of 10.
-  Its length is the Verilator run at NS = 128 (402 s of CPU), which runs Verilator's scheduling
-  passes to find UNOPTFLAT loops. Turning off its graph optimizations made it slower and raised
-  warnings, so it fits the budget only where a core is free for it.
+- `make lint` takes about 10 minutes, over its budget. Its length is the Verilator run at
+  NS = 128 (604 s of CPU on one thread, up from 402 s since the timing fixes added register
+  copies and carry-save rows), which runs Verilator's scheduling passes to find UNOPTFLAT loops.
+  Turning off its graph optimizations made it slower and raised warnings.
 - Timing at full size: tg_cdc misses by 30 ps in an inverse butterfly's 28-bit combination add,
   and by 5 to 12 ps at slice borders, after two attempts. tg_tr misses by 8 ps in a Farrow
   product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
