@@ -60,8 +60,8 @@ The status of each feature is kept in the known-issues list below.
 | `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8 |
 
 CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`. A run on a clean clone took 25 minutes
-on 8 cores, of which the regression took about 8. The commands of the team's synthesis, simulation, layout and
+`make elab`, `make test`, `make formal` and `make mutants`. A run on a clean clone took 35 minutes
+on 8 cores at a load of 6 to 16, of which lint took 10 and the regression about 15. The commands of the team's synthesis, simulation, layout and
 equivalence tools are kept in [tools/](tools/README.rst).
 
 The register map and the software view are in `doc/interface.rst` and `sw/tg_regs.h`.
