@@ -165,36 +165,70 @@ because QPSK pilots are data symbols to it. MUCMA keeps lane 0 too, because its 
 symbols to either side and the next block is not there yet. It runs only during acquisition,
 where the gain does not matter.
 
-The gradients of the lanes are summed exactly per block, and four consecutive blocks form one
-update. Update ``j`` (``j >= 1``) sums blocks ``4j .. 4j+3`` into ``S_f[k]`` (32 bits, never
-overflows), and at input vector ``4j + 21`` every tap accumulator takes::
+The gradients of the lanes are summed exactly per block, and ``P`` consecutive blocks form one
+update, with ``P = 4`` for ``NSYM >= 16`` and ``P = 64 / NSYM`` below (16 at NS = 8, 8 at
+NS = 16), so that every update holds at least 16 gradient symbols per polarization. Update ``j``
+(``j >= 1``) sums blocks ``P j .. P j + P - 1`` into ``S_f[k]`` (32 bits, never overflows), and
+at input vector ``P j + P + 17`` every tap accumulator takes::
 
-   acc = sat_24(acc + rnd_sh(S))      per real component, sh = cfg_mu_shift
+   acc = sat_24(acc + rnd_w(S))      per real component, w the step exponent below
 
-so output blocks from ``4j + 21`` on use it. The loop delay is therefore 17 vectors from the last
-block of an update to the first block that sees it. Blocks 0 to 3 after a restart are not used.
-``cfg_mu_shift`` is read at the vector of the rounding (``4j + 20``). The update is discarded
-when ``seq_hold`` is high at vector ``4j + 21``, and the Y half of it when ``seq_y_restart`` is.
+so output blocks from ``P j + P + 17`` on use it (``4j + 21`` for ``P = 4``). The loop delay is
+therefore 17 vectors from the last block of an update to the first block that sees it. Blocks 0
+to ``P - 1`` after a restart are not used. The exponent ``w`` is formed at the vector of the
+rounding (``P j + P + 16``) from ``sh = cfg_mu_shift`` as presented with that vector and the
+acquisition gear ``g`` as it stands at that vector (see below)::
+
+   F = 8 + log2(NSYM/4)
+   w = sh - g          if sh - g >= F
+   w = F               if sh - g <  F < sh
+   w = sh              if sh <= F
+
+The update is discarded when ``seq_hold`` is high at vector ``P j + P + 17``, and the Y half of
+it when the Y filters are reloaded at that vector (``seq_y_restart`` or the start of MUCMA).
+
+The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset and
+in every cycle with ``seq_taps_reset`` high, with or without a valid vector. A centering shift
+leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands at that vector
+(the result of the lock decisions of the vectors before it)::
+
+   if mimo_lock is low:          g = 4, t = 0
+   else if g != 0:               t = (t + 1) mod 2048, and g = g - 1 when t was 2047
+
+where the rounding of that vector uses ``g`` from before this step. So the fixed step is 16 times
+larger while the equalizer acquires, falls to 8 times larger with the first update rounded 2,048
+vectors after ``mimo_lock`` rises, and returns to ``2^-sh`` in three more octaves of 2,048 vectors
+each. A release of the lock sets the gear back to 4 at the next vector. ``F`` keeps the
+acquisition step at or below the per-vector step of ``2^-8`` at NS = 8, so a step that is already
+that large, such as those of the unit testbench, takes no gear. The gear acts on the fixed step
+only. Per-tap steps (below) have their own acquisition through their levels and ignore it.
 
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
-is ``h += 2^-(5+sh) * sum of e y v*`` over the 4 * NSYM/4 symbols of the update, with ``e``
+is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
 taken against ``R2 = 2`` for QPSK. A saturating accumulator raises ``tap_saturated`` for one
 cycle.
 
 Because ``S`` sums only NSYM/4 lanes per block, a given ``cfg_mu_shift`` adapts the taps 16
-times more slowly per vector at NS = 8 than at NS = 128. With the steps held at the default
-exponent of 12, the top-level equalizer at NS = 8 needed about 34,000 cycles to lock with the
-lock average of the lock metric below. Weighting the block sums by
-``16 / (NSYM/4)`` brought that down to 7,700 cycles, but ``freq_qpsk_0``, which runs the
-default per-tap step range, then missed its BER and its monitors by about 0.6 dB, so the larger
-steps cost accuracy at 12 dB. A larger step is needed only while the equalizer acquires.
+times more slowly per vector at NS = 8 than at NS = 128. The register defaults of
+``cfg_mu_shift``, ``cfg_step_min`` and ``cfg_step_max`` therefore add ``log2(NSYM/4)`` to the
+exponents chosen at NS = 8 (12, 2 and 12), which keeps the per-vector steps of NS = 8 at every
+NS (16, 6 and 16 at NS = 128). With the NS = 8 exponents at NS = 128, on the clean channel of
+``make full-top``, the taps spread over four positions, the error metric ``M`` swung between
+about 4,500 and its 65,535 limit every 600 cycles, and ``mimo_lock`` never held for long.
 
-The register defaults of ``cfg_mu_shift``, ``cfg_step_min`` and ``cfg_step_max`` therefore add
-``log2(NSYM/4)`` to the exponents chosen at NS = 8 (12, 2 and 12), which keeps the per-vector steps
-of NS = 8 at every NS (16, 6 and 16 at NS = 128). With the NS = 8 exponents at NS = 128, on the
-clean channel of ``make full-top``, the taps spread over four positions, the error metric ``M``
-swung between about 4,500 and its 65,535 limit every 600 cycles, and ``mimo_lock`` never held
-for long.
+With the steps held at the default exponent of 12 and no gear, the top-level equalizer at NS = 8
+needed about 34,000 cycles to lock (``step_adapt`` with ``MIMO_STEP`` at 12, 12, 12: lock at
+cycle 34,024, frame lock at 37,807, 218 errors against 40 allowed). Weighting the block sums by
+``16 / (NSYM/4)`` brought the lock down to 7,700 cycles, but ``freq_qpsk_0``, which runs the
+default per-tap step range, then missed its BER and its monitors by about 0.6 dB, so a larger
+step is needed only while the equalizer acquires. A gear of 3 that fell to 0 at the lock
+brought the lock of the clamped run to cycle 12,568, but the step of ``2^-12`` then left the
+slow directions of the taps (the noise outside the signal band) unconverged for tens of
+thousands of cycles, and the run had 329 errors against 257 allowed, with its monitors 0.7 dB
+below the model. On the tg_mimo input recorded from that run, a double-precision replay of the
+update gives after lock (SNR after a least-squares gain, cycles 15,000 to 17,500 and 25,000 to
+30,000) 9.4 and 10.5 dB with that gear, 11.2 and 11.7 dB with a fall of one octave per 4,096
+vectors, and 11.7 and 11.8 dB with a gear of 4 falling one octave per 2,048 vectors.
 
 Per-tap steps
 ~~~~~~~~~~~~~
@@ -209,8 +243,8 @@ negative.
 
 A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
 first update after it starts every level at ``L = clamp(8 cfg_mu_shift, 8 cfg_step_min,
-8 cfg_step_max)`` with the settings of that vector. At input vector ``4j + 20`` of update ``j``,
-unless ``seq_hold`` is high, each component with block sum ``S`` is updated as::
+8 cfg_step_max)`` with the settings of that vector. At input vector ``P j + P + 16`` of update
+``j``, unless ``seq_hold`` is high, each component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
    if gbar != 0 and (S < 0) != (gbar < 0):  L = min(8 cfg_step_max, L + 2)
@@ -224,9 +258,46 @@ level from before this step update::
    acc   = sat_24(acc + delta)
 
 ``S * M`` is formed in two 16 x 9 halves over two vectors and rounded at the third, so update
-``j`` reaches the accumulators at input vector ``4j + 23`` and output blocks from ``4j + 23`` on,
-two vectors later than with the fixed step. Hold and Y restart act on that vector as for the
-fixed step. With ``L = 8 sh`` the result equals the fixed-step update.
+``j`` reaches the accumulators at input vector ``P j + P + 19`` and output blocks from
+``P j + P + 19`` on, two vectors later than with the fixed step. Hold and Y restart act on that
+vector as for the fixed step. With ``L = 8 sh`` and no gear the result equals the fixed-step
+update.
+
+The number of blocks per update matters through this sign test. A level only falls when the
+block sum agrees with the smoothed gradient in more than two of three updates, so the mean
+gradient of a component has to stand above the noise of one block sum. With ``P = 4`` at NS = 8
+an update held four symbols per polarization, the test saw mostly noise, and the levels stayed
+near ``8 cfg_step_max`` through the acquisition (a mean of 94 against 96 on the 16QAM channels). The equalizer then converged at about the
+default fixed step, and on 16QAM at 17 dB it was still converging when the frame locked: its
+output read 0.3 dB below the double-precision model (``freq_qam16_m2500``, ``freq_qam16_p2500``
+and ``edge_qam16_pos_run``), and six 16QAM top-level tests missed their BER margin. We replayed
+the tg_mimo input recorded from those runs through a bit-exact model of the unit and through
+variants with one stage at a time in double precision. Measured from cycle 17,000 with the
+model's later stages and a least-squares gain, the output SNR was:
+
+====================================== ============ ============ ============ ============
+Replay                                 m2500        p2500        edge pos     0 Hz
+====================================== ============ ============ ============ ============
+bit-exact, ``P = 4``                   15.56 dB     15.54 dB     15.46 dB     15.09 dB
+RDE error and ring decision in double  15.58        15.52        15.46        15.09
+``z = e y`` in double                  15.56        15.53        15.46        15.09
+tap update without rounding, double    15.57        15.54        15.46        15.08
+  accumulator
+taps without the 14-bit floor          15.58        15.54        15.47        15.08
+every symbol lane in the gradient,     15.82        15.83        15.79        15.49
+  same step per vector
+``P = 16`` (this specification)        15.79        15.82        15.81        15.42
+double-precision model (refchain)      15.83        15.85        15.84        15.03
+====================================== ============ ============ ============ ============
+
+So the arithmetic costs nothing measurable, and the loss is in the decimated gradient, through the
+per-tap steps. A smaller step after the lock made it worse (one octave smaller from cycle 12,000
+lowered the 0 Hz replay by 0.9 dB), because the equalizer was still converging, and a fixed step
+with every lane did not help either, so the noise of the gradient was not the limit in itself.
+``P = 16`` gives the sign test 16 symbols per update without more multipliers, at the same mean
+step per vector. On the 24 dB QPSK and 16QAM segments of ``mode_change`` it costs about 0.1 dB
+against ``P = 4`` in the replay (20.45 against 20.55 dB), and ``P = 8`` 0.03 dB, but ``P = 8``
+read 0.7 dB lower on the 0 Hz and edge channels in cycles 12,000 to 15,000, after the lock.
 
 MUCMA term
 ~~~~~~~~~~
@@ -245,6 +316,22 @@ through ``y*[n-d]``. With tg_srcmon's scaling (``c = 16384`` for identical QPSK 
 ``cfg_mucma_gamma`` as presented with input vector ``u + 4``, ``mucma_corr`` as it stands in the
 cycle after that vector's ``in_valid`` (see the vector timing above), and ``seq_mucma_en`` as
 presented with vector ``u + 11``.
+
+MUCMA starts from the restart rule of the reference document (section 5.4, equation (43)). The
+first valid vector with ``seq_mucma_en`` high after a valid vector with it low, or after a reset,
+reloads the Y filters from the X filters exactly as ``seq_y_restart`` does (see Y restart below),
+whether or not ``seq_y_restart`` is also high. ``seq_mucma_en`` is taken as presented with each
+valid vector, a vector with ``seq_taps_reset`` high counts as one with the level it presents, and
+``seq_taps_reset`` takes precedence over the reload. Without the reload, a Y output that starts
+on the X source is a fixed point of the MUCMA update: with ``y = a x`` and ``e = 2 - |y|^2``,
+``z' = 2 a (1 - a^2 - gamma) x``, so at gamma 0.5 the Y output only settles at half the X power,
+and the second source has to grow out of the noise. At NS = 8 that took 3,000 to 4,000 symbols,
+while the correlation noise of 64-symbol windows spread the Y taps toward the ends of the filter.
+The unit tests below then ended with a weak or mixed Y output on seeds 2 and 6 (Y error 0.999 in
+``mucma_off`` and 0.313 in ``mucma``). The reload puts Y on the orthogonal
+polarization of a unitary channel at once, and MUCMA then keeps it there. In the top level the
+reload at the first EQUALIZE after a reset finds the taps at the center spike, where it changes
+nothing, and in Y_RESTART it coincides with ``seq_y_restart``.
 
 Gradient pipeline
 ~~~~~~~~~~~~~~~~~
@@ -302,7 +389,8 @@ and the fraction bits of their accumulators are cleared. A negated -8192 becomes
 reads the X taps as they stand before that vector's own update, and the X filters keep adapting.
 The reload waits for a valid vector so that its result does not depend on bubbles, so tg_seq
 must hold the command until at least one valid vector has arrived. When a centering shift falls
-on the same vector, the reloaded Y filters are shifted together with the X filters.
+on the same vector, the reloaded Y filters are shifted together with the X filters. The start of
+MUCMA (above) reloads the Y filters in the same way.
 
 Lock metric
 -----------
@@ -318,7 +406,8 @@ vector ``u + 13``, and ``M = MA >> A``. The time constant is ``2^A`` blocks, whi
 samples (256 symbols per polarization) at every NS. Reset and ``seq_taps_reset`` set ``MA`` to
 its maximum and clear the lock. At every vector ``mimo_lock`` is set when
 ``M < cfg_lock_thresh`` and cleared when ``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``,
-evaluated on ``M`` as it stood before that vector.
+evaluated on ``M`` as it stood before that vector. ``mimo_lock`` also sets the acquisition gear of the fixed
+step (see the adaptation above).
 
 For QPSK, ``m`` is about 4096 times the mean of ``(2 - |y|^2)^2`` in normalized units. On the
 testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed and settles near
@@ -357,6 +446,7 @@ Gradient products  4 filters x 15 taps x NSYM/4 lanes x 4 (12 x 12)
 FIR latency        5 vectors plus 2 cycles
 Update loop        17 vectors from the last gradient block to its first use (19 with
                    per-tap steps)
+Update period      ``P`` = 16 vectors at NS = 8, 8 at NS = 16, 4 from NS = 32
 MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s gradient
 ================== ==============================================================
 
@@ -373,7 +463,11 @@ rounds ``S`` at one vector and adds it at the next.
 In the per-tap step path, the rounding constant ``2^(s-1)`` of ``rnd_s(S * M)`` is added to the
 partial product of the half it falls in, so the third stage is a bare arithmetic shift by ``s``.
 The step enable ``cfg_step_min < cfg_step_max`` is compared before it is registered with the
-vector. Saturation is flagged in 15 groups of eight accumulator components, each with its own
+vector. The restart counter that schedules the updates counts to ``3P + 16`` and then
+wraps to ``2P + 17``, which keeps its phase modulo ``P`` and 4, so it is 7 bits wide at NS = 8.
+The gear and its fall counter sit beside the lock register on the control clock, and the geared
+exponent is registered beside ``cfg_mu_shift`` from the values that both take at the same edge,
+so the shifters of the fixed-step update are driven by a register as before. Saturation is flagged in 15 groups of eight accumulator components, each with its own
 toggle register, and ``tap_saturated`` is the OR of the groups' edges. None of this changes a
 result or a latency.
 
@@ -409,30 +503,34 @@ Test                  Check                                                     
                       the first cycle after it taken, spike taps and exact outputs
 ``saturate``          accumulators forced near their limits with a large step      pass
                       clamp and pulse ``tap_saturated``
-``mucma``             Y copied onto the X source, correlation above 0.9 without    fails on
-                      MUCMA and below 0.3 with it, Y error below 0.3 at the end    some seeds
-``mucma_off``         as ``mucma`` with 256-symbol windows and MUCMA off for the   fails on
-                      last third                                                   some seeds
+``gear``              fixed step at exponent 12: a run that never locks equals a   pass
+                      locked run at exponent 8, and a run whose lock threshold
+                      opens at vector 700 equals an unlocked run whose exponent
+                      rises by one at vectors 2,749, 4,797, 6,845 and 8,893
+``mucma``             Y copied onto the X source and the gradient pipeline flushed pass
+                      with held vectors, correlation above 0.9 without MUCMA,
+                      below 0.3 with it over the second eighth and the last
+                      quarter of the run, Y error below 0.3 at the end
+``mucma_off``         as ``mucma`` with 256-symbol windows and MUCMA off for the   pass
+                      last third
 ===================== ============================================================ ==========
 
-With ``make unit-mimo NS=8`` on seeds 1 to 8, every test passed on seeds 1, 3, 4, 5, 7 and 8
-before the filter slices took copies of the taps. Since then the testbench follows a tap write
-with three held idle cycles, so the MUCMA tests, which write taps right after a run, start a few
-blocks differently. Seeds 1, 2 and 6 were run again. Every test passes on seed 1. On seed 2 the Y
-error ends at 0.575 in ``mucma`` while ``mucma_off`` now passes (0.181), and on seed 6 the Y
-error ends at 0.662 in ``mucma_off``, while ``mucma`` ends at a correlation of 0.33, not below
-its limit. Both seeds are listed as known issues. Both tests start from an exact singularity, where MUCMA can only scale the
-Y output down. With ``y = a x`` and ``e = 2 - |y|^2``, ``z' = 2 a (1 - a^2 - gamma) x``, so at
-gamma 0.5 the Y output settles at half the X power and the second source has to grow out of the
-noise. At NS = 8, with one gradient lane per vector, that takes 3,000 to 4,000 symbols, and the
-correlation noise of 64-symbol windows meanwhile spreads the Y taps towards the ends of the filter.
-The failing runs end with a smeared, mixed Y output. In the RDE part of ``rde`` the generator's
-reference steps its gradient lane as the design does.
+With ``make unit-mimo NS=8``, every test passes on seeds 1 to 12. The MUCMA tests measure the
+correlation over whole spans of the run (the largest coefficient over lags -3 to 3), because one
+64-symbol window reads about 0.2 on independent sources and its largest lag went past 0.3 in
+about one window in thirty. The early span is what tells the MUCMA start apart: on the RTL before the reload,
+seeds 1, 2 and 6 read 0.72 to 0.96 over the second eighth (the Y output still on the X source)
+and a Y error of 0.136 to 1.775 at the end, and with the reload 0.03 to 0.05. The held vectors
+after the copy keep the updates of blocks from before the copy out of the copied filters, which
+otherwise started the two filters apart, so that on seed 5 the run without MUCMA left the X
+source on its own. The ``gear`` test writes no taps and checks the gear exactly, by
+comparing whole runs. In the RDE part of ``rde`` the generator's reference steps its gradient
+lane as the design does, and it sums ``P`` blocks per update like the design.
 
 We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
 window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds
 1 to 16, ``mucma`` and ``mucma_off`` then passed 30 of 32 times against 19 of 32 without it, but
 ``make top-test NS=8 TEST=operating_neg SEED=1`` no longer reached frame lock, so the change is
 not in the design.
-The unit elaborates and passes lint at
-NS = 128, and its tests run at NS = 8.
+
+The unit elaborates and passes lint at NS = 8, 16 and 128, and its tests run at NS = 8.

@@ -17,6 +17,7 @@ module tg_mimo_checker #(
     input wire                           hold_q,
     input wire                           center_en_q,
     input wire                           y_restart_q,
+    input wire                           y_reload,
     input wire                           shift_late,
     input wire                           shift_early,
     input wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
@@ -48,7 +49,7 @@ module tg_mimo_checker #(
 
   a_hold_freezes_taps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_q && !taps_reset_q && !y_restart_q && !shift |=> $stable(
+      hold_q && !taps_reset_q && !y_restart_q && !y_reload && !shift |=> $stable(
       taps
   ));
 
@@ -86,6 +87,7 @@ bind tg_mimo tg_mimo_checker #(
     .hold_q       (hold_q),
     .center_en_q  (center_en_q),
     .y_restart_q  (y_restart_q),
+    .y_reload     (y_reload),
     .shift_late   (shift_late),
     .shift_early  (shift_early),
     .taps         (taps),

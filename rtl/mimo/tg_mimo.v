@@ -3,9 +3,10 @@
 // 2x2 adaptive equalizer with four 15-tap T/2 complex FIRs. The datapath advances one step per
 // valid input vector on a gated clock, so the output sequence and the CMA/RDE update loop do not
 // depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
-// vectors and added to the taps 17 vectors after the last block (19 with per-tap steps). It keeps
-// a smoothed error power for its lock, the tap centroid for tg_tr, and the centering, Y restart
-// and MUCMA controls that tg_seq drives during acquisition.
+// vectors (sixteen at NS = 8, eight at NS = 16) and added to the taps 17 vectors after the last
+// block (19 with per-tap steps). It keeps a smoothed error power for its lock, the tap centroid
+// for tg_tr, and the centering, Y restart and MUCMA controls that tg_seq drives during
+// acquisition.
 module tg_mimo #(
     parameter NS = 128
 ) (
@@ -46,12 +47,25 @@ module tg_mimo #(
   localparam WIN = NS + TAIL + HEAD;
   localparam NCOEF = 4 * `TG_NTAP * 2;
   localparam POWER_SHIFT = $clog2(NSYM / 2) + 4;
-  localparam CW_RESTART = 5;
-  localparam [CW_RESTART-1:0] COUNT_LOCK = 5'd20;
-  localparam [CW_RESTART-1:0] COUNT_STEP = 5'd24;
-  localparam [CW_RESTART-1:0] COUNT_UPDATE = 5'd25;
-  localparam [CW_RESTART-1:0] COUNT_UPDATE_STEP = 5'd27;
-  localparam [CW_RESTART-1:0] COUNT_TOP = 5'd28;
+  // Blocks per update: four, or more at small NS, so that every update holds at least 16 gradient
+  // symbols per polarization and the per-tap sign test sees the mean gradient above its noise
+  localparam UPDATE_BLOCKS = (NSYM >= 16) ? 4 : 64 / NSYM;
+  localparam UPDATE_LOG2 = $clog2(UPDATE_BLOCKS);
+  localparam CW_RESTART = $clog2(3 * UPDATE_BLOCKS + 17);
+  localparam integer LOCK_FIRST = 20;
+  localparam integer STEP_FIRST = 2 * UPDATE_BLOCKS + 16;
+  localparam integer UPDATE_FIRST = 2 * UPDATE_BLOCKS + 17;
+  localparam integer UPDATE_STEP_FIRST = 2 * UPDATE_BLOCKS + 19;
+  localparam integer COUNT_LAST = 3 * UPDATE_BLOCKS + 16;
+  localparam integer FIXED_PHASE = 1;
+  localparam integer STEP_PHASE = 3;
+  localparam [CW_RESTART-1:0] COUNT_LOCK = LOCK_FIRST[CW_RESTART-1:0];
+  localparam [CW_RESTART-1:0] COUNT_STEP = STEP_FIRST[CW_RESTART-1:0];
+  localparam [CW_RESTART-1:0] COUNT_UPDATE = UPDATE_FIRST[CW_RESTART-1:0];
+  localparam [CW_RESTART-1:0] COUNT_UPDATE_STEP = UPDATE_STEP_FIRST[CW_RESTART-1:0];
+  localparam [CW_RESTART-1:0] COUNT_TOP = COUNT_LAST[CW_RESTART-1:0];
+  localparam [UPDATE_LOG2-1:0] PHASE_FIXED = FIXED_PHASE[UPDATE_LOG2-1:0];
+  localparam [UPDATE_LOG2-1:0] PHASE_STEP = STEP_PHASE[UPDATE_LOG2-1:0];
   localparam LOCK_AVG_SHIFT = 9 - $clog2(NSYM / 2);
   localparam MW = 16 + LOCK_AVG_SHIFT;
   localparam SAT_GROUPS = NCOEF >> 3;
@@ -215,13 +229,14 @@ module tg_mimo #(
   wire shift_late;
   wire shift_early;
   wire restart = taps_reset_q | shift_late | shift_early;
-  wire block_first = count_reg[1:0] == 2'd0;
+  wire [UPDATE_LOG2-1:0] update_phase = count_reg[UPDATE_LOG2-1:0];
+  wire block_first = update_phase == {UPDATE_LOG2{1'b0}};
   wire step_enable = step_enable_q;
   wire step_update = valid_q && !hold_q && count_reg >= COUNT_STEP && block_first;
 
   // Per-tap steps add two vectors to the update path
-  wire apply_fixed = count_reg >= COUNT_UPDATE && count_reg[1:0] == 2'd1;
-  wire apply_step = count_reg >= COUNT_UPDATE_STEP && count_reg[1:0] == 2'd3;
+  wire apply_fixed = count_reg >= COUNT_UPDATE && update_phase == PHASE_FIXED;
+  wire apply_step = count_reg >= COUNT_UPDATE_STEP && update_phase == PHASE_STEP;
   wire apply = valid_q && !hold_q && (step_enable ? apply_step : apply_fixed);
 
   always @(posedge ctrl_clk) begin
@@ -229,6 +244,69 @@ module tg_mimo #(
       count_reg <= {CW_RESTART{1'b0}};
     end else if (valid_q) begin
       count_reg <= (count_reg == COUNT_TOP) ? COUNT_UPDATE : count_reg + 1'b1;
+    end
+  end
+
+  // Fixed step: while the equalizer is not locked the exponent is ACQUIRE_GEAR smaller, but not
+  // below GEAR_FLOOR (the per-vector step 2^-8 of NS = 8 at every NS) unless cfg_mu_shift itself
+  // is. After mimo_lock rises the gear falls by one every 2^GEAR_FALL_LOG2 valid vectors, so the
+  // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps have their own acquisition
+  // through the levels and take no gear.
+  localparam [2:0] ACQUIRE_GEAR = 3'd4;
+  localparam GEAR_FALL_LOG2 = 11;
+  localparam integer GEAR_FLOOR_I = 8 + $clog2(NSYM / 4);
+  localparam [5:0] GEAR_FLOOR = GEAR_FLOOR_I[5:0];
+  reg  [               2:0] gear_reg;
+  reg  [               2:0] gear_next;
+  reg  [GEAR_FALL_LOG2-1:0] gear_count_reg;
+  reg  [GEAR_FALL_LOG2-1:0] gear_count_next;
+  reg  [               4:0] geared_shift_q;
+
+  function [4:0] geared;
+    input [4:0] shift;
+    input [2:0] gear;
+    begin
+      if ({1'b0, shift} >= GEAR_FLOOR + {3'd0, gear}) begin
+        geared = shift - {2'd0, gear};
+      end else if ({1'b0, shift} > GEAR_FLOOR) begin
+        geared = GEAR_FLOOR[4:0];
+      end else begin
+        geared = shift;
+      end
+    end
+  endfunction
+
+  always @* begin
+    gear_next       = gear_reg;
+    gear_count_next = gear_count_reg;
+    if (!rst_n || taps_reset_q) begin
+      gear_next       = ACQUIRE_GEAR;
+      gear_count_next = {GEAR_FALL_LOG2{1'b0}};
+    end else if (valid_q) begin
+      if (!lock_reg) begin
+        gear_next       = ACQUIRE_GEAR;
+        gear_count_next = {GEAR_FALL_LOG2{1'b0}};
+      end else if (gear_reg != 3'd0) begin
+        gear_count_next = gear_count_reg + 1'b1;
+        if (&gear_count_reg) begin
+          gear_next = gear_reg - 3'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge ctrl_clk) begin
+    gear_reg       <= gear_next;
+    gear_count_reg <= gear_count_next;
+  end
+
+  // The geared exponent is registered beside cfg_mu_shift, from the values that cfg_mu_shift and
+  // the gear take at this edge, so the shifters of the update see a register as before
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      geared_shift_q <= 5'd0;
+    end else begin
+      geared_shift_q <= geared(cfg_mu_shift, ctrl_en ? gear_next : gear_reg);
     end
   end
 
@@ -249,7 +327,7 @@ module tg_mimo #(
       .cfg_cma_r2     (cma_r2_q),
       .cfg_rde_r2     (rde_r2_q),
       .cfg_mucma_gamma(gamma_q),
-      .cfg_mu_shift   (mu_shift_q),
+      .cfg_mu_shift   (geared_shift_q),
       .mucma_corr     (mucma_corr),
       .mucma_en       (mucma_en_q),
       .block_first    (block_first),
@@ -275,6 +353,22 @@ module tg_mimo #(
       .delta       (delta_step)
   );
 
+  // MUCMA starts from the restart rule: the first valid vector with seq_mucma_en high after a valid
+  // vector with it low, or after a reset, reloads the Y filters from the X filters as
+  // seq_y_restart does, so that the decorrelation term starts from the orthogonal source rather
+  // than from a singular Y
+  reg  mucma_last_reg;
+  wire mucma_start = valid_q && mucma_en_q && !mucma_last_reg;
+  wire y_reload = (y_restart_q && valid_q) || mucma_start;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n) begin
+      mucma_last_reg <= 1'b0;
+    end else if (valid_q) begin
+      mucma_last_reg <= mucma_en_q;
+    end
+  end
+
   // Taps
   tg_mimo_taps #(
       .SAT_GROUPS(SAT_GROUPS)
@@ -282,7 +376,7 @@ module tg_mimo #(
       .clk        (ctrl_clk),
       .rst_n      (rst_n),
       .taps_reset (taps_reset_q),
-      .y_restart  (y_restart_q && valid_q),
+      .y_restart  (y_reload),
       .apply      (apply),
       .shift_late (shift_late),
       .shift_early(shift_early),

@@ -68,7 +68,8 @@ def ring_error(power, rde, cma_r2):
 
 
 def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, steps=None):
-    """Block-averaged CMA (then RDE from block rde_from) with the unit's update schedule.
+    """Block-averaged CMA (then RDE from block rde_from) with the unit's update schedule: update j
+    sums blocks period j .. period j + period - 1 and reaches the taps 18 blocks after the last one.
 
     steps = (min, max) turns on per-tap steps: a level in eighths of an octave per real tap
     component, one eighth down when the block gradient agrees in sign with its smoothed value and
@@ -86,6 +87,8 @@ def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, ste
     offsets = 2 * n_idx + 7 - k_idx
     pending = {}
     grad = np.zeros((4, TAPS), dtype=complex)
+    # Blocks per update: four, sixteen at NS = 8 and eight at NS = 16
+    period = 4 if nsym >= 16 else 64 // nsym
     delay = 18
     if steps is not None:
         delay = 20
@@ -102,9 +105,9 @@ def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, ste
             out[p] = np.sum(h[2 * p][None, :] * win[0] + h[2 * p + 1][None, :] * win[1], axis=1)
         rde = rde_from is not None and u + 8 >= rde_from
         errors[u] = np.mean(ring_error(np.abs(out) ** 2, rde_from is not None, cma_r2) ** 2)
-        if u < 4:
+        if u < period:
             continue
-        if u % 4 == 0:
+        if u % period == 0:
             grad[:] = 0
         # In RDE mode the block's gradient lanes start at lane u mod 4
         block_lanes = lanes + (u % 4 if rde_from is not None and u + 1 >= rde_from else 0)
@@ -113,7 +116,7 @@ def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, ste
         for f in range(4):
             p, q = f >> 1, f & 1
             grad[f] += np.sum(z[p][:, None] * np.conj(win[q][block_lanes]), axis=0)
-        if u % 4 == 3:
+        if u % period == period - 1:
             if steps is None:
                 pending[u + delay] = step * grad.copy()
                 continue

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -335,6 +336,25 @@ struct Monitor {
     }
   }
 
+  // Largest correlation coefficient over lags -3..3 of the symbols from lo to hi (the end when 0)
+  double rho_from(size_t lo, size_t hi = 0) const {
+    hi = hi ? std::min(hi, xs.size()) : xs.size();
+    lo = std::max<size_t>(lo, 3);
+    double px = 0;
+    double py = 0;
+    for (size_t n = lo; n < hi; n++) {
+      px += std::norm(xs[n]);
+      py += std::norm(ys[n]);
+    }
+    double rho = 0;
+    for (int d = -3; d <= 3; d++) {
+      std::complex<double> c = 0;
+      for (size_t n = lo; n + 3 < hi; n++) c += xs[n] * std::conj(ys[n - d]);
+      rho = std::max(rho, std::abs(c) / std::sqrt(px * py));
+    }
+    return rho;
+  }
+
   // c(d) per symbol in units of 32 LSB^2, and the largest correlation coefficient
   bool ready() const { return xs.size() >= start + size_t(window * nsym) + 3; }
   std::vector<int> take(double* rho) {
@@ -549,6 +569,61 @@ int main(int argc, char** argv) {
     bench.top()->cfg_step_max = 0;
   }
 
+  // Acquisition gear of the fixed step. Unlocked, the exponent is sh - 4 but not below 8 (plus
+  // log2(NSYM/4)): a run that never locks (threshold 0) at sh = 12 equals one at sh = 8, where the
+  // floor leaves no gear. After the lock rises the gear falls by one every 2,048 vectors: a run
+  // whose threshold opens at vector V equals an unlocked run whose exponent rises by one at
+  // V + 2,049, V + 4,097, V + 6,145 and V + 8,193. The stimulus repeats after its last vector.
+  if (want("gear")) {
+    const int log_lanes = nsym >= 8 ? int(std::log2(nsym / 4)) : 0;
+    const int shift = 12 + log_lanes;
+    const int fall = 2048;
+    const int open_at = 700;
+    const int vectors = open_at + 4 * fall + 400;
+    bench.top()->cfg_step_min = 0;
+    bench.top()->cfg_step_max = 0;
+    bench.set_corr(std::vector<int>(14, 0));
+    bench.apply(Commands{});
+    auto run_gear = [&](int count, std::function<void(int)> setup, std::vector<int64_t>* acc_out, int* locked_at) {
+      bench.reset();
+      *locked_at = -1;
+      for (int i = 0; i < count; i++) {
+        setup(i);
+        bench.drive(stimulus_vector(stim, i % stim_vectors, ns));
+        if (*locked_at < 0 && bench.top()->mimo_lock) *locked_at = i;
+      }
+      bench.idle(4);
+      *acc_out = bench.read_acc();
+      // the first outputs after the reset still hold the window of the run before
+      std::vector<std::vector<int>> data;
+      for (size_t m = kLatency + 1; m < bench.outputs().size(); m++) data.push_back(bench.outputs()[m].data);
+      return data;
+    };
+    auto set = [&](int mu, int thresh) {
+      bench.top()->cfg_mu_shift = mu;
+      bench.top()->cfg_lock_thresh = thresh;
+    };
+    std::vector<int64_t> acc_a, acc_b, acc_d, acc_e;
+    int lock_a, lock_b, lock_d, lock_e;
+    const int short_run = 1600;
+    auto a = run_gear(short_run, [&](int) { set(shift, 0); }, &acc_a, &lock_a);
+    auto b = run_gear(short_run, [&](int) { set(shift - 4, 65535); }, &acc_b, &lock_b);
+    bool same_ab = a == b && acc_a == acc_b;
+    report("gear_acquire", same_ab && lock_a < 0 && lock_b >= 0 && lock_b < 40,
+           format("unlocked at exponent %d %s locked at %d (lock at vectors %d and %d)", shift,
+                  same_ab ? "equals" : "differs from", shift - 4, lock_a, lock_b));
+    auto d = run_gear(vectors, [&](int i) { set(shift, i < open_at ? 0 : 65535); }, &acc_d, &lock_d);
+    auto e = run_gear(vectors, [&](int i) {
+      int steps = i <= open_at ? 0 : std::min(4, (i - open_at - 1) / fall);
+      set(shift + steps, 0);
+    }, &acc_e, &lock_e);
+    bool same_de = d == e && acc_d == acc_e;
+    report("gear_falls", same_de && lock_d == open_at + 1 && lock_e < 0,
+           format("lock at vector %d, %s the unlocked run whose exponent rises by one every %d vectors after it",
+                  lock_d, same_de ? "equal to" : "differs from", fall));
+    set(int(params["mu_shift"]), 1000);
+  }
+
   // Y restart rule, with taps held and with X adapting
   if (want("yrestart")) {
     bench.reset();
@@ -669,11 +744,16 @@ int main(int argc, char** argv) {
 
 
   // MUCMA pulls a Y output that has locked onto the X source back to the other source. The second
-  // variant uses 256-symbol correlation windows and ends with plain CMA.
+  // variant uses 256-symbol correlation windows and ends with plain CMA. After the copy, held
+  // vectors flush the gradient pipeline, so that no update from before the copy reaches the
+  // copied filters and the start is exactly singular. The final correlation is measured over the
+  // last quarter of the run, where a single 64-symbol window would read about 0.2 on independent
+  // sources, and the early one over its second eighth, so that Y must leave the X source at once.
   for (int variant = 0; variant < 2; variant++) {
     if (!(variant == 0 ? want("mucma") : want("mucma_off"))) continue;
     const int settle = 1000;
-    const int run = std::min(stim_vectors - settle - 10, 1800);
+    const int flush = 48;
+    const int run = std::min(stim_vectors - settle - flush - 10, 1800);
     bench.top()->cfg_mu_shift = params["mu_shift"];
     bench.top()->cfg_mucma_gamma = 64;
     bench.set_corr(std::vector<int>(14, 0));
@@ -683,17 +763,25 @@ int main(int argc, char** argv) {
     auto acc = bench.read_acc();
     for (int i = 0; i < 2 * kTaps * 2; i++) acc[2 * kTaps * 2 + i] = acc[i];
     double rho_final[2] = {0, 0};
+    double rho_early[2] = {0, 0};
     double rho_start = 0;
     double y_error[2] = {0, 0};
     for (int mode = 0; mode < 2; mode++) {
       bench.write_acc(acc);
       bench.set_corr(std::vector<int>(14, 0));
       Commands c;
+      c.hold = true;
+      bench.apply(c);
+      for (int i = 0; i < flush; i++) bench.drive(stimulus_vector(stim, settle + i, ns));
+      c.hold = false;
       c.mucma_en = mode == 1;
       bench.apply(c);
       bench.outputs().clear();
       Monitor monitor{nsym, variant == 0 ? 16 : 64};
       size_t seen = 0;
+      size_t last_quarter = 0;
+      size_t first_eighth = 0;
+      size_t first_quarter = 0;
       double rho = 0;
       double err = 0;
       int err_count = 0;
@@ -703,7 +791,10 @@ int main(int argc, char** argv) {
           c.mucma_en = false;
           bench.apply(c);
         }
-        bench.drive(stimulus_vector(stim, settle + i, ns));
+        bench.drive(stimulus_vector(stim, settle + flush + i, ns));
+        if (i == run / 8) first_eighth = monitor.xs.size();
+        if (i == run / 4) first_quarter = monitor.xs.size();
+        if (i == run * 3 / 4) last_quarter = monitor.xs.size();
         auto& outs = bench.outputs();
         for (; seen < outs.size(); seen++) {
           if (seen > size_t(kLatency)) monitor.add(outs[seen]);
@@ -722,13 +813,15 @@ int main(int argc, char** argv) {
           if (mode == 1) bench.set_corr(corr);
         }
       }
-      rho_final[mode] = rho;
+      rho_final[mode] = monitor.rho_from(last_quarter);
+      rho_early[mode] = monitor.rho_from(first_eighth, first_quarter);
       y_error[mode] = err / std::max(1, err_count);
     }
     bench.apply(Commands{});
-    report(variant == 0 ? "mucma_separates" : "mucma_then_cma", rho_start > 0.9 && rho_final[0] > 0.9 && rho_final[1] < 0.3 && y_error[1] < 0.3,
-           format("correlation %.2f at start, %.2f without MUCMA, %.2f with it, Y error %.3f", rho_start,
-                  rho_final[0], rho_final[1], y_error[1]));
+    report(variant == 0 ? "mucma_separates" : "mucma_then_cma",
+           rho_start > 0.9 && rho_final[0] > 0.9 && rho_early[1] < 0.3 && rho_final[1] < 0.3 && y_error[1] < 0.3,
+           format("correlation %.2f at start, %.2f without MUCMA, %.2f early and %.2f at the end with it, Y error %.3f",
+                  rho_start, rho_final[0], rho_early[1], rho_final[1], y_error[1]));
   }
 
   // RDE on 16QAM after a CMA start, against the double-precision reference
