@@ -92,6 +92,9 @@ struct Scenario {
   bool mucma = false;
   bool mucma_static = false;
   bool mucma_toggle = false;
+  bool lock_release = false;  // the lock threshold drops to 0 now and then
+  int shift_low = 3;          // range of the step exponent changes
+  int shift_high = 8;
 };
 
 void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -142,8 +145,8 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
   Reporter data, flags, status, saturation;
   long data_compared = 0, flag_compared = 0, status_compared = 0, lock_vectors = 0;
   long model_saturations = 0, rtl_saturations = 0;
-  long sent = 0;
-  int hold_left = 0, restart_left = 0, reset_left = 0;
+  long sent = 0, gear_falls = 0;
+  int hold_left = 0, restart_left = 0, reset_left = 0, release_left = 0;
 
   for (long c = 0; sent < sc.vectors || !expected.empty(); ++c) {
     bool commanding = in.taps_reset || in.y_restart;
@@ -166,7 +169,11 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
       in.taps_reset = reset_left > 0;
       if (sc.centering && sent == 0) in.center_en = true;
       if (sc.centering && rng() % 400 == 0) in.center_en = !in.center_en;
-      if (sc.step_changes && rng() % 120 == 0) in.config.mu_shift = 3 + static_cast<int>(rng() % 6);
+      if (sc.step_changes && rng() % 120 == 0)
+        in.config.mu_shift = sc.shift_low + static_cast<int>(rng() % (sc.shift_high - sc.shift_low + 1));
+      if (release_left > 0) --release_left;
+      else if (sc.lock_release && rng() % 5000 == 0) release_left = 1 + static_cast<int>(rng() % 40);
+      in.config.lock_thresh = release_left > 0 ? 0 : sc.config.lock_thresh;
       if (sc.mucma_static && sent == 0) {
         int span = sc.centering ? 65536 : 8192;
         in.mucma_en = true;
@@ -187,7 +194,9 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
       put_vector(dut.in_x_data, in.x);
       put_vector(dut.in_y_data, in.y);
       dut.in_suspect = in.suspect;
+      int gear = model.gear();
       expected[c + 1] = model.step(in);
+      gear_falls += model.gear() < gear;
       ++sent;
     }
     dut.in_valid = fire;
@@ -238,8 +247,8 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
   }
 
   char note[128];
-  std::snprintf(note, sizeof(note), "(%ld updates, %ld restarts, %ld shifts, %ld locked vectors in the model)",
-                model.updates(), model.restarts(), model.shifts(), lock_vectors);
+  std::snprintf(note, sizeof(note), "(%ld updates, %ld restarts, %ld shifts, %ld locked vectors, %ld gear falls in the model)",
+                model.updates(), model.restarts(), model.shifts(), lock_vectors, gear_falls);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " lock/centroid", status_compared, status.count());
@@ -360,6 +369,30 @@ int main(int argc, char** argv) {
   defaults.hold = true;
   defaults.centering = true;
   run(bench, args, defaults, args.seed * 13 + 22, score);
+
+  // Acquisition gear on the fixed step: locks, falls and releases, with exponents on both sides
+  // of the gear floor
+  Scenario gear;
+  gear.name = "gear";
+  gear.config.mu_shift = 12;
+  gear.config.lock_thresh = 7000;
+  gear.vectors = 4 * vectors;
+  gear.angle = 0.1;
+  gear.bubble_gap = 6;
+  gear.suspect_rate = 90;
+  run(bench, args, gear, args.seed * 13 + 23, score);
+
+  Scenario gear_commands = gear;
+  gear_commands.name = "gear_commands";
+  gear_commands.lock_release = true;
+  gear_commands.hold = true;
+  gear_commands.taps_reset = true;
+  gear_commands.centering = true;
+  gear_commands.config.center_thresh = 3;
+  gear_commands.step_changes = true;
+  gear_commands.shift_low = 6;
+  gear_commands.shift_high = 14;
+  run(bench, args, gear_commands, args.seed * 13 + 24, score);
 
   Scenario loud;
   loud.name = "saturation";

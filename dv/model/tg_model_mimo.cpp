@@ -10,6 +10,8 @@ namespace {
 constexpr int kAccWidth = 24;
 constexpr int kFraction = 10;
 constexpr int64_t kSpike = 4044;
+constexpr int kGearTop = 4;
+constexpr int kGearFall = 2048;
 
 int64_t clip(int64_t v, int width) { return saturate_symmetric(v, (int64_t(1) << (width - 1)) - 1); }
 
@@ -26,6 +28,10 @@ int log2_int(int v) {
 }  // namespace
 
 MimoModel::MimoModel(int ns) : ns_(ns), nsym_(ns / 2) {
+  // Every update holds at least 16 gradient symbols per polarization
+  period_ = nsym_ >= 16 ? 4 : 64 / nsym_;
+  gear_floor_ = 8 + log2_int(nsym_ / 4);
+
   // The lock average spans 512 error samples at every NS
   average_shift_ = 9 - log2_int(nsym_ / 2);
   metric_sum_ = (1u << (16 + average_shift_)) - 1;
@@ -52,6 +58,18 @@ void MimoModel::reset_levels(const MimoConfig& config) {
   levels_ready_ = true;
 }
 
+void MimoModel::reset_gear() {
+  gear_ = kGearTop;
+  gear_count_ = 0;
+}
+
+// Fixed-step exponent with the acquisition gear, never below the floor unless sh already is
+int MimoModel::step_exponent(int mu_shift) const {
+  if (mu_shift - gear_ >= gear_floor_) return mu_shift - gear_;
+  if (gear_floor_ < mu_shift) return gear_floor_;
+  return mu_shift;
+}
+
 void MimoModel::restart() {
   relative_ = 0;
   base_ = absolute_ + 1;
@@ -65,6 +83,7 @@ void MimoModel::taps_reset_idle(const MimoConfig& config) {
   reset_taps();
   metric_sum_ = (1u << (16 + average_shift_)) - 1;
   lock_ = false;
+  reset_gear();
   relative_ = 0;
   base_ = absolute_;
   sums_.clear();
@@ -133,11 +152,11 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
 }
 
 void MimoModel::accumulate_gradient(long relative, bool mucma_en) {
-  if (relative < 4) return;
+  if (relative < period_) return;
   auto it = blocks_.find(base_ + relative);
   if (it == blocks_.end()) return;
   const Block& b = it->second;
-  auto& sum = sums_[relative / 4];
+  auto& sum = sums_[relative / period_];
 
   for (int p = 0; p < 2; ++p) {
     for (int lane = 0; lane * 4 < nsym_; ++lane) {
@@ -230,13 +249,19 @@ MimoOutput MimoModel::step(const MimoInput& in) {
 
   if (!levels_ready_) reset_levels(cfg);
   const bool per_tap = cfg.step_min < cfg.step_max;
-  const int apply_offset = per_tap ? 23 : 21;
+  const int apply_offset = period_ + (per_tap ? 19 : 17);
+
+  // MUCMA starts from the restart rule, unless the taps are reset on the same vector
+  const bool mucma_start = in.mucma_en && !mucma_before_ && !in.taps_reset;
+  const bool y_reload = in.y_restart || mucma_start;
+  mucma_before_ = in.mucma_en;
 
   if (in.taps_reset) {
     reset_levels(cfg);
     reset_taps();
     metric_sum_ = (1u << (16 + average_shift_)) - 1;
     lock_ = false;
+    reset_gear();
     relative_ = 0;
     base_ = a + 1;
     sums_.clear();
@@ -252,7 +277,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     // Gradient of block i-11 with this vector's MUCMA enable
     accumulate_gradient(i - 11, in.mucma_en);
 
-    // Lock on M as it stood, then the average
+    // Lock on M as it stood, then the average. The gear steps on the lock from before.
+    const bool lock_before = lock_;
     uint32_t m_now = metric_sum_ >> average_shift_;
     if (m_now < static_cast<uint32_t>(cfg.lock_thresh)) lock_ = true;
     else if (m_now >= static_cast<uint32_t>(cfg.lock_thresh + (cfg.lock_thresh >> 2))) lock_ = false;
@@ -270,14 +296,15 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     }
 
     // Update rounding, with the per-tap levels when they are enabled
-    if (i >= 24 && (i - 20) % 4 == 0) {
-      long j = (i - 20) / 4;
+    if (i >= 2 * period_ + 16 && (i - period_ - 16) % period_ == 0) {
+      long j = (i - period_ - 16) / period_;
       auto& r = rounded_[j];
       auto& sum = sums_[j];
+      const int shift = step_exponent(cfg.mu_shift);
       for (int f = 0; f < 4; ++f) {
         for (int k = 0; k < kTaps; ++k) {
           if (!per_tap) {
-            r[f][k] = MimoTap{rnd(sum[f][k].r, cfg.mu_shift), rnd(sum[f][k].i, cfg.mu_shift)};
+            r[f][k] = MimoTap{rnd(sum[f][k].r, shift), rnd(sum[f][k].i, shift)};
             continue;
           }
           int64_t component[2] = {sum[f][k].r, sum[f][k].i};
@@ -299,9 +326,17 @@ MimoOutput MimoModel::step(const MimoInput& in) {
       sums_.erase(j);
     }
 
+    // Acquisition gear after this vector's rounding
+    if (!lock_before) {
+      reset_gear();
+    } else if (gear_ != 0) {
+      if (gear_count_ == kGearFall - 1) --gear_;
+      gear_count_ = (gear_count_ + 1) % kGearFall;
+    }
+
     // Y restart reads the X taps before this vector's update
     std::array<std::array<MimoTap, kTaps>, 2> reload{};
-    if (in.y_restart) {
+    if (y_reload) {
       for (int k = 0; k < kTaps; ++k) {
         MimoTap xx = tap(0, 14 - k), xy = tap(1, 14 - k);
         reload[1][k] = MimoTap{xx.r, negate14(xx.i)};
@@ -310,13 +345,13 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     }
 
     bool will_shift = phase == 13 && in.center_en && std::abs(centroid_) > cfg.center_thresh;
-    if (i >= apply_offset + 4 && (i - apply_offset) % 4 == 0 && !will_shift) {
-      long j = (i - apply_offset) / 4;
+    if (i >= apply_offset + period_ && (i - apply_offset) % period_ == 0 && !will_shift) {
+      long j = (i - apply_offset) / period_;
       auto r = rounded_.find(j);
       if (r != rounded_.end()) {
         if (!in.hold) {
           for (int f = 0; f < 4; ++f) {
-            if (f >= 2 && in.y_restart) continue;
+            if (f >= 2 && y_reload) continue;
             for (int k = 0; k < kTaps; ++k) {
               int64_t nr = acc_[f][k].r + r->second[f][k].r;
               int64_t ni = acc_[f][k].i + r->second[f][k].i;
@@ -330,7 +365,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
       }
     }
 
-    if (in.y_restart) {
+    if (y_reload) {
       for (int k = 0; k < kTaps; ++k) {
         acc_[2][k] = MimoTap{reload[0][k].r << kFraction, reload[0][k].i << kFraction};
         acc_[3][k] = MimoTap{reload[1][k].r << kFraction, reload[1][k].i << kFraction};

@@ -71,6 +71,7 @@ class MimoModel {
   long restarts() const { return restarts_; }
   long updates() const { return updates_; }
   long shifts() const { return shifts_; }
+  int gear() const { return gear_; }
 
  private:
   struct Block {
@@ -86,6 +87,8 @@ class MimoModel {
 
   int ns_;
   int nsym_;
+  int period_;       // blocks per update
+  int gear_floor_;   // smallest geared exponent
   std::array<std::array<MimoTap, kTaps>, 4> acc_{};
   long absolute_ = 0;
   long relative_ = 0;
@@ -102,6 +105,9 @@ class MimoModel {
   int average_shift_ = 4;
   uint32_t metric_sum_ = (1u << 20) - 1;
   bool lock_ = false;
+  int gear_ = 4;
+  int gear_count_ = 0;
+  bool mucma_before_ = false;
   int centroid_ = 0;
   int centroid_next_ = 0;
   long restarts_ = 0;
@@ -115,6 +121,8 @@ class MimoModel {
                       const MimoInput& after) const;
   void accumulate_gradient(long relative, bool mucma_en);
   int compute_centroid() const;
+  int step_exponent(int mu_shift) const;
+  void reset_gear();
 
   // First gradient lane of block u, so that every lane position is sampled alike
   static int lane_offset(long relative) { return static_cast<int>(((relative % 4) + 4) % 4); }
