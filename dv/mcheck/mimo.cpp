@@ -385,14 +385,26 @@ int main(int argc, char** argv) {
   Scenario gear_commands = gear;
   gear_commands.name = "gear_commands";
   gear_commands.lock_release = true;
+  gear_commands.angle = 0.6;
   gear_commands.hold = true;
   gear_commands.taps_reset = true;
   gear_commands.centering = true;
-  gear_commands.config.center_thresh = 3;
+  gear_commands.config.center_thresh = 1;
   gear_commands.step_changes = true;
   gear_commands.shift_low = 6;
   gear_commands.shift_high = 14;
   run(bench, args, gear_commands, args.seed * 13 + 24, score);
+
+  Scenario gear_centering = gear_commands;
+  gear_centering.name = "gear_centering";
+  gear_centering.angle = 1.1;
+  gear_centering.hold = false;
+  gear_centering.taps_reset = false;
+  gear_centering.y_restart = true;
+  gear_centering.mucma_static = true;
+  gear_centering.lock_release = false;
+  gear_centering.config.lock_thresh = 12000;
+  run(bench, args, gear_centering, args.seed * 13 + 25, score);
 
   Scenario loud;
   loud.name = "saturation";
