@@ -93,12 +93,16 @@ tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and
                         4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
                         rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
                         gradients on NSYM/4 lanes per vector (the lane stepping with the block
-                        in RDE), four blocks per update, the per-tap step levels with their
-                        sign rule, clamp and bounds, the loop delay of 23 vectors, the tap
+                        in RDE), ``P`` blocks per update (16 at NS = 8, 8 at NS = 16 and 4
+                        from NS = 32), the per-tap step levels with their sign rule, clamp and
+                        bounds, the loop delay of 19 vectors from the last block of an update
+                        (17 with the fixed step), the acquisition gear of the fixed step with
+                        its floor and its fall of one octave per 2,048 vectors of lock, the tap
                         centroid every 16 vectors and the lock metric with its hysteresis
 tg_srcmon               the source-loss test on windows of 2^8 vectors (``|c(d)|^2`` above half
                         of ``Px Py`` at any lag, four windows in a row) and the Y reload of
-                        equation (43)
+                        equation (43), which also stands for tg_mimo's reload at the start of
+                        MUCMA (see below)
 tg_foe fine loop        the differential fourth power of QPSK-like pairs with tg_foe's ring
                         windows, the pilot lane in 16QAM once the frame is found, a gain of
                         2^-8 per vector, the loop delay of 26 vectors at NS = 8 (28 at 128),
@@ -124,6 +128,17 @@ The model does not share the following:
   with no hold, restart or timeout. The timing loop's period starts at the channel's clock
   ratio in place of the acquisition frequency detector, and tg_tr's lock detector, tap centering
   and MUCMA are not modelled.
+* tg_mimo's reload of the Y filters at the start of MUCMA is not modelled on its own. In the
+  top level it finds the taps at the centre spike at the first EQUALIZE after a cold start,
+  where it changes nothing, and in Y_RESTART it falls on the vector of ``seq_y_restart``, which
+  the model's reload after a source loss stands for. An EQUALIZE entered again before the first
+  TRACK reloads the Y filters from adapted X taps, and the model has no such case.
+* The lock metric and the gear step per block, without the pipeline delay of the design's
+  metric. The model's reload after a source loss falls between two updates, so no update loses
+  its Y half to it. The gear acts on the fixed step only, so with the register defaults, which
+  enable the per-tap steps, it changes nothing in the design or the model. With
+  ``--mimo-step SHIFT MIN MAX`` the model runs other step settings, such as the clamped run of
+  ``step_adapt``.
 * The frame is found by correlating with the known header and pilots over the record, and a
   timing slip of a symbol or two is followed by a new search.
 
@@ -247,8 +262,10 @@ mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle, nois
 mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
                        idle cycle, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
-                       reset, Y restart, MUCMA, saturation and the register reset
-                       values
+                       reset, Y restart, MUCMA and its start, saturation, the
+                       register reset values, and the fixed step at exponent 12
+                       through the whole gear, with lock releases, commands and
+                       centering shifts under lock
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate

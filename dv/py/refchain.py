@@ -103,7 +103,7 @@ def gardner_error(x, y, points):
     return error
 
 
-def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_shift=None):
+def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_shift=None, steps=None):
     """tg_tr's PI loop per vector of NSYM symbol slots feeding tg_mimo, with the tap-centroid term.
 
     The Gardner term is averaged over the slots of a vector, including the pair across the vector
@@ -124,7 +124,7 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     # Unit RMS, as tg_tr's output holds 512 LSB per component
     scale = 1 / np.sqrt(np.mean(np.abs(x) ** 2))
     # A fast transmitter clock brings more symbol slots than input samples, so leave room for 1%
-    mimo = Mimo(nsym, qam, mimo_steps(ns), int(len(x) * 1.01) + 4 * ns + 64)
+    mimo = Mimo(nsym, qam, steps or mimo_steps(ns), int(len(x) * 1.01) + 4 * ns + 64)
     pending = [0.0] * TIMING_DELAY
     position = 4.0
     period = nominal
@@ -167,7 +167,7 @@ STEP_SHIFT = 12
 STEP_MIN = 2
 STEP_MAX = 12
 SPIKE = 4044 / 4096
-UPDATE_BLOCKS = 4
+LANE_STRIDE = 4
 CENTROID_PERIOD = 16
 CENTROID_PUBLISH = 12
 
@@ -181,8 +181,17 @@ SOURCE_WINDOW_LOG2 = 8
 SOURCE_THRESHOLD = 128 / 256
 SOURCE_COUNT = 4
 
+# Acquisition gear of the fixed step: 2^4 larger until the lock, one octave less per 2,048 vectors after it
+GEAR_TOP = 4
+GEAR_FALL = 2048
+
 # One unit of the model's symbol energy is 2 x 512^2 LSB^2, the energy of a QPSK point
 ENERGY_LSB = 2 * 512.0**2
+
+
+def update_blocks(nsym):
+    """Blocks per update, so that every update holds at least 16 gradient symbols per polarization."""
+    return 4 if nsym >= 16 else 64 // nsym
 
 
 def ring_error(power, qam):
@@ -238,8 +247,9 @@ class Mimo:
     """tg_mimo's adaptation in double precision, per valid vector of nsym symbols per polarization.
 
     Samples arrive a vector at a time from the timing loop, and blocks are filtered as soon as their
-    window is complete. Update j sums the gradients of blocks 4j to 4j+3 on NSYM/4 lanes each and
-    reaches the taps for block 4j+23 with per-tap steps (4j+21 with the fixed step)."""
+    window is complete. Update j sums the gradients of blocks Pj to Pj+P-1 on NSYM/4 lanes each and
+    reaches the taps for block Pj+P+19 with per-tap steps (Pj+P+17 with the fixed step). The fixed
+    step takes the acquisition gear as it stood at block Pj+P+16, where the design rounds."""
 
     def __init__(self, nsym, qam, steps, capacity):
         shift, low, high = steps
@@ -247,22 +257,27 @@ class Mimo:
         self.qam = qam
         self.shift = shift
         self.per_tap = low < high
-        self.delay = 23 if self.per_tap else 21
+        self.period = update_blocks(nsym)
+        self.delay = self.period + (19 if self.per_tap else 17)
+        self.floor = 8 + int(np.log2(nsym // 4))
+        self.gear = GEAR_TOP
+        self.gear_count = 0
+        self.gear_before = {}
         self.levels = StepLevels(shift, low, high) if self.per_tap else None
         self.samples = np.zeros((2, capacity), dtype=complex)
         self.filled = 0
         self.out = np.zeros((2, capacity // 2), dtype=complex)
         self.h = np.zeros((2, 2, TAPS), dtype=complex)
         self.h[0, 0, CENTER] = self.h[1, 1, CENTER] = SPIKE
-        self.totals = np.zeros((capacity // (2 * nsym * UPDATE_BLOCKS) + 2, 2, 2, TAPS), dtype=complex)
+        self.totals = np.zeros((capacity // (2 * nsym * self.period) + 2, 2, 2, TAPS), dtype=complex)
         self.pending = {}
-        self.lanes = np.arange(0, nsym, 4)
+        self.lanes = np.arange(0, nsym, LANE_STRIDE)
         self.window = (1 << SOURCE_WINDOW_LOG2) * nsym
         self.hits = 0
         self.restarts = 0
         self.update = 1
         self.blocks = 0
-        self.first = self.delay % UPDATE_BLOCKS
+        self.first = self.delay % self.period
 
         # Lock metric averaged over 2^A blocks, A = 9 - log2(NSYM/2), started at its maximum
         self.average = 2.0 ** -(9 - int(np.log2(nsym // 2)))
@@ -278,16 +293,35 @@ class Mimo:
         self.filled += count
         while True:
             begin = self.blocks
-            end = begin + UPDATE_BLOCKS if begin >= self.first else self.first
+            end = begin + self.period if begin >= self.first else self.first
             if 2 * end * self.nsym + 2 * CENTER + 2 > self.filled:
                 break
             self.filter(begin, end)
             self.blocks = end
 
+    def exponent(self, gear):
+        """Geared fixed-step exponent, never below the floor unless the step exponent already is."""
+        if self.shift - gear >= self.floor:
+            return self.shift - gear
+        return self.floor if self.floor < self.shift else self.shift
+
+    def step_gear(self, number, locked):
+        if (number + 1 - self.delay) % self.period == 0:
+            self.gear_before[number] = self.gear
+        if not locked:
+            self.gear, self.gear_count = GEAR_TOP, 0
+        elif self.gear:
+            if self.gear_count == GEAR_FALL - 1:
+                self.gear -= 1
+            self.gear_count = (self.gear_count + 1) % GEAR_FALL
+
     def filter(self, begin, end):
         nsym = self.nsym
         if begin in self.pending:
-            self.h += self.pending.pop(begin)
+            change = self.pending.pop(begin)
+            if not self.per_tap:
+                change = change * 2.0 ** -self.exponent(self.gear_before.pop(begin - 1))
+            self.h += change
         symbols = np.arange(begin * nsym, end * nsym)
         windows = np.stack([sliding_rows(self.samples[0], symbols), sliding_rows(self.samples[1], symbols)])
         h = self.h
@@ -296,27 +330,27 @@ class Mimo:
 
         # Gradient lanes 4j + r, r stepping with the block in RDE
         block = np.arange(begin, end)
-        offset = block % UPDATE_BLOCKS if self.qam else np.zeros_like(block)
+        offset = block % LANE_STRIDE if self.qam else np.zeros_like(block)
         lane = offset[:, None] + self.lanes[None, :]
         index = block[:, None] * nsym + lane
         z = self.out[:, index]
         error = ring_error(np.abs(z) ** 2, self.qam)
         rows = (block - begin)[:, None] * nsym + lane
         gradient = np.einsum("pbl,iblk->bpik", error * z, np.conj(windows[:, rows]))
-        np.add.at(self.totals, block // UPDATE_BLOCKS, gradient)
+        np.add.at(self.totals, block // self.period, gradient)
 
-        # Lock metric with its hysteresis, per block
+        # Lock metric with its hysteresis per block, and the gear on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
-        for value in np.mean(error ** 2, axis=(0, 2)):
+        for number, value in zip(block, np.mean(error ** 2, axis=(0, 2))):
+            self.step_gear(number, self.locked)
             self.locked = self.metric < LOCK_THRESHOLD or (self.locked and self.metric < LOCK_RELEASE)
             self.metric += self.average * (min(LOCK_MAX, scale * value) - self.metric)
 
-        # Updates whose four blocks are complete, step levels first, taps later by the loop delay
-        while UPDATE_BLOCKS * self.update + UPDATE_BLOCKS <= end:
+        # Updates whose blocks are complete, step levels first, taps later by the loop delay
+        while self.period * self.update + self.period <= end:
             total = self.totals[self.update]
-            factor = self.levels.update(total) if self.per_tap else 2.0 ** -self.shift
-            change = scaled(total, factor) if self.per_tap else total * factor
-            self.pending[UPDATE_BLOCKS * self.update + self.delay] = 2.0**-3 * change
+            change = scaled(total, self.levels.update(total)) if self.per_tap else total
+            self.pending[self.period * self.update + self.delay] = 2.0**-3 * change
             self.update += 1
 
         # Centroid snapshot every 16 blocks, published 12 blocks later
@@ -772,10 +806,10 @@ def mimo_steps(ns):
     return STEP_SHIFT + extra, STEP_MIN + extra, STEP_MAX + extra
 
 
-def equalize(channel, x, y):
-    """Timing recovery and the 2x2 equalizer."""
+def equalize(channel, x, y, steps=None):
+    """Timing recovery and the 2x2 equalizer, with the register defaults of the steps unless given."""
     qam = channel["mode"] == framing.QAM16
-    return timing_and_equalizer(x, y, int(channel["ns"]), qam, float(channel["ppm"]))
+    return timing_and_equalizer(x, y, int(channel["ns"]), qam, float(channel["ppm"]), steps=steps)
 
 
 def pilot_lanes(symbols, frame, settle):
@@ -806,11 +840,11 @@ def carrier(out, channel, frame, preset, settle):
     return phased, frequency
 
 
-def run(folder, skip_fraction=0.25):
+def run(folder, skip_fraction=0.25, steps=None):
     channel, x, y, coarse = front(folder)
     nsym = int(channel["ns"]) // 2
     frame = framing.Superframe(nsym)
-    out, restarts, trace = equalize(channel, x, y)
+    out, restarts, trace = equalize(channel, x, y, steps)
 
     # Bits count from the later of the skipped fraction and the equalizer's convergence
     qam = channel["mode"] == framing.QAM16
@@ -826,7 +860,7 @@ def run(folder, skip_fraction=0.25):
     residual = float(np.mean(frequency[int(len(frequency) * skip_fraction):]))
     if abs(residual) >= FINE_SPLIT:
         channel, x, y, coarse = front(folder, residual - np.sign(residual) * FINE_SPLIT)
-        out, restarts, trace = equalize(channel, x, y)
+        out, restarts, trace = equalize(channel, x, y, steps)
         settled = equalizer_settled(out, qam)
         settle = min(max(int(out.shape[1] * skip_fraction), settled), int(out.shape[1] * MAX_SKIP))
         out_phased, frequency = carrier(out, channel, frame, np.sign(residual) * FINE_SPLIT, settle)
@@ -856,8 +890,10 @@ def main():
     parser.add_argument("folder")
     parser.add_argument("--skip", type=float, default=0.25, help="fraction of the record left for convergence")
     parser.add_argument("--max-ber", type=float, help="exit with an error above this BER of hard decisions")
+    parser.add_argument("--mimo-step", type=int, nargs=3, metavar=("SHIFT", "MIN", "MAX"),
+                        help="tg_mimo's step exponents in place of the register defaults")
     args = parser.parse_args()
-    result = run(args.folder, args.skip)
+    result = run(args.folder, args.skip, args.mimo_step)
     with open(os.path.join(args.folder, "model.json"), "w") as handle:
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
