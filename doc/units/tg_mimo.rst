@@ -134,10 +134,10 @@ block enters the output register.
 Adaptation
 ----------
 
-Gradients are taken on the symbol lanes ``n = 4j + r`` for ``j = 0 .. NSYM/4 - 1``, one lane
-per block at NS = 8. For output block ``u``, ``r = u mod 4`` when ``cfg_mode`` selects RDE and
-``seq_mucma_en`` is low, both as presented with vector ``u + 1`` (lanes 0, 4, 8 and so on for
-block 0, lanes 1, 5, 9 for block 1), and ``r = 0`` otherwise. For each such lane and each output
+Gradients are taken on the symbol lanes ``n = 4j + r`` for ``j = 0 .. NSYM/4 - 1``, one lane per
+block at NS = 8. For output block ``u``, ``r = u mod 4`` when ``seq_mucma_en`` as presented with
+vector ``u + 1`` is low (lanes 0, 4, 8 and so on for block 0, lanes 1, 5, 9 for block 1), in CMA
+and in RDE mode alike, and ``r = 0`` when it is high. For each such lane and each output
 polarization ``p`` with symbol ``y = out_p[n]``:
 
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
@@ -160,10 +160,22 @@ QPSK pilots on the inner ring, where the noise term of ``E{(R1 - |y|^2) |y|^2} =
 and the gain settles about 12% low at 17 dB SNR (0.88 in normalized units on the top-level
 channel, against 0.96 with data lanes). The taps still equalize the channel, but the fixed
 decision levels of tg_demap then cost its monitors about 1 dB of SNR and 1 to 2 dB of Q-factor.
-Stepping the lane gives every position the same weight in each update. CMA keeps lane 0,
-because QPSK pilots are data symbols to it. MUCMA keeps lane 0 too, because its lags reach three
-symbols to either side and the next block is not there yet. It runs only during acquisition,
-where the gain does not matter.
+Stepping the lane gives every position the same weight in each update.
+
+CMA steps the lane too. The QPSK pilots are QPSK points, but they are known symbols, and X's
+training sequence is not white (it carries the DC line of the framing). With CMA on lane 0 and the
+pilots on lane 0, the X filters converged to fit the pilots. In ``mode_change`` (24 dB, pilots on
+lane 0, ``make top-test NS=8 TEST=mode_change SEED=1 ARGS=+dump``) the CMA error of X in the QPSK
+segment was 0.16 on lane 0 and 0.32 to 0.35 on the data lanes, against 0.04 on every lane of Y
+(normalized units, from the recorded tg_mimo output). QPSK took no error from it, but after the
+change to 16QAM, RDE had to pull X back on the data lanes for about 5,000 cycles, its error metric
+rose from about 410 to 1,524 and came down to about 800 only slowly, and two unflagged zero LLRs
+left in that time. With the lane stepped, the data lanes of X read 0.19 to 0.20 in the same run,
+the metric peaked near 1,100 and the test passed. The rest of X's excess is the DC line that the
+ingress DC removal takes out of X's known symbols at 0 Hz.
+
+MUCMA keeps lane 0, because its lags reach three symbols to either side and the next block is
+not there yet. It runs only during acquisition, where the gain does not matter.
 
 The gradients of the lanes are summed exactly per block, and ``P`` consecutive blocks form one
 update, with ``P = 4`` for ``NSYM >= 16`` and ``P = 64 / NSYM`` below (16 at NS = 8, 8 at
@@ -409,6 +421,28 @@ its maximum and clear the lock. At every vector ``mimo_lock`` is set when
 evaluated on ``M`` as it stood before that vector. ``mimo_lock`` also sets the acquisition gear of the fixed
 step (see the adaptation above).
 
+The first lock after a taps reset must come early. An acquisition count ``a`` (14 bits) and an
+acquired flag are cleared by a reset and in every cycle with ``seq_taps_reset`` high. At every
+other valid vector, ``a`` counts up by one when ``seq_hold`` is low and ``a < 8192`` (both as
+presented with that vector), and the flag is set when ``mimo_lock`` stands high at that vector.
+The lock can only be set at a vector where the flag is set or ``a < 8192``, both as they stood
+before that vector. A centering shift leaves both alone, and the release is not affected. So
+the equalizer has 8,192 adapting vectors after a taps reset to bring ``M`` below the threshold
+once, and after that it can lose and regain the lock freely, as it must on the warm paths of
+tg_seq.
+
+The window is there for channels that the 15 taps can only approximate. On a wrong ingress
+conjugation the CD equalizer doubles the CD instead of removing it. At NS = 128 that leaves the
+equalizer nothing to converge on, but the 200 ps/nm of the NS = 8 channels become 400 ps/nm, which
+the taps can follow halfway. In ``freq_qpsk_p5000`` (``make top-test NS=8 TEST=freq_qpsk_p5000
+SEED=1 ARGS=+trace=256``) the conjugated cold attempt took 14,848 vectors to bring ``M`` below
+3,072, then ran in TRACK at a metric of about 2,120 (1,720 on the right conjugation of
+``freq_qpsk_p2500``) with the SNR monitor 1.3 dB below the model, and the test missed its BER
+margin. With the window that attempt reaches its EQUALIZE timeout, and the third attempt, on the
+right conjugation, gives the first beat at cycle 49,204 and passes. Right channels locked within
+about 800 to 2,400 adapting vectors in the top-level runs we traced, so the window leaves them a
+factor of three or more.
+
 For QPSK, ``m`` is about 4096 times the mean of ``(2 - |y|^2)^2`` in normalized units. On the
 testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed and settles near
 400, and the unit testbench uses a threshold of 1000. The RDE error of 16QAM is measured against
@@ -503,6 +537,9 @@ Test                  Check                                                     
                       the first cycle after it taken, spike taps and exact outputs
 ``saturate``          accumulators forced near their limits with a large step      pass
                       clamp and pulse ``tap_saturated``
+``lock_window``       no first lock after 8,200 adapting vectors, a lock soon      pass
+                      after a taps reset, a free relock after a release past the
+                      window, and held vectors not counted
 ``gear``              fixed step at exponent 12: a run that never locks equals a   pass
                       locked run at exponent 8, and a run whose lock threshold
                       opens at vector 700 equals an unlocked run whose exponent
@@ -524,8 +561,8 @@ and a Y error of 0.136 to 1.775 at the end, and with the reload 0.03 to 0.05. Th
 after the copy keep the updates of blocks from before the copy out of the copied filters, which
 otherwise started the two filters apart, so that on seed 5 the run without MUCMA left the X
 source on its own. The ``gear`` test writes no taps and checks the gear exactly, by
-comparing whole runs. In the RDE part of ``rde`` the generator's reference steps its gradient
-lane as the design does, and it sums ``P`` blocks per update like the design.
+comparing whole runs. The generator's references step the gradient lane as the design does, in
+CMA and in RDE, and sum ``P`` blocks per update like the design.
 
 We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
 window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds

@@ -411,6 +411,30 @@ module tg_mimo #(
   wire [  15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
   wire [  16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
 
+  // The first lock after a taps reset must come within ACQUIRE_WINDOW adapting vectors. An error
+  // that only crawls below the threshold later comes from a channel that the taps can merely
+  // approximate, such as a wrong ingress conjugation that doubles the CD. Once the equalizer has
+  // locked, later locks after a release are not limited, so warm restarts keep working.
+  localparam ACQUIRE_LOG2 = 13;
+  reg  [ACQUIRE_LOG2:0] acquire_count_reg;
+  reg                   acquired_reg;
+  wire                  acquire_late = acquire_count_reg[ACQUIRE_LOG2];
+  wire                  lock_allowed = acquired_reg || !acquire_late;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || taps_reset_q) begin
+      acquire_count_reg <= {(ACQUIRE_LOG2 + 1) {1'b0}};
+      acquired_reg      <= 1'b0;
+    end else if (valid_q) begin
+      if (!hold_q && !acquire_late) begin
+        acquire_count_reg <= acquire_count_reg + 1'b1;
+      end
+      if (lock_reg) begin
+        acquired_reg <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge ctrl_clk) begin
     if (!rst_n || taps_reset_q) begin
       metric_reg <= {MW{1'b1}};
@@ -420,7 +444,7 @@ module tg_mimo #(
         metric_reg <= metric_reg + {{LOCK_AVG_SHIFT{1'b0}}, power_block}
             - {{LOCK_AVG_SHIFT{1'b0}}, metric};
       end
-      if (!lock_reg && metric < lock_thresh_q) begin
+      if (!lock_reg && metric < lock_thresh_q && lock_allowed) begin
         lock_reg <= 1'b1;
       end else if (lock_reg && {1'b0, metric} >= unlock_level) begin
         lock_reg <= 1'b0;

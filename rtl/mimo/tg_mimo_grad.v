@@ -1,7 +1,7 @@
 `include "tg_defs.vh"
 
 // CMA/RDE gradient path of the equalizer. It takes the error on every fourth output symbol,
-// starting in RDE mode at a lane that steps with the block number, adds the MUCMA term to the
+// starting at a lane that steps with the block number, adds the MUCMA term to the
 // Y outputs, correlates with the input window that produced the symbol and sums the result over
 // the lanes and over blocks of four vectors. The window samples are carried along in a delay line
 // so they meet their own output symbol.
@@ -59,10 +59,11 @@ module tg_mimo_grad #(
     end
   endfunction
 
-  // In RDE mode block u takes lanes 4j + (u mod 4), so that the pilots of the inner ring do not
-  // set the gain alone. CMA and MUCMA keep lanes 4j, the latter so that its lags stay inside the
-  // block. The window of block u is here at vector u + 1 and its symbols five vectors later.
-  wire [1:0] window_lane = (mucma_en || cfg_mode == `TG_MODE_QPSK) ? 2'd0 : vector_phase - 2'd1;
+  // Block u takes lanes 4j + (u mod 4), because at NS = 8 the pilots can hold one lane of every
+  // block, and a fixed lane would then adapt on the known symbols alone. MUCMA keeps lanes 4j so
+  // that its lags stay inside the block. The window of block u is here at vector u + 1 and its
+  // symbols five vectors later.
+  wire [1:0] window_lane = mucma_en ? 2'd0 : vector_phase - 2'd1;
   reg [1:0] lane_delay_reg[0:4];
   wire [1:0] symbol_lane = lane_delay_reg[4];
   integer lane_stage;

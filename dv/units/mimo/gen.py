@@ -109,8 +109,8 @@ def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, ste
             continue
         if u % period == 0:
             grad[:] = 0
-        # In RDE mode the block's gradient lanes start at lane u mod 4
-        block_lanes = lanes + (u % 4 if rde_from is not None and u + 1 >= rde_from else 0)
+        # The block's gradient lanes start at lane u mod 4 (MUCMA, which keeps lane 0, is not modelled)
+        block_lanes = lanes + u % 4
         e = ring_error(np.abs(out[:, block_lanes]) ** 2, rde, cma_r2)
         z = e * out[:, block_lanes]
         for f in range(4):

@@ -624,6 +624,52 @@ int main(int argc, char** argv) {
     set(int(params["mu_shift"]), 1000);
   }
 
+  // The first lock after a taps reset only within 8,192 adapting vectors; later locks are free
+  if (want("lock_window")) {
+    const int window = 8192;
+    bench.top()->cfg_mu_shift = int(params["mu_shift"]);
+    bench.top()->cfg_step_min = 0;
+    bench.top()->cfg_step_max = 0;
+    bench.set_corr(std::vector<int>(14, 0));
+    int vector = 0;
+    bool last_lock = false;
+    // Vectors from the stimulus; returns the first index of the run with mimo_lock high, or -1
+    auto run = [&](int count, int thresh, const Commands& c) {
+      bench.top()->cfg_lock_thresh = thresh;
+      bench.apply(c);
+      int locked_at = -1;
+      for (int i = 0; i < count; i++) {
+        bench.drive(stimulus_vector(stim, vector++ % stim_vectors, ns));
+        if (locked_at < 0 && bench.top()->mimo_lock) locked_at = i;
+      }
+      last_lock = bench.top()->mimo_lock;
+      return locked_at;
+    };
+    Commands reset_taps;
+    reset_taps.taps_reset = true;
+    Commands held;
+    held.hold = true;
+
+    bench.reset();
+    int late = (run(window + 200, 0, Commands{}), run(400, 65535, Commands{}));
+    run(2, 65535, reset_taps);
+    int fresh = run(100, 65535, Commands{});
+    report("lock_window_late", late < 0 && fresh >= 0 && fresh < 40,
+           format("no lock after %d adapting vectors (first lock at %d), lock %d vectors after a taps reset", window + 200,
+                  late, fresh));
+
+    run(window + 200, 0, Commands{});
+    bool released = !last_lock;
+    int again = run(100, 65535, Commands{});
+    run(2, 65535, reset_taps);
+    int held_run = (run(window + 200, 0, held), run(100, 65535, Commands{}));
+    report("lock_window_relock", released && again >= 0 && again < 4 && held_run >= 0 && held_run < 40,
+           format("relock %d vectors after a release past the window; after %d held vectors lock at %d", again,
+                  window + 200, held_run));
+    bench.apply(Commands{});
+    bench.top()->cfg_lock_thresh = 1000;
+  }
+
   // Y restart rule, with taps held and with X adapting
   if (want("yrestart")) {
     bench.reset();
