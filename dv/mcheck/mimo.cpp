@@ -95,6 +95,9 @@ struct Scenario {
   bool lock_release = false;  // the lock threshold drops to 0 now and then
   int shift_low = 3;          // range of the step exponent changes
   int shift_high = 8;
+  long lock_open_at = 0;      // lock threshold 0 before this vector
+  long reset_at = -1;         // one vector with seq_taps_reset
+  long hold_until = 0;        // seq_hold on the vectors before this one
 };
 
 void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -164,16 +167,16 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
       else if (sc.y_restart && rng() % 300 == 0) restart_left = 1 + static_cast<int>(rng() % 3);
       if (reset_left > 0) --reset_left;
       else if (sc.taps_reset && rng() % 900 == 0) reset_left = 1 + static_cast<int>(rng() % 3);
-      in.hold = hold_left > 0;
+      in.hold = hold_left > 0 || sent < sc.hold_until;
       in.y_restart = restart_left > 0;
-      in.taps_reset = reset_left > 0;
+      in.taps_reset = reset_left > 0 || sent == sc.reset_at;
       if (sc.centering && sent == 0) in.center_en = true;
       if (sc.centering && rng() % 400 == 0) in.center_en = !in.center_en;
       if (sc.step_changes && rng() % 120 == 0)
         in.config.mu_shift = sc.shift_low + static_cast<int>(rng() % (sc.shift_high - sc.shift_low + 1));
       if (release_left > 0) --release_left;
       else if (sc.lock_release && rng() % 5000 == 0) release_left = 1 + static_cast<int>(rng() % 40);
-      in.config.lock_thresh = release_left > 0 ? 0 : sc.config.lock_thresh;
+      in.config.lock_thresh = release_left > 0 || sent < sc.lock_open_at ? 0 : sc.config.lock_thresh;
       if (sc.mucma_static && sent == 0) {
         int span = sc.centering ? 65536 : 8192;
         in.mucma_en = true;
@@ -405,6 +408,23 @@ int main(int argc, char** argv) {
   gear_centering.lock_release = false;
   gear_centering.config.lock_thresh = 12000;
   run(bench, args, gear_centering, args.seed * 13 + 25, score);
+
+  // First lock after a taps reset only within 8,192 adapting vectors: a threshold that opens
+  // past the window, the same after a taps reset, and held vectors that do not count
+  Scenario late = gear;
+  late.name = "lock_window_late";
+  late.lock_open_at = 8300;
+  run(bench, args, late, args.seed * 13 + 26, score);
+
+  Scenario after_reset = late;
+  after_reset.name = "lock_window_reset";
+  after_reset.reset_at = 9000;
+  run(bench, args, after_reset, args.seed * 13 + 27, score);
+
+  Scenario held = late;
+  held.name = "lock_window_held";
+  held.hold_until = 3000;
+  run(bench, args, held, args.seed * 13 + 28, score);
 
   Scenario loud;
   loud.name = "saturation";

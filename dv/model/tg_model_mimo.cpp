@@ -12,6 +12,7 @@ constexpr int kFraction = 10;
 constexpr int64_t kSpike = 4044;
 constexpr int kGearTop = 4;
 constexpr int kGearFall = 2048;
+constexpr int kLockWindow = 8192;
 
 int64_t clip(int64_t v, int width) { return saturate_symmetric(v, (int64_t(1) << (width - 1)) - 1); }
 
@@ -63,6 +64,12 @@ void MimoModel::reset_gear() {
   gear_count_ = 0;
 }
 
+void MimoModel::reset_acquisition() {
+  reset_gear();
+  acquire_count_ = 0;
+  acquired_ = false;
+}
+
 // Fixed-step exponent with the acquisition gear, never below the floor unless sh already is
 int MimoModel::step_exponent(int mu_shift) const {
   if (mu_shift - gear_ >= gear_floor_) return mu_shift - gear_;
@@ -83,7 +90,7 @@ void MimoModel::taps_reset_idle(const MimoConfig& config) {
   reset_taps();
   metric_sum_ = (1u << (16 + average_shift_)) - 1;
   lock_ = false;
-  reset_gear();
+  reset_acquisition();
   relative_ = 0;
   base_ = absolute_;
   sums_.clear();
@@ -129,9 +136,9 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
     }
   }
 
-  // Error and error times output on the gradient lanes, 4j + (u mod 4) in RDE mode without MUCMA
+  // Error and error times output on the gradient lanes, 4j + (u mod 4) without MUCMA
   const MimoConfig& cfg = now.config;
-  b.lane = (after.mucma_en || after.config.mode != Mode::qam16) ? 0 : lane_offset(relative);
+  b.lane = after.mucma_en ? 0 : lane_offset(relative);
   for (int p = 0; p < 2; ++p) {
     for (int n = b.lane; n < nsym_; n += 4) {
       const Sample& y = b.out[p][n];
@@ -261,7 +268,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     reset_taps();
     metric_sum_ = (1u << (16 + average_shift_)) - 1;
     lock_ = false;
-    reset_gear();
+    reset_acquisition();
     relative_ = 0;
     base_ = a + 1;
     sums_.clear();
@@ -277,11 +284,18 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     // Gradient of block i-11 with this vector's MUCMA enable
     accumulate_gradient(i - 11, in.mucma_en);
 
-    // Lock on M as it stood, then the average. The gear steps on the lock from before.
+    // Lock on M as it stood, then the average. The first lock after a taps reset must come
+    // within the window, and the gear steps on the lock from before this vector.
     const bool lock_before = lock_;
+    const bool may_lock = acquired_ || acquire_count_ < kLockWindow;
     uint32_t m_now = metric_sum_ >> average_shift_;
-    if (m_now < static_cast<uint32_t>(cfg.lock_thresh)) lock_ = true;
-    else if (m_now >= static_cast<uint32_t>(cfg.lock_thresh + (cfg.lock_thresh >> 2))) lock_ = false;
+    if (m_now < static_cast<uint32_t>(cfg.lock_thresh)) {
+      if (may_lock) lock_ = true;
+    } else if (m_now >= static_cast<uint32_t>(cfg.lock_thresh + (cfg.lock_thresh >> 2))) {
+      lock_ = false;
+    }
+    if (!in.hold && acquire_count_ < kLockWindow) ++acquire_count_;
+    if (lock_before) acquired_ = true;
     if (i >= 20) {
       auto b = blocks_.find(base_ + i - 13);
       if (b != blocks_.end()) {

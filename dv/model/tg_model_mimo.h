@@ -107,6 +107,8 @@ class MimoModel {
   bool lock_ = false;
   int gear_ = 4;
   int gear_count_ = 0;
+  int acquire_count_ = 0;   // adapting vectors since the taps reset, up to the lock window
+  bool acquired_ = false;
   bool mucma_before_ = false;
   int centroid_ = 0;
   int centroid_next_ = 0;
@@ -123,6 +125,7 @@ class MimoModel {
   int compute_centroid() const;
   int step_exponent(int mu_shift) const;
   void reset_gear();
+  void reset_acquisition();
 
   // First gradient lane of block u, so that every lane position is sampled alike
   static int lane_offset(long relative) { return static_cast<int>(((relative % 4) + 4) % 4); }
