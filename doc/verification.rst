@@ -93,12 +93,13 @@ tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and
                         4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
                         rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
                         gradients on NSYM/4 lanes per vector (the lane stepping with the block
-                        in RDE), ``P`` blocks per update (16 at NS = 8, 8 at NS = 16 and 4
-                        from NS = 32), the per-tap step levels with their sign rule, clamp and
-                        bounds, the loop delay of 19 vectors from the last block of an update
-                        (17 with the fixed step), the acquisition gear of the fixed step with
-                        its floor and its fall of one octave per 2,048 vectors of lock, the tap
-                        centroid every 16 vectors and the lock metric with its hysteresis
+                        in CMA and RDE), ``P`` blocks per update (16 at NS = 8, 8 at NS = 16
+                        and 4 from NS = 32), the per-tap step levels with their sign rule,
+                        clamp and bounds, the loop delay of 19 vectors from the last block of
+                        an update (17 with the fixed step), the acquisition gear of the fixed
+                        step with its floor and its fall of one octave per 2,048 vectors of
+                        lock, the tap centroid every 16 vectors, and the lock metric with its
+                        hysteresis and the window of 8,192 vectors for the first lock
 tg_srcmon               the source-loss test on windows of 2^8 vectors (``|c(d)|^2`` above half
                         of ``Px Py`` at any lag, four windows in a row) and the Y reload of
                         equation (43), which also stands for tg_mimo's reload at the start of
@@ -263,9 +264,11 @@ mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the
                        idle cycle, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
                        reset, Y restart, MUCMA and its start, saturation, the
-                       register reset values, and the fixed step at exponent 12
+                       register reset values, the fixed step at exponent 12
                        through the whole gear, with lock releases, commands and
-                       centering shifts under lock
+                       centering shifts under lock, and a lock threshold that opens
+                       past the first-lock window, with and without a taps reset
+                       and held vectors
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate

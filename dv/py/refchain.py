@@ -184,6 +184,8 @@ SOURCE_COUNT = 4
 # Acquisition gear of the fixed step: 2^4 larger until the lock, one octave less per 2,048 vectors after it
 GEAR_TOP = 4
 GEAR_FALL = 2048
+# The first lock must come within this many adapting vectors
+LOCK_WINDOW = 8192
 
 # One unit of the model's symbol energy is 2 x 512^2 LSB^2, the energy of a QPSK point
 ENERGY_LSB = 2 * 512.0**2
@@ -283,6 +285,7 @@ class Mimo:
         self.average = 2.0 ** -(9 - int(np.log2(nsym // 2)))
         self.metric = LOCK_MAX
         self.locked = False
+        self.acquired = False
         self.centroid = 0.0
         self.centroid_next = 0.0
 
@@ -328,10 +331,9 @@ class Mimo:
         for pol in range(2):
             self.out[pol, symbols] = windows[0] @ h[pol, 0] + windows[1] @ h[pol, 1]
 
-        # Gradient lanes 4j + r, r stepping with the block in RDE
+        # Gradient lanes 4j + r, r stepping with the block
         block = np.arange(begin, end)
-        offset = block % LANE_STRIDE if self.qam else np.zeros_like(block)
-        lane = offset[:, None] + self.lanes[None, :]
+        lane = (block % LANE_STRIDE)[:, None] + self.lanes[None, :]
         index = block[:, None] * nsym + lane
         z = self.out[:, index]
         error = ring_error(np.abs(z) ** 2, self.qam)
@@ -339,11 +341,14 @@ class Mimo:
         gradient = np.einsum("pbl,iblk->bpik", error * z, np.conj(windows[:, rows]))
         np.add.at(self.totals, block // self.period, gradient)
 
-        # Lock metric with its hysteresis per block, and the gear on the lock from before the block
+        # Lock metric with its hysteresis per block, the first lock within the window, and the gear
+        # on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
         for number, value in zip(block, np.mean(error ** 2, axis=(0, 2))):
             self.step_gear(number, self.locked)
-            self.locked = self.metric < LOCK_THRESHOLD or (self.locked and self.metric < LOCK_RELEASE)
+            may_lock = self.acquired or number < LOCK_WINDOW
+            self.acquired = self.acquired or self.locked
+            self.locked = (self.metric < LOCK_THRESHOLD and may_lock) or (self.locked and self.metric < LOCK_RELEASE)
             self.metric += self.average * (min(LOCK_MAX, scale * value) - self.metric)
 
         # Updates whose blocks are complete, step levels first, taps later by the loop delay
