@@ -98,6 +98,7 @@ struct Scenario {
   long lock_open_at = 0;      // lock threshold 0 before this vector
   long reset_at = -1;         // one vector with seq_taps_reset
   long hold_until = 0;        // seq_hold on the vectors before this one
+  bool mode_changes = false;  // CMA and RDE swap now and then
 };
 
 void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -174,6 +175,8 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
       if (sc.centering && rng() % 400 == 0) in.center_en = !in.center_en;
       if (sc.step_changes && rng() % 120 == 0)
         in.config.mu_shift = sc.shift_low + static_cast<int>(rng() % (sc.shift_high - sc.shift_low + 1));
+      if (sc.mode_changes && rng() % 150 == 0)
+        in.config.mode = in.config.mode == tgm::Mode::qpsk ? tgm::Mode::qam16 : tgm::Mode::qpsk;
       if (release_left > 0) --release_left;
       else if (sc.lock_release && rng() % 5000 == 0) release_left = 1 + static_cast<int>(rng() % 40);
       in.config.lock_thresh = release_left > 0 || sent < sc.lock_open_at ? 0 : sc.config.lock_thresh;
@@ -408,6 +411,23 @@ int main(int argc, char** argv) {
   gear_centering.lock_release = false;
   gear_centering.config.lock_thresh = 12000;
   run(bench, args, gear_centering, args.seed * 13 + 25, score);
+
+  // CMA and RDE swapped in traffic, with the fixed and the per-tap step
+  Scenario modes = steady;
+  modes.name = "mode_changes";
+  modes.mucma_static = false;
+  modes.config.rde_r2[0] = 6555;
+  modes.config.rde_r2[1] = 32776;
+  modes.config.rde_r2[2] = 58996;
+  modes.mode_changes = true;
+  modes.hold = true;
+  run(bench, args, modes, args.seed * 13 + 29, score);
+
+  Scenario modes_steps = modes;
+  modes_steps.name = "mode_changes_steps";
+  modes_steps.config.step_min = 3;
+  modes_steps.config.step_max = 9;
+  run(bench, args, modes_steps, args.seed * 13 + 30, score);
 
   // First lock after a taps reset only within 8,192 adapting vectors: a threshold that opens
   // past the window, the same after a taps reset, and held vectors that do not count

@@ -136,9 +136,13 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
     }
   }
 
-  // Error and error times output on the gradient lanes, 4j + (u mod 4) without MUCMA
-  const MimoConfig& cfg = now.config;
+  // Gradient lanes 4j + (u mod 4) without MUCMA
   b.lane = after.mucma_en ? 0 : lane_offset(relative);
+  return b;
+}
+
+// Error and error times output on the gradient lanes, with the settings of vector u + 8
+void MimoModel::compute_errors(Block& b, const MimoConfig& cfg) const {
   for (int p = 0; p < 2; ++p) {
     for (int n = b.lane; n < nsym_; n += 4) {
       const Sample& y = b.out[p][n];
@@ -155,7 +159,6 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
                               static_cast<int32_t>(clip(rnd(e * y.q, 9), 12))});
     }
   }
-  return b;
 }
 
 void MimoModel::accumulate_gradient(long relative, bool mucma_en) {
@@ -280,6 +283,11 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     if (phase == 0) centroid_next_ = compute_centroid();
     corr_[i] = in.mucma_corr;
     gamma_[i] = cfg.mucma_gamma;
+
+    if (i >= 8) {
+      auto errors = blocks_.find(base_ + i - 8);
+      if (errors != blocks_.end()) compute_errors(errors->second, cfg);
+    }
 
     // Gradient of block i-11 with this vector's MUCMA enable
     accumulate_gradient(i - 11, in.mucma_en);

@@ -121,6 +121,7 @@ class MimoModel {
   void reset_levels(const MimoConfig& config);
   Block compute_block(long absolute, long relative, const MimoInput& before, const MimoInput& now,
                       const MimoInput& after) const;
+  void compute_errors(Block& b, const MimoConfig& config) const;
   void accumulate_gradient(long relative, bool mucma_en);
   int compute_centroid() const;
   int step_exponent(int mu_shift) const;
