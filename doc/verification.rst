@@ -134,7 +134,7 @@ The model does not share the following:
   where it changes nothing, and in Y_RESTART it falls on the vector of ``seq_y_restart``, which
   the model's reload after a source loss stands for. An EQUALIZE entered again before the first
   TRACK reloads the Y filters from adapted X taps, and the model has no such case.
-* The lock metric and the gear step per block, without the pipeline delay of the design's
+* The lock metric and the gear move per block, without the pipeline delay of the design's
   metric. The model's reload after a source loss falls between two updates, so no update loses
   its Y half to it. The gear acts on the fixed step only, so with the register defaults, which
   enable the per-tap steps, it changes nothing in the design or the model. With
@@ -142,6 +142,24 @@ The model does not share the following:
   ``step_adapt``.
 * The frame is found by correlating with the known header and pilots over the record, and a
   timing slip of a symbol or two is followed by a new search.
+
+We ran the link tests below at NS = 8 with seed 1 (``make top-test NS=8 SEED=1 TEST=<test>``)
+against the model as listed here, on the RTL with 16-block updates, the gear, the MUCMA start,
+the stepped CMA lane and the first-lock window. Every one passed.
+
+==================== ================ ============== ==========================================
+Test                 Design BER       Model BER      Counted errors, allowed, SNR monitor
+==================== ================ ============== ==========================================
+freq_qpsk_0          2.68e-4          2.67e-4        151 of 358, 11.74 dB against 11.72 dB
+freq_qam16_0         4.05e-3          3.14e-3        4,311 of 5,486, 16.37 dB against 16.54 dB
+edge_qam16_pos_run   2.33e-3          2.14e-3        2,510 of 3,956, 16.81 dB against 16.87 dB
+step_adapt           1.20e-4 clamped, 1.31e-4        66 of 197 clamped (equalizer lock at cycle
+                     1.29e-4 adapting                10,760), 72 of 199 adapting
+==================== ================ ============== ==========================================
+
+On the same ``freq_qam16_0`` stimulus the model with four blocks per update had given a BER of
+4.31e-3 and its equalizer lock near cycle 9,700, against 3.14e-3 and cycle 4,500 with
+sixteen. On ``freq_qpsk_0`` the BER moved from 2.76e-4 to 2.67e-4.
 
 Because the equalizer adapts as slowly as the design's, bits count from the later of the first
 25% of the record and the point where the smoothed modulus error of both outputs stays within
@@ -268,7 +286,7 @@ mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, t
                        through the whole gear, with lock releases, commands and
                        centering shifts under lock, and a lock threshold that opens
                        past the first-lock window, with and without a taps reset
-                       and held vectors
+                       and held vectors, and CMA and RDE swapped in traffic
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
