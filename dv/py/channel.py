@@ -31,6 +31,7 @@ DEFAULTS = {
     "linewidth_hz": 0.0,
     "rotation": "none",
     "rotation_deg": 0.0,
+    "rotation_phase_deg": 0.0,
     "dgd_ps": 0.0,
     "pdl_db": 0.0,
     "hybrid_deg": 0.0,
@@ -98,9 +99,13 @@ def haar_unitary(rng):
     return q * (np.diag(r) / np.abs(np.diag(r)))
 
 
-def rotation(angle_deg):
+def rotation(angle_deg, phase_deg=0.0):
+    """Unitary matrix that sends X to the state at angle_deg with Y delayed in phase by phase_deg
+    (0 for a linear state, 90 with 45 degrees for a circular one)."""
     angle = np.radians(angle_deg)
-    return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]], dtype=complex)
+    phase = np.exp(1j * np.radians(phase_deg))
+    return np.array([[np.cos(angle), -np.sin(angle) * np.conj(phase)], [np.sin(angle) * phase, np.cos(angle)]],
+                    dtype=complex)
 
 
 def wiener_phase(rng, count, linewidth, rate):
@@ -298,7 +303,7 @@ def generate(channel, out_dir):
         rotation_in = haar_unitary(rng)
         rotation_out = haar_unitary(rng)
     else:
-        rotation_in = rotation(float(channel["rotation_deg"]))
+        rotation_in = rotation(float(channel["rotation_deg"]), float(channel["rotation_phase_deg"]))
         rotation_out = np.eye(2, dtype=complex)
     dgd = float(channel["dgd_ps"]) * 1e-12
     delay = [np.exp(1j * np.pi * freq * dgd), np.exp(-1j * np.pi * freq * dgd)]
@@ -391,6 +396,7 @@ def main():
     parser.add_argument("--linewidth-hz", dest="linewidth_hz", type=float)
     parser.add_argument("--rotation", choices=["none", "random", "angle"])
     parser.add_argument("--rotation-deg", dest="rotation_deg", type=float)
+    parser.add_argument("--rotation-phase-deg", dest="rotation_phase_deg", type=float)
     parser.add_argument("--dgd-ps", dest="dgd_ps", type=float)
     parser.add_argument("--pdl-db", dest="pdl_db", type=float)
     parser.add_argument("--hybrid-deg", dest="hybrid_deg", type=float)

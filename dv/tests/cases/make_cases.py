@@ -143,6 +143,14 @@ CASES.update({
     "cd_parity": dict(QUIET, cycles=40000, bench="link_cd_parity"),
     "step_adapt": dict(OPERATING, ppm=-200.0, freq_offset_hz=-1.5e9, bench="link_step_adapt", model=True),
 })
+# Cold starts in fixed polarization states, linear at an angle or with Y turned in phase
+# (45 degrees and 90 degrees is circular)
+STATES = {"22": (22.5, 0.0), "40": (40.0, 0.0), "45": (45.0, 0.0), "67": (67.5, 0.0), "circular": (45.0, 90.0),
+          "elliptic": (30.0, 60.0)}
+for label, (angle, phase) in STATES.items():
+    CASES[f"qam16_state_{label}"] = dict(SWEEP["qam16"], rotation="angle", rotation_deg=angle, rotation_phase_deg=phase,
+                                         bench="link_operating")
+CASES["qpsk_state_45"] = dict(SWEEP["qpsk"], rotation="angle", rotation_deg=45.0, bench="link_operating")
 for name, sweep in SWEEP.items():
     for mhz in (-5000, -2500, 0, 2500, 5000):
         label = f"{'m' if mhz < 0 else 'p'}{abs(mhz)}" if mhz else "0"
