@@ -458,7 +458,7 @@ third of nominal on ``qam16_operating_pos`` before the CMA acquisition, where ``
 against the threshold of 3,072). While RDE acquires with the radius ``t2`` the output power sits
 near nominal, and starting from zero ``W_avg`` reaches 3/4 of it in about ``1.4 * 2^A`` blocks,
 well before ``M`` falls to the threshold. After the lock RDE lets the gain settle lower, and in
-the top-level 16QAM runs at 17 dB the power read 0.68 to 0.79 of nominal in TRACK
+the top-level 16QAM runs at 17 dB the power read 0.66 to 0.84 of nominal in TRACK
 (``qam16_operating_pos`` and ``qam16_operating_neg``). Because the release ignores the power,
 such a lock holds.
 
