@@ -962,6 +962,13 @@ qpsk_monitors       QPSK 12 dB operating, -1.5 GHz, -200 ppm         BER, monito
 freq_qpsk_*         QPSK 12 dB operating, 0 ppm, offsets -5, -2.5,   BER, monitors                          Q 0.5 dB
                     0, +2.5 and +5 GHz
 freq_qam16_*        16QAM 17 dB operating, 0 ppm, the same offsets   BER, monitors                          Q 0.5 dB
+qam16_state_*       16QAM 17 dB operating, 0 ppm, +1.5 GHz, a fixed   BER, monitors                          Q 0.5 dB
+                    state instead of the random one: linear at 22.5,
+                    40, 45 and 67.5 degrees, circular (45 degrees
+                    with Y turned by 90 degrees) and elliptic (30
+                    degrees, 60 degrees)
+qpsk_state_45       QPSK 12 dB operating, 0 ppm, linear at 45         BER, monitors                          Q 0.5 dB
+                    degrees
 edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
                     ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
                     (fine loop alone)
@@ -1037,8 +1044,8 @@ take the reading given here:
 * ``CNT_PILOT_ERR`` counts only pilots with a component at exactly zero. Every block is rotated
   by its own pilot's quadrant before tg_demap compares the pilot, so a pilot decided wrongly in
   noise shows up as suspect blocks and slips instead.
-* 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
-  together, and no setting runs CMA first and RDE later.
+* 16QAM starts from the centre spike with the CMA error that the tg_mimo specification gives RDE
+  until the equalizer locks. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap together.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
   held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum. The whole
   offset then stays ahead of the matched filter, where the tg_foe specification says tg_tr loses
