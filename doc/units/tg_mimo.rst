@@ -5,8 +5,7 @@ tg_mimo is the adaptive 2x2 equalizer. It takes tg_tr's T/2-spaced samples of bo
 and runs four complex FIR filters of 15 taps (hxx, hxy, hyx, hyy) in a butterfly, producing
 ``NSYM = NS/2`` symbols per polarization per valid vector. The taps adapt blindly with the
 constant modulus algorithm (CMA) for QPSK or the radially directed equalizer (RDE) for 16QAM,
-from gradients averaged over blocks of four vectors. RDE acquires with a CMA error until the
-unit locks. During acquisition the unit can also keep
+from gradients averaged over blocks of four vectors. During acquisition the unit can also keep
 the taps centered, add tg_srcmon's MUCMA decorrelation term to the Y filters, and reload the Y
 filters from the converged X filters after a source loss.
 
@@ -143,10 +142,8 @@ polarization ``p`` with symbol ``y = out_p[n]``:
 
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
    ``R1, R2, R3`` from ``cfg_rde_r2``, ``t1 = (R1 + R2) >> 1`` and ``t2 = (R2 + R3) >> 1``,
-   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise. The ring
-   error is ``e_L = clip_12(rnd_10(16 R - Q))``, and it feeds the lock metric in both modes.
-   The gradient takes ``e = e_L``, except in RDE mode while ``mimo_lock`` is low, where it takes
-   the CMA error against the midpoint of the outer rings, ``e = clip_12(rnd_10(16 t2 - Q))``.
+   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise. Then
+   ``e = clip_12(rnd_10(16 R - Q))``.
 2. Error times output. ``z = clip_12(rnd_9(e yr)) + j clip_12(rnd_9(e yi))``.
 3. MUCMA, Y only. See below. Without it ``z' = z``.
 4. Gradient. For every filter ``f`` with ``p = f >> 1`` and input ``v`` of polarization
@@ -154,7 +151,7 @@ polarization ``p`` with symbol ``y = out_p[n]``:
    is the same one that produced block ``u``.
 
 ``cfg_mode``, ``cfg_cma_r2`` and ``cfg_rde_r2`` are read for block ``u`` at input vector ``u + 8``
-(see the pipeline table below), and ``mimo_lock`` as it stands at that vector.
+(see the pipeline table below).
 
 The lane steps with the block because the pilots of a superframe sit on one lane of every block
 (lane 0 to 3 at NS = 8, depending on where the frame starts). With a fixed lane at NS = 8 the
@@ -168,17 +165,21 @@ because QPSK pilots are data symbols to it. MUCMA keeps lane 0 too, because its 
 symbols to either side and the next block is not there yet. It runs only during acquisition,
 where the gain does not matter.
 
-RDE acquires with a CMA error because the ring decisions need an output that is already
-separated. From a mixed start they pull the gain down until most symbols sit near the inner ring,
-where the ring error is small, so ``M`` falls and the lock rises on a mixed, low-gain output. In
-``make top-test NS=8 TEST=qam16_operating_pos SEED=1`` with RDE from the start, the output power
-fell to about a third of nominal (``M`` near 2,000) and FINE timed out on every attempt. On
-``qam16_pol_state`` with the gear on the per-tap steps alone (below) it fell to a fifth, the
-power of the inner ring. CMA has no such minimum, and its radius ``t2``, the midpoint of the
-outer rings (1.40 of the nominal power), is already formed for the ring decision.
-It sits 6% above the ideal 16QAM radius ``E{|s|^4}/E{|s|^2}`` of 1.32, so the gain is slightly
-high until the lock, when the ring error takes over. The lock metric uses the ring error ``e_L``
-throughout, because the CMA error of 16QAM stays large on a converged output.
+A 16QAM cold start in an unfavourable polarization state does not always acquire. From a mixed
+start the ring decisions pull the gain down toward the inner ring, where the ring error is small,
+so ``M`` falls below the threshold and ``mimo_lock`` rises on a mixed, low-gain output (about a
+third of the nominal power with ``M`` near 2,000 on ``qam16_operating_pos``, where FINE then timed
+out on every attempt). We tried three changes at NS = 8 (``make top-test NS=8 SEED=1`` on trial
+builds), and none of them is in the design. A lock that also needs 3/4 of the nominal output
+power stopped the false lock but not the collapse. Gearing the per-tap steps like the fixed step
+made the power fall to that of the inner ring (``qam16_pol_state``). RDE acquiring with a CMA
+error against ``t2`` together with the geared per-tap steps acquired ``qam16_operating_pos`` and
+``qam16_operating_neg`` within the margin of a model that ran the same rule and gave
+``qam16_pol_state`` every bit right (its monitors 1.6 dB below that model), but it gave no frame
+lock on ``freq_qam16_0`` and on linear 45 degree and circular states, and
+``edge_qam16_pos_run`` missed its margin. There the output power swung between 0.4 and 1.5 of
+nominal, with or without the gear, which points at CMA on 16QAM with per-tap levels free to fall
+to ``8 cfg_step_min``.
 
 The gradients of the lanes are summed exactly per block, and ``P`` consecutive blocks form one
 update, with ``P = 4`` for ``NSYM >= 16`` and ``P = 64 / NSYM`` below (16 at NS = 8, 8 at
@@ -215,8 +216,8 @@ larger while the equalizer acquires, falls to 8 times larger with the first upda
 vectors after ``mimo_lock`` rises, and returns to ``2^-sh`` in three more octaves of 2,048 vectors
 each. A release of the lock sets the gear back to 4 at the next vector. ``F`` keeps the
 acquisition step at or below the per-vector step of ``2^-8`` at NS = 8, so a step that is already
-that large, such as those of the unit testbench, takes no gear. In RDE mode the gear also acts on
-the per-tap steps (below). In CMA mode they ignore it and acquire through their levels alone.
+that large, such as those of the unit testbench, takes no gear. The gear acts on the fixed step
+only. Per-tap steps (below) have their own acquisition through their levels and ignore it.
 
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
@@ -271,25 +272,6 @@ level from before this step update::
    M     = round(256 * 2^(-(L mod 8)/8)) = 256, 235, 215, 197, 181, 166, 152, 140
    delta = rnd_s(S * M)       s = (L >> 3) + 8
    acc   = sat_24(acc + delta)
-
-In RDE mode the level that forms the product is lowered by the gear ``g`` of the fixed step, as
-it stands at vector ``P j + P + 16``, but not below ``8 F``::
-
-   L' = max(L - 8 g, min(L, 8 F))      in RDE mode, with cfg_mode as presented with that vector
-   L' = L                              in CMA mode
-
-and ``M`` and ``s`` above are taken from ``L'``. The stored level and its sign test are not
-changed. While the equalizer acquires, every component therefore steps at least as fast as the
-geared fixed step (``2^-8`` per vector at NS = 8 with the default exponents), and after the lock
-the floor falls away one octave per 2,048 vectors as the gear does. We need this because the CMA
-error of the acquisition carries the modulus noise of 16QAM, so the sign test sees mostly noise
-and the levels stay near ``8 cfg_step_max``. The cross filters then start at zero with a step of
-``2^-12`` and hardly move before the lock. On the 40 dB channel of ``qam16_pol_state``
-(``|M11|^2`` 0.935) the CMA acquisition without the gear locked with ``M`` near 1,600 and gave an
-SNR monitor of 16.1 dB, 113 header bit errors and 530 slips, and with the gear ``M`` near 500,
-23.2 dB and no bit error (``make top-test NS=8 TEST=qam16_pol_state SEED=1``). Starting the levels
-at the acquisition level instead and leaving them to the sign test gave no frame lock in the
-60,000 cycles of the same run.
 
 ``S * M`` is formed in two 16 x 9 halves over two vectors and rounded at the third, so update
 ``j`` reaches the accumulators at input vector ``P j + P + 19`` and output blocks from
@@ -377,11 +359,11 @@ Vector   Stage
 ======== ====================================================================
 u + 5    block ``u`` in the output register
 u + 6    ``yr^2``, ``yi^2`` registered, MUCMA products ``conj(g_d) x_out``
-u + 7    ``Q``, MUCMA partial sums, output power ``W`` in three adder stages to u + 10
-u + 8    ``e`` and ``e_L``, MUCMA sum
-u + 9    products ``e yr``, ``e yi``, ``m`` rounded, lock products ``e_L^2``
+u + 7    ``Q``, MUCMA partial sums
+u + 8    ``e``, MUCMA sum
+u + 9    products ``e yr``, ``e yi``, ``m`` rounded, lock products ``e^2``
 u + 10   ``z``
-u + 11   ``z'``, ``w`` into ``WA``
+u + 11   ``z'``
 u + 12   gradient products ``z' conj(v)``
 u + 13   lane sums, three adder stages to u + 15
 u + 16   block accumulated into ``S``
@@ -429,7 +411,7 @@ MUCMA (above) reloads the Y filters in the same way.
 Lock metric
 -----------
 
-Each block gives ``P = sum of e_L^2`` over the gradient lanes of both polarizations and
+Each block gives ``P = sum of e^2`` over the gradient lanes of both polarizations and
 ``m = min(65535, P >> (log2(NSYM/2) + 4))`` in CMA mode, or
 ``m = min(65535, P >> (log2(NSYM/2) + 2))`` in RDE mode, with ``cfg_mode`` as presented with
 vector ``u + 13``. The average runs over a fixed number of error samples rather than a fixed
@@ -438,29 +420,10 @@ number of vectors, so that it is equally quiet at every NS. With
 bits. From restart vector 20 on, the block's metric updates it as ``MA = MA + m - (MA >> A)`` at
 vector ``u + 13``, and ``M = MA >> A``. The time constant is ``2^A`` blocks, which is 512 error
 samples (256 symbols per polarization) at every NS. Reset and ``seq_taps_reset`` set ``MA`` to
-its maximum and clear the lock.
-
-The output power is averaged in the same way. Each block gives ``W = sum of Q`` over the same
-lanes and ``w = min(65535, W >> (log2(NSYM/2) + 4))``, the mean symbol power in units of 16 LSB^2.
-From restart vector 20 on, ``w`` updates ``WA`` (``16 + A`` bits) as ``WA = WA + w - (WA >> A)`` at
-vector ``u + 11``, and ``W_avg = WA >> A``. Reset and ``seq_taps_reset`` set ``WA`` to zero. The
-nominal power ``R_N`` is ``cfg_cma_r2`` in CMA mode and ring 2 of ``cfg_rde_r2`` in RDE mode
-(32,768 and 32,776 by default), with both settings as presented with the vector of the decision.
-
-At every vector ``mimo_lock`` is set when ``M < cfg_lock_thresh`` and
-``W_avg >= R_N - (R_N >> 2)``, and cleared when ``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``,
-evaluated on ``M`` and ``W_avg`` as they stood before that vector. The power takes no part in the
-release. ``mimo_lock`` also sets the acquisition gear and the RDE acquisition error (see the
-adaptation above).
-
-The power condition keeps the lock from rising on the low-gain outputs of a mixed RDE start (a
-third of nominal on ``qam16_operating_pos`` before the CMA acquisition, where ``M`` read 2,000
-against the threshold of 3,072). While RDE acquires with the radius ``t2`` the output power sits
-near nominal, and starting from zero ``W_avg`` reaches 3/4 of it in about ``1.4 * 2^A`` blocks,
-well before ``M`` falls to the threshold. After the lock RDE lets the gain settle lower, and in
-the top-level 16QAM runs at 17 dB the power read 0.66 to 0.84 of nominal in TRACK
-(``qam16_operating_pos`` and ``qam16_operating_neg``). Because the release ignores the power,
-such a lock holds.
+its maximum and clear the lock. At every vector ``mimo_lock`` is set when
+``M < cfg_lock_thresh`` and cleared when ``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``,
+evaluated on ``M`` as it stood before that vector. ``mimo_lock`` also sets the acquisition gear of the fixed
+step (see the adaptation above).
 
 For QPSK, ``m`` is about 4096 times the mean of ``(2 - |y|^2)^2`` in normalized units. On the
 testbench channel at 20 dB SNR it starts near 5000 with the polarizations mixed and settles near
@@ -547,9 +510,8 @@ Test                  Check                                                     
 ``cma_lock_release``  after ``cma``, ``cfg_lock_thresh = 0`` releases the lock     pass
                       and every later block is flagged
 ``step``              as ``cma`` with per-tap steps between exponents 3 and 8      pass
-``rde``               16QAM channel at 25 dB SNR, CMA then RDE from the midpoint   pass
-                      with the lock opened one vector before it, final RDE error
-                      between 0.7 and 1.4 times the reference
+``rde``               16QAM channel at 25 dB SNR, CMA then RDE from the midpoint,  pass
+                      final RDE error between 0.7 and 1.4 times the reference
 ``yrestart``          reload rule exact with held taps, and while X adapts         pass
 ``center``            centroid formula, no shift while disabled, exact two-tap     pass
                       shifts toward the center while enabled

@@ -194,11 +194,6 @@ def ring_error(power, qam):
     return rings[np.searchsorted(thresholds, power, side="right")] - power
 
 
-def acquire_error(power):
-    """CMA error against the midpoint of the two outer 16QAM rings, which RDE takes until the lock."""
-    return 16 * (RDE_R2[1] + RDE_R2[2]) / 2 / ENERGY_LSB - power
-
-
 class StepLevels:
     """Per-tap step levels in eighths of an octave, one per real tap component, and their smoothed gradients."""
 
@@ -206,19 +201,16 @@ class StepLevels:
         self.low = 8 * low
         self.high = 8 * high
         self.start = int(np.clip(8 * shift, self.low, self.high))
-        self.floor = GEAR_FLOOR
         self.level = None
         self.smoothed = None
 
-    def update(self, total, gear=0):
-        """Returns the factor of each component for this update, then moves the levels for the next one.
-        The acquisition gear lowers the levels used for the factor by whole octaves, but not below the floor."""
+    def update(self, total):
+        """Returns the factor of each component for this update, then moves the levels for the next one."""
         parts = np.stack([total.real, total.imag], axis=-1)
         if self.level is None:
             self.level = np.full(parts.shape, self.start)
             self.smoothed = np.zeros(parts.shape)
-        used = np.maximum(self.level - 8 * gear, np.minimum(self.level, 8 * self.floor))
-        factor = 2.0 ** (-used / 8)
+        factor = 2.0 ** (-self.level / 8)
         factor = factor[..., 0] + 1j * factor[..., 1]
 
         # Agreement grows the step by 2^(1/8) and disagreement shrinks it by 2^(-1/4), inside the clamp at 1/2
@@ -229,13 +221,6 @@ class StepLevels:
         self.level = np.where(disagree, np.minimum(self.high, self.level + 2), self.level)
         self.smoothed = self.smoothed + (parts - self.smoothed) / 4
         return factor
-
-
-# The gear of the per-tap steps in RDE: four octaves until the lock, one less every 2^11 blocks
-# after it, never below the exponent 8 + log2(NSYM/4)
-GEAR_START = 4
-GEAR_FALL = 2048
-GEAR_FLOOR = 8
 
 
 def scaled(real_and_imag, factor):
@@ -264,8 +249,6 @@ class Mimo:
         self.per_tap = low < high
         self.delay = 23 if self.per_tap else 21
         self.levels = StepLevels(shift, low, high) if self.per_tap else None
-        if self.levels:
-            self.levels.floor = GEAR_FLOOR + int(np.log2(nsym // 4))
         self.samples = np.zeros((2, capacity), dtype=complex)
         self.filled = 0
         self.out = np.zeros((2, capacity // 2), dtype=complex)
@@ -281,15 +264,10 @@ class Mimo:
         self.blocks = 0
         self.first = self.delay % UPDATE_BLOCKS
 
-        # Lock metric averaged over 2^A blocks, A = 9 - log2(NSYM/2), started at its maximum, and the
-        # output power averaged alike from zero, which must reach 3/4 of nominal for the lock to rise
+        # Lock metric averaged over 2^A blocks, A = 9 - log2(NSYM/2), started at its maximum
         self.average = 2.0 ** -(9 - int(np.log2(nsym // 2)))
         self.metric = LOCK_MAX
-        self.power = 0.0
-        self.power_floor = 0.75 * 16 * (RDE_R2[1] if qam else CMA_R2) / ENERGY_LSB
         self.locked = False
-        self.gear = GEAR_START if qam else 0
-        self.gear_count = 0
         self.centroid = 0.0
         self.centroid_next = 0.0
 
@@ -322,31 +300,21 @@ class Mimo:
         lane = offset[:, None] + self.lanes[None, :]
         index = block[:, None] * nsym + lane
         z = self.out[:, index]
-        power = np.abs(z) ** 2
-        error = ring_error(power, self.qam)
-        drive = acquire_error(power) if self.qam and not self.locked else error
+        error = ring_error(np.abs(z) ** 2, self.qam)
         rows = (block - begin)[:, None] * nsym + lane
-        gradient = np.einsum("pbl,iblk->bpik", drive * z, np.conj(windows[:, rows]))
+        gradient = np.einsum("pbl,iblk->bpik", error * z, np.conj(windows[:, rows]))
         np.add.at(self.totals, block // UPDATE_BLOCKS, gradient)
 
         # Lock metric with its hysteresis, per block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
-        for value, mean_power in zip(np.mean(error ** 2, axis=(0, 2)), np.mean(power, axis=(0, 2))):
-            rise = self.metric < LOCK_THRESHOLD and self.power >= self.power_floor
-            self.locked = rise or (self.locked and self.metric < LOCK_RELEASE)
+        for value in np.mean(error ** 2, axis=(0, 2)):
+            self.locked = self.metric < LOCK_THRESHOLD or (self.locked and self.metric < LOCK_RELEASE)
             self.metric += self.average * (min(LOCK_MAX, scale * value) - self.metric)
-            self.power += self.average * (mean_power - self.power)
-            if self.qam and not self.locked:
-                self.gear, self.gear_count = GEAR_START, 0
-            elif self.gear:
-                self.gear_count += 1
-                if self.gear_count == GEAR_FALL:
-                    self.gear, self.gear_count = self.gear - 1, 0
 
         # Updates whose four blocks are complete, step levels first, taps later by the loop delay
         while UPDATE_BLOCKS * self.update + UPDATE_BLOCKS <= end:
             total = self.totals[self.update]
-            factor = self.levels.update(total, self.gear) if self.per_tap else 2.0 ** -self.shift
+            factor = self.levels.update(total) if self.per_tap else 2.0 ** -self.shift
             change = scaled(total, factor) if self.per_tap else total * factor
             self.pending[UPDATE_BLOCKS * self.update + self.delay] = 2.0**-3 * change
             self.update += 1

@@ -16,7 +16,6 @@ module tg_top_dump #(
     input logic                      mimo_lock,
     input logic signed [        7:0] mimo_centroid,
     input logic        [       15:0] mimo_metric,
-    input logic        [       15:0] mimo_power,
     input logic                      src_ok,
     input logic signed [       23:0] coarse_word,
     input logic                      foe_data_valid,
@@ -68,8 +67,7 @@ module tg_top_dump #(
       $fwrite(
           trace_file,
           {"# cycle state tr_lock l1 energy pm freq error term mimo_lock centroid metric src_ok coarse",
-            " fine estimate E/256 A/256 measured angle_mean angle_rms coarse_done fine_lock disagree",
-           " mimo_power\n"});
+           " fine estimate E/256 A/256 measured angle_mean angle_rms coarse_done fine_lock disagree\n"});
     end
   end
 
@@ -81,11 +79,11 @@ module tg_top_dump #(
                 seq_state, tr_lock, tr_l1_mean >>> 6, tr_energy_mean >>> 6, tr_power >> 12, tr_freq,
                 vectors ? error_sum / vectors : 0, vectors ? term_sum / vectors : 0, mimo_lock,
                 mimo_centroid, mimo_metric, src_ok, coarse_word);
-        $fwrite(trace_file, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", foe_fine, foe_estimate,
+        $fwrite(trace_file, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", foe_fine, foe_estimate,
                 foe_error_avg >>> 8, foe_spread_avg >> 8, measured,
                 measured ? angle_sum / measured : 0,
                 measured ? $rtoi($sqrt(real'(angle_square) / measured)) : 0, foe_coarse_done,
-                foe_fine_lock, foe_disagree, mimo_power);
+                foe_fine_lock, foe_disagree);
         if (seq_state == 4'd10 && foe_coarse_done) begin
           track_samples   += 1;
           estimate_sum    += foe_estimate;
@@ -167,7 +165,6 @@ bind tg_top tg_top_dump #(
     .mimo_lock       (mimo_lock),
     .mimo_centroid   (mimo_centroid),
     .mimo_metric     (u_mimo.metric),
-    .mimo_power      (u_mimo.power_mean),
     .src_ok          (src_ok),
     .coarse_word     (foe_coarse_word),
     .foe_data_valid  (u_foe.in_valid),

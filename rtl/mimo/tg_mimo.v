@@ -4,9 +4,9 @@
 // valid input vector on a gated clock, so the output sequence and the CMA/RDE update loop do not
 // depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
 // vectors (sixteen at NS = 8, eight at NS = 16) and added to the taps 17 vectors after the last
-// block (19 with per-tap steps). It keeps a smoothed error power and output power for its lock,
-// the tap centroid for tg_tr, and the centering, Y restart and MUCMA controls that tg_seq drives
-// during acquisition.
+// block (19 with per-tap steps). It keeps a smoothed error power for its lock, the tap centroid
+// for tg_tr, and the centering, Y restart and MUCMA controls that tg_seq drives during
+// acquisition.
 module tg_mimo #(
     parameter NS = 128
 ) (
@@ -250,8 +250,8 @@ module tg_mimo #(
   // Fixed step: while the equalizer is not locked the exponent is ACQUIRE_GEAR smaller, but not
   // below GEAR_FLOOR (the per-vector step 2^-8 of NS = 8 at every NS) unless cfg_mu_shift itself
   // is. After mimo_lock rises the gear falls by one every 2^GEAR_FALL_LOG2 valid vectors, so the
-  // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps take the gear in RDE mode only,
-  // where the CMA acquisition of 16QAM leaves the sign test too noisy to lower the levels.
+  // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps have their own acquisition
+  // through the levels and take no gear.
   localparam [2:0] ACQUIRE_GEAR = 3'd4;
   localparam GEAR_FALL_LOG2 = 11;
   localparam integer GEAR_FLOOR_I = 8 + $clog2(NSYM / 4);
@@ -313,7 +313,6 @@ module tg_mimo #(
   // Gradients
   wire [NCOEF*32-1:0] delta;
   wire [        31:0] err_power;
-  wire [        31:0] out_power;
   wire [NCOEF*32-1:0] block_sum;
 
   tg_mimo_grad #(
@@ -331,27 +330,22 @@ module tg_mimo #(
       .cfg_mu_shift   (geared_shift_q),
       .mucma_corr     (mucma_corr),
       .mucma_en       (mucma_en_q),
-      .acquire        (!lock_reg),
       .block_first    (block_first),
       .vector_phase   (count_reg[1:0]),
       .delta          (delta),
       .block_sum      (block_sum),
-      .err_power      (err_power),
-      .out_power      (out_power)
+      .err_power      (err_power)
   );
 
   // Per-tap steps
   wire [NCOEF*32-1:0] delta_step;
 
-  tg_mimo_step #(
-      .GEAR_FLOOR(GEAR_FLOOR_I)
-  ) u_step (
+  tg_mimo_step u_step (
       .ctrl_clk    (ctrl_clk),
       .data_clk    (data_clk),
       .rst_n       (rst_n),
       .restart     (restart),
       .update      (step_update),
-      .gear        (mode_q ? gear_reg : 3'd0),
       .cfg_mu_shift(mu_shift_q),
       .cfg_step_min(step_min_q),
       .cfg_step_max(step_max_q),
@@ -417,25 +411,6 @@ module tg_mimo #(
   wire [  15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
   wire [  16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
 
-  // Output power, averaged like the metric. The lock may rise only while it is at least 3/4 of
-  // the nominal power, because RDE on a mixed output lowers the gain and with it the metric.
-  reg  [MW-1:0] power_avg_reg;
-  wire [  15:0] power_mean = power_avg_reg[MW-1:LOCK_AVG_SHIFT];
-  wire [  31:0] out_power_scaled = out_power >> POWER_SHIFT;
-  wire [  15:0] out_power_block = (out_power_scaled > 32'd65535) ? 16'hFFFF : out_power_scaled[15:0];
-  wire [  15:0] power_nominal = mode_q ? rde_r2_q[31:16] : cma_r2_q;
-  wire [  15:0] power_floor = power_nominal - {2'd0, power_nominal[15:2]};
-  wire          power_ok = power_mean >= power_floor;
-
-  always @(posedge ctrl_clk) begin
-    if (!rst_n || taps_reset_q) begin
-      power_avg_reg <= {MW{1'b0}};
-    end else if (valid_q && count_reg >= COUNT_LOCK) begin
-      power_avg_reg <= power_avg_reg + {{LOCK_AVG_SHIFT{1'b0}}, out_power_block}
-          - {{LOCK_AVG_SHIFT{1'b0}}, power_mean};
-    end
-  end
-
   always @(posedge ctrl_clk) begin
     if (!rst_n || taps_reset_q) begin
       metric_reg <= {MW{1'b1}};
@@ -445,7 +420,7 @@ module tg_mimo #(
         metric_reg <= metric_reg + {{LOCK_AVG_SHIFT{1'b0}}, power_block}
             - {{LOCK_AVG_SHIFT{1'b0}}, metric};
       end
-      if (!lock_reg && metric < lock_thresh_q && power_ok) begin
+      if (!lock_reg && metric < lock_thresh_q) begin
         lock_reg <= 1'b1;
       end else if (lock_reg && {1'b0, metric} >= unlock_level) begin
         lock_reg <= 1'b0;

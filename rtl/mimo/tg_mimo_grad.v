@@ -4,8 +4,7 @@
 // starting in RDE mode at a lane that steps with the block number, adds the MUCMA term to the
 // Y outputs, correlates with the input window that produced the symbol and sums the result over
 // the lanes and over blocks of four vectors. The window samples are carried along in a delay line
-// so they meet their own output symbol. While the equalizer acquires in RDE mode the gradient
-// takes a CMA error, and the lock metric always takes the ring error.
+// so they meet their own output symbol.
 module tg_mimo_grad #(
     parameter NS = 128
 ) (
@@ -21,13 +20,11 @@ module tg_mimo_grad #(
     input  wire [                    4:0] cfg_mu_shift,
     input  wire [  `TG_SRC_LAGS*2*16-1:0] mucma_corr,
     input  wire                           mucma_en,
-    input  wire                           acquire,
     input  wire                           block_first,
     input  wire [                    1:0] vector_phase,
     output wire [    4*`TG_NTAP*2*32-1:0] delta,
     output wire [    4*`TG_NTAP*2*32-1:0] block_sum,
-    output wire [                   31:0] err_power,
-    output wire [                   31:0] out_power
+    output wire [                   31:0] err_power
 );
 
   localparam NSYM = `TG_NSYM(NS);
@@ -245,8 +242,6 @@ module tg_mimo_grad #(
   reg        [LANES*2*PW-1:0] modulus_next;
   reg        [LANES*2*DW-1:0] error_reg;
   reg        [LANES*2*DW-1:0] error_next;
-  reg        [LANES*2*DW-1:0] ring_error_reg;
-  reg        [LANES*2*DW-1:0] ring_error_next;
   wire       [          15:0] ring1 = cfg_rde_r2[15:0];
   wire       [          15:0] ring2 = cfg_rde_r2[31:16];
   wire       [          15:0] ring3 = cfg_rde_r2[47:32];
@@ -254,7 +249,6 @@ module tg_mimo_grad #(
   wire       [          16:0] ring_mid2 = ({1'b0, ring2} + {1'b0, ring3}) >> 1;
   reg        [        PW-1:0] modulus;
   reg signed [        AW-1:0] error_full;
-  reg signed [        AW-1:0] acquire_full;
 
   // All four errors are formed beside the ring compares, so only a mux follows the adders
   function signed [AW-1:0] ring_error;
@@ -278,25 +272,15 @@ module tg_mimo_grad #(
       end else begin
         error_full = ring_error(ring3, modulus);
       end
-      ring_error_next[idx*DW+:DW] = clip12(error_full >>> 10);
-
-      // RDE acquires with the constant modulus of the midpoint between rings 2 and 3, because
-      // from a mixed start the ring decisions pull every symbol onto the inner ring
-      acquire_full = ring_error(ring_mid2[15:0], modulus);
-      if (acquire && cfg_mode != `TG_MODE_QPSK) begin
-        error_next[idx*DW+:DW] = clip12(acquire_full >>> 10);
-      end else begin
-        error_next[idx*DW+:DW] = clip12(error_full >>> 10);
-      end
+      error_next[idx*DW+:DW] = clip12(error_full >>> 10);
     end
   end
 
   always @(posedge clk) begin
-    modulus_reg    <= modulus_next;
-    error_reg      <= error_next;
-    ring_error_reg <= ring_error_next;
-    sym2_reg       <= sym1_reg;
-    sym3_reg       <= sym2_reg;
+    modulus_reg <= modulus_next;
+    error_reg   <= error_next;
+    sym2_reg    <= sym1_reg;
+    sym3_reg    <= sym2_reg;
   end
 
   // Stages 4 to 6: error times output, MUCMA combine
@@ -312,7 +296,6 @@ module tg_mimo_grad #(
   reg [LANES*2*2*DW-1:0] z6_next;
   integer c;
   reg signed [DW-1:0] err_value;
-  reg signed [DW-1:0] ring_value;
   reg signed [DW-1:0] err_re;
   reg signed [DW-1:0] err_im;
   reg signed [AW-1:0] z_value;
@@ -325,8 +308,7 @@ module tg_mimo_grad #(
       err_im = sym3_reg[idx*CW+DW+:DW];
       err_prod_next[(2*idx)*PW+:PW] = err_value * err_re;
       err_prod_next[(2*idx+1)*PW+:PW] = err_value * err_im;
-      ring_value = ring_error_reg[idx*DW+:DW];
-      err_square_next[idx*PW+:PW] = ring_value * ring_value;
+      err_square_next[idx*PW+:PW] = err_value * err_value;
     end
 
     // The imaginary sum carries seven inverted products
@@ -375,18 +357,6 @@ module tg_mimo_grad #(
       .clk     (clk),
       .in_terms(err_square_reg),
       .out_sum (err_power)
-  );
-
-  // Output power for the lock
-  tg_mimo_tree #(
-      .N     (LANES * 2),
-      .IW    (PW),
-      .OW    (AW),
-      .STAGES(3)
-  ) u_tree_out_power (
-      .clk     (clk),
-      .in_terms(modulus_reg),
-      .out_sum (out_power)
   );
 
   // Stage 7: window delay and gradient products, one slice per lane

@@ -4,16 +4,12 @@
 // eighths of an octave and a smoothed gradient. When the new block gradient agrees in sign with
 // the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
 // factor comes near the clamp at 1/2. The scaled update leaves three vectors after the gradient.
-// The acquisition gear lowers the level used for the product, but never below the floor level.
-module tg_mimo_step #(
-    parameter GEAR_FLOOR = 8
-) (
+module tg_mimo_step (
     input  wire                       ctrl_clk,
     input  wire                       data_clk,
     input  wire                       rst_n,
     input  wire                       restart,
     input  wire                       update,
-    input  wire [                2:0] gear,
     input  wire [                4:0] cfg_mu_shift,
     input  wire [                4:0] cfg_step_min,
     input  wire [                4:0] cfg_step_max,
@@ -30,8 +26,6 @@ module tg_mimo_step #(
   localparam SHW = 6;
   localparam [LW-1:0] STEP_UP = 8'd1;
   localparam [LW-1:0] STEP_DOWN = 8'd2;
-  localparam integer FLOOR_LEVEL_I = 8 * GEAR_FLOOR;
-  localparam [LW-1:0] FLOOR_LEVEL = FLOOR_LEVEL_I[LW-1:0];
 
   // Mantissas round(256 * 2^(-f/8))
   function [MW-1:0] mantissa;
@@ -64,16 +58,11 @@ module tg_mimo_step #(
   // The levels start at the first update after a restart, with that vector's settings, so a
   // reset that clears the registered settings cannot leave them at zero
   wire [LW-1:0] level_now[0:NCOEF-1];
-  wire [LW-1:0] level_used[0:NCOEF-1];
-  wire [LW-1:0] gear_level = {2'd0, gear, 3'd0};
 
   genvar g;
   generate
     for (g = 0; g < NCOEF; g = g + 1) begin : g_level
-      wire [LW-1:0] lowered = (level_now[g] > gear_level) ? level_now[g] - gear_level : {LW{1'b0}};
-      wire [LW-1:0] floored = (level_now[g] < FLOOR_LEVEL) ? level_now[g] : FLOOR_LEVEL;
-      assign level_now[g]  = fresh_reg[g] ? level_start : level_reg[g];
-      assign level_used[g] = (lowered > floored) ? lowered : floored;
+      assign level_now[g] = fresh_reg[g] ? level_start : level_reg[g];
     end
   endgenerate
 
@@ -152,8 +141,8 @@ module tg_mimo_step #(
     for (i = 0; i < NCOEF; i = i + 1) begin
       high = block_sum[i*AW+HW+:HW];
       low = block_sum[i*AW+:HW];
-      mant = mantissa(level_used[i][2:0]);
-      shift = {1'b0, level_used[i][LW-1:3]} + 6'd8;
+      mant = mantissa(level_now[i][2:0]);
+      shift = {1'b0, level_now[i][LW-1:3]} + 6'd8;
 
       // Rounding constant, bit s - 1 of the full product
       round_pos = shift - 6'd1;

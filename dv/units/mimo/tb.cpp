@@ -835,16 +835,12 @@ int main(int argc, char** argv) {
     bench.top()->cfg_mode = 0;
     bench.set_corr(std::vector<int>(14, 0));
     bench.reset();
-    // The lock opens one vector ahead of RDE, so that RDE takes the ring error from rde_from on as
-    // the reference does, rather than its CMA acquisition error
     for (int i = 0; i < stim_vectors; i++) {
       bench.top()->cfg_mode = i >= rde_from;
-      bench.top()->cfg_lock_thresh = i >= rde_from - 1 ? 65535 : 1000;
       bench.drive(stimulus_vector(qam, i, ns));
     }
     bench.idle(4);
     bench.top()->cfg_mode = 0;
-    bench.top()->cfg_lock_thresh = 1000;
     bench.top()->cfg_cma_r2 = 32768;
     bench.top()->cfg_mu_shift = params["mu_shift"];
     const double rings[3] = {2 * 229.0 * 229.0 / 262144.0, (229.0 * 229.0 + 687.0 * 687.0) / 262144.0,
