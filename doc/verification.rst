@@ -1000,6 +1000,13 @@ qpsk_monitors       QPSK 12 dB operating, -1.5 GHz, -200 ppm         BER, monito
 freq_qpsk_*         QPSK 12 dB operating, 0 ppm, offsets -5, -2.5,   BER, monitors                          Q 0.5 dB
                     0, +2.5 and +5 GHz
 freq_qam16_*        16QAM 17 dB operating, 0 ppm, the same offsets   BER, monitors                          Q 0.5 dB
+qam16_state_*       16QAM 17 dB operating, 0 ppm, +1.5 GHz, a fixed   BER, monitors                          Q 0.5 dB
+                    state instead of the random one: linear at 22.5,
+                    40, 45 and 67.5 degrees, circular (45 degrees
+                    with Y turned by 90 degrees) and elliptic (30
+                    degrees, 60 degrees)
+qpsk_state_45       QPSK 12 dB operating, 0 ppm, linear at 45         BER, monitors                          Q 0.5 dB
+                    degrees
 edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
                     ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
                     (fine loop alone)

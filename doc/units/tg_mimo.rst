@@ -177,6 +177,22 @@ ingress DC removal takes out of X's known symbols at 0 Hz.
 MUCMA keeps lane 0, because its lags reach three symbols to either side and the next block is
 not there yet. It runs only during acquisition, where the gain does not matter.
 
+A 16QAM cold start in an unfavourable polarization state does not always acquire. From a mixed
+start the ring decisions pull the gain down toward the inner ring, where the ring error is small,
+so ``M`` falls below the threshold and ``mimo_lock`` rises on a mixed, low-gain output (about a
+third of the nominal power with ``M`` near 2,000 on ``qam16_operating_pos``, where FINE then timed
+out on every attempt). We tried three changes at NS = 8 (``make top-test NS=8 SEED=1`` on trial
+builds), and none of them is in the design. A lock that also needs 3/4 of the nominal output
+power stopped the false lock but not the collapse. Gearing the per-tap steps like the fixed step
+made the power fall to that of the inner ring (``qam16_pol_state``). RDE acquiring with a CMA
+error against ``t2`` together with the geared per-tap steps acquired ``qam16_operating_pos`` and
+``qam16_operating_neg`` within the margin of a model that ran the same rule and gave
+``qam16_pol_state`` every bit right (its monitors 1.6 dB below that model), but it gave no frame
+lock on ``freq_qam16_0`` and on linear 45 degree and circular states, and
+``edge_qam16_pos_run`` missed its margin. There the output power swung between 0.4 and 1.5 of
+nominal, with or without the gear, which points at CMA on 16QAM with per-tap levels free to fall
+to ``8 cfg_step_min``.
+
 The gradients of the lanes are summed exactly per block, and ``P`` consecutive blocks form one
 update, with ``P = 4`` for ``NSYM >= 16`` and ``P = 64 / NSYM`` below (16 at NS = 8, 8 at
 NS = 16), so that every update holds at least 16 gradient symbols per polarization. Update ``j``
