@@ -18,6 +18,16 @@ VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 
 UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
 
+# Compiler cache in the build folder. Every model compiles the same bit-true models and runtime,
+# and a mutant differs from the tree in one module, so most objects come from the cache. The
+# base folder makes the cached commands relative, so that a copy of the tree under build/ hits
+# the same entries.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_MAXSIZE ?= 10G
+
 # Coverage. With COVERAGE=1 every model is built with line, branch and cover-point counters in a
 # build folder of its own, and a run writes its counts to COV_FILE when the testbench calls
 # final(). The regression sets both, so make coverage only merges and judges what it left.
