@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import shutil
 import signal
@@ -40,6 +41,23 @@ def collect_accept_coverage(name, since):
             shutil.move(path, os.path.join(COVERAGE_RUNS, f"{name}.{run}.dat"))
 
 
+TOP_TARGETS = ("top-test", "accept-ci", "bittrue-top")
+
+
+def top_weight(target):
+    """Rough cost of a top-level row, so that the longest start first and none ends the run alone."""
+    words = dict(word.split("=", 1) for word in target.split()[1:] if "=" in word)
+    if target.startswith("accept-ci"):
+        return 1e9
+    path = os.path.join(ROOT, "dv", "tests", "cases", words.get("TEST", "clean") + ".json")
+    try:
+        with open(path) as handle:
+            case = json.load(handle)
+    except (OSError, ValueError):
+        return 0
+    return case.get("cycles", 0) * (2 if case.get("model") else 1)
+
+
 def run_group(tests, log_dir, timeout, coverage):
     results = []
     for name, target in tests:
@@ -69,7 +87,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "regress.list"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.list"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) * 3 // 4))
+    parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) * 3 // 4))
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--build-timeout", type=int, default=3600,
                         help="time limit of a top-level testbench build, which takes longer with coverage")
@@ -92,7 +110,7 @@ def main():
     top_sizes = set()
     for name, target in tests:
         words = target.split()
-        if words[0] in ("top-test", "accept-ci", "bittrue-top"):
+        if words[0] in TOP_TARGETS:
             key = name
             top_sizes.update(word for word in words if word.startswith("NS="))
         else:
@@ -104,19 +122,25 @@ def main():
     if args.coverage:
         shutil.rmtree(COVERAGE_RUNS, ignore_errors=True)
         os.makedirs(COVERAGE_RUNS)
+    # Unit groups run while the shared builds are made, then the top-level rows, longest first
+    order = sorted(groups.values(), key=lambda group: (group[0][1].split()[0] in TOP_TARGETS,
+                                                       -top_weight(group[0][1])
+                                                       if group[0][1].split()[0] in TOP_TARGETS else 0))
+    shared = [("top_build_" + size.lower(), "top-build " + size) for size in sorted(top_sizes)]
+    if any(group[0][1].startswith(("accept-ci", "bittrue-top")) for group in order):
+        shared.append(("bittrue_build", "build/accept/bittrue"))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        builds = [pool.submit(run_group, [("top_build_" + size.lower(), "top-build " + size)], log_dir,
-                              args.build_timeout, args.coverage)
-                  for size in sorted(top_sizes)]
+        builds = [pool.submit(run_group, [row], log_dir, args.build_timeout, args.coverage and
+                              row[1].startswith("top-build")) for row in shared]
 
         def run_after_builds(group):
-            if group[0][1].startswith(("top-test", "accept-ci", "bittrue-top")):
+            if group[0][1].split()[0] in TOP_TARGETS:
                 for build in builds:
                     build.result()
             return run_group(group, log_dir, args.timeout, args.coverage)
 
-        for group_results in pool.map(run_after_builds, list(groups.values())):
+        for group_results in pool.map(run_after_builds, order):
             results.extend(group_results)
         for build in builds:
             results.extend(build.result())
@@ -125,7 +149,7 @@ def main():
     if args.coverage:
         with open(os.path.join(COVERAGE_RUNS, "runs.list"), "w") as listing:
             for name, status, seconds, log_path in sorted(results):
-                if not name.startswith("top_build_"):
+                if not name.startswith(("top_build_", "bittrue_build")):
                     listing.write(f"{name} | {status}\n")
 
     passed = failed = known_failed = 0
