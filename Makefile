@@ -51,13 +51,23 @@ include tools/tools.mk
 -include dv/accept.mk
 include dv/formal/formal.mk
 
-# Lint: every shipped build, both tools, no warning left. The four runs are independent and
-# run side by side, because the full-size ones take minutes each.
+# Lint: every shipped build, both tools, no warning left. The runs are independent and run side
+# by side. At NS = 128 a single Verilator run of tg_top takes about ten minutes on one thread, so
+# there Verilator lints each unit at the parameters tg_top gives it, and tg_top against copies of
+# the units that hold only their ports. A unit's lint reports whatever it would report inside
+# tg_top, and the port copies keep every width and direction that tg_top connects.
 LINT_NS := 8 128
-LINT_JOBS ?= 4
-LINT_RUNS := $(foreach ns,$(LINT_NS),lint-verilator-$(ns) lint-slang-$(ns))
+LINT_SPLIT_NS := 128
+LINT_JOBS ?= $(shell n=$(JOBS); echo $$((n < 4 ? n : 4)))
 LINT_TOP ?= tg_top
 lint_params = $(if $(filter tg_seq,$(LINT_TOP)),,$(1)NS=$(2))
+
+# Largest first, so that the longest run starts at once
+LINT_UNITS := tg_cdc tg_mimo tg_cpr tg_tr tg_foe tg_srcmon tg_ingress tg_demap tg_frm tg_foe_prerotator \
+	tg_csr tg_seq
+LINT_STUBS := $(BUILD)/lint/unit_stubs.v
+LINT_RUNS := $(foreach ns,$(LINT_NS),$(if $(filter $(ns),$(LINT_SPLIT_NS)),\
+	$(foreach unit,$(LINT_UNITS) top,lint-verilator-$(ns)-$(unit)),lint-verilator-$(ns)) lint-slang-$(ns))
 
 lint:
 	@$(MAKE) --no-print-directory -j $(LINT_JOBS) $(LINT_RUNS)
@@ -69,6 +79,22 @@ lint-verilator-%:
 lint-slang-%:
 	@/usr/bin/time -f "lint slang $(LINT_TOP) NS=$*: %e s wall, %U s CPU, %M KB" \
 		slang --quiet -Wextra -Werror --error-limit=0 -f $(RTL_F) $(MACROS) --top $(LINT_TOP) $(call lint_params,-G ,$*)
+
+$(LINT_STUBS): dv/lint/unit_stubs.py $(RTL_F) $(wildcard rtl/*/*.v)
+	@mkdir -p $(@D)
+	$(PYTHON) $< --out $@ $(foreach unit,$(LINT_UNITS),$(wildcard rtl/*/$(unit).v))
+
+define lint_split_rule
+lint-verilator-$(1)-%:
+	@/usr/bin/time -f "lint verilator $$* NS=$(1): %e s wall, %U s CPU, %M KB" \
+		$$(VERILATOR) --lint-only -Wall -f $$(RTL_F) $$(MACROS) --top-module $$* $$(if $$(filter tg_seq,$$*),,-GNS=$(1)) \
+		$$(filter-out $$(shell cat $$(RTL_F)),$$(wildcard rtl/*/$$*.v))
+
+lint-verilator-$(1)-top: $$(LINT_STUBS)
+	@/usr/bin/time -f "lint verilator tg_top on unit ports NS=$(1): %e s wall, %U s CPU, %M KB" \
+		$$(VERILATOR) --lint-only -Wall +incdir+rtl/include $$(LINT_STUBS) rtl/top/tg_top.v --top-module tg_top -GNS=$(1)
+endef
+$(foreach ns,$(LINT_SPLIT_NS),$(eval $(call lint_split_rule,$(ns))))
 
 # The regression collects coverage unless COVERAGE=0 is given
 test:
