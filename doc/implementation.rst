@@ -948,6 +948,23 @@ then fail as UNOPTFLAT. Hierarchical blocks do not help either (the ``NS = 8`` l
 37 s of CPU with them). The lint budget therefore holds only on a machine with a free core for
 the full-size run.
 
+``make lint`` therefore splits the Verilator run at ``NS = 128``. Each unit is linted as the top
+module at the NS that tg_top gives it (``make lint-verilator-128-tg_cdc``), and tg_top is linted
+against copies of the units that hold only their port lists (``make lint-verilator-128-top``).
+dv/lint/unit_stubs.py writes these copies from the unit sources into the build folder. A unit
+reports the same warnings alone as inside tg_top, because it takes nothing from tg_top but NS.
+The copies keep every width and direction that tg_top connects, so a connection of the wrong
+width still fails (a 1-bit signal on ``in_y_data`` of tg_cdc gave WIDTHEXPAND in both the
+split and the whole run). The runs go side by side on at most four cores (``LINT_JOBS``),
+largest unit first, and slang still reads the whole of tg_top at both sizes.
+
+One check differs. Verilator finds UNOPTFLAT after it has flattened the design, so a loop of
+variables that runs through two units at ``NS = 128`` is no longer seen by the split lint. Such a
+loop needs a path from input to output in both units, and tg_top connects the units the same
+way at every NS (only its widths follow NS). At ``NS = 8`` the whole of tg_top is still linted in one run, and ``make elab`` refuses
+combinational loops in the whole design at both sizes. The single full-size run stays available
+outside CI as ``make lint-verilator-128``.
+
 ``make elab`` fails on a read that can pass the end of a vector, which is x in simulation and any value in the netlist. On the current RTL it stops at ``NS = 8`` with ten
 such reads: the lane deskew of tg_ingress, the Gardner channel selects and ``wr_pairs`` of tg_tr,
 the two ``buf3`` reads of tg_tr, the pilot reads of tg_frm, the timeout table of tg_seq and the
