@@ -958,6 +958,44 @@ width still fails (a 1-bit signal on ``in_y_data`` of tg_cdc gave WIDTHEXPAND in
 split and the whole run). The runs go side by side on at most four cores (``LINT_JOBS``),
 largest unit first, and slang still reads the whole of tg_top at both sizes.
 
+In a CI run on a clean clone pinned to two otherwise idle cores, ``make lint`` took 329 s.
+All of it waits on tg_cdc, whose Verilator run took 314 s of CPU and 3.9 GB at ``NS = 128``.
+
+.. list-table:: make lint in CI on two cores, the largest runs
+   :header-rows: 1
+
+   * - Run
+     - Wall (s)
+     - CPU (s)
+     - Peak memory
+   * - Verilator, tg_cdc, ``NS = 128``
+     - 327
+     - 314
+     - 3.9 GB
+   * - Verilator, tg_cpr, ``NS = 128``
+     - 142
+     - 139
+     - 1.6 GB
+   * - Verilator, tg_mimo, ``NS = 128``
+     - 76
+     - 73
+     - 1.2 GB
+   * - Verilator, tg_top, ``NS = 8``
+     - 42
+     - 41
+     - 0.5 GB
+   * - Verilator, tg_top on unit ports, ``NS = 128``
+     - 0.2
+     - 0.2
+     - 0.02 GB
+   * - slang, tg_top, ``NS = 128``
+     - 6
+     - 6
+     - 0.7 GB
+
+The other nine units took 1 to 18 s each. tg_foe now takes 7 s at ``NS = 128``, far less than
+in the table of units above, which was measured on older RTL.
+
 One check differs. Verilator finds UNOPTFLAT after it has flattened the design, so a loop of
 variables that runs through two units at ``NS = 128`` is no longer seen by the split lint. Such a
 loop needs a path from input to output in both units, and tg_top connects the units the same
