@@ -993,8 +993,7 @@ All of it waits on tg_cdc, whose Verilator run took 314 s of CPU and 3.9 GB at `
      - 6
      - 0.7 GB
 
-The other nine units took 1 to 18 s each. tg_foe now takes 7 s at ``NS = 128``, far less than
-in the table of units above, which was measured on older RTL.
+The other nine units took 1 to 18 s each (tg_foe 7 s).
 
 One check differs. Verilator finds UNOPTFLAT after it has flattened the design, so a loop of
 variables that runs through two units at ``NS = 128`` is no longer seen by the split lint. Such a
