@@ -1188,6 +1188,26 @@ finishes each stage with the model's later stages and prints, per polarization, 
 results at the nominal levels, the gain and the SNR after a least-squares gain, with the model's
 own chain below them. A loss shows first at the stage that causes it.
 
+The regression in CI
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/regress.py`` runs as many rows at once as three quarters of the cores it may use, and at
+least two. The testbench and the bit-true model are built once, while the unit groups run, and
+no top-level row starts before both are built. The top-level rows then start longest first, by
+the cycles of their case (doubled where the model runs too), so that no long test is left to run
+alone at the end. The log of every row is in ``build/regress/``.
+
+Every model compiles through a compiler cache in ``build/ccache``. The bit-true models and the
+Verilator runtime, which every unit testbench and model check links, are therefore compiled once
+with coverage and once without. ``make mutants`` uses the same cache. The first mutant of each
+unit fills it, and the other mutants of that unit start after it. This helps the small units
+most. Verilator numbers the temporaries of its DFG pass across a whole module, so a mutant of
+tg_cpr or tg_cdc changes nearly every generated file, and its build gains little from the cache.
+
+In a top-level row that runs the model, the model takes most of the time. For ``freq_qpsk_0``
+at NS = 8 (the steps of ``make top-test NS=8 TEST=freq_qpsk_0 SEED=1``), the channel generator
+took 6 s of CPU and ``dv/py/refchain.py`` 53 s.
+
 Signal quality per stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
