@@ -101,8 +101,9 @@ bind tg_cpr tg_cpr_checker #(
 // so the wrap of the running sums never shows. Terms are read as signed; a non-negative
 // stream may use the full width as unsigned.
 module tg_cpr_window_checker #(
-    parameter NS    = 128,
-    parameter WIDTH = 21
+    parameter NS          = 128,
+    parameter WIDTH       = 21,
+    parameter TERM_STAGES = 0
 ) (
     input logic                    clk,
     input logic                    ctrl_clk,
@@ -119,6 +120,8 @@ module tg_cpr_window_checker #(
   localparam int CENTER = LOOK * NSYM;
   localparam int NEWEST = $clog2(NSYM) + 1;
   localparam int OLDEST = NEWEST + 2 * LOOK;
+  // the running sums leave out the terms of the first TERM_STAGES vectors after reset
+  localparam int FIRST = OLDEST + TERM_STAGES;
 
   // terms of the last valid vectors, [0] the latest
   logic [OLDEST:0][NSYM*WIDTH-1:0] history;
@@ -131,7 +134,7 @@ module tg_cpr_window_checker #(
   always @(posedge ctrl_clk) begin
     if (!rst_n) begin
       filled <= 0;
-    end else if (in_valid && filled <= OLDEST) begin
+    end else if (in_valid && filled <= FIRST) begin
       filled <= filled + 1;
     end
   end
@@ -155,7 +158,7 @@ module tg_cpr_window_checker #(
   endfunction
 
   a_window_sum :
-  assert property (@(posedge clk) rst_n && filled > OLDEST |-> sums_ok(history, sums, window));
+  assert property (@(posedge clk) rst_n && filled > FIRST |-> sums_ok(history, sums, window));
 
 endmodule
 
@@ -186,8 +189,9 @@ module tg_cpr_bps_lane_checker (
 endmodule
 
 bind tg_cpr_window tg_cpr_window_checker #(
-    .NS   (NS),
-    .WIDTH(WIDTH)
+    .NS         (NS),
+    .WIDTH      (WIDTH),
+    .TERM_STAGES(TERM_STAGES)
 ) u_tg_cpr_window_checker (
     .clk     (clk),
     .ctrl_clk(ctrl_clk),

@@ -25,6 +25,8 @@ module tg_cpr_bps #(
   localparam DIST_W = 5;
   localparam WSUM_W = DIST_W + 5;
   localparam ALIGN = 10;
+  // the search input register of tg_cpr and the four stages of a lane
+  localparam TERM_STAGES = 5;
 
   // lane slices
   wire [TESTS*DIST_W-1:0] distance[0:NSYM-1];
@@ -55,8 +57,9 @@ module tg_cpr_bps #(
       end
 
       tg_cpr_window #(
-          .NS   (NS),
-          .WIDTH(WSUM_W)
+          .NS         (NS),
+          .WIDTH      (WSUM_W),
+          .TERM_STAGES(TERM_STAGES)
       ) u_window (
           .clk     (clk),
           .ctrl_clk(ctrl_clk),

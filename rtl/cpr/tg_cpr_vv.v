@@ -24,6 +24,7 @@ module tg_cpr_vv #(
   localparam SUM_W = 21;
   localparam MAG_W = SUM_W + 2;
   localparam CORDIC_STAGES = 13;
+  localparam POWER_STAGES = 5;
 
   // fourth powers
   wire [NSYM*SUM_W-1:0] terms_re;
@@ -60,8 +61,9 @@ module tg_cpr_vv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   tg_cpr_window #(
-      .NS   (NS),
-      .WIDTH(SUM_W)
+      .NS         (NS),
+      .WIDTH      (SUM_W),
+      .TERM_STAGES(POWER_STAGES)
   ) u_window_re (
       .clk     (clk),
       .ctrl_clk(ctrl_clk),
@@ -73,8 +75,9 @@ module tg_cpr_vv #(
   );
 
   tg_cpr_window #(
-      .NS   (NS),
-      .WIDTH(SUM_W)
+      .NS         (NS),
+      .WIDTH      (SUM_W),
+      .TERM_STAGES(POWER_STAGES)
   ) u_window_im (
       .clk     (clk),
       .ctrl_clk(ctrl_clk),
@@ -86,8 +89,9 @@ module tg_cpr_vv #(
   );
 
   tg_cpr_window #(
-      .NS   (NS),
-      .WIDTH(SUM_W)
+      .NS         (NS),
+      .WIDTH      (SUM_W),
+      .TERM_STAGES(POWER_STAGES)
   ) u_window_mag (
       .clk     (clk),
       .ctrl_clk(ctrl_clk),

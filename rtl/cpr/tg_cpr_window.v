@@ -5,8 +5,9 @@
 // sum R, and a lane's window sum is R[g+W] - R[g-W-1], picked out of the look-ahead history by
 // two shifters on W. Sums wrap at WIDTH bits, which callers size so that a window sum fits.
 module tg_cpr_window #(
-    parameter NS    = 128,
-    parameter WIDTH = 21
+    parameter NS          = 128,
+    parameter WIDTH       = 21,
+    parameter TERM_STAGES = 0
 ) (
     input  wire                          clk,
     input  wire                          ctrl_clk,
@@ -63,13 +64,25 @@ module tg_cpr_window #(
   wire [NSYM*WIDTH-1:0] running;
   reg  [NSYM*WIDTH-1:0] running_reg                           [0:2*LOOK];
 
-  // Only differences of running sums are used, but the base is reset so that a four-state
-  // simulation does not carry an unknown start value forever.
+  // Only differences of running sums are used, so the base may start anywhere. It is reset and
+  // adds nothing until the term and prefix stages hold data of this reset, because in a
+  // four-state simulation one unknown total would leave every later window sum unknown.
+  localparam PRIME = TERM_STAGES + LEVELS;
+  localparam PRIME_W = $clog2(PRIME + 1);
+
+  reg [PRIME_W-1:0] prime_reg;
+  wire              primed = (prime_reg == PRIME[PRIME_W-1:0]);
+
   always @(posedge ctrl_clk) begin
     if (!rst_n) begin
-      base_reg <= {WIDTH{1'b0}};
+      base_reg  <= {WIDTH{1'b0}};
+      prime_reg <= {PRIME_W{1'b0}};
     end else if (in_valid) begin
-      base_reg <= base_reg + total;
+      if (primed) begin
+        base_reg <= base_reg + total;
+      end else begin
+        prime_reg <= prime_reg + 1'b1;
+      end
     end
   end
 
