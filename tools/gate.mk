@@ -23,33 +23,45 @@ gate-synth: flow-home $(GATE_NETLIST)
 # Cell models of the kit, timing left out
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
-GATE_BIN := $(GATE_DIR)/clean/Vtg_top
 GATE_RUN := $(GATE_DIR)/clean_s$(SEED)
 GATE_TIMEOUT ?= 10800
+GATE_SIM_THREADS ?= 2
 
-.PHONY: gate-reset gate-clean gate-build
+.PHONY: gate-reset gate-clean gate-bridge
 
 # Reset from X in four states, with the netlist's registers holding no initial value
 gate-reset: flow-home $(GATE_NETLIST)
-	cd $(GATE_DIR) && /usr/bin/time -f "gate reset: %e s wall, %M KB" $(POPPY) sim -nospecify --threads $(JOBS) --top tb_gate_reset \
+	cd $(GATE_DIR) && /usr/bin/time -f "gate reset: %e s wall, %M KB" $(POPPY) sim -nospecify --threads $(GATE_SIM_THREADS) --top tb_gate_reset \
 		-GNS=$(GATE_NS) $(CURDIR)/dv/gate/tb_gate_reset.sv $(abspath $(GATE_NETLIST)) $(GATE_CELLS) \
 		> reset.log 2>&1; status=$$?; grep -v "warning" reset.log | tail -25; \
 		[ $$status -eq 0 ] && grep -q "gate reset: PASS" reset.log
 
-# The clean top-level test on the netlist, with the testbench of the RTL tests
-$(GATE_BIN): $(GATE_NETLIST) $(wildcard dv/tb/*.cpp dv/tb/*.h sw/*.h)
+# The clean top-level test on the netlist in four states, every register from a random value.
+# The C++ testbench of the RTL tests is built as a DPI library beside a stand-in for the
+# translated model, because poppy verilate needs about 7.8 KB a cell (3.4 GB for the 440,000
+# cells of tg_cdc), which is some 15 GB for the flat netlist.
+VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+GATE_BRIDGE := $(GATE_DIR)/bridge/gate_bridge.so
+GATE_BRIDGE_INCLUDES = -Idv/gate/shim -I$(VERILATOR_ROOT_DIR)/include -I$(VERILATOR_ROOT_DIR)/include/vltstd \
+	-Idv/tb -Idv/model -Isw
+
+$(GATE_BRIDGE): dv/gate/gate_bridge.cpp dv/gate/shim/Vtg_top.h $(wildcard dv/tb/*.cpp dv/tb/*.h sw/*.h)
 	@mkdir -p $(@D)
-	/usr/bin/time -f "gate build: %e s wall, %M KB" $(POPPY) verilate $(VFLAGS) -Mdir $(@D) --top-module tg_top -o Vtg_top \
-		$(GATE_NETLIST) $(GATE_CELLS) dv/tb/tb_top.cpp > $(@D).log 2>&1 || { tail -30 $(@D).log; exit 1; }
-	@tail -1 $(@D).log
+	$(CXX) -O1 -std=c++17 -fPIC -shared -pthread -DGATE_NS=$(GATE_NS) $(GATE_BRIDGE_INCLUDES) -o $@ \
+		dv/gate/gate_bridge.cpp $(VERILATOR_ROOT_DIR)/include/verilated.cpp \
+		$(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp
 
-gate-build: flow-home $(GATE_BIN)
+gate-bridge: $(GATE_BRIDGE)
 
-gate-clean: flow-home $(GATE_BIN)
+gate-clean: flow-home $(GATE_NETLIST) $(GATE_BRIDGE)
 	@mkdir -p $(GATE_RUN)
 	$(PYTHON) dv/py/channel.py --case dv/tests/cases/clean.json --ns $(GATE_NS) --seed $(SEED) --out $(GATE_RUN)
-	cd $(GATE_RUN) && timeout $(GATE_TIMEOUT) $(CURDIR)/$(GATE_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-		+verilator+error+limit+50 +test=clean +stim=. +seed=$(SEED)
+	cd $(GATE_RUN) && timeout $(GATE_TIMEOUT) /usr/bin/time -f "gate clean: %e s wall, %M KB" \
+		$(POPPY) sim -nospecify --threads $(GATE_SIM_THREADS) -initreg random:$(SEED) --top tb_gate_clean \
+		-GNS=$(GATE_NS) $(CURDIR)/dv/gate/tb_gate_clean.sv $(abspath $(GATE_NETLIST)) $(GATE_CELLS) \
+		-sv_lib $(abspath $(basename $(GATE_BRIDGE))) +test=clean +stim=. +seed=$(SEED) > clean.log 2>&1; \
+		status=$$?; grep -v "warning" clean.log | tail -25; \
+		[ $$status -eq 0 ] && grep -q "PASS clean" clean.log
 
 # Both checks, each run even where the other fails
 gate-test: flow-home
