@@ -94,10 +94,10 @@ Synthesis of the units
 ----------------------
 
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
-except tg_cdc, tg_seq and tg_csr, whose figures are from the earlier
+except tg_seq and tg_csr, whose figures are from the earlier
 ``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
-changed little since. tg_srcmon, tg_demap, tg_cpr, tg_frm, tg_ingress and tg_tr are from the
-synthesis step of their latest ``make pnr`` runs, and tg_foe from ``make synth-unit`` on its
+changed little since. tg_srcmon, tg_demap, tg_cpr, tg_frm, tg_ingress, tg_tr and tg_cdc are from
+the synthesis step of their latest ``make pnr`` runs, and tg_foe from ``make synth-unit`` on its
 latest RTL. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
@@ -116,10 +116,11 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - +2
      - GSOP multiplier operand ``u_gsop.mul_a_reg`` to its product register (``mul_p1_reg``)
    * - tg_cdc
-     - 418,587
-     - 68,947
-     - +3
-     - spectrum power term ``u_spec.g_term[23].low_reg`` to ``power_reg``
+     - 439,920
+     - 69,584
+     - +28
+     - lane step of the cross twiddle (``u_pol_x.u_cross_twiddle.g_lane[2].g_cross.u_lane.cyc_reg[1]``,
+       32 loads) to a product register of tg_cdc_cmul (``u_mul.rr_high_reg[19]``)
    * - tg_tr
      - 144,866
      - 27,050
@@ -619,6 +620,56 @@ under a load of 25 to 40. tg_csr's row is its run with the 5 ps hold margin.
      - equivalent
      - 845 s and 510 s
 
+tg_cdc and tg_mimo have no row. ``make pnr DESIGN=tg_cdc NS=8`` was started with three threads
+on the RTL of commit ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of
+30 to 40 on the shared 8-core machine. Its synthesis step gave the 439,920 cells above. The
+layout was still in global routing when the run was stopped. The stages took these times, and
+the slacks are the worst over both corners from placement parasitics.
+
+.. list-table:: tg_cdc at NS = 8, the stopped layout
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Peak memory
+     - Result
+   * - floorplan and I/O placement
+     - 6 min
+     - 0.8 GB
+     -
+   * - global placement
+     - 30 min
+     - 3.5 GB
+     -
+   * - resizing and detailed placement
+     - 17 min
+     - 2.5 GB
+     -
+   * - clock tree and its repair
+     - 44 min
+     - 4.2 GB
+     - setup +52.7 ps (``u_pol_x.g_coef[8].u_scale.u_mul.ir_low_reg[24]``), hold +6.8 ps
+       (``u_pol_x.bins_reg[467]``) with 68,963 hold buffers, 72,283 um2 at 56% utilization
+   * - global routing and its repair
+     - not finished
+     -
+     - setup +35.7 ps before its repair
+
+The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
+-392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
+whose D input depends only on unit inputs (``in_x_data`` and the enable ``in_accept``, which is
+``rst_n && in_valid`` and fans out to every history and block register of both polarizations).
+It stayed there for 18 passes, while repair reported rows packed too tightly for the padding
+that it wanted, and was met in the three passes after that. The routed slacks, the router's
+violations and the equivalence check are not known.
+
+tg_mimo was not started. Its unit synthesis at NS = 8 gave 781,519 cells before the change of
+commit a23ad61, 2.5 times tg_cpr and 1.8 times tg_cdc. tg_cpr took 24 minutes of layout and 15 of
+equivalence check at a load of 25 to 40, and the tg_cdc run above needed 100 minutes to reach
+global routing. At that pace tg_mimo needs over three hours of layout and about an hour of
+equivalence check, in about twice the memory of tg_cdc (6 to 8 GB), so it could not finish in the
+time that was left.
+
 Failing paths
 -------------
 
@@ -767,11 +818,15 @@ the RTL's ``if`` statements hide, and differences between the RTL and the synthe
        ``s_apb_pslverr`` and ``irq`` are never x or z from the last reset cycle on, they are low
        in reset, and the ID read returns its value with no wait state
    * - ``make gate-clean``
-     - the ``clean`` top-level test with the C++ testbench of the RTL tests, on the netlist, with
-       random start values in two states
-     - the test passes as it does on the RTL
+     - the ``clean`` top-level test with the C++ testbench of the RTL tests, on the netlist in the
+       event-driven simulator. Every cell register starts from a random 0 or 1 and the nets are
+       four-state
+     - the test passes as it does on the RTL, no control output is unknown after the first reset
+       ends, and no presented beat holds an unknown bit
 
-The netlist of the runs below comes from the RTL of commit 9747749.
+The netlist of the runs below comes from the RTL of commit 9747749, before tg_demap drove
+``m_axis_tlast`` and ``m_axis_tuser`` low between beats and before the tg_cpr change described
+below.
 
 .. list-table:: Results at NS = 8
    :header-rows: 1
@@ -787,15 +842,50 @@ The netlist of the runs below comes from the RTL of commit 9747749.
        while ``m_axis_tvalid`` is low. The four other outputs are known and the ID read is right.
        51 s of wall time, 3.4 GB
    * - ``make gate-clean``
-     - not run. The simulator's build of the netlist with the testbench ran out of memory twice,
-       under limits of 8 GB and 12.5 GB of virtual memory (``ulimit -v``), the second time after
-       25 minutes at a peak of 9.6 GB. The test has not run on the netlist
+     - not run. The build of the netlist with the testbench in the translator ran out of memory
+       twice, under limits of 8 GB and 12.5 GB of virtual memory (``ulimit -v``), the second time
+       after 25 minutes at a peak of 9.6 GB. The test has not run on the netlist
 
-``m_axis_tlast`` and ``m_axis_tuser`` come from the read register of the output FIFO's RAM
-(``tg_demap_fifo``), which holds no value until the first beat is read, and the RTL run from x
-shows the same two outputs x. The RAM cannot be reset, because it maps to a macro at full size.
-Either both bits are kept in reset registers beside the RAM, loaded with each read, or
-``m_axis_tlast`` and ``m_axis_tuser`` are ANDed with ``m_axis_tvalid`` in tg_demap.
+``make gate-synth`` was started again on the RTL of commit ba47a2d, with two threads, to run
+both checks on today's RTL. At a load of 30 to 40 it got about a fifth of a core, and it was
+stopped after 73 minutes of wall time and 15 minutes of CPU, at 5.6 GB, still in synthesis. So
+neither ``make gate-reset`` nor ``make gate-clean`` has run on a netlist with the tg_demap and
+tg_cpr changes, and the clean test in the form below has not run on any netlist.
+
+``m_axis_tlast`` and ``m_axis_tuser`` came from the read register of the output FIFO's RAM
+(``tg_demap_fifo``), which holds no value until the first beat is read. tg_demap now drives both
+low between beats.
+
+The C++ testbench of the top-level tests is written against the translated model's class, but
+the translator cannot build the flat netlist in the memory that one build may take. A trial
+build by hand of the 439,920-cell tg_cdc netlist of ``make synth-unit DESIGN=tg_cdc NS=8`` peaked
+at 3.4 GB (about 7.8 KB a cell), which would be some 15 GB for tg_top. So ``make gate-clean``
+runs the netlist in the event-driven simulator, which took the netlist of commit 9747749 through
+``gate-reset`` in 3.4 GB. The testbench is compiled unchanged into
+a DPI library together with a stand-in for the translated class (``dv/gate/shim/Vtg_top.h``)
+and runs on a thread of its own. Each ``eval()`` of the testbench hands its inputs to
+``tb_gate_clean``, which applies them, lets the clock change half a step later and returns the
+outputs after another half step. The data inputs never change in the step that raises the
+clock, so no register samples a changing input. Before the netlist was ready, the bench was run
+by hand on the RTL in the same simulator with the ``smoke`` case, which passed.
+
+An earlier probe of the tg_cpr netlist from x showed ``cpr_lock`` unknown. The cause is not a
+register without reset but the running-sum base of ``tg_cpr_window``. The base is reset, but it
+took the lane totals of the first valid vectors, which come from the term and prefix stages
+before they hold data of this reset. In four states one unknown total leaves the base unknown
+for good, and with it every window sum, the phase estimates and the derotated symbols. The RTL
+still resolves the lock hysteresis, because an unknown ``if`` condition takes the ``else`` branch
+there, but in the netlist the lock decision is unknown as well. In silicon the same vectors only offset the base, and the window sums, which are
+differences of running sums, are exact once the fill has passed. We now hold the base until the
+terms and the prefix stages carry data (``TERM_STAGES`` plus log2 of the lane count, 7 valid
+vectors at ``NS = 8``), so the sums after the fill are the same as before. A four-state RTL run
+by hand of tg_cpr from x with random symbols (``NS = 8``, 400 cycles) then shows the base, the
+lock and the output symbols known from the fill on, where before the base stayed x. The totals
+were seen to become known at valid vector 7, 8 and 9 at ``NS = 8``, 16 and 32, as the formula
+gives. The tg_cpr netlist itself was not simulated again. The window checker compares sums only from
+``TERM_STAGES`` vectors later than before, because the running sums leave out the terms that
+precede them. ``make unit-cpr NS=8 SEED=1`` (39 of 39) and ``make mcheck-cpr NS=8 SEED=1``
+(12 of 12, no mismatch) pass on the changed RTL.
 
 Simulation at full size
 -----------------------
@@ -1024,11 +1114,14 @@ figures of every unit after these changes are those of Synthesis of the units ab
 What was not run
 ----------------
 
-Layout was run on every unit but tg_cdc (418,587 cells) and tg_mimo (781,519), which were not
-laid out in the time available. tg_cpr (307,183 cells) took 24 minutes of layout and 15 of equivalence check at a load
-of 25 to 40, so tg_cdc needs about an hour for both and tg_mimo more. Layout time followed the
+Layout was run on every unit but tg_cdc (439,920 cells) and tg_mimo (781,519). The tg_cdc run
+was stopped in global routing, and tg_mimo was not started (see Layout of
+the units), so neither has a routed netlist or an equivalence check. tg_cpr (307,183 cells) took
+24 minutes of layout and 15 of equivalence check at a load of 25 to 40. Layout time followed the
 load of the shared machine more than the size: tg_srcmon (63,313 cells) took 20 minutes while the
-machine was busy, and tg_ingress (38,930) under 6 minutes at a load of about 30.
+machine was busy, and tg_ingress (38,930) under 6 minutes at a load of about 30. The tg_cpr row
+of the layout table is from the RTL before its window base change, which adds one small counter
+to each of the 70 window instances and was not laid out.
 
 At full size, ``make synth`` has run every stage, and every unit changed since was run again
 alone (``make synth-block DESIGN=<unit>``), so the rows above are of today's RTL except where
@@ -1039,7 +1132,9 @@ timed as a whole once, under load, and tg_mimo was not linted alone. tg_cpr was 
 both linters at ``NS = 8`` and ``NS = 128``.
 
 Synthesis of every unit was run at NS = 8. tg_cdc took 6 minutes, tg_mimo 12 and tg_cpr 18, with
-four threads. tg_top at NS = 8 was synthesized flat in 32 minutes (see Simulation of the netlist).
+four threads, and tg_cdc 5 minutes of CPU in the synthesis step of its latest layout run. tg_top
+at NS = 8 was synthesized flat in 32 minutes on the RTL of commit 9747749, and a later run on
+today's RTL was stopped unfinished (see Simulation of the netlist).
 
 The equivalence checks of tg_csr, tg_demap, tg_frm, tg_ingress and tg_tr let an x in the
 reference take any value. The tg_csr x came from a read past the end of ``counts``, which is now bounded, and its
