@@ -1700,7 +1700,9 @@ the selected runs without a testbench. ``make accept-clean`` removes every resul
 a target is also written to ``build/accept/ns<NS>/summary_<target>.txt``. A run folder keeps the
 generator's files, ``prepare.log``, ``run.log``, ``steps.txt``, ``accept.txt`` (the testbench's
 cycles and flags) and ``beats.bin`` (every beat with its cycle, tuser and tlast). ``ACCEPT_BIN``
-points the runs at another testbench binary built from this tree. At NS = 128 every Python step
+points the runs at another testbench binary built from this tree. ``ACCEPT_ARGS`` adds
+testbench arguments to every run, such as ``ACCEPT_ARGS=+trace=256``, which leaves the loop trace
+in ``trace.txt`` of each run folder. At NS = 128 every Python step
 needs up to 4 GB, so the number of runs side by side is set by memory as much as by cores.
 
 Results

@@ -4,6 +4,7 @@ ACCEPT_TABLE := dv/tests/cases/accept_runs.tsv
 ACCEPT_DIR := $(BUILD)/accept/ns$(NS)
 ACCEPT_BIN ?= $(TOP_BIN)
 ACCEPT_TIMEOUT ?= 172800
+ACCEPT_ARGS ?=
 ACCEPT_TARGETS := q acquire sweep slips los
 
 # Runs of one target (ACCEPT_ONLY, all when empty) and one set (ci or full)
@@ -64,7 +65,7 @@ $(ACCEPT_DIR)/%.result: $(ACCEPT_DIR)/%/prepared $(ACCEPT_BIN) $(ACCEPT_BITTRUE)
 		{ cat prepare.steps > steps.txt 2>/dev/null || true > steps.txt; } && { \
 		$(call accept_step,design,steps.txt) timeout $(ACCEPT_TIMEOUT) $(abspath $(ACCEPT_BIN)) +verilator+rand+reset+2 \
 			+verilator+seed+$(call accept_field,4) +verilator+error+limit+50 \
-			+test=$$($(case_field) $(accept_case) bench none) +stim=. +seed=$(call accept_field,4); \
+			+test=$$($(case_field) $(accept_case) bench none) +stim=. +seed=$(call accept_field,4) $(ACCEPT_ARGS); \
 		$(if $(ACCEPT_CHAIN_MODEL),$(call accept_step,bittrue,steps.txt) $(ACCEPT_CHAIN_MODEL) .,echo "bittrue none" >> steps.txt); \
 	} > run.log 2>&1; true
 	@$(PYTHON) dv/accept/judge.py run $(ACCEPT_DIR)/$* $@ --name $* --target $(call accept_field,2) --ns $(NS)
