@@ -1592,8 +1592,10 @@ symbols conserved through the    every superframe has 63 beats or is closed by a
 re-packer and the pilot strip    beat (scoreboard and judge), every complete superframe matches a
                                  transmitted superframe, and consecutive superframes without a cut
                                  or a pause match consecutive transmitted ones
-unwrapped phase step at most     no unflagged beat carries a polarization with more than 25% of its
-π/4 except at a corrected slip   bits wrong, which is what an uncorrected quadrant error leaves
+unwrapped phase step at most     no unflagged beat carries a polarization whose data symbols decide,
+π/4 except at a corrected slip   three quarters of them or more, as the sent symbols turned by one,
+                                 two or three quarters, and from 16 data symbols per block on, none
+                                 with more than 25% of its bits wrong
 no unflagged output while        no beat without tuser in a cycle for which ``STATUS`` shows a
 unlocked                         lock down (the rule of the recovery tests), and the bound checker's
                                  a_flag_lock_down and a_flag_out_enable
@@ -1602,8 +1604,12 @@ unlocked                         lock down (the rule of the recovery tests), and
 The unwrapped phase of tg_cpr is not visible at the ports, and neither is a step that the
 unwrap takes and tg_frm corrects within the same block. What the ports show is the result of a
 step that is not corrected: a block whose symbols sit one quadrant off, about half of whose bits
-are wrong. Noise at the acceptance SNRs leaves a few errors in 1,000, so the 25% threshold
-separates the two. A sweep case is allowed unmatched superframes, because a source loss leaves
+are wrong. Noise at the acceptance SNRs leaves a few errors in 1,000, so at NS = 128 the 25%
+threshold separates the two. At NS = 8 a block holds only three data symbols per polarization,
+and two 16QAM symbols decided wrongly in noise already put 4 of its 12 bits wrong. The bit share
+counted 19 blocks in ``q_qam16_p0`` at 17 dB, none of them a turned copy, so the judge counts
+turned copies at every size, as the testbench scoreboard does, and the bit share only from 16
+data symbols per block on. A sweep case is allowed unmatched superframes, because a source loss leaves
 them and its outcome is already the figure that the target counts over all 40.
 
 Smaller sizes and CI

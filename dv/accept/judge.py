@@ -36,8 +36,14 @@ SUPERFRAME_CYCLES = 64 * 1024 / 1023
 SWEEP_WINDOW = 2048
 SWEEP_SUPERFRAMES = 16
 
-# A quarter turn leaves about half of a block's bits wrong, noise at these SNRs a few in 1,000
+# A quarter turn leaves about half of a block's bits wrong, noise at these SNRs a few in 1,000.
+# At NS = 8 a block holds three data symbols per polarization, and two 16QAM symbols in noise can
+# already put a quarter of its bits wrong, so the bit share only counts in blocks of at least
+# DAMAGED_SYMBOLS symbols. A block whose symbols decide as a turned copy of the sent ones counts
+# at every size, as in the testbench scoreboard.
 ROTATED_SHARE = 0.25
+DAMAGED_SYMBOLS = 16
+TURNED_SHARE = 0.75
 SOURCE_SHARE = 0.10
 GAP_CYCLES = 16
 TARGET_ORDER = ("q", "acquire", "sweep", "slips", "los")
@@ -79,6 +85,15 @@ class Run:
         self.problems = []
         self.unmatched = 0
         self.match()
+
+    # Payload bits of symbols turned by a quarter (times j), I' = -Q and Q' = I
+    def quarter_turn(self, values):
+        if self.bps == 4:
+            return ((~values >> 2) & 1) | (((values >> 3) & 1) << 1) | ((values & 1) << 2) | (((values >> 1) & 1) << 3)
+        return ((~values >> 1) & 1) | ((values & 1) << 1)
+
+    def symbol_values(self, bits):
+        return (bits.astype(np.int64) << np.arange(self.bps)).sum(axis=-1)
 
     # Decided bits and zero LLRs of every beat: [beat, symbol, pol, bit]
     def decide(self, data):
@@ -153,7 +168,14 @@ class Run:
                                      f"superframe {best}, expected {expected}")
             expected = best + 1
             wrong = self.errors(bits[beats], zeros[beats], best)
+            decided = self.symbol_values(bits[beats])
+            sent = self.symbol_values(self.payload[best])
+            turned = []
+            for _ in range(3):
+                sent = self.quarter_turn(sent)
+                turned.append((decided == sent).sum(axis=1))
             self.superframes.append({
+                "turned": np.max(turned, axis=0),
                 "index": best,
                 "end": int(self.beats["cycle"][end]),
                 "flagged": flagged[beats],
@@ -164,9 +186,12 @@ class Run:
     # Phase bound as seen at the ports: no unflagged block with a rotated quadrant
     def rotated_blocks(self):
         count = 0
+        symbols = self.nsym - 1
         for sf in self.superframes:
-            share = sf["errors"] / ((self.nsym - 1) * self.bps)
-            count += int(np.sum((share > ROTATED_SHARE) & ~sf["flagged"][:, None]))
+            rotated = sf["turned"] >= TURNED_SHARE * symbols
+            if symbols >= DAMAGED_SYMBOLS:
+                rotated |= sf["errors"] / (symbols * self.bps) > ROTATED_SHARE
+            count += int(np.sum(rotated & ~sf["flagged"][:, None]))
         return count
 
     def invariants(self, unmatched_allowed=False):
