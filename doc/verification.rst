@@ -1609,7 +1609,10 @@ threshold separates the two. At NS = 8 a block holds only three data symbols per
 and two 16QAM symbols decided wrongly in noise already put 4 of its 12 bits wrong. The bit share
 counted 19 blocks in ``q_qam16_p0`` at 17 dB, none of them a turned copy, so the judge counts
 turned copies at every size, as the testbench scoreboard does, and the bit share only from 16
-data symbols per block on. A sweep case is allowed unmatched superframes, because a source loss leaves
+data symbols per block on. A superframe that does not continue the matched sequence is looked
+for among every transmitted superframe only when it has at least 64 unflagged bits, because
+among some 1,600 superframes a dozen bits match one of them by chance, as a superframe with one
+unflagged beat did in ``acquire_04``. A sweep case is allowed unmatched superframes, because a source loss leaves
 them and its outcome is already the figure that the target counts over all 40.
 
 Smaller sizes and CI

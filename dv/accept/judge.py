@@ -46,6 +46,10 @@ DAMAGED_SYMBOLS = 16
 TURNED_SHARE = 0.75
 SOURCE_SHARE = 0.10
 GAP_CYCLES = 16
+
+# Unflagged bits that a superframe needs before the search over every transmitted superframe
+# may match it
+SEARCH_BITS = 64
 TARGET_ORDER = ("q", "acquire", "sweep", "slips", "los")
 
 
@@ -159,6 +163,9 @@ class Run:
                 shares = wrong[:, clean].mean(axis=(1, 2, 3, 4))
                 best = int(np.argmin(shares))
                 best_share = shares[best]
+                # Among some 1,600 superframes a dozen bits match one of them by chance
+                if clean.sum() * (self.nsym - 1) * 2 * self.bps < SEARCH_BITS:
+                    best_share = 1.0
             if best_share > SOURCE_SHARE:
                 self.unmatched += 1
                 expected = -1
