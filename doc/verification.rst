@@ -2016,3 +2016,153 @@ Over the whole sets that makes 15 of 16 acquisition seeds in TRACK with no other
 40 sweep cases separated with no source loss, if the runs that passed before pass again (they were
 not repeated). The three failures left are all tg_mimo's equalizer not locking within EQUALIZE,
 with timing locked.
+
+The acquisition, sweep and accuracy sets were run again at NS = 8 on the RTL of commit ae04e85,
+three runs at a time and each with a loop trace (``make -j3 NS=8 ACCEPT_SET=full
+ACCEPT_ONLY=<target> ACCEPT_ARGS=+trace=256 accept-summary``, the runs taken in an order that put
+the earlier failures first). The judge counted rotated blocks by the turned-copy rule and searched
+every transmitted superframe only from 64 unflagged bits on (see Invariants). Runs that are not
+listed below were not made in the time the shared machine gave the set, so neither target has a
+verdict over all its runs. These are NS = 8 figures with the bounds scaled in symbols, and they do
+not stand for the product. The TRACK column counts cycles from ``CTRL.ENABLE``, against a bound
+of 960,000.
+
+==== ============ =========== =========== ============== ====== ===================================
+Seed Offset (GHz) Clock (ppm) ``|M11|^2`` TRACK (cycles) Result Cause
+==== ============ =========== =========== ============== ====== ===================================
+1    +2.30        +77.4       0.63        17,845         pass
+2    +4.42        -176.1      0.45        17,827         pass
+3    +1.91        +169.0      0.09        12,561         pass
+4    -0.24        -64.6       0.78        12,133         fail   X aligned one symbol late (framing)
+5    +1.02        +92.3       0.28        12,383         pass
+6    -3.88        -156.5      0.40        13,117         pass
+7    +1.37        -183.1      0.47        none           fail   EQUALIZE timeouts (equalizer)
+8    -4.52        -72.3       0.76        12,179         pass
+9    -2.89        +110.5      0.28        12,573         pass
+10   +2.97        -131.3      0.70        12,877         pass
+11   -3.60        -52.0       0.90        12,009         pass
+12   +0.30        +16.9       0.03        11,677         pass
+13   -1.20        -27.3       0.74        11,881         pass
+14   -1.39        -90.2       0.96        11,893         pass
+15   +1.21        -92.3       0.41        12,913         pass
+==== ============ =========== =========== ============== ====== ===================================
+
+==== ============== ======== ======== ============== ========== ====== ==================================
+Case Rotation (deg) PDL (dB) DGD (ps) TRACK (cycles) Outcome    Result Cause
+==== ============== ======== ======== ============== ========== ====== ==================================
+1    53             2        60       11,697         separated  pass
+2    49             2        80       17,219         separated  pass
+14   45             2        20       none           no-track   fail   EQUALIZE timeouts (equalizer)
+22   40             3        70       14,931         no-payload fail   timing lock lost in TRACK (timing)
+28   46             2        80       none           no-track   fail   EQUALIZE timeouts (equalizer)
+==== ============== ======== ======== ============== ========== ====== ==================================
+
+Every accuracy run reached the same figures as the earlier run on the same stimulus above, to the
+unflagged block and the bit-true difference, so the units that set them have not changed since.
+``q_qpsk_p5000`` reached TRACK only after two EQUALIZE timeouts and counts a quarter of the
+blocks.
+
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+Run           Design Q Model Q  Figure   TRACK (cycles) Unflagged blocks Needed Bit-true differences Result
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+q_qam16_m5000 8.39 dB  8.92 dB  -0.53 dB 16,565         41,464 of 41,958 41,466 51                   fail
+q_qam16_m2500 8.51 dB  9.04 dB  -0.52 dB 16,049         42,009 of 42,462 42,031 83                   fail
+q_qam16_p0    7.90 dB  8.39 dB  -0.49 dB 15,281         42,330 of 43,218 42,236 94                   fail
+q_qam16_p2500 8.46 dB  8.98 dB  -0.52 dB 15,023         42,980 of 43,470 42,990 70                   fail
+q_qam16_p5000 8.76 dB  8.95 dB  -0.19 dB 14,191         43,312 of 43,722 43,261 84                   fail
+q_qpsk_m5000  ..       11.29 dB ..       none           ..               ..     ..                   fail
+q_qpsk_m2500  11.16 dB 11.33 dB -0.17 dB 11,883         43,708 of 43,722 43,692 0                    pass
+q_qpsk_p0     10.78 dB 10.77 dB +0.02 dB 11,885         43,668 of 43,722 43,649 0                    pass
+q_qpsk_p2500  11.41 dB 11.38 dB +0.04 dB 12,013         43,716 of 43,722 43,692 0                    pass
+q_qpsk_p5000  11.72 dB 11.31 dB +0.41 dB 48,977         10,080 of 10,080 10,066 0                    pass
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+
+The failures have five causes, each read from the sequencer path, the register reads, the loop
+trace and the delivered beats.
+
+Equalizer
+   ``acquire_07``, ``sweep_14`` and ``sweep_28`` keep timing lock through three EQUALIZE states
+   of 32,768 cycles each, and the tg_mimo metric settles between about 5,500 and 7,700 in them,
+   above the lock threshold of 3,072 (the third state of ``sweep_28`` reaches SOURCE at cycle
+   97,517, too late for the record). Every timeout goes through COLD, so each attempt starts
+   again from the reset taps. The double-precision model, which runs the design's algorithms with
+   no sequencer, settles its equalizer near cycle 42,000 in ``acquire_07`` and near cycle 68,000
+   in ``sweep_28``, and not at all in ``sweep_14`` (BER 0.53). An EQUALIZE state of 32,768 cycles
+   (131,072 symbols per polarization at NS = 8) is therefore too short for these states on the
+   design's algorithms. Each of them splits both sources about evenly between the outputs of the
+   reset taps (``|M11|^2`` of 0.47 in ``acquire_07``, 45 and 46 degrees in the sweep cases).
+
+Framing
+   ``acquire_04`` reaches TRACK, and in the 13 complete superframes that follow Y is right in
+   every symbol while X is one data symbol late, in a quadrant that changes from block to block.
+   Most blocks are flagged as slips, but 1 to 21 beats of each superframe leave unflagged with X
+   wrong. tg_frm then
+   loses the frame (REHUNT at cycle 13,253) and locks right at cycle 13,451. This is the NS = 8
+   ambiguity of the X header that the tg_frm specification describes under Lock, and the bit-true
+   model delivers the same beats.
+
+Timing
+   ``sweep_22`` reaches TRACK, but timing lock falls 136 cycles later and again at cycle 18,599,
+   so HOLDOVER, EQUALIZE and SOURCE fill the last 2,048 cycles and 15 of the 16 superframes that
+   a separated case needs arrive. The L1 lock contrast of tg_tr reads about -60 to 140 in TRACK,
+   against 300 to 480 on the acquisition seeds. The double-precision model decodes the case
+   with no error.
+
+Coarse frequency
+   ``q_qpsk_m5000`` reaches no TRACK, as ``freq_qpsk_m5000`` reaches no frame lock (design review
+   R23): timing lock rises before the pre-rotator word loads and falls into HOLDOVER, and the
+   attempts end in five HOLDOVER and EQUALIZE timeouts. The model gives Q 11.29 dB.
+
+16QAM accuracy
+   ``q_qam16_m5000``, ``q_qam16_m2500`` and ``q_qam16_p2500`` read 0.52 to 0.53 dB below the
+   model and are 2, 22 and 10 blocks short of the unflagged blocks they need. Every 16QAM run also differs from the
+   bit-true model in 51 to 94 symbols. In each run the first difference is a single LLR of a
+   level bit (b1 or b3) one step apart, 5 against 6, with the other three LLRs of the symbol equal
+   (``q_qam16_m5000``: 0xa769 in the model, 0xa759 in the design). The QPSK runs match the
+   bit-true model in every symbol.
+
+The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit
+2070736 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come
+within 8,192 adapting vectors") into ae04e85. That tree was built on its own (``BUILD=bld``) and
+given the same stimulus and model, and it is not merged into this line. Its bit-true model does
+not follow that tg_mimo, so every run that delivers beats fails its bit-true check, and the tables
+below give the figures as the judge reads them apart from that check.
+
+==== ============ =========== =========== ============== ====== =======================
+Seed Offset (GHz) Clock (ppm) ``|M11|^2`` TRACK (cycles) Result Cause
+==== ============ =========== =========== ============== ====== =======================
+4    -0.24        -64.6       0.78        12,517         fail   bit-true only
+7    +1.37        -183.1      0.47        none           fail   lock window (equalizer)
+==== ============ =========== =========== ============== ====== =======================
+
+==== ============== ======== ======== ============== ========== ====== ==================================
+Case Rotation (deg) PDL (dB) DGD (ps) TRACK (cycles) Outcome    Result Cause
+==== ============== ======== ======== ============== ========== ====== ==================================
+14   45             2        20       none           no-track   fail   EQUALIZE timeouts (equalizer)
+22   40             3        70       13,523         no-payload fail   timing lock lost in TRACK (timing)
+28   46             2        80       none           no-track   fail   lock window (equalizer)
+==== ============== ======== ======== ============== ========== ====== ==================================
+
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+Run           Design Q Model Q  Figure   TRACK (cycles) Unflagged blocks Needed Bit-true differences Result
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+q_qam16_m5000 8.99 dB  8.92 dB  +0.07 dB 14,383         43,325 of 43,722 43,211 264,188              fail
+q_qam16_m2500 8.99 dB  9.04 dB  -0.05 dB 14,707         43,333 of 43,722 43,279 262,194              fail
+q_qam16_p0    8.47 dB  8.39 dB  +0.08 dB 13,805         42,935 of 43,722 42,729 267,652              fail
+q_qam16_p2500 9.04 dB  8.98 dB  +0.06 dB 13,551         43,352 of 43,722 43,240 269,073              fail
+q_qam16_p5000 9.07 dB  8.95 dB  +0.12 dB 13,871         43,342 of 43,722 43,261 267,123              fail
+q_qpsk_m5000  ..       11.29 dB ..       none           ..               ..     ..                   fail
+q_qpsk_m2500  11.18 dB 11.33 dB -0.15 dB 12,011         43,708 of 43,722 43,692 214,286              fail
+q_qpsk_p0     10.78 dB 10.77 dB +0.02 dB 11,949         43,654 of 43,722 43,649 215,811              fail
+q_qpsk_p2500  11.38 dB 11.38 dB +0.01 dB 12,077         43,710 of 43,722 43,692 213,607              fail
+q_qpsk_p5000  11.65 dB 11.31 dB +0.33 dB 48,977         10,080 of 10,080 10,066 591                  fail
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+
+With that tg_mimo the 16QAM runs come within 0.12 dB of the model and the QPSK runs keep their
+figures. In ``acquire_07`` the equalizer now converges inside the first EQUALIZE state (metric
+below 3,072 at cycle 21,759, 13,244 cycles into the state, and near 1,800 after it), and in
+``sweep_28`` inside each state (below 3,072 28,880 and 25,972 cycles into the first two, near 600
+after). ``mimo_lock`` never rises in either, as the rule that the first lock after a taps reset must
+come within 8,192 adapting vectors gives, and every EQUALIZE state still times out. ``sweep_14`` stays near
+5,500 as before. ``acquire_04`` reached TRACK at a different cycle with every superframe matched.
+tg_frm is the same in both trees, so the framing ambiguity remains and only did not occur. ``sweep_22`` loses timing lock at the same cycle as before.
