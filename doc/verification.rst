@@ -2019,13 +2019,16 @@ with timing locked.
 
 The acquisition, sweep and accuracy sets were run again at NS = 8 on the RTL of commit ae04e85,
 three runs at a time and each with a loop trace (``make -j3 NS=8 ACCEPT_SET=full
-ACCEPT_ONLY=<target> ACCEPT_ARGS=+trace=256 accept-summary``, the runs taken in an order that put
-the earlier failures first). The judge counted rotated blocks by the turned-copy rule and searched
-every transmitted superframe only from 64 unflagged bits on (see Invariants). Runs that are not
-listed below were not made in the time the shared machine gave the set, so neither target has a
-verdict over all its runs. These are NS = 8 figures with the bounds scaled in symbols, and they do
-not stand for the product. The TRACK column counts cycles from ``CTRL.ENABLE``, against a bound
-of 960,000.
+ACCEPT_ONLY=<target> ACCEPT_ARGS=+trace=256 accept-summary``, with the earlier failures first).
+The judge counted rotated blocks by the turned-copy rule and searched every transmitted
+superframe only from 64 unflagged bits on (see Invariants). All 16 acquisition seeds and all 10
+accuracy runs were made, and 25 of the 40 sweep cases. The other sweep cases were not made in
+the time the shared machine gave the set. The acquisition target fails, with its figure met in 15
+of 16 runs and the other checks passed in 14 of 16. The accuracy target fails, with its figure met
+in 6 of 10 runs and the other checks passed in 4 of 10. The sweep target fails on cases 14, 22 and
+28 whatever the cases not made give. These are NS = 8 figures with the bounds scaled in symbols,
+and they do not stand for the product. The TRACK column counts cycles from ``CTRL.ENABLE``,
+against a bound of 960,000.
 
 ==== ============ =========== =========== ============== ====== ===================================
 Seed Offset (GHz) Clock (ppm) ``|M11|^2`` TRACK (cycles) Result Cause
@@ -2045,6 +2048,7 @@ Seed Offset (GHz) Clock (ppm) ``|M11|^2`` TRACK (cycles) Result Cause
 13   -1.20        -27.3       0.74        11,881         pass
 14   -1.39        -90.2       0.96        11,893         pass
 15   +1.21        -92.3       0.41        12,913         pass
+16   -0.81        +5.0        0.16        11,883         pass
 ==== ============ =========== =========== ============== ====== ===================================
 
 ==== ============== ======== ======== ============== ========== ====== ==================================
@@ -2052,15 +2056,34 @@ Case Rotation (deg) PDL (dB) DGD (ps) TRACK (cycles) Outcome    Result Cause
 ==== ============== ======== ======== ============== ========== ====== ==================================
 1    53             2        60       11,697         separated  pass
 2    49             2        80       17,219         separated  pass
+3    36             2        20       11,867         separated  pass
+4    54             3        70       13,833         separated  pass
+5    44             3        60       30,323         separated  pass
+6    50             3        10       12,417         separated  pass
+7    50             2        50       12,583         separated  pass
+8    38             2        70       28,399         separated  pass
+9    43             2        10       22,481         separated  pass
+10   51             2        20       12,729         separated  pass
+11   37             2        50       12,275         separated  pass
+12   49             2        60       12,143         separated  pass
+13   36             2        10       11,885         separated  pass
 14   45             2        20       none           no-track   fail   EQUALIZE timeouts (equalizer)
+15   46             3        10       41,257         separated  pass
+16   38             3        50       12,413         separated  pass
+17   47             3        20       24,091         separated  pass
+18   44             3        40       47,831         separated  pass
+19   39             3        20       14,717         separated  pass
+20   41             3        30       11,981         separated  pass
+21   46             3        40       45,285         separated  pass
 22   40             3        70       14,931         no-payload fail   timing lock lost in TRACK (timing)
+23   39             2        50       12,149         separated  pass
+24   48             3        30       11,819         separated  pass
 28   46             2        80       none           no-track   fail   EQUALIZE timeouts (equalizer)
 ==== ============== ======== ======== ============== ========== ====== ==================================
 
 Every accuracy run reached the same figures as the earlier run on the same stimulus above, to the
 unflagged block and the bit-true difference, so the units that set them have not changed since.
-``q_qpsk_p5000`` reached TRACK only after two EQUALIZE timeouts and counts a quarter of the
-blocks.
+``q_qpsk_p5000`` reached TRACK only after two EQUALIZE timeouts and counts a quarter of the blocks.
 
 ============= ======== ======== ======== ============== ================ ====== ==================== ======
 Run           Design Q Model Q  Figure   TRACK (cycles) Unflagged blocks Needed Bit-true differences Result
@@ -2077,36 +2100,35 @@ q_qpsk_p2500  11.41 dB 11.38 dB +0.04 dB 12,013         43,716 of 43,722 43,692 
 q_qpsk_p5000  11.72 dB 11.31 dB +0.41 dB 48,977         10,080 of 10,080 10,066 0                    pass
 ============= ======== ======== ======== ============== ================ ====== ==================== ======
 
-The failures have five causes, each read from the sequencer path, the register reads, the loop
-trace and the delivered beats.
+The failures have five causes, each read from the sequencer path, the register reads, the loop trace
+and the delivered beats.
 
 Equalizer
-   ``acquire_07``, ``sweep_14`` and ``sweep_28`` keep timing lock through three EQUALIZE states
-   of 32,768 cycles each, and the tg_mimo metric settles between about 5,500 and 7,700 in them,
-   above the lock threshold of 3,072 (the third state of ``sweep_28`` reaches SOURCE at cycle
-   97,517, too late for the record). Every timeout goes through COLD, so each attempt starts
-   again from the reset taps. The double-precision model, which runs the design's algorithms with
-   no sequencer, settles its equalizer near cycle 42,000 in ``acquire_07`` and near cycle 68,000
-   in ``sweep_28``, and not at all in ``sweep_14`` (BER 0.53). An EQUALIZE state of 32,768 cycles
-   (131,072 symbols per polarization at NS = 8) is therefore too short for these states on the
-   design's algorithms. Each of them splits both sources about evenly between the outputs of the
-   reset taps (``|M11|^2`` of 0.47 in ``acquire_07``, 45 and 46 degrees in the sweep cases).
+   ``acquire_07``, ``sweep_14`` and ``sweep_28`` keep timing lock through three EQUALIZE states of
+   32,768 cycles each, and the tg_mimo metric settles between about 5,500 and 7,700 in them, above
+   the lock threshold of 3,072 (the third state of ``sweep_28`` reaches SOURCE at cycle 97,517, too
+   late for the record). Every timeout goes through COLD, so each attempt starts again from the
+   reset taps. The double-precision model, which runs the design's algorithms without the timeouts,
+   settles its equalizer near cycle 42,000 in ``acquire_07`` and near cycle 68,000 in ``sweep_28``,
+   and not at all in ``sweep_14`` (BER 0.53). An EQUALIZE state of 32,768 cycles (131,072 symbols
+   per polarization at NS = 8) is therefore too short for these states on the design's algorithms.
+   Each of them splits both sources about evenly between the outputs of the reset taps (``|M11|^2``
+   of 0.47 in ``acquire_07``, 45 and 46 degrees in the sweep cases).
 
 Framing
-   ``acquire_04`` reaches TRACK, and in the 13 complete superframes that follow Y is right in
-   every symbol while X is one data symbol late, in a quadrant that changes from block to block.
-   Most blocks are flagged as slips, but 1 to 21 beats of each superframe leave unflagged with X
-   wrong. tg_frm then
-   loses the frame (REHUNT at cycle 13,253) and locks right at cycle 13,451. This is the NS = 8
-   ambiguity of the X header that the tg_frm specification describes under Lock, and the bit-true
-   model delivers the same beats.
+   ``acquire_04`` reaches TRACK, and in the 13 complete superframes that follow Y is right in every
+   symbol while X is one data symbol late, in a quadrant that changes from block to block. Most
+   blocks are flagged as slips, but 1 to 21 beats of each superframe leave unflagged with X wrong.
+   tg_frm then loses the frame (REHUNT at cycle 13,253) and locks right at cycle 13,451. This is the
+   NS = 8 ambiguity of the X header that the tg_frm specification describes under Lock, and the
+   bit-true model delivers the same beats.
 
 Timing
-   ``sweep_22`` reaches TRACK, but timing lock falls 136 cycles later and again at cycle 18,599,
-   so HOLDOVER, EQUALIZE and SOURCE fill the last 2,048 cycles and 15 of the 16 superframes that
-   a separated case needs arrive. The L1 lock contrast of tg_tr reads about -60 to 140 in TRACK,
-   against 300 to 480 on the acquisition seeds. The double-precision model decodes the case
-   with no error.
+   ``sweep_22`` reaches TRACK, but timing lock falls 136 cycles later and again at cycle 18,599, so
+   HOLDOVER, EQUALIZE and SOURCE fill the last 2,048 cycles and 15 of the 16 superframes that a
+   separated case needs arrive. The L1 lock contrast of tg_tr reads about -60 to 140 in TRACK,
+   against 300 to 480 on the acquisition seeds. The double-precision model decodes the case with no
+   error.
 
 Coarse frequency
    ``q_qpsk_m5000`` reaches no TRACK, as ``freq_qpsk_m5000`` reaches no frame lock (design review
@@ -2114,19 +2136,19 @@ Coarse frequency
    attempts end in five HOLDOVER and EQUALIZE timeouts. The model gives Q 11.29 dB.
 
 16QAM accuracy
-   ``q_qam16_m5000``, ``q_qam16_m2500`` and ``q_qam16_p2500`` read 0.52 to 0.53 dB below the
-   model and are 2, 22 and 10 blocks short of the unflagged blocks they need. Every 16QAM run also differs from the
-   bit-true model in 51 to 94 symbols. In each run the first difference is a single LLR of a
-   level bit (b1 or b3) one step apart, 5 against 6, with the other three LLRs of the symbol equal
-   (``q_qam16_m5000``: 0xa769 in the model, 0xa759 in the design). The QPSK runs match the
-   bit-true model in every symbol.
+   ``q_qam16_m5000``, ``q_qam16_m2500`` and ``q_qam16_p2500`` read 0.52 to 0.53 dB below the model
+   and are 2, 22 and 10 blocks short of the unflagged blocks they need. Every 16QAM run also differs
+   from the bit-true model in 51 to 94 symbols. In each run the first difference is a single LLR of
+   a level bit (b1 or b3) one step apart, 5 against 6, with the other three LLRs of the symbol equal
+   (``q_qam16_m5000``: 0xa769 in the model, 0xa759 in the design). The QPSK runs match the bit-true
+   model in every symbol.
 
-The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit
-2070736 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come
-within 8,192 adapting vectors") into ae04e85. That tree was built on its own (``BUILD=bld``) and
-given the same stimulus and model, and it is not merged into this line. Its bit-true model does
-not follow that tg_mimo, so every run that delivers beats fails its bit-true check, and the tables
-below give the figures as the judge reads them apart from that check.
+The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit 2070736
+("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come within 8,192
+adapting vectors") into ae04e85. That tree was built on its own (``BUILD=bld``) and given the same
+stimulus and model, and it is not merged into this line. Its bit-true model does not follow that
+tg_mimo, so every run that delivers beats fails its bit-true check, and the tables below give the
+figures as the judge reads them apart from that check.
 
 ==== ============ =========== =========== ============== ====== =======================
 Seed Offset (GHz) Clock (ppm) ``|M11|^2`` TRACK (cycles) Result Cause
@@ -2158,11 +2180,13 @@ q_qpsk_p2500  11.38 dB 11.38 dB +0.01 dB 12,077         43,710 of 43,722 43,692 
 q_qpsk_p5000  11.65 dB 11.31 dB +0.33 dB 48,977         10,080 of 10,080 10,066 591                  fail
 ============= ======== ======== ======== ============== ================ ====== ==================== ======
 
-With that tg_mimo the 16QAM runs come within 0.12 dB of the model and the QPSK runs keep their
-figures. In ``acquire_07`` the equalizer now converges inside the first EQUALIZE state (metric
-below 3,072 at cycle 21,759, 13,244 cycles into the state, and near 1,800 after it), and in
-``sweep_28`` inside each state (below 3,072 28,880 and 25,972 cycles into the first two, near 600
-after). ``mimo_lock`` never rises in either, as the rule that the first lock after a taps reset must
-come within 8,192 adapting vectors gives, and every EQUALIZE state still times out. ``sweep_14`` stays near
-5,500 as before. ``acquire_04`` reached TRACK at a different cycle with every superframe matched.
-tg_frm is the same in both trees, so the framing ambiguity remains and only did not occur. ``sweep_22`` loses timing lock at the same cycle as before.
+With that tg_mimo every DP-16QAM run meets the figure (-0.05 to +0.12 dB, each over the unflagged
+blocks it needs), the DP-QPSK runs keep theirs (-0.15 to +0.33 dB), and ``q_qpsk_m5000`` still
+reaches no TRACK. In ``acquire_07`` the equalizer now converges inside the first EQUALIZE state (metric below
+3,072 at cycle 21,759, 13,244 cycles into the state, and near 1,800 after it), and in ``sweep_28``
+inside each state (below 3,072 28,880 and 25,972 cycles into the first two, near 600 after).
+``mimo_lock`` never rises in either, as the rule that the first lock after a taps reset must come
+within 8,192 adapting vectors gives, and every EQUALIZE state still times out. ``sweep_14`` stays
+near 5,500 as before. ``acquire_04`` reached TRACK at a different cycle with every superframe
+matched. tg_frm is the same in both trees, so the framing ambiguity remains and only did not occur
+in that run. ``sweep_22`` loses timing lock at the same cycle as before.
