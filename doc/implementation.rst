@@ -620,13 +620,36 @@ under a load of 25 to 40. tg_csr's row is its run with the 5 ps hold margin.
      - equivalent
      - 845 s and 510 s
 
-tg_cdc and tg_mimo have no row. ``make pnr DESIGN=tg_cdc NS=8`` was started with three threads
-on the RTL of commit ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of
-30 to 40 on the shared 8-core machine. Its synthesis step gave the 439,920 cells above. The
-layout was still in global routing when the run was stopped. The stages took these times, and
-the slacks are the worst over both corners from placement parasitics.
+tg_cdc was laid out by ``make pnr DESIGN=tg_cdc NS=8`` with three threads on the RTL of commit
+ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of 30 to 40 on the
+shared 8-core machine. Its synthesis step gave the 439,920 cells above, and the routed unit has
+542,482 cells besides fill, tap and decap cells, in 72,865 um2 at 57% utilization. The layout took
+7,111 s of wall time at a peak of 6.5 GB (detailed routing). Its per-corner report and its
+equivalence check were started by hand after the layout, side by side, because the make run had
+been stopped during the layout to give the check a longer budget (``EQ_WALL=4000``).
 
-.. list-table:: tg_cdc at NS = 8, the stopped layout
+.. list-table:: tg_cdc at NS = 8
+   :header-rows: 1
+
+   * - Open nets
+     - Router violations
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+   * - 0 of 627,177
+     - 0
+     - +79.6
+     - +40.2
+     - +765.6
+     - +5.8
+     - not finished when this was written
+
+The latest path at the slow corner runs from the input ``coef_addr[0]`` to the coefficient read
+register ``u_coef.coef_rd_data[19]``. The stages took these times.
+
+.. list-table:: tg_cdc at NS = 8, stages of the layout
    :header-rows: 1
 
    * - Stage
@@ -648,27 +671,31 @@ the slacks are the worst over both corners from placement parasitics.
    * - clock tree and its repair
      - 44 min
      - 4.2 GB
-     - setup +52.7 ps (``u_pol_x.g_coef[8].u_scale.u_mul.ir_low_reg[24]``), hold +6.8 ps
-       (``u_pol_x.bins_reg[467]``) with 68,963 hold buffers, 72,283 um2 at 56% utilization
+     - setup +52.7 ps, hold +6.8 ps (``u_pol_x.bins_reg[467]``) with 68,963 hold buffers, by
+       placement parasitics
    * - global routing and its repair
-     - not finished
-     -
-     - setup +35.7 ps before its repair
+     - 13 min
+     - 4.5 GB
+     - setup +120.0 ps after its repair
+   * - detailed routing
+     - 3 min
+     - 6.5 GB
+     - 0 violations
 
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
 whose D input depends only on unit inputs (``in_x_data`` and the enable ``in_accept``, which is
 ``rst_n && in_valid`` and fans out to every history and block register of both polarizations).
 It stayed there for 18 passes, while repair reported rows packed too tightly for the padding
-that it wanted, and was met in the three passes after that. The routed slacks, the router's
-violations and the equivalence check are not known.
+that it wanted, and was met in the three passes after that. The 5 ps margin was enough for
+tg_cdc, so the configuration gives it no margin of its own.
 
 tg_mimo was not started. Its unit synthesis at NS = 8 gave 781,519 cells before the change of
 commit a23ad61, 2.5 times tg_cpr and 1.8 times tg_cdc. tg_cpr took 24 minutes of layout and 15 of
-equivalence check at a load of 25 to 40, and the tg_cdc run above needed 100 minutes to reach
-global routing. At that pace tg_mimo needs over three hours of layout and about an hour of
-equivalence check, in about twice the memory of tg_cdc (6 to 8 GB), so it could not finish in the
-time that was left.
+equivalence check at a load of 25 to 40, and tg_cdc took 119 minutes of layout at a load of 30 to
+40. At that pace tg_mimo needs about three and a half hours of layout and an hour or more of
+equivalence check, with a peak near 12 GB in detailed routing if memory grows with the cells as
+from tg_cdc (6.5 GB), so it could not finish in the time that was left, and it was not started.
 
 Failing paths
 -------------
@@ -1114,9 +1141,8 @@ figures of every unit after these changes are those of Synthesis of the units ab
 What was not run
 ----------------
 
-Layout was run on every unit but tg_cdc (439,920 cells) and tg_mimo (781,519). The tg_cdc run
-was stopped in global routing, and tg_mimo was not started (see Layout of
-the units), so neither has a routed netlist or an equivalence check. tg_cpr (307,183 cells) took
+Layout was run on every unit but tg_mimo (781,519 cells), which was not started (see Layout of
+the units). tg_cpr (307,183 cells) took
 24 minutes of layout and 15 of equivalence check at a load of 25 to 40. Layout time followed the
 load of the shared machine more than the size: tg_srcmon (63,313 cells) took 20 minutes while the
 machine was busy, and tg_ingress (38,930) under 6 minutes at a load of about 30. The tg_cpr row
