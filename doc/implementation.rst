@@ -893,8 +893,14 @@ a DPI library together with a stand-in for the translated class (``dv/gate/shim/
 and runs on a thread of its own. Each ``eval()`` of the testbench hands its inputs to
 ``tb_gate_clean``, which applies them, lets the clock change half a step later and returns the
 outputs after another half step. The data inputs never change in the step that raises the
-clock, so no register samples a changing input. Before the netlist was ready, the bench was run
-by hand on the RTL in the same simulator with the ``smoke`` case, which passed.
+clock, so no register samples a changing input. Before a netlist of today's RTL was ready, the
+bench was run by hand on the RTL in the same simulator. The ``smoke`` case passed. The ``clean``
+case from x in four states failed: 40,170 cycles in 470 s (85 cycles a second, 4.3 GB) with no
+frame lock and no beat, and with no control output unknown after reset. The RTL's data registers
+have no reset and start at x there, unlike the random two-state start of the RTL tests, and it
+was not found whether that or the bench keeps the sequencer from locking. A run with a random
+two-state start of tg_top had not finished when this was written. So the bench itself is not
+verified on the clean case yet.
 
 An earlier probe of the tg_cpr netlist from x showed ``cpr_lock`` unknown. The cause is not a
 register without reset but the running-sum base of ``tg_cpr_window``. The base is reset, but it
