@@ -899,9 +899,10 @@ case from x in four states failed: 40,170 cycles in 470 s (85 cycles a second, 4
 frame lock and no beat, and with no control output unknown after reset. The RTL's data registers
 have no reset and start at x there, unlike the random two-state start of the RTL tests. A second
 run with tg_top in two states from random values (the simulator's trial mode) failed the same
-way, 40,170 cycles in 731 s at 4.7 GB. The same RTL and case pass in the translated testbench, so
-the fault lies in the DPI bench or in how the simulator runs it, and it was not found. Until it
-is, ``make gate-clean`` cannot pass on any netlist, and its result says nothing of the netlist.
+way, 40,170 cycles in 731 s at 4.7 GB. The clean case is one of the CI tests of the translated
+testbench (``make top-test NS=8 TEST=clean SEED=1``), which was not run on this RTL here. The
+fault most likely lies in the DPI bench or in how the simulator runs it, and it was not found.
+Until it is, a failure of ``make gate-clean`` says nothing of the netlist.
 
 An earlier probe of the tg_cpr netlist from x showed ``cpr_lock`` unknown. The cause is not a
 register without reset but the running-sum base of ``tg_cpr_window``. The base is reset, but it
