@@ -330,10 +330,13 @@ Where no test covers a case yet, the table says so.
        the slowest per-tap step and hardly adapt, demixing outlasts EQUALIZE while RDE lowers the
        gain, and ``mimo_lock``, whose metric shrinks with the gain, rises on a mixed output.
      - high
-     - None yet. A faster acquisition step for the cross filters and a lock that also needs the
-       output power near nominal are proposed.
-     - top-level tests ``qam16_pol_state``, ``qam16_operating_pos`` and ``qam16_operating_neg``,
-       which fail and are listed
+     - None yet. The ring decisions pull the gain toward the inner ring (0.34 of the nominal power
+       on ``qam16_operating_pos``) while the metric falls to about 2,000. A lock that needs 3/4 of
+       the nominal power stops the false lock but not the collapse, and a CMA error while
+       acquiring acquired the +-200 ppm runs but lost ``freq_qam16_0`` and ``edge_qam16_pos_run``.
+       The double-precision model stalls on the same channels.
+     - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
+       ``qam16_state_*`` and ``qpsk_state_45``, which fail and are listed
    * - R23
      - Cold start at -5 GHz. tg_tr raises timing lock on a steady but tiny contrast before the
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,
@@ -342,6 +345,38 @@ Where no test covers a case yet, the table says so.
      - None yet. A lock rise that needs a tone of some size, or a TIMING state that waits for the
        coarse load, passes in trial trees.
      - top-level test ``freq_qpsk_m5000``, which fails and is listed
+   * - R24
+     - At NS = 8, CMA from the reset taps on an even split of the sources converges more slowly
+       than one EQUALIZE (acquisition seed 7, |M11|^2 0.47; sweep cases 14 and 28 at 45 and 46
+       degrees). With 16-block updates and the gear the metric of seed 7 falls below the
+       threshold 13,244 cycles into EQUALIZE, but the first-lock window of 8,192 adapting vectors
+       (M2) then bars the lock, so EQUALIZE still times out and each COLD resets the taps.
+     - high
+     - None yet. The double-precision model itself needs about 42,000 cycles on seed 7 and does
+       not settle on case 14.
+     - acceptance runs ``acquire_07``, ``sweep_14`` and ``sweep_28`` (``make NS=8
+       ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary``), which fail and are listed
+   * - R25
+     - At NS = 8 a lock of X one symbol late passes its header checks and delivers unflagged wrong
+       X beats, with the quadrant wandering from block to block, for 13 superframes until REHUNT
+       (acquisition seed 4 on the previous tg_mimo). The bit-true model does the same. It is the
+       first-hit hunt of D8.
+     - high
+     - Open, as D8.
+     - acceptance run ``acquire_04``
+   * - R26
+     - 70 ps DGD with 3 dB PDL at 40 degrees: tg_tr's L1 lock contrast reads -60 to 140 in TRACK
+       against 300 to 480 on the acquisition seeds, and timing lock falls twice.
+     - medium
+     - None yet.
+     - acceptance run ``sweep_22``, which fails and is listed
+   * - R27
+     - In every DP-16QAM accuracy run the design and the bit-true model part in 51 to 94 symbols,
+       the first time in one level-bit LLR (b1 or b3) one step apart, for example 0xa759 against
+       0xa769.
+     - medium
+     - Open. tg_demap against its model is the first suspect.
+     - acceptance runs ``q_qam16_*`` at NS = 8
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6
@@ -373,5 +408,74 @@ Where no test covers a case yet, the table says so.
        and NS = 8 noise slips it, and a half-symbol slip after tg_mimo locks is not seen by the
        timing lock.
      - high
-     - Open. It is one reason the determinant detector is not in the design yet.
+     - Open in the design. A single-period term from the sum tone beside the determinant, and a
+       lock held by the amplitude contrast, brought ``noise_12db`` to 0.127 sample RMS with no
+       slip after lock on the determinant RTL, which is not in the design (D8).
      - tg_tr testbench ``noise_12db`` on the determinant RTL
+   * - D5
+     - A half-symbol step of the NCO turns every clock tone against its smoother, so Q changes
+       sign for about 64 vectors and drops the lock.
+     - medium
+     - On the determinant RTL, the smoothers are negated with the first vector after the step.
+     - no test isolates it
+   * - D6
+     - HOLDOVER with ``tr_freewheel`` raised froze tg_tr's lock metric, so after a polarization
+       transient HOLDOVER could never relock and always ended in its timeout.
+     - high
+     - On the determinant RTL, ``tr_freewheel`` is raised in LOS_HOLD only.
+     - top-level tests ``escalation`` and ``disagree`` on the determinant RTL
+   * - D7
+     - After a -5,000 ppm clock step the timing lock fell only after the carrier row had gone
+       cold, so HOLDOVER was never entered.
+     - medium
+     - On the determinant RTL, a run of 8 bad decisions confirmed by the amplitude contrast drops
+       the lock once the contrast has been steady.
+     - top-level test ``timing_loss`` and tg_tr testbench ``clock_step`` on the determinant RTL
+   * - D8
+     - Which transmitted symbol lands in tg_tr's output lane 0 depends on the acquisition path.
+       With a header hunt threshold below NSYM the symbol just before the header also makes a
+       hit, and tg_frm keeps the first hit in lane order. With the determinant detector the X
+       header of ``timeout_y_restart`` and ``source_loss`` (threshold 3 at NS = 8) lands in lane 1,
+       tg_frm aligns X one symbol early, and almost every beat is flagged (724 slips). This keeps
+       the determinant detector out of the design.
+     - high
+     - Open. A hunt that prefers the hit with the highest count over the first lane is proposed.
+     - top-level tests ``timeout_y_restart`` and ``source_loss`` on the determinant RTL
+   * - M1
+     - At NS = 8 CMA took its gradient from lane 0, where every pilot can fall. X's known symbols
+       are not white, so CMA fitted X's filters to the pilots, and after a change to 16QAM RDE
+       needed about 5,000 cycles to recover, with two unflagged zero LLRs.
+     - medium
+     - CMA steps its gradient lane with the block as RDE does (MUCMA keeps lane 0).
+     - top-level test ``mode_change``, tg_mimo testbench ``cma``
+   * - M2
+     - A wrong ingress conjugation at NS = 8 doubles the CD to 400 ps/nm, which 15 taps invert
+       about halfway. With working per-tap steps ``mimo_lock`` rose after 14,848 vectors and the
+       link tracked 1.3 dB below the model.
+     - high
+     - The first lock after a taps reset must come within 8,192 adapting vectors. Later locks
+       after a release are free, so warm restarts are not affected.
+     - top-level test ``freq_qpsk_p5000``, tg_mimo testbench ``lock_window``
+   * - M3
+     - Half-symbol DGD at 45 degrees while tracking: the per-tap step levels sit near the slowest
+       step (mean 88 to 94 of 96), so the taps follow neither the DGD steps nor the drift of the
+       timing loop, and the tap centroid, which reads the taps correctly, stays at 0.
+     - high
+     - Open.
+     - top-level test ``los_dgd``, which fails and is listed
+   * - L1
+     - The lint at NS = 128 runs each unit alone and tg_top on port-only copies of the units, and
+       Verilator finds UNOPTFLAT only on a flattened design, so a loop through two units at
+       NS = 128 is not seen there.
+     - low
+     - tg_top connects its units alike at every NS, the whole of tg_top is linted at NS = 8, and
+       the elaboration refuses combinational loops in the whole design at both sizes.
+     - ``make lint``, ``make elab``
+   * - X1
+     - From X with no initial values, tg_cpr's running-sum base took the unknown totals of the
+       pipeline fill, so the window sums, the phase estimates and ``cpr_lock`` stayed unknown in
+       a four-state netlist run.
+     - low
+     - The base adds nothing until its terms carry data of the current reset. Only differences
+       of running sums are used, so every value after the fill is unchanged.
+     - tg_cpr testbench and model check; ``make gate-reset`` once it runs on the present RTL
