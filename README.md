@@ -43,7 +43,7 @@ The status of each feature is kept in the known-issues list below.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on tg_top at NS = 8 and NS = 128, side by side |
+| `make lint` | Verilator -Wall and slang on tg_top at NS = 8; at NS = 128 Verilator on each unit and on tg_top against port-only copies of the units, and slang on the whole of tg_top, side by side |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and reads past the end of a vector |
 | `make test` | the regression: unit testbenches, model checks, top-level tests and the acceptance subset at NS = 8 (this is the test command CI runs) |
 | `make formal` | the three proofs (bank swap, sequencer progress, re-packer conservation) |
@@ -63,11 +63,14 @@ The status of each feature is kept in the known-issues list below.
 
 CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs `make lint`,
 `make elab`, `make test` (which builds every model with coverage counters), `make coverage`,
-`make formal` and `make mutants`. A run on a clean clone pinned to six cores of the 8-core
-machine took 32 minutes, of which lint took 10, the regression with coverage 15 and the mutants
-14. Pinned to two cores (`taskset -c 0,1`) at the same time, the same run had finished lint and
-elaboration after 10 minutes and 89 of the 111 regression rows after 48 minutes, which puts the
-whole run near 100 minutes, over the 90-minute budget (see the known issues). The commands of the team's synthesis, simulation, layout and
+`make formal` and `make mutants`. Builds go through a compiler cache in the build folder, the
+regression builds the bit-true model once beside the testbench, and `.ci/run` prints the wall time
+of each stage. A run on a clean clone pinned to two cores (`taskset -c 0,1`, every other process
+kept off those cores), on the tree before the tg_mimo changes and the seven fixed-state cold
+starts, passed in 102 minutes: lint 5.5, elaboration 0.3, the regression with
+coverage 84 (the top-level testbench build 16 of them), coverage 0.1, the proofs 0.5 and the
+mutants 11. That is over the 90-minute budget and inside the 120-minute limit (see the known
+issues). The commands of the team's synthesis, simulation, layout and
 equivalence tools are kept in [tools/](tools/README.rst).
 
 The register map and the software view are in `doc/interface.rst` and `sw/tg_regs.h`.
@@ -86,18 +89,19 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 53 of 71 pass; the 18 that fail are listed with their causes, 9 of them new tests of half-symbol DGD and polarization state | `python3 dv/regress.py --only top_` (see the verification document) |
-| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at -0.98 Rs/8, with no unflagged block a quadrant off; +0.98 Rs/8 misses its margin (design Q 8.33 dB, model 9.02 dB) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
-| regression coverage at NS = 8 | 99.1% of line points and 97.7% of branch points of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
+| top-level tests, NS = 8 | 55 of 78 pass; the 23 that fail are listed with their causes, 7 of them new cold starts in fixed polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
+| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
+| regression coverage at NS = 8 | 99.1% of line points (2,396 of 2,417) and 97.7% of branch points (1,022 of 1,046) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,855, 331,884 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 12,370, 284 counted errors in 561,348 bits (5.1e-4, 276 of them zero LLRs) against 6.6e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
-| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (17,845 and 17,827 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,668 cycles after the signal returns | `make accept-ci` |
-| Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings: DP-QPSK -0.17 to +0.41 dB at -5, -2.5, 0, +2.5 and +5 GHz, with no TRACK at -5 GHz; DP-16QAM -0.19 to -0.53 dB, 3 of 5 outside 0.5 dB or short of unflagged blocks. Measured with the new quadrant rule of tg_frm but before the fine-lock and ingress changes, not run again | `make -j2 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
+| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (14,255 and 15,645 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,656 cycles after the signal returns | `make accept-ci` |
+| Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, before the tg_mimo changes: DP-QPSK -0.17 to +0.41 dB at -5, -2.5, 0, +2.5 and +5 GHz, with no TRACK at -5 GHz; DP-16QAM -0.19 to -0.53 dB, 3 of 5 outside 0.5 dB or short of unflagged blocks. With the tg_mimo changes, on a trial build, the nine runs that reach TRACK meet the figure (16QAM -0.05 to +0.12 dB); not run on the present RTL | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
+| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | before the tg_mimo changes: 15 of 16 seeds reach TRACK 11,677 to 17,845 cycles after ENABLE, seed 7 none in 100,000 cycles, and seed 4 sends X one symbol late until REHUNT; 25 of 40 sweep cases run, no source loss, 22 separated, cases 14 and 28 no TRACK, case 22 loses timing lock in TRACK. With the tg_mimo changes, on a trial build, seed 4 passes and seed 7 and cases 14, 22 and 28 still fail (design review R24 to R26) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
-| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below), in the last CI run | `make mutants` |
-| lint of tg_top at NS = 8 and 128 (Verilator -Wall and slang, four runs side by side) | 611 s wall in CI at a load of about 6 on 8 cores, over the 10-minute budget; all of it waits on Verilator at NS = 128 (604 s CPU on one thread, 6.7 GB) | `make lint` |
+| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below) | `make mutants` |
+| lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr, tg_frm and
 tg_ingress come from the one call of `make synth` that ran every stage (43 minutes), and every
@@ -140,7 +144,7 @@ the implementation document says which rows come from a layout run's synthesis s
 | tg_csr | 14,570 | 3,844 | +1 |
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
-router violation, and the routed netlist is proved equal to the RTL in every run.
+router violation, and the routed netlist is proved equal to the RTL in every run but tg_cdc's.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
@@ -153,11 +157,15 @@ router violation, and the routed netlist is proved equal to the RTL in every run
 | tg_srcmon | +70.8 | +59.1 | +807.9 | +4.8 |
 | tg_cpr | +73.5 | +41.9 | +773.2 | +1.1 |
 | tg_tr | +117.1 | +51.0 | +792.8 | +3.8 |
+| tg_cdc (equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
 tg_cpr (431,881 cells after layout) needed a hold margin of 15 ps, because routing took about
 11 ps from the 5 ps margin of the first attempt. The tg_frm and tg_ingress layouts are from the RTL
 before the latest changes to those units (the three-symbol quadrant rule, the settle flag), and
-tg_cdc and tg_mimo have not been laid out.
+the tg_cpr layout from the RTL before its window base began to wait for data of the current
+reset. tg_cdc (542,482 cells after layout, 68,963 of them hold buffers) routed, but its
+equivalence check was stopped without a verdict, so it is the one row not proved equal. tg_mimo
+has not been laid out.
 
 ## Known issues
 
@@ -172,10 +180,12 @@ regression reads, each with its reason. The main causes behind them are these.
   target of the requirements is measured at the product size yet.
 - The full-size testbench build takes 61 to 65 minutes on the shared machine under load, over
   its budget of 45. It has not been measured on a quiet machine.
-- `make lint` takes about 10 minutes, over its budget, and 18 minutes on a machine at a load of
-  40. Its length is the Verilator run at NS = 128 (566 s of CPU on one thread), which runs
-  Verilator's scheduling passes to find UNOPTFLAT loops. Turning off its graph optimizations made
-  it slower and raised warnings.
+- `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
+  units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
+  design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
+  that run. tg_top connects its units alike at every NS, the whole of tg_top is still linted at
+  NS = 8, and `make elab` refuses combinational loops in the whole design at both sizes. The
+  single full-size run stays available as `make lint-verilator-128` (outside CI).
 - Timing at full size: tg_cdc misses by 30 ps in an inverse butterfly's 28-bit combination add,
   and by 5 to 12 ps at slice borders, after two attempts. tg_tr misses by 8 ps in a Farrow
   product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
@@ -185,18 +195,29 @@ regression reads, each with its reason. The main causes behind them are these.
   summed Gardner S-curve in every basis. Cold starts there fail (`top_los_cold`,
   `top_pol_cold_*`), and tracking through the collapse sends unflagged wrong bits
   (`top_los_dgd`, `top_pol_dgd_sweep`, `top_pol_rotation_*`, `top_pol_los_warm`). The
-  determinant detector of the plan was built and passes `los_dgd`, `los_warm`, `pol_dgd_sweep` and
-  `pol_cold_45`, but it broke `disagree`, `timing_loss`, `escalation`, `timeout_y_restart` and the
-  tg_tr testbench's `noise_12db`, so it is not in the design (design review D1 to D4).
-- At NS = 8 an equalizer update holds only 4 gradient symbols per polarization, which starves
-  tg_mimo's per-tap sign test, so DP-16QAM at +0.98 Rs/8 misses its BER margin and the clamped
-  run of `top_step_adapt` locks late. Updates of 16 blocks at NS = 8, an acquisition gear on the
-  fixed step and a MUCMA start from the restart rule fix these and `mimo_ns8_seed2/6`, but they
-  wait for the bit-true model, and with them `freq_qpsk_p5000` (a conjugated cold attempt,
-  whose CD doubles, now locks) and `mode_change` fail.
-- A 16QAM cold start in a random polarization state can stall: the RDE cross filters adapt from
-  zero at the slowest per-tap step while `mimo_lock` rises on a mixed, low-gain output
-  (`top_qam16_operating_*`, `top_qam16_pol_state`, design review R22).
+  determinant detector of the plan, with a single-period term from the sum tone beside it,
+  smoothers negated after a half-symbol step and freewheel in LOS_HOLD only, passes `los_dgd`,
+  `pol_dgd_sweep`, `pol_cold_45`, `pol_los_warm`, `freq_qpsk_m5000`, `disagree`, `escalation`,
+  `timing_loss` and the tg_tr testbench's `noise_12db`. It is still not in the design, because
+  `timeout_y_restart` and `source_loss` fail with it: their header lands in output lane 1, and
+  tg_frm's hunt, which keeps the first hit in lane order, aligns X one symbol early at the
+  tests' hunt threshold of 3 (design review D5 to D8). The same first-hit hunt aligned X one
+  symbol late on acquisition seed 4 (design review R25).
+- tg_mimo sums 16 blocks per update at NS = 8, gears its fixed step up while it acquires, steps
+  its CMA gradient lane as RDE does, starts MUCMA from the restart rule and takes its first lock
+  only within 8,192 adapting vectors of a taps reset. With these `mimo_ns8_seed2/6`,
+  `top_edge_qam16_pos_run` and `top_step_adapt` pass. The equalizer's per-tap steps sit near
+  their slowest level in tracking, so at half-symbol DGD the taps follow neither the DGD steps
+  nor the drift of the timing loop, and the tap centroid, which reads them correctly, stays at 0
+  (`top_los_dgd`).
+- A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
+  RDE ring decisions pull the gain toward the inner ring, the error metric falls below the lock
+  threshold and `mimo_lock` rises on a mixed, low-gain output (`top_qam16_operating_*`,
+  `top_qam16_pol_state`, and the fixed-state cold starts `top_qam16_state_*` and
+  `top_qpsk_state_45`, design review R22). The double-precision model stalls on the same
+  channels. A lock that needs 3/4 of the nominal power, geared per-tap steps and a CMA error
+  while acquiring were tried; the last acquired the +-200 ppm runs but lost `freq_qam16_0`, so
+  none is in the design (the tg_mimo specification has the figures).
 - At -5 GHz in QPSK timing lock rises on a tiny tone before the pre-rotator word loads, and the
   attempt goes cold (`top_freq_qpsk_m5000`, design review R23).
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz
@@ -209,14 +230,19 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_cpr's unwrap start, tg_ingress's deskew history).
-- Layout has not been run for tg_cdc and tg_mimo. The synthesized netlist at NS = 8 left reset
-  with `m_axis_tlast` and `m_axis_tuser` unknown (`make gate-reset`), which tg_demap now drives
-  low between beats, but the netlist has not been run again, and the clean test has not run on
-  the netlist, whose simulator build ran out of memory at 12.5 GB (`make gate-test`).
-- CI on two cores is estimated near 100 minutes from a partial run (see above), over its
-  budget of 90 and within the 120-minute limit. The mutants, which build a unit model for each of
-  the 30 rows, and the coverage counters, which make the regression about 1.6 times slower, are
-  the largest costs.
+- tg_cdc is laid out at NS = 8 with every net routed and positive slack at both corners, but
+  its equivalence check had no verdict after 22 minutes and was stopped, so that layout is not
+  signed off. tg_mimo (781,519 cells at NS = 8) has not been laid out; by the tg_cpr and tg_cdc
+  runs it needs about 3.5 hours of layout and 12 GB. The netlist tests (`make gate-test`) have
+  not run on the present RTL, because the flat synthesis did not finish on the loaded machine.
+  The clean test now drives the netlist from the C++ testbench through DPI in the simulator
+  (a Verilator build of the netlist needs about 15 GB), but that bench fails the `clean` case on
+  the RTL itself (no frame lock), so it cannot judge a netlist yet.
+- CI pinned to two cores takes 102 minutes, over its budget of 90 and within the 120-minute
+  limit, after the compiler cache, the shared bit-true build and the split lint took it from
+  about 100 minutes with a lint twice as long. The regression is 84 minutes of it, spent in
+  simulation with coverage counters and in the double-precision model (53 s of CPU per
+  top-level row that runs it, about 40 rows).
 - Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
   first output vector after a reset or restart, which is flagged suspect and whose value the
   specification leaves open.
