@@ -51,12 +51,12 @@ Constellations
 The Gray map gives each bit the sign of one component, with bit 0 mapped to ``+`` and bit 1 to
 ``-``. The levels are those of the equalizer output.
 
-========= ========================================================= ===========
-Mode      Symbol                                                    Level
-========= ========================================================= ===========
-QPSK      ``I = s(b0) A``, ``Q = s(b1) A``                          ``A = 512``
-16QAM     ``I = s(b0) (b1 ? 1 : 3) a``, ``Q = s(b2) (b3 ? 1 : 3) a`` ``a = 229``
-========= ========================================================= ===========
+========= =========================================================== ===========
+Mode      Symbol                                                      Level
+========= =========================================================== ===========
+QPSK      ``I = s(b0) A``, ``Q = s(b1) A``                            ``A = 512``
+16QAM     ``I = s(b0) (b1 ? 1 : 3) a``, ``Q = s(b2) (b3 ? 1 : 3) a``  ``a = 229``
+========= =========================================================== ===========
 
 Here ``s(0) = +1`` and ``s(1) = -1``. ``cfg_mode = 0`` selects QPSK and ``cfg_mode = 1`` selects
 16QAM. The header and the pilots are QPSK symbols in both modes. In 16QAM they are the four inner

@@ -790,7 +790,7 @@ loop holds, and reach their DGD by tracking before the state turns. The warm res
 ==================== ========================================================= ==================================
 Test                 Channel                                                   Bench
 ==================== ========================================================= ==================================
-pol_cold_45          fast state linear at 45 degrees, 0.5T, 66,000 cycles     ``pol_cold``
+pol_cold_45          fast state linear at 45 degrees, 0.5T, 66,000 cycles      ``pol_cold``
 pol_cold_67          linear at 67.5 degrees, 0.5T                              ``pol_cold``
 pol_cold_circular    circular (ellipticity 45 degrees), 0.5T                   ``pol_cold``
 pol_cold_45_pdl6     45 degrees, 0.5T, 6 dB PDL on the slow state              ``pol_cold``
@@ -2069,8 +2069,9 @@ step was repeated once the model followed the design.
 ============ ============================================================================ ======
 Run          Figure at NS = 8                                                             Result
 ============ ============================================================================ ======
-acquire_04   TRACK 12,325 cycles after ``CTRL.ENABLE``, 31 complete superframes, none    PASS
-             suspect and none a quadrant off, every delivered symbol as in the model
+acquire_04   TRACK 12,325 cycles after ``CTRL.ENABLE``, 31 complete superframes,          PASS
+             none suspect and none a quadrant off, every delivered symbol as in
+             the model
 acquire_07   no TRACK: three EQUALIZE timeouts and a HOLDOVER timeout                     FAIL
 sweep_14     no TRACK: EQUALIZE times out twice and is still running at the end           FAIL
 sweep_22     separated, every delivered symbol as in the model                            PASS

@@ -93,12 +93,12 @@ The monitor uses lanes 1 to ``NSYM/2`` of both polarizations of every data block
 powers of two. ``W`` is ``min(cfg_mon_win_log2, 16)``. Every component ``y`` gives a decision
 ``z``, an error ``e = y - z`` and a folded distance ``v`` from its decision threshold:
 
-======== ========================================= ====================
-Mode     Decision ``z``                            Folded ``v``
-======== ========================================= ====================
-QPSK     ``+A`` if ``y >= 0``, else ``-A``         ``|y|``
-16QAM    sign of ``y`` times ``(|y| >= 2a ? 3a : a)`` ``||y| - 2a|``
-======== ========================================= ====================
+======== ============================================ ====================
+Mode     Decision ``z``                               Folded ``v``
+======== ============================================ ====================
+QPSK     ``+A`` if ``y >= 0``, else ``-A``            ``|y|``
+16QAM    sign of ``y`` times ``(|y| >= 2a ? 3a : a)``  ``||y| - 2a|``
+======== ============================================ ====================
 
 Over a window five sums are taken in 48-bit accumulators: ``P = sum z^2``, ``E = sum e^2``,
 ``Y = sum y^2``, ``S1 = sum v`` and ``S2 = sum v^2`` (each over all ``N_c`` components). None can
@@ -265,26 +265,26 @@ The unit testbench (``make unit-demap NS=8``) takes blocks and NumPy references 
 opened must arrive as a prefix of its reference beats followed by its own block 63 or by a closing
 beat, and ``drop`` must count exactly the missing beats.
 
-===================== ===========================================================================
-Group                 What it covers
-===================== ===========================================================================
-llr_*                 LLR values and packing, ``tkeep``, ``tlast`` and ``tuser`` in QPSK and
-                      16QAM, edge values, scale 32 to 255, random bubbles
-bit_errors_*          pilot and header bit error counts against the reference
-monitor_*             SNR, Q and EVM bit for bit against the integer model, window sizes 1 to 16
-monitor_accuracy_*    the same results against a double-precision evaluation (0.05 dB)
-axi_protocol_*        beat stability while stalled, from the testbench side
-contract_*            low 8, high 1, low 8, bursts of 8 per 512 cycles and random bursts: no loss
-overflow_*            an 80-cycle stall and a 2/3 duty: drops counted, superframes closed
-latency               5 cycles to ``m_axis_tvalid``, 14 to ``mon_valid``, 1 to the error counts
-soft_reset_tready_low beat held through the reset, then the closing beat, then a new superframe
-                      that starts in the first cycle after the reset
+====================== ===========================================================================
+Group                  What it covers
+====================== ===========================================================================
+llr_*                  LLR values and packing, ``tkeep``, ``tlast`` and ``tuser`` in QPSK and
+                       16QAM, edge values, scale 32 to 255, random bubbles
+bit_errors_*           pilot and header bit error counts against the reference
+monitor_*              SNR, Q and EVM bit for bit against the integer model, window sizes 1 to 16
+monitor_accuracy_*     the same results against a double-precision evaluation (0.05 dB)
+axi_protocol_*         beat stability while stalled, from the testbench side
+contract_*             low 8, high 1, low 8, bursts of 8 per 512 cycles and random bursts: no loss
+overflow_*             an 80-cycle stall and a 2/3 duty: drops counted, superframes closed
+latency                5 cycles to ``m_axis_tvalid``, 14 to ``mon_valid``, 1 to the error counts
+soft_reset_tready_low  beat held through the reset, then the closing beat, then a new superframe
+                       that starts in the first cycle after the reset
 hard_reset_mid_traffic ``tvalid`` low during and after the reset, clean restart
-out_enable_cut        ``out_enable`` low inside a superframe: closing beat and drop count
-cut_superframe        a header inside a superframe (a new hunt upstream): one closing beat and
-                      no drop, and the same while the superframe is being dropped after a stall
-lock_down_stall       ``lock_down`` while a beat stalls marks only the next beat
-===================== ===========================================================================
+out_enable_cut         ``out_enable`` low inside a superframe: closing beat and drop count
+cut_superframe         a header inside a superframe (a new hunt upstream): one closing beat and
+                       no drop, and the same while the superframe is being dropped after a stall
+lock_down_stall        ``lock_down`` while a beat stalls marks only the next beat
+====================== ===========================================================================
 
 All groups pass at ``NS = 8`` (seeds 1 to 3), ``NS = 16`` and ``NS = 128``, except
 cut_superframe, which was added later and has run at ``NS = 8`` with seed 1 and at ``NS = 16``

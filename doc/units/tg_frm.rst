@@ -286,16 +286,16 @@ run folder, from cycle 16,000). It counts a slip as false when the majority quad
 five known symbols on either side of it is the same. The design's own slip counter (``CNT_SLIP``,
 from one superframe after lock) read 20, 17, 37, 25 and 6 in the same runs.
 
-=================== ============= ======== ============= ===========================
-Channel             Superframes   Slips    False slips   Unflagged blocks a quadrant
-                                                         off (polarizations)
-=================== ============= ======== ============= ===========================
-``freq_qam16_m5000``  686         18       2             0
-``freq_qam16_m2500``  686         17       0             0
-``freq_qam16_0``      686         37       3             0
-``freq_qam16_p2500``  686         23       2             0
-``freq_qam16_p5000``  686         6        0             0
-=================== ============= ======== ============= ===========================
+==================== ============= ======== ============= ===========================
+Channel              Superframes   Slips    False slips   Unflagged blocks a quadrant
+                                                          off (polarizations)
+==================== ============= ======== ============= ===========================
+``freq_qam16_m5000``   686         18       2             0
+``freq_qam16_m2500``   686         17       0             0
+``freq_qam16_0``       686         37       3             0
+``freq_qam16_p2500``   686         23       2             0
+``freq_qam16_p5000``   686         6        0             0
+==================== ============= ======== ============= ===========================
 
 That is 7 false slips in 3,430 superframes, 2.0e-3 per superframe against the 3.0e-4 computed
 above, and no unflagged block a quadrant off. Replayed with the two known symbols around each
