@@ -1475,7 +1475,7 @@ dominate the build.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` after a whole ``make test`` at NS = 8 (111 rows of
+The figures below come from ``make coverage`` after a whole ``make test`` at NS = 8 (113 rows of
 the regression list, every unit testbench, model check, top-level test, bit-true comparison and
 acceptance subset run), on the RTL that the README's results describe. The runs that fail and are
 listed as known issues are included.
@@ -1485,19 +1485,19 @@ Unit         Line points            Branch points
 ============ ====================== ======================
 tg_cdc       97.6% (82 of 84)       98.0% (100 of 102)
 rtl/common   99.6% (1051 of 1055)   100.0% (20 of 20)
-tg_cpr       100.0% (51 of 51)      92.5% (37 of 40)
+tg_cpr       100.0% (51 of 51)      92.9% (39 of 42)
 tg_csr       100.0% (101 of 101)    100.0% (74 of 74)
 tg_demap     99.4% (338 of 340)     93.9% (92 of 98)
 tg_foe       99.1% (319 of 322)     97.9% (92 of 94)
 tg_frm       95.5% (64 of 67)       98.9% (93 of 94)
 rtl/include  100.0% (2 of 2)        no branch point
 tg_ingress   93.9% (108 of 115)     96.3% (129 of 134)
-tg_mimo      100.0% (123 of 123)    100.0% (120 of 120)
+tg_mimo      100.0% (136 of 136)    100.0% (136 of 136)
 tg_seq       100.0% (40 of 40)      100.0% (62 of 62)
 tg_srcmon    100.0% (34 of 34)      91.7% (44 of 48)
 rtl/top      100.0% (1 of 1)        no branch point
 tg_tr        100.0% (69 of 69)      99.3% (141 of 142)
-whole RTL    99.1% (2383 of 2404)   97.7% (1004 of 1028)
+whole RTL    99.1% (2396 of 2417)   97.7% (1022 of 1046)
 ============ ====================== ======================
 
 Every one of the 21 cover properties of the bound checkers was hit. The points left are mostly
