@@ -271,7 +271,9 @@ mcheck-demap           QPSK and 16QAM, backpressure, output enable, FIFO overflo
 The overflow run stands alone because the re-packer's fill bound is asserted in every other run.
 mcheck-ingress found ``gsop_settled`` high from the first cycle after reset while ``cfg_gsop_en``
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
-the design was corrected.
+the design was corrected. The tg_tr model follows the determinant detector of the tg_tr document
+(clock tones, smoothed references, normalization, half-symbol step, lock on the determinant),
+and the tg_seq model has no detector hypothesis.
 
 The models of tg_frm, tg_foe and the register file follow the latest unit documents: tg_frm holds
 a block two steps and passes it unflagged only when three known symbols in a row agree on its
@@ -295,6 +297,34 @@ meet ``seq_hold``, ``seq_center_en`` and ``seq_mucma_en``. The model raises it a
 enters the matrix product, four cycles before the vector leaves, and the whole-block comparison
 agrees with the design only with that choice. The tg_ingress document now states that cycle, and
 mcheck-ingress passes at NS = 8 (seed 1) and NS = 16 (seed 2) on the design that follows it.
+
+The tg_tr document gives the vector at which the loop error, the centroid registers, the lock
+comparisons, the half-symbol test and the power check are taken, but not the vector at which the
+tone smoothers, the block sums and ``C`` sample ``seq_freewheel``, which vectors count as live, or
+when a new block magnitude reaches the shift ``s``. The model takes the smoother update of vector v
+when vector v + 20 arrives and the normalization, the block sums and ``C`` when vector v + 24
+arrives, each with ``seq_freewheel`` as it is then, counts every vector from 0 as live, and
+normalizes with the shift of ``M`` as it stood two vectors earlier, so that a block completed by
+vector v first changes the shift of vector v + 3.
+
+On the determinant RTL (tg_tr of commit 6763d3f, merged at baa8520) the model of the first
+document differed from the first steps of the loop on, by the smoothing lengths that the second
+document (commit 1912952) changed, and by one vector of the shift. With the second document and
+the shift as above, ``make mcheck-tr NS=8 SEED=1`` passes all 18 groups, the half-symbol DGD run
+included, and so does the overflow run. It passes again on the tg_tr of commit 107abe6 (merged
+at 82f420f), whose document moves the half-symbol step behind the NCO update. The choices above are what the design does, and the
+document should state them. At NS = 16 (``make mcheck-tr NS=16 SEED=2``) 16 of 18 groups pass,
+and ``freewheel_over_dead`` parts as its freewheel ends, so one of those points is settled
+differently at NS = 16 and is not found yet.
+
+On the tg_tr of 6763d3f the whole-block comparison (``make bittrue-top NS=8 SEED=1 TEST=clean``)
+parted from cycle 8,585 on, 84 cycles into EQUALIZE, by the half-symbol step. On the tg_tr of
+107abe6 the model agrees with the design in all 165,690 symbols of the clean test and in all
+228,900 of ``make bittrue-top NS=8 SEED=1 TEST=escalation``, and the acceptance runs repeated on
+6763d3f (below) agree in every delivered symbol. That test itself now fails, because timing lock falls in
+SOURCE after the first Y restart and the HOLDOVER timeout sends the link cold before the row
+escalates, and because 20 superframes after the first TRACK (cycles 10,444 to 11,661) leave
+unflagged a quadrant off.
 
 At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2.
 The other model checks have not been run at NS = 16 and none at NS = 128.
@@ -799,11 +829,8 @@ pol_los_warm         fail   TRACK at 12,316 with unflagged errors before the los
 ==================== ====== =========================================================================
 
 The pol_los_warm row above is from its first form, with the loss at cycle 20,000, which the
-present cold starts do not always reach in time. A determinant detector (the tone matrix of the
-timing section of the architecture) was built and run on these tests. It is not in the design yet,
-because on the same RTL ``disagree``, ``timing_loss``, ``escalation``, ``timeout_y_restart`` and
-the ``noise_12db`` case of the tg_tr testbench, which pass with the summed detector, failed. On
-that detector (tg_tr of commit 6763d3f with tg_ingress of 64ab5a7) the tests gave the following.
+present cold starts do not always reach in time. On the determinant detector (tg_tr of commit
+6763d3f with tg_ingress of 64ab5a7, merged at baa8520) the same tests gave the following.
 
 ==================== ====== =========================================================================
 Test                 Result Seen
@@ -1984,8 +2011,7 @@ The double-precision model recovers every one of these runs (Q 10.7 to 13.5 dB),
 model fails them the same way as the design, so the faults lie in the specified behaviour of the
 units named and not in their RTL.
 
-The runs that failed were repeated on the determinant detector described under the timing tests
-(not in the design; tg_tr of commit 6763d3f and
+The runs that failed were repeated on the determinant detector (tg_tr of commit 6763d3f and
 tg_ingress of 64ab5a7, merged at baa8520) with the same stimulus, the testbench and bit-true model
 of that merge given by ``ACCEPT_BIN`` and ``ACCEPT_BITTRUE`` and ``BUILD=build/tr``. The bit-true
 step was repeated once the model followed the design.

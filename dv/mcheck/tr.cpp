@@ -17,11 +17,12 @@ namespace {
 
 constexpr double kPi = 3.14159265358979323846;
 
-// Raised-cosine QPSK at two samples per symbol, on a transmit clock offset by ppm
+// Raised-cosine QPSK at two samples per symbol, on a transmit clock offset by ppm. A DGD in symbols
+// splits the principal states at angle dgd_angle, before the rotation.
 class RaisedCosine {
  public:
-  RaisedCosine(uint64_t seed, double ppm, double rotation, double noise)
-      : rng_(seed), ppm_(ppm), rotation_(rotation), noise_(noise) {
+  RaisedCosine(uint64_t seed, double ppm, double rotation, double noise, double dgd = 0.0, double dgd_angle = 0.0)
+      : rng_(seed), ppm_(ppm), rotation_(rotation), noise_(noise), dgd_(dgd), dgd_angle_(dgd_angle) {
     start_ = 0.37 * (rng_() % 1000) / 1000.0;
   }
 
@@ -30,20 +31,31 @@ class RaisedCosine {
     double t = start_ + 0.5 * k_ * (1.0 + ppm_ * 1e-6);
     ++k_;
     long centre = static_cast<long>(std::floor(t));
-    while (static_cast<long>(symbols_.size()) + first_ <= centre + kSpan) {
+    while (static_cast<long>(symbols_.size()) + first_ <= centre + kSpan + 1) {
       std::array<double, 4> s;
       for (double& v : s) v = rng_() & 1 ? 1.0 : -1.0;
       symbols_.push_back(s);
     }
-    while (first_ < centre - kSpan) {
+    while (first_ < centre - kSpan - 1) {
       symbols_.pop_front();
       ++first_;
     }
-    double value[4] = {0, 0, 0, 0};
-    for (long m = centre - kSpan + 1; m <= centre + kSpan; ++m) {
+    // Fast and slow principal states, half the DGD each way
+    double ca = std::cos(dgd_angle_), sa = std::sin(dgd_angle_);
+    double fast[2] = {0, 0}, slow[2] = {0, 0};
+    for (long m = centre - kSpan; m <= centre + kSpan + 1; ++m) {
       if (m < first_) continue;
-      double h = pulse(t - m);
-      for (int c = 0; c < 4; ++c) value[c] += h * symbols_[m - first_][c];
+      const std::array<double, 4>& s = symbols_[m - first_];
+      double hf = pulse(t + dgd_ / 2 - m), hs = pulse(t - dgd_ / 2 - m);
+      for (int c = 0; c < 2; ++c) {
+        fast[c] += hf * (ca * s[c] + sa * s[c + 2]);
+        slow[c] += hs * (-sa * s[c] + ca * s[c + 2]);
+      }
+    }
+    double value[4];
+    for (int c = 0; c < 2; ++c) {
+      value[c] = ca * fast[c] - sa * slow[c];
+      value[c + 2] = sa * fast[c] + ca * slow[c];
     }
     double cr = std::cos(rotation_), sr = std::sin(rotation_);
     double xi = cr * value[0] - sr * value[2], xq = cr * value[1] - sr * value[3];
@@ -58,7 +70,7 @@ class RaisedCosine {
   static constexpr long kSpan = 16;
   std::mt19937_64 rng_;
   std::normal_distribution<double> gauss_{0.0, 1.0};
-  double ppm_, rotation_, noise_;
+  double ppm_, rotation_, noise_, dgd_, dgd_angle_;
   double start_ = 0;
   long k_ = 0;
   long first_ = 0;
@@ -89,8 +101,8 @@ struct Scenario {
   bool idle_cycle = true;       // one idle cycle in every 1,024
   int bubble_gap = 0;           // extra random bubbles beside the idle cycle
   int suspect_rate = 0;
-  int ted_select = 0;
-  int select_every = 0;         // a new detector mode about this often, in any cycle
+  double dgd = 0.0;             // symbols, principal states at dgd_angle
+  double dgd_angle = 0.0;
   bool centroid = false;
   long freewheel_from = -1;     // cycles of seq_freewheel
   long freewheel_cycles = 0;
@@ -103,11 +115,10 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
   Vtg_tr& dut = bench.dut();
   const int ns = args.ns;
   std::mt19937_64 rng(seed);
-  RaisedCosine source(seed + 3, sc.ppm, sc.rotation, sc.noise);
+  RaisedCosine source(seed + 3, sc.ppm, sc.rotation, sc.noise, sc.dgd, sc.dgd_angle);
 
   tgm::TrCycleInput in;
   in.config = sc.config;
-  in.ted_select = sc.ted_select;
   auto drive = [&]() {
     dut.in_valid = in.valid;
     dut.in_suspect = in.suspect;
@@ -124,7 +135,6 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
     dut.mimo_lock = in.mimo_lock;
     dut.seq_restart = in.restart;
     dut.seq_freewheel = in.freewheel;
-    dut.seq_ted_select = in.ted_select;
   };
   drive();
   bench.reset();
@@ -146,7 +156,6 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
       for (int n = 0; n < ns; ++n) source.sample(in.x[n], in.y[n]);
       in.suspect = sc.suspect_rate && rng() % sc.suspect_rate == 0;
     }
-    if (sc.select_every && rng() % sc.select_every == 0) in.ted_select = static_cast<int>(rng() % 4);
     if (sc.centroid && rng() % 64 == 0) {
       in.mimo_lock = rng() % 4 != 0;
       in.mimo_centroid = static_cast<int>(rng() % 9) - 4;
@@ -228,11 +237,10 @@ int main(int argc, char** argv) {
   run(bench, args, plus, args.seed * 13 + 1, score);
 
   Scenario minus = plus;
-  minus.name = "ppm_minus200_x_jy";
+  minus.name = "ppm_minus200_noise";
   minus.ppm = -200.0;
   minus.rotation = 0.5;
   minus.noise = 40.0;
-  minus.ted_select = 3;
   minus.config.kp_shift = 7;
   minus.config.ki_shift = 5;
   minus.config.centroid_weight = 37;
@@ -242,7 +250,6 @@ int main(int argc, char** argv) {
 
   Scenario holdover = plus;
   holdover.name = "freewheel_dead_restart";
-  holdover.ted_select = 2;
   holdover.freewheel_from = cycles / 4;
   holdover.freewheel_cycles = 200;
   holdover.dead_from = cycles / 2;
@@ -261,12 +268,14 @@ int main(int argc, char** argv) {
   warm.freewheel_cycles = 1000;
   run(bench, args, warm, args.seed * 13 + 7, score);
 
-  // Detector mode changed in traffic, bubbles and idle cycles included
-  Scenario select = minus;
-  select.name = "mode_changes";
-  select.select_every = 150;
-  select.bubble_gap = 9;
-  run(bench, args, select, args.seed * 13 + 6, score);
+  // Half-symbol DGD at 45 degrees, where the summed Gardner detector has no S-curve, with bubbles
+  Scenario collapse = minus;
+  collapse.name = "dgd_half_45";
+  collapse.rotation = 0.0;
+  collapse.dgd = 0.5;
+  collapse.dgd_angle = kPi / 4;
+  collapse.bubble_gap = 9;
+  run(bench, args, collapse, args.seed * 13 + 6, score);
 
   // An upstream that starves the output
   Scenario underflow = plus;

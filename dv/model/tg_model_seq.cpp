@@ -52,7 +52,6 @@ SeqCommands SeqModel::commands() const {
   c.frm_hunt_en = s == kSeqHunt || s == kSeqTrack || s == kSeqRehunt || (warm_ && !restart);
   c.conj = conj_;
   c.swap = false;
-  c.tr_ted_select = ted_;
   return c;
 }
 
@@ -95,7 +94,6 @@ void SeqModel::enter(int next, bool by_timeout, bool by_fallback, int previous) 
   }
   if (next == kSeqIdle) {
     conj_ = false;
-    ted_ = 0;
   }
   if (next == kSeqCoarse) fine_on_ = false;
   if (next == kSeqFine) fine_on_ = true;
@@ -169,7 +167,6 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
     default: break;
   }
   if (forward != s) {
-    if (s == kSeqEqualize) ted_ = 0;
     enter(forward, false, false, s);
     return;
   }
@@ -181,7 +178,6 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
     return;
   }
   if (expired && s != kSeqIdle && s != kSeqSource) {
-    if (s == kSeqTiming) ted_ = (ted_ + 1) & 3;
     enter(kSeqCold, true, false, s);
     return;
   }
