@@ -5,7 +5,8 @@ tg_tr resamples both polarizations from the ADC clock onto the transmitter's sym
 numerically controlled oscillator (NCO) lays out the positions of the symbols that fall in each
 input vector, a cubic Lagrange interpolator in Farrow form computes a symbol sample and the
 midpoint after it at each position, and a detector built on the determinant of the 2x2
-clock-tone matrix of the two polarizations measures the timing error of those samples. A PI loop filter closes the loop onto the NCO. The number of symbols per input vector is
+clock-tone matrix of the two polarizations measures the timing error of those samples. A PI
+loop filter closes the loop onto the NCO. The number of symbols per input vector is
 NSYM - 1, NSYM or NSYM + 1, so an elastic re-packer collects the symbol/midpoint pairs and emits
 a full vector of NSYM pairs whenever it holds enough of them.
 
@@ -14,6 +15,8 @@ coerentes digitais de alta velocidade* (Signal processing for high-speed coheren
 networks), section 4.2. The summed Gardner detector of that section is the trace of the clock-tone
 matrix, and with half a symbol of DGD at 45 degrees the two principal states' S-curves cancel in
 it, in every polarization basis. The determinant does not cancel, so the loop is driven from it.
+Its S-curve repeats every half symbol, so a term that turns once per symbol is added to it. That
+term comes from the sum tone, keeps the determinant's zero and fades where the sum tone cancels.
 
 Everything up to the re-packer's write side is one pipeline that advances only on valid input
 vectors (its registers sit behind the clock gate, enabled by ``in_valid``, reset or
@@ -61,7 +64,7 @@ Ports
    * - cfg_lock_on, cfg_lock_off
      - in
      - 16
-     - lock thresholds of the determinant's coherence, 1.0 = 65536
+     - lock thresholds of the coherence of ``Q`` and of the amplitude contrast, 1.0 = 65536
    * - mimo_centroid
      - in
      - 8
@@ -282,9 +285,13 @@ update is made:
    R_v  = sum over k = 0..3 of  (t_{k+4} u_k - t_k u_{k+4})
    sigma = (+1, -1, -1, -1)
 
+   if flip_v:             u_k = -u_k (32767 for -32768),  U_k = -U_k
    if not seq_freewheel:  W_k = U_k,  U_k = U_k - (U_k >>> A) + t_k
 
-``u`` is thus the smoothed tone before the previous vector was added. The previous vector is left
+``flip_v`` is set for the first vector laid out after a half-symbol step of the NCO (see
+Half-symbol resolution). That step turns every tone by half a cycle, and without the negation
+``Q`` of the following vectors would change sign until the smoothers had caught up, which pushes
+the loop away and drops the lock. ``u`` is thus the smoothed tone before the previous vector was added. The previous vector is left
 out because slot 0 reuses its last symbol and midpoint, and that shared noise biased the
 quadrature part of ``Q`` by several times its signal at NS = 8. ``Re Q``, ``Im Q`` and ``R`` are
 36-bit signed. Each 16 x 16 product is formed as a signed high-byte and an unsigned low-byte
@@ -318,14 +325,58 @@ NS = 8, two at NS = 128), and the block magnitude is smoothed over four blocks:
    b     = (|Re B| + |Im B|) >> BL
    M     = first block ? 4 b : M - (M >> 2) + b      42-bit unsigned, reset 0
    s     = first block done ? min(max(msb(M >> 2) - 8, 0), 31) : 15
-   det_v = sat(Im Q_v >>> s, -32767, 32767)
+   q_v   = sat(Im Q_v >>> s, -32767, 32767)
+   det_v = sat(q_v + S_{v-3}, -32767, 32767)        S below, 0 for v < 3
    rot_v = sat(R_v >>> s, -32767, 32767)
 
-``msb(x)`` is the index of the highest set bit. ``det`` has an S-curve of period one sample
+``msb(x)`` is the index of the highest set bit. ``q`` has an S-curve of period one sample
 (half a symbol) with a slope near ``2 pi 2^8 |Q| / 2^msb`` per sample, between about 1,600 and
 3,200 per sample. The block index, the block sums and ``C`` below advance only on live vectors
 while ``seq_freewheel`` is low. ``M`` takes a block in the vector after its last one. Until the
 first block is complete, ``s`` is 15, which suits the level tg_ingress delivers.
+
+Single-period term
+~~~~~~~~~~~~~~~~~~
+
+An S-curve that repeats every half symbol has its unstable point a quarter symbol from the lock
+point, half the margin of a Gardner detector. At 12 dB and NS = 8 noise pushed the loop over it
+and the lock metric could not hold, so the loop drifted in holdover (``noise_12db`` failed with
+a timing error of 0.60 sample RMS). The summed Gardner term of the sum tone turns once per symbol,
+but under PDL its zero moves toward the stronger principal state (0.2 sample at 0.3T and 6 dB
+with the states on the PDL axis). We therefore add a term built from the sum tone whose zero is
+exactly the determinant's:
+
+.. code-block:: text
+
+   r_v   = sat(Re Q_v >>> s, -32767, 32767)
+   n_v   = min((M >> 2) >> s, 1023)                  the dn of the lock detector
+   P_v   = n_v t_4 + q_v u_0 - r_v u_4                 34-bit signed, exact
+   h_v   = msb(M >> 2) / 2 + 2                          integer division, msb(0) taken as 0
+   S_v   = started ? P_v >>> h_v : 0
+
+``t_4`` is the quadrature part of the vector's own sum tone and ``u_0``, ``u_4`` are the smoothed
+sum tone that its products used (after a flip). ``s``, ``M`` and ``started`` (the first block done)
+are taken as for ``q_v``. With the sum tone at the phase of the principal-state midpoint ``phi``
+plus an offset ``psi`` that PDL brings, ``n t_4`` turns as ``sin(phi + psi)`` and
+``Im(Q U*)`` as ``sin(phi - psi)``, so their sum is ``2 sin(phi) cos(psi)``, which turns once per
+symbol with its zero at the midpoint. The shift by ``h`` divides by about ``sqrt |Q|``, so ``S``
+against ``q`` scales with ``|T_S| / sqrt |Q|``, which is ``cos(pi DGD / T)`` without PDL. The
+detector is then about ``sin 2 phi + k sin phi`` with ``k`` between 0.7 and 1.4 times that
+cosine, depending on where ``M`` falls between two powers of four. Without DGD the unstable point
+moves from a quarter symbol to a third of a symbol or more from the lock point, and the zero half
+a symbol away keeps a slope of only a third of the right one. At half-symbol DGD the sum tone
+cancels, ``S`` fades and the detector is the determinant alone.
+
+``P`` is formed from registers of the stage of ``q`` (``n``, ``t_4``, ``u_0`` and ``u_4`` delayed
+with the vector), as six 16 x 8 half products when vector v + 25 arrives, and summed when v + 26
+arrives. ``S_v`` joins ``q_{v+3}`` so that the term adds nothing to the loop delay of ``q``, and
+the error of vector v thus carries ``S`` of vector v - 3. The term costs three 16 x 16 products
+per vector (as six halves) and about 160 register bits, nothing per slot.
+
+On ``noise_12db`` (``make unit-tr NS=8``, 12 dB, +200 ppm, random polarization) the loop now
+tracks at 0.127 sample RMS with no half-symbol slip after the lock, where the determinant alone
+slipped twice. The lock rises late there (cycle 13,100), because the coherence of ``Q`` is noisy
+at NS = 8 (see Lock detector).
 
 Half-symbol resolution
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -344,13 +395,14 @@ v + 25 arrives. While ``tr_lock`` is high and the registered ``mimo_lock`` is lo
 decisions at which ``wrong`` holds steps the NCO by one sample, and the run starts again. The
 step is made in the NCO update two vectors after the decision (``half_v``): the new ``pos`` from
 the NCO equations gets ``-2^24`` added when it is at least one sample and ``+2^24`` otherwise.
-``Q`` is unchanged by the step, so the lock stays up. Once tg_mimo has locked the half is
+The step turns every tone by half a cycle, and the smoothers are negated with the first vector
+laid out after it (``flip``), so ``Q``, ``C`` and ``M`` carry on unchanged and the lock stays up,
+while ``S`` turns with the tones and holds the loop on the new half. Once tg_mimo has locked the half is
 never changed again, because the equalizer has converged on it. The test is repeated until then
 rather than made once, because at NS = 8 the loop can still slip by half a symbol while it
 settles. ``pos`` stays within [-1/16, 2 + 1/8) with the step, and the re-packer can hold one
 pair more than the clock rate alone brings. Above T/3 the test does not
-fire,
-and the two zeros put the principal states at ``+-DGD/2`` or ``+-(T - DGD)/2``, which the
+fire, and the two zeros put the principal states at ``+-DGD/2`` or ``+-(T - DGD)/2``, which the
 equalizer compensates equally well, with its centroid zero at the same place. The step with a
 one-position tap shift after tg_mimo locks, which would settle that case too, is not in the design.
 
@@ -459,6 +511,31 @@ power check of vector n - 23. ``pm`` is the smoothed signal power of the former 
    Ps   += P_v - (Ps >> 6)                          29-bit unsigned, reset 0
    pm    = Ps >> 12
 
+The coherence of ``Q`` alone dropped the lock on ``noise_12db``, where a vector's ``Q`` carries
+about ten times its mean in noise and even the ratio of the smoothed sums stays near 0.3 for
+hundreds of vectors while the loop tracks. The L1 amplitude contrast between symbol instants and
+midpoints is far cleaner in QPSK, because every symbol instant carries the same amplitude, but it
+depends on the polarization state (at a rotation of 45 degrees it turns negative on time). It
+therefore only holds the lock and never raises it. Per vector, with blocks of ``2^K`` vectors,
+``K = max(6 - L, 0)`` (16 vectors at NS = 8, one at NS = 128):
+
+.. code-block:: text
+
+   c_i   = |sXi| + |sXq| + |sYi| + |sYq| - |mXi| - |mXq| - |mYi| - |mYq|
+   A_v   = sum over i < count_v of c_i                23-bit signed
+   As   += A_v - (As >>> 6)                           29-bit signed, reset 0
+   if v mod 2^K == 0:
+     Ds += |Ab| - (Ds >> (6 - K))                     29-bit unsigned, reset 0
+     Ab  = A_v                                        24-bit signed, reset 0
+   else:
+     Ab += A_v
+   aon  = (As >>> 6) * 65536 >= (Ds >> 6) * cfg_lock_on
+   aoff = (As >>> 6) * 65536 <  (Ds >> 6) * cfg_lock_off
+
+``As``, ``Ds`` and ``Ab`` advance on every live vector, also under freewheel, and the decision
+made when vector n arrives uses ``aon`` and ``aoff`` of vector n - 23. No sum can overflow at the
+supported sizes.
+
 With ``warm`` the number of decisions since reset, restart or the last loss that were made while
 ``seq_freewheel`` was low (saturating at 256):
 
@@ -466,13 +543,21 @@ With ``warm`` the number of decisions since reset, restart or the last loss that
 
    son  = on  ? min(son + 1, 48) : 0               at every decision
    soff = off ? min(soff + 1, 48) : 0
+   run  = seen ? 8 : 48
    rise = !tr_lock && warm >= 256 && pm >= 16 && son == 48
-   fall = tr_lock && (pm < 16 || soff == 48 || seq_freewheel)
+   fall = tr_lock && (pm < 16 || (soff >= run && aoff) || seq_freewheel)
+   seen = set at a decision without a fall at which tr_lock and aon hold
 
-A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
-``hold``. ``son`` and ``soff`` are cleared by reset and restart only. A freewheel
+A fall clears ``tr_lock``, ``seen`` and ``warm`` and sets ``hold``. A rise sets ``tr_lock`` and
+clears ``hold``. ``son`` and ``soff`` are cleared by reset and restart only, ``seen`` also by a
+re-packer error. Once the amplitude contrast has stood above the lock-on level under lock, it is
+trusted to confirm a loss, and a run of 8 suffices. On the clock step of ``clock_step`` the lock
+then drops 113 vectors after the step instead of 197 (``make unit-tr NS=8``),. Where the contrast never rose (a rotation near
+45 degrees, half-symbol DGD) the run stays at 48. A freewheel
 command drops the lock because the metric is held through it, so a warm restart after a loss of
-signal locks only on the returning signal, at least 256 vectors after the command ends.
+signal locks only on the returning signal, at least 256 vectors after the command ends. tg_seq
+commands it in LOS_HOLD only, so that the metric keeps running in HOLDOVER and the lock can return
+there.
 ``cfg_lock_off`` must be below ``cfg_lock_on``, and the recommended values are 32768 (0.5) and
 16384 (0.25).
 

@@ -67,6 +67,7 @@ module tg_tr #(
   localparam signed [POS_W-1:0] POS_HALF = 1 << FRAC;
   localparam RUN_W = 7;
   localparam [RUN_W-1:0] RUN_FULL = 48;
+  localparam [RUN_W-1:0] RUN_SHORT = 8;
   localparam HALF_W = 6;
   localparam [HALF_W-1:0] HALF_LAST = {HALF_W{1'b1}};
 
@@ -340,6 +341,7 @@ module tg_tr #(
   wire         tones_live;
   wire [287:0] tone_sums;
   wire [ 22:0] power_sum;
+  wire signed [22:0] contrast_sum;
 
   tg_tr_tones #(
       .NS(NS)
@@ -351,7 +353,8 @@ module tg_tr #(
       .pairs    (pairs11),
       .out_live (tones_live),
       .tone_sums(tone_sums),
-      .power_sum(power_sum)
+      .power_sum(power_sum),
+      .contrast_sum(contrast_sum)
   );
 
   // Stages 19 to 27: determinant, rotation and lock metric
@@ -374,6 +377,7 @@ module tg_tr #(
       .clear        (clear),
       .in_live      (tones_live),
       .hold         (seq_freewheel),
+      .flip         (half_move_reg),
       .tone_sums    (tone_sums),
       .lock_on      (lock_on_reg),
       .lock_off     (lock_off_reg),
@@ -459,6 +463,29 @@ module tg_tr #(
     end
   end
 
+  // Amplitude contrast. Where the symbol instants carry more L1 amplitude than the midpoints, as
+  // in QPSK away from a rotation near 45 degrees, its ratio is far less noisy than Q's, so the lock
+  // falls only when both ratios are below the release level. Once the contrast has been steady
+  // under lock, a short run of Q suffices, so a clock step drops the lock before the later stages
+  // fail.
+  wire amplitude_steady;
+  wire amplitude_unsteady;
+  reg amplitude_seen_reg;
+
+  tg_tr_coherence #(
+      .NS(NS)
+  ) u_amplitude (
+      .clk     (clk),
+      .clear   (clear),
+      .advance (advance),
+      .live    (tones_live),
+      .contrast(contrast_sum),
+      .lock_on (lock_on_reg),
+      .lock_off(lock_off_reg),
+      .steady  (amplitude_steady),
+      .unsteady(amplitude_unsteady)
+  );
+
   // Decisions. A freewheel command drops the lock, and warm-up only counts outside it, because
   // the metric is held then and a warm restart must see the returning signal before it locks.
   // While timing is locked and the equalizer is not, a sum tone that points half a symbol away
@@ -473,7 +500,9 @@ module tg_tr #(
   wire [RUN_W-1:0] unsteady_run = !tone_unsteady ? {RUN_W{1'b0}} :
       (unsteady_run_reg == RUN_FULL) ? RUN_FULL : unsteady_run_reg + 1'b1;
   wire lock_rise = !lock_reg && (warm_reg >= WARM) && power_ok21_reg && (steady_run == RUN_FULL);
-  wire lock_fall = lock_reg && (!power_ok21_reg || (unsteady_run == RUN_FULL) || seq_freewheel);
+  wire [RUN_W-1:0] fall_run = amplitude_seen_reg ? RUN_SHORT : RUN_FULL;
+  wire lock_fall = lock_reg && (!power_ok21_reg || ((unsteady_run >= fall_run) && amplitude_unsteady) ||
+      seq_freewheel);
 
   // The metric of a noisy QPSK signal at NS = 8 crosses the release level for a few tens of
   // vectors at a time, so both decisions need a run of RUN_FULL agreeing comparisons
@@ -502,16 +531,22 @@ module tg_tr #(
       lock_reg <= 1'b0;
       hold_reg <= 1'b0;
       warm_reg <= 9'd0;
+      amplitude_seen_reg <= 1'b0;
     end else if (repack_error) begin
       lock_reg <= 1'b0;
       hold_reg <= 1'b1;
       warm_reg <= 9'd0;
+      amplitude_seen_reg <= 1'b0;
     end else if (decide) begin
       if (lock_fall) begin
         lock_reg <= 1'b0;
         hold_reg <= 1'b1;
         warm_reg <= 9'd0;
+        amplitude_seen_reg <= 1'b0;
       end else begin
+        if (lock_reg && amplitude_steady) begin
+          amplitude_seen_reg <= 1'b1;
+        end
         if (lock_rise) begin
           lock_reg <= 1'b1;
           hold_reg <= 1'b0;

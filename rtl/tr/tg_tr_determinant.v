@@ -11,6 +11,7 @@ module tg_tr_determinant #(
     input  wire               clear,
     input  wire               in_live,
     input  wire               hold,
+    input  wire               flip,
     input  wire [      287:0] tone_sums,
     input  wire [       15:0] lock_on,
     input  wire [       15:0] lock_off,
@@ -44,9 +45,14 @@ module tg_tr_determinant #(
   localparam NORM_BITS = 8;
   localparam DN_W = NORM_BITS + 2;
   localparam [MEAN_W-1:0] DN_MAX = (1 << DN_W) - 1;
+  localparam SINGLE_W = 2 * TONE_W + 2;
+  localparam ROOT_EXTRA = 2;
 
   genvar k;
   integer n;
+  integer stage;
+  integer term;
+  integer bit_index;
 
   // Stage 19: tones of the vector at 16 bits
   reg signed [TONE_W-1:0] tone19_reg[0:7];
@@ -75,20 +81,35 @@ module tg_tr_determinant #(
   // The products take the smoothed tones as they were before the previous vector was added,
   // because the first slot of a vector reuses the last samples of the one before, and that
   // shared noise would bias the quadrature part of Q by several times its signal at NS = 8.
+  // The first vector sampled after a half-symbol step of the NCO has every tone turned by half a
+  // cycle. The smoothers are negated as it arrives, and so is the smoothed tone of its own
+  // products, because Q would otherwise change sign until the smoothers had caught up.
   reg signed [SMOOTH_W-1:0] smooth_reg[0:7];
   reg signed [SMOOTH_W-1:0] smooth_prev_reg[0:7];
   wire signed [TONE_W-1:0] smoothed[0:7];
+  reg [19:0] flip_reg;
+  wire flip_now = flip_reg[19];
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      flip_reg <= 20'd0;
+    end else begin
+      flip_reg <= {flip_reg[18:0], flip};
+    end
+  end
 
   generate
     for (k = 0; k < 8; k = k + 1) begin : g_smooth
-      assign smoothed[k] = smooth_prev_reg[k][SMOOTH_W-1:SMOOTH_SHIFT];
+      wire signed [SMOOTH_W-1:0] base = flip_now ? -smooth_reg[k] : smooth_reg[k];
+      wire signed [TONE_W-1:0] held = smooth_prev_reg[k][SMOOTH_W-1:SMOOTH_SHIFT];
+      assign smoothed[k] = !flip_now ? held : (held == -TONE_MAX - 1) ? TONE_MAX[TONE_W-1:0] : -held;
       always @(posedge gclk) begin
         if (clear) begin
           smooth_reg[k] <= {SMOOTH_W{1'b0}};
           smooth_prev_reg[k] <= {SMOOTH_W{1'b0}};
         end else if (live_reg[0] && !hold) begin
-          smooth_prev_reg[k] <= smooth_reg[k];
-          smooth_reg[k] <= smooth_reg[k] - (smooth_reg[k] >>> SMOOTH_SHIFT) +
+          smooth_prev_reg[k] <= base;
+          smooth_reg[k] <= base - (base >>> SMOOTH_SHIFT) +
               $signed({{(SMOOTH_W - TONE_W) {tone19_reg[k][TONE_W-1]}}, tone19_reg[k]});
         end
       end
@@ -205,8 +226,85 @@ module tg_tr_determinant #(
   wire live23 = live_reg[4];
   wire block_done = live23 && !hold && block_last;
 
+  // Stages 24 to 26: the single-period term. With the sum tone U, M |Im t| + Im(Q U*) turns once
+  // per symbol with its zero at the principal-state midpoint, because the PDL offset of the sum
+  // tone enters the two parts with opposite signs. It is scaled by about the square root of M,
+  // so it fades with the sum tone where the DGD cancels it, and it joins the quadrature part of Q
+  // three vectors late to keep it off the loop delay.
+  reg [DN_W-1:0] magnitude25_reg;
+  reg signed [TONE_W-1:0] gardner_reg[20:24];
+  reg signed [TONE_W-1:0] sum_re_reg[20:24];
+  reg signed [TONE_W-1:0] sum_im_reg[20:24];
+  reg signed [TONE_W-1:0] q_re24_reg;
+  reg signed [TONE_W-1:0] q_im24_reg;
+  reg [SHIFT_W:0] root_shift_reg[24:26];
+  reg [1:0] single_on_reg;
+  reg signed [TONE_W+7:0] term_high25_reg[0:2];
+  reg signed [TONE_W+8:0] term_low25_reg[0:2];
+  reg signed [SINGLE_W-1:0] single26_reg;
+
   always @(posedge gclk) begin
-    detector24_reg <= normalize(q_im23_reg, shift_reg);
+    gardner_reg[20] <= tone19_reg[4];
+    sum_re_reg[20] <= smoothed[0];
+    sum_im_reg[20] <= smoothed[4];
+    for (stage = 21; stage <= 24; stage = stage + 1) begin
+      gardner_reg[stage] <= gardner_reg[stage-1];
+      sum_re_reg[stage] <= sum_re_reg[stage-1];
+      sum_im_reg[stage] <= sum_im_reg[stage-1];
+    end
+  end
+
+  wire signed [TONE_W-1:0] level24 = {{(TONE_W - DN_W) {1'b0}}, magnitude25_reg};
+  wire signed [TONE_W-1:0] term_a[0:2];
+  wire signed [TONE_W-1:0] term_b[0:2];
+  assign term_a[0] = gardner_reg[24];
+  assign term_b[0] = level24;
+  assign term_a[1] = q_im24_reg;
+  assign term_b[1] = sum_re_reg[24];
+  assign term_a[2] = q_re24_reg;
+  assign term_b[2] = sum_im_reg[24];
+
+  function signed [SINGLE_W-1:0] assemble;
+    input signed [TONE_W+7:0] high;
+    input signed [TONE_W+8:0] low;
+    begin
+      assemble = ({{(SINGLE_W - TONE_W - 8) {high[TONE_W+7]}}, high} <<< 8) +
+          {{(SINGLE_W - TONE_W - 9) {low[TONE_W+8]}}, low};
+    end
+  endfunction
+
+  always @(posedge gclk) begin
+    q_re24_reg <= normalize(q_re23_reg, shift_reg);
+    q_im24_reg <= normalize(q_im23_reg, shift_reg);
+    root_shift_reg[24] <= root_shift;
+    root_shift_reg[25] <= root_shift_reg[24];
+    root_shift_reg[26] <= root_shift_reg[25];
+    for (term = 0; term < 3; term = term + 1) begin
+      term_high25_reg[term] <= term_a[term] * $signed(term_b[term][TONE_W-1:8]);
+      term_low25_reg[term] <= term_a[term] * $signed({1'b0, term_b[term][7:0]});
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      single_on_reg <= 2'd0;
+      single26_reg <= {SINGLE_W{1'b0}};
+    end else begin
+      single_on_reg <= {single_on_reg[0], started_reg};
+      single26_reg <= single_on_reg[1] ? assemble(term_high25_reg[0], term_low25_reg[0]) +
+          assemble(term_high25_reg[1], term_low25_reg[1]) - assemble(term_high25_reg[2], term_low25_reg[2]) :
+          {SINGLE_W{1'b0}};
+    end
+  end
+
+  wire signed [SINGLE_W-1:0] single_scaled = single26_reg >>> root_shift_reg[26];
+  wire signed [TONE_W-1:0] quadrature = normalize(q_im23_reg, shift_reg);
+  wire signed [SINGLE_W:0] detector_sum = {{(SINGLE_W + 1 - TONE_W) {quadrature[TONE_W-1]}}, quadrature} +
+      {single_scaled[SINGLE_W-1], single_scaled};
+
+  always @(posedge gclk) begin
+    detector24_reg <= (detector_sum > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
+        (detector_sum < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : detector_sum[TONE_W-1:0];
     rotation24_reg <= normalize(turn23_reg, shift_reg);
     square24_reg <= square23_reg;
     negative24_reg <= negative23_reg;
@@ -256,11 +354,21 @@ module tg_tr_determinant #(
     end
   end
 
+  reg [SHIFT_W:0] highest;
+  always @(*) begin
+    highest = {(SHIFT_W + 1) {1'b0}};
+    for (bit_index = 0; bit_index < MEAN_W; bit_index = bit_index + 1) begin
+      if (magnitude_mean[bit_index]) begin
+        highest = bit_index[SHIFT_W:0];
+      end
+    end
+  end
+  wire [SHIFT_W:0] root_shift = (highest >> 1) + ROOT_EXTRA[SHIFT_W:0];
+
   wire [SHIFT_W-1:0] shift_next = started_reg ? ((leading > 31) ? 5'd31 : leading[SHIFT_W-1:0]) :
       SHIFT_START;
 
   reg signed [TONE_W-1:0] coherent25_reg;
-  reg [DN_W-1:0] magnitude25_reg;
   reg wrong25_reg;
 
   wire signed [MEAN_W-1:0] coherent_shifted = coherent_mean >>> shift_reg;

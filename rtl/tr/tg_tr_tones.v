@@ -16,7 +16,8 @@ module tg_tr_tones #(
     input  wire        [(NS/2+1)*4*`TG_CW-1:0] pairs,
     output wire                                out_live,
     output wire        [                287:0] tone_sums,
-    output wire        [                 22:0] power_sum
+    output wire        [                 22:0] power_sum,
+    output wire signed [                 22:0] contrast_sum
 );
 
   localparam NSYM = NS / 2;
@@ -100,6 +101,7 @@ module tg_tr_tones #(
   reg mask12_reg[0:SLOTS-1];
   reg used12_reg[0:SLOTS-1];
   reg [L1_W+1:0] level12_reg[0:SLOTS-1];
+  reg signed [L1_W+1:0] contrast12_reg[0:SLOTS-1];
 
   genvar i;
   generate
@@ -125,6 +127,10 @@ module tg_tr_tones #(
             {2'b00, magnitude(part(pair, SY, 0))} + {2'b00, magnitude(part(pair, SY, 1))} +
             {2'b00, magnitude(part(pair, MX, 0))} + {2'b00, magnitude(part(pair, MX, 1))} +
             {2'b00, magnitude(part(pair, MY, 0))} + {2'b00, magnitude(part(pair, MY, 1))};
+        contrast12_reg[i] <= $signed({2'b00, magnitude(part(pair, SX, 0))} + {2'b00, magnitude(part(pair, SX, 1))} +
+            {2'b00, magnitude(part(pair, SY, 0))} + {2'b00, magnitude(part(pair, SY, 1))}) -
+            $signed({2'b00, magnitude(part(pair, MX, 0))} + {2'b00, magnitude(part(pair, MX, 1))} +
+            {2'b00, magnitude(part(pair, MY, 0))} + {2'b00, magnitude(part(pair, MY, 1))});
       end
     end
   endgenerate
@@ -132,6 +138,7 @@ module tg_tr_tones #(
   // Stages 13 to 16: products in two stages, pair sums, then the slot tones
   reg signed [SUM_W-1:0] tone16_reg[0:SLOTS-1][0:7];
   reg [L1_W+1:0] level16_reg[0:SLOTS-1];
+  reg signed [L1_W+1:0] contrast16_reg[0:SLOTS-1];
 
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_products
@@ -153,6 +160,7 @@ module tg_tr_tones #(
       reg [2:0] mask_reg;
       reg [2:0] used_reg;
       reg [L1_W+1:0] level_reg[13:15];
+      reg signed [L1_W+1:0] contrast_reg[13:15];
       integer k;
 
       wire signed [DW-1:0] x_i = now12_reg[i][XI];
@@ -215,6 +223,9 @@ module tg_tr_tones #(
         level_reg[13] <= level12_reg[i];
         level_reg[14] <= level_reg[13];
         level_reg[15] <= level_reg[14];
+        contrast_reg[13] <= contrast12_reg[i];
+        contrast_reg[14] <= contrast_reg[13];
+        contrast_reg[15] <= contrast_reg[14];
       end
 
       // Stage 15: sums of pairs of products
@@ -253,6 +264,7 @@ module tg_tr_tones #(
         tone16_reg[i][CROSS_G] <= mask_reg[2] ? slot(diag_a + diag_b) : NONE;
         tone16_reg[i][ROT_G] <= mask_reg[2] ? slot(circ_a + circ_b) : NONE;
         level16_reg[i] <= used_reg[2] ? level_reg[15] : {(L1_W + 2) {1'b0}};
+        contrast16_reg[i] <= used_reg[2] ? contrast_reg[15] : {(L1_W + 2) {1'b0}};
       end
     end
   endgenerate
@@ -260,6 +272,7 @@ module tg_tr_tones #(
   // Stages 17 and 18: sums over the slots
   reg signed [SUM_W-1:0] group17_reg[0:GROUPS-1][0:7];
   reg [P_W-1:0] power17_reg[0:GROUPS-1];
+  reg signed [P_W-1:0] contrast17_reg[0:GROUPS-1];
 
   generate
     for (i = 0; i < GROUPS; i = i + 1) begin : g_groups
@@ -267,17 +280,20 @@ module tg_tr_tones #(
       integer t;
       reg signed [SUM_W-1:0] total[0:7];
       reg [P_W-1:0] power_total;
+      reg signed [P_W-1:0] contrast_total;
       always @(*) begin
         for (t = 0; t < 8; t = t + 1) begin
           total[t] = {SUM_W{1'b0}};
         end
         power_total = {P_W{1'b0}};
+        contrast_total = {P_W{1'b0}};
         for (s = 8 * i; s < 8 * i + 8; s = s + 1) begin
           if (s < SLOTS) begin
             for (t = 0; t < 8; t = t + 1) begin
               total[t] = total[t] + tone16_reg[s][t];
             end
             power_total = power_total + {{(P_W - L1_W - 2) {1'b0}}, level16_reg[s]};
+            contrast_total = contrast_total + {{(P_W - L1_W - 2) {contrast16_reg[s][L1_W+1]}}, contrast16_reg[s]};
           end
         end
       end
@@ -286,27 +302,32 @@ module tg_tr_tones #(
           group17_reg[i][t] <= total[t];
         end
         power17_reg[i] <= power_total;
+        contrast17_reg[i] <= contrast_total;
       end
     end
   endgenerate
 
   reg signed [SUM_W-1:0] sum18_reg[0:7];
   reg [P_W-1:0] power18_reg;
+  reg signed [P_W-1:0] contrast18_reg;
 
   integer g;
   integer part_index;
   reg signed [SUM_W-1:0] all[0:7];
   reg [P_W-1:0] power_all;
+  reg signed [P_W-1:0] contrast_all;
   always @(*) begin
     for (part_index = 0; part_index < 8; part_index = part_index + 1) begin
       all[part_index] = {SUM_W{1'b0}};
     end
     power_all = {P_W{1'b0}};
+    contrast_all = {P_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (part_index = 0; part_index < 8; part_index = part_index + 1) begin
         all[part_index] = all[part_index] + group17_reg[g][part_index];
       end
       power_all = power_all + power17_reg[g];
+      contrast_all = contrast_all + contrast17_reg[g];
     end
   end
 
@@ -315,6 +336,7 @@ module tg_tr_tones #(
       sum18_reg[part_index] <= all[part_index];
     end
     power18_reg <= power_all;
+    contrast18_reg <= contrast_all;
   end
 
   // Live bits of stages 12 to 18
@@ -336,5 +358,6 @@ module tg_tr_tones #(
 
   assign out_live  = live_reg[6];
   assign power_sum = power18_reg;
+  assign contrast_sum = contrast18_reg;
 
 endmodule

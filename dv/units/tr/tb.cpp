@@ -75,10 +75,16 @@ struct Model {
   static constexpr int kMetricLag = 28;
   static constexpr int kPowerLag = 23;
   static constexpr int kWrongLag = 26;
+  static constexpr int kAmplitudeLag = 23;
   int ns, nsym, log_nsym, smooth_shift, block_log;
   int64_t pos = 0, pos_before = 0, freq = 0;
   std::vector<int64_t> err_hist, turn_hist, ps_hist;
   std::vector<bool> steady_hist, unsteady_hist, wrong_hist;
+  // Amplitude contrast, which only holds the lock
+  std::vector<bool> amplitude_on_hist, amplitude_off_hist;
+  bool amplitude_seen = false;
+  int64_t amplitude_mean = 0, amplitude_spread = 0, amplitude_block = 0;
+  long amplitude_index = 0;
   Vec prev;
   bool have_prev = false;
   Pair last_pair;
@@ -86,13 +92,14 @@ struct Model {
   // Determinant state: tones of each vector, smoothers, lock sums and normalization
   std::vector<std::array<int64_t, 8>> tone_hist;
   int64_t smooth[8] = {}, smooth_prev[8] = {};
-  std::vector<int64_t> q_re, q_im, q_rot, sum_square;
+  std::vector<int64_t> q_re, q_im, q_rot, sum_square, gardner_hist, sum_re_hist, sum_im_hist, single_hist;
+  std::vector<bool> flip_hist;
   std::vector<bool> sum_negative;
   int64_t coherent = 0, magnitude = 0, block_re = 0, block_im = 0, ps = 0;
   long block_index = 0;
   bool block_ready = false, started = false;
   int shift = 15;
-  bool lock = false, hold = false, released = false, half_next = false;
+  bool lock = false, hold = false, released = false, half_next = false, flip_next = false;
   int wrong_count = 0, steady_run = 0, unsteady_run = 0;
   // The tg_mimo inputs as registered on the core clock in the cycle before
   bool mimo_lock_q = false;
@@ -211,8 +218,11 @@ struct Model {
       bool power_ok = (ps_hist[n - kPowerLag] >> 12) >= 16;
       steady_run = steady_hist[n - kMetricLag] ? std::min(steady_run + 1, 48) : 0;
       unsteady_run = unsteady_hist[n - kMetricLag] ? std::min(unsteady_run + 1, 48) : 0;
+      bool amplitude_off = amplitude_off_hist[n - kAmplitudeLag];
       bool rise = !lock && warm >= 256 && power_ok && steady_run == 48;
-      bool fall = lock && (!power_ok || unsteady_run == 48 || ctl.freewheel);
+      bool amplitude_on = amplitude_on_hist[n - kAmplitudeLag];
+      int fall_run = amplitude_seen ? 8 : 48;
+      bool fall = lock && (!power_ok || (unsteady_run >= fall_run && amplitude_off) || ctl.freewheel);
       bool half_test = lock && !mimo_lock_q && wrong_hist[n - kWrongLag];
       if (half_test && wrong_count == 63) {
         half_next = true;
@@ -224,7 +234,9 @@ struct Model {
         lock = false;
         hold = true;
         warm = 0;
+        amplitude_seen = false;
       } else {
+        if (lock && amplitude_on) amplitude_seen = true;
         if (rise) {
           lock = true;
           hold = false;
@@ -244,7 +256,12 @@ struct Model {
       long w = n - 20;
       const auto& t = tone_hist[w];
       int64_t u_tone[8];
-      for (int k = 0; k < 8; k++) u_tone[k] = smooth_prev[k] >> smooth_shift;
+      // The first vector after a half-symbol step negates the smoothers and its own smoothed tones
+      bool flip = flip_hist[w];
+      for (int k = 0; k < 8; k++) {
+        u_tone[k] = smooth_prev[k] >> smooth_shift;
+        if (flip) u_tone[k] = u_tone[k] == -32768 ? 32767 : -u_tone[k];
+      }
       int64_t re = 0, im = 0, rot = 0;
       for (int k = 0; k < 4; k++) {
         int64_t sign = k == 0 ? 1 : -1;
@@ -252,6 +269,9 @@ struct Model {
         im += sign * (t[k] * u_tone[k + 4] + t[k + 4] * u_tone[k]);
         rot += t[k + 4] * u_tone[k] - t[k] * u_tone[k + 4];
       }
+      gardner_hist.push_back(t[4]);
+      sum_re_hist.push_back(u_tone[0]);
+      sum_im_hist.push_back(u_tone[4]);
       q_re.push_back(re);
       q_im.push_back(im);
       q_rot.push_back(rot);
@@ -259,8 +279,9 @@ struct Model {
       sum_negative.push_back(u_tone[0] < 0);
       if (!ctl.freewheel) {
         for (int k = 0; k < 8; k++) {
-          smooth_prev[k] = smooth[k];
-          smooth[k] = smooth[k] - (smooth[k] >> smooth_shift) + t[k];
+          int64_t base = flip ? -smooth[k] : smooth[k];
+          smooth_prev[k] = base;
+          smooth[k] = base - (base >> smooth_shift) + t[k];
         }
       }
     }
@@ -275,6 +296,18 @@ struct Model {
     if (n >= 24) {
       long w = n - 24;
       int64_t det = clamp(q_im[w] >> shift_before, -tone_max, tone_max);
+      // Single-period term of this vector, added three vectors later
+      int64_t single = 0;
+      if (started_before) {
+        int64_t qn_re = clamp(q_re[w] >> shift_before, -tone_max, tone_max);
+        int64_t qn_im = clamp(q_im[w] >> shift_before, -tone_max, tone_max);
+        int64_t level = std::min<int64_t>((magnitude_before >> 2) >> shift_before, 1023);
+        int64_t term = level * gardner_hist[w] + qn_im * sum_re_hist[w] - qn_re * sum_im_hist[w];
+        int root = std::max(highest_bit(magnitude_before >> 2), 0) / 2 + 2;
+        single = term >> root;
+      }
+      single_hist.push_back(single);
+      if (w >= 3) det = clamp(det + single_hist[w - 3], -tone_max, tone_max);
       int64_t rot = clamp(q_rot[w] >> shift_before, -tone_max, tone_max);
       int64_t cent = centroid_term;
       const int64_t err_max = (int64_t(1) << 23) - 1;
@@ -320,6 +353,8 @@ struct Model {
     }
     Pending pend;
     pend.suspect_in = in.suspect || (have_prev && prev.suspect);
+    flip_hist.push_back(flip_next);
+    flip_next = false;
     for (int i = 0; i < count; i++) {
       int64_t p = pos + i * step;
       int64_t whole = p >> 24;
@@ -369,6 +404,22 @@ struct Model {
       p_sum += std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
     }
     ps = ps - (ps >> 6) + p_sum;
+    int64_t contrast = 0;
+    for (const Pair& pr : pend.pairs) {
+      contrast += std::llabs(pr.sym_x.i) + std::llabs(pr.sym_x.q) + std::llabs(pr.sym_y.i) + std::llabs(pr.sym_y.q);
+      contrast -= std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
+    }
+    int amplitude_log = log_nsym < 6 ? 6 - log_nsym : 0;
+    amplitude_mean = amplitude_mean - (amplitude_mean >> 6) + contrast;
+    if ((amplitude_index & ((1L << amplitude_log) - 1)) == 0) {
+      amplitude_spread = amplitude_spread + std::llabs(amplitude_block) - (amplitude_spread >> (6 - amplitude_log));
+      amplitude_block = contrast;
+    } else {
+      amplitude_block += contrast;
+    }
+    amplitude_index++;
+    amplitude_on_hist.push_back((amplitude_mean >> 6) * 65536 >= (amplitude_spread >> 6) * ctl.lock_on);
+    amplitude_off_hist.push_back((amplitude_mean >> 6) * 65536 < (amplitude_spread >> 6) * ctl.lock_off);
     ps_hist.push_back(ps);
     produced.push_back(pend);
 
@@ -377,6 +428,7 @@ struct Model {
     if (half_now) {
       pos += pos >= (int64_t(1) << 24) ? -(int64_t(1) << 24) : (int64_t(1) << 24);
       half_steps++;
+      flip_next = true;
     }
     freq = freq_next;
     prev = in;
