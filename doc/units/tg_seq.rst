@@ -115,7 +115,7 @@ Commands
    * - ``mimo_y_restart``
      - the first 64 cycles of Y_RESTART
    * - ``tr_freewheel``
-     - HOLDOVER, LOS_HOLD
+     - LOS_HOLD
    * - ``mimo_hold``
      - TIMING, REHUNT, HOLDOVER, LOS_HOLD
    * - ``mimo_center_en``
@@ -141,6 +141,10 @@ start in between. Those entries form the warm path: the taps, NCOs and frequency
 centering and MUCMA stay off, the frequency stays held until FINE, and SOURCE goes straight to
 FINE because the coarse estimate is still loaded. tg_frm keeps its lock through the warm path
 and through short fallbacks, and its own loss hysteresis decides whether the frame survived.
+
+HOLDOVER does not command a freewheel. tg_tr holds its lock metric under the command, so the
+lock could never return in HOLDOVER, and after a timing loss tg_tr freezes its own integrator and
+mutes its proportional path anyway. In LOS_HOLD the held metric keeps the dead input out of it.
 
 The coarse estimator runs from TIMING on, in parallel with timing and equalizer acquisition, so
 its estimate is usually ready when COARSE is reached. It keeps running in TRACK, because tg_foe

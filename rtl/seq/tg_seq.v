@@ -376,7 +376,9 @@ module tg_seq (
   assign seq_conj = conj_reg;
   assign seq_swap = 1'b0;
   assign tr_restart = in_reset;
-  assign tr_freewheel = in_hold;
+  // HOLDOVER leaves tg_tr's lock metric running, because tg_tr holds it under freewheel and the
+  // lock could then never return there. tg_tr freezes its own integrator after a timing loss.
+  assign tr_freewheel = (state_reg == LOS_HOLD);
   assign mimo_taps_reset = in_reset;
   assign mimo_hold = (state_reg == TIMING) || (state_reg == REHUNT) || in_hold;
   assign mimo_center_en = first_acquire;

@@ -470,7 +470,7 @@ void test_timing_fallback() {
   locks.tr = false;
   tick();
   check(state() == HOLDOVER, "timing loss gives %s", kStateName[state()]);
-  check(dut->tr_freewheel && dut->mimo_hold && dut->foe_freq_hold && !dut->tr_restart,
+  check(!dut->tr_freewheel && dut->mimo_hold && dut->foe_freq_hold && !dut->tr_restart,
         "HOLDOVER commands");
   for (int i = 0; i < 100; ++i) tick();
   locks.tr = true;
