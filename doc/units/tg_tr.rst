@@ -461,8 +461,9 @@ NCO equations. The error of vector v therefore moves the position of vector v + 
 pipeline behind the delay is: NCO (1 vector), slot products and positions (2), tap selection and
 Farrow taps (5), tap products and sums (3), tone products, pairs and slot tones (5), sums over the
 slots (2), tone scaling (1), tone products (2), tone combinations and ``Q`` (2), normalization (1),
-loop error (1), gain shifts (1) and the filter itself (1). The gain shifts are registered, and so
-are the step candidates with and without ``prop`` together with ``mute_v``, so that the NCO
+loop error (1), gain shifts (1) and the filter itself (1). The single-period term ``S`` reaches the
+loop error three vectors later than ``q`` of the same vector, so its own loop delay is 30 vectors.
+The gain shifts are registered, and so are the step candidates with and without ``prop`` together with ``mute_v``, so that the NCO
 recursion itself is one 28-bit addition behind a select per vector and ``seq_freewheel`` only
 reaches a register.
 
@@ -552,9 +553,12 @@ A fall clears ``tr_lock``, ``seen`` and ``warm`` and sets ``hold``. A rise sets 
 clears ``hold``. ``son`` and ``soff`` are cleared by reset and restart only, ``seen`` also by a
 re-packer error. Once the amplitude contrast has stood above the lock-on level under lock, it is
 trusted to confirm a loss, and a run of 8 suffices. On the clock step of ``clock_step`` the lock
-then drops 113 vectors after the step instead of 197 (``make unit-tr NS=8``),. Where the contrast never rose (a rotation near
-45 degrees, half-symbol DGD) the run stays at 48. A freewheel
-command drops the lock because the metric is held through it, so a warm restart after a loss of
+then drops 113 vectors after the step instead of 197 (``make unit-tr NS=8``). At the top level
+this lets it fall before the carrier stages have used up their fallbacks, so the sequencer holds
+over instead of going cold (``make top-test NS=8 TEST=timing_loss``). Where the contrast never
+rose (a rotation near 45 degrees, half-symbol DGD) the run stays at 48.
+
+A freewheel command drops the lock because the metric is held through it, so a warm restart after a loss of
 signal locks only on the returning signal, at least 256 vectors after the command ends. tg_seq
 commands it in LOS_HOLD only, so that the metric keeps running in HOLDOVER and the lock can return
 there.
@@ -650,7 +654,8 @@ Latency
 
 A vector's pairs are written to the re-packer twelve valid vectors after the vector arrives and
 leave at least one cycle later. The loop delay is ``D = 27`` vectors, and a lock decision uses the
-tone metric of the vector that arrived 28 vectors earlier. Bubbles only stretch these delays in
+tone metric of the vector that arrived 28 vectors earlier (23 for the amplitude contrast and the
+power check). Bubbles only stretch these delays in
 cycles.
 
 Restart and reset

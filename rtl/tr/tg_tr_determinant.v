@@ -1,9 +1,10 @@
 // Determinant timing detector. The eight tone sums of a vector are scaled to 16 bits and each
 // complex tone is multiplied by its smoothed value from the vectors before, which gives
 // Q = Ts^2 - Vx^2 - Vd^2 - Vc^2 with noise that enters only once. The quadrature part of Q,
-// shifted by a power of two taken from the smoothed block magnitude of Q, is the detector output.
-// The same products give a rotation measure for acquisition, and the in-phase part of Q against
-// its block magnitude is the lock metric. The smoothers hold while the sequencer freewheels.
+// shifted by a power of two taken from the smoothed block magnitude of Q, plus a term of the sum
+// tone that turns once per symbol, is the detector output. The same products give a rotation
+// measure for acquisition, and the in-phase part of Q against its block magnitude is the lock
+// metric. The smoothers hold while the sequencer freewheels.
 module tg_tr_determinant #(
     parameter NS = 128
 ) (
@@ -226,7 +227,7 @@ module tg_tr_determinant #(
   wire live23 = live_reg[4];
   wire block_done = live23 && !hold && block_last;
 
-  // Stages 24 to 26: the single-period term. With the sum tone U, M |Im t| + Im(Q U*) turns once
+  // Stages 24 to 26: the single-period term. With the sum tone U, M Im t + Im(Q U*) turns once
   // per symbol with its zero at the principal-state midpoint, because the PDL offset of the sum
   // tone enters the two parts with opposite signs. It is scaled by about the square root of M,
   // so it fades with the sum tone where the DGD cancels it, and it joins the quadrature part of Q
