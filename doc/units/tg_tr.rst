@@ -374,9 +374,10 @@ the error of vector v thus carries ``S`` of vector v - 3. The term costs three 1
 per vector (as six halves) and about 160 register bits, nothing per slot.
 
 On ``noise_12db`` (``make unit-tr NS=8``, 12 dB, +200 ppm, random polarization) the loop now
-tracks at 0.127 sample RMS with no half-symbol slip after the lock, where the determinant alone
-slipped twice. The lock rises late there (cycle 13,100), because the coherence of ``Q`` is noisy
-at NS = 8 (see Lock detector).
+tracks at 0.127 sample RMS and stays on its half symbol after the lock, where the determinant
+alone ended at 0.60 sample RMS. The lock rises late there (cycle 13,100), because the coherence of
+``Q`` is noisy at NS = 8 (see Lock detector). Other polarization states at 12 dB and NS = 8 can
+still drop the lock and slip in holdover, where the amplitude contrast is weak.
 
 Half-symbol resolution
 ~~~~~~~~~~~~~~~~~~~~~~
