@@ -109,6 +109,7 @@ struct Scenario {
   long dead_from = -1;          // cycles of a dead input
   long dead_cycles = 0;
   long restart_at = -1;         // cycles of seq_restart
+  int config_gap = 0;           // mean cycles between random changes of the loop and lock settings
 };
 
 void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -155,6 +156,15 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
       in.y.resize(ns);
       for (int n = 0; n < ns; ++n) source.sample(in.x[n], in.y[n]);
       in.suspect = sc.suspect_rate && rng() % sc.suspect_rate == 0;
+    }
+    if (sc.config_gap && rng() % sc.config_gap == 0) {
+      static const int kp[] = {5, 6, 7}, ki[] = {3, 4, 5}, weight[] = {0, 16, 37};
+      static const int on[] = {32768, 36000, 45875}, off[] = {12000, 16384, 24000};
+      in.config.kp_shift = kp[rng() % 3];
+      in.config.ki_shift = ki[rng() % 3];
+      in.config.centroid_weight = weight[rng() % 3];
+      in.config.lock_on = on[rng() % 3];
+      in.config.lock_off = off[rng() % 3];
     }
     if (sc.centroid && rng() % 64 == 0) {
       in.mimo_lock = rng() % 4 != 0;
@@ -276,6 +286,13 @@ int main(int argc, char** argv) {
   collapse.dgd_angle = kPi / 4;
   collapse.bubble_gap = 9;
   run(bench, args, collapse, args.seed * 13 + 6, score);
+
+  // Loop gains, centroid weight and lock levels changed under traffic
+  Scenario settings = plus;
+  settings.name = "config_change";
+  settings.config_gap = 700;
+  settings.centroid = true;
+  run(bench, args, settings, args.seed * 13 + 8, score);
 
   // An upstream that starves the output
   Scenario underflow = plus;

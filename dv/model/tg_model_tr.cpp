@@ -19,8 +19,9 @@ int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi 
 constexpr int kWriteDelay = 12;
 constexpr int kSmoothStage = 20;
 constexpr int kNormalizeStage = 24;
-constexpr int kLoopDelay = 27;
 constexpr int kRotationDelay = 26;
+constexpr int kGainStage = 26;
+constexpr int kLockProductStage = 26;
 constexpr int kDecisionDelay = 28;
 constexpr int kPowerDelay = 23;
 constexpr int kHalfStage = 25;
@@ -69,6 +70,7 @@ void TrModel::clear() {
   freq_ = 0;
   half_pending_ = false;
   half_run_ = 0;
+  gain_prop_ = gain_integral_ = 0;
   previous_x_.assign(ns_, Sample{});
   previous_y_.assign(ns_, Sample{});
   slots_.clear();
@@ -243,14 +245,15 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     const int s = shift_used_[0];
     st.det = clamp(st.im_q >> s, -32767, 32767);
     st.rot_n = clamp(st.rot >> s, -32767, 32767);
+    // A completed block reaches M in the next vector, freewheel or not
+    if (block_ready_) {
+      int64_t b = (std::llabs(block_re_) + std::llabs(block_im_)) >> block_log2_;
+      magnitude_ = first_block_ ? 4 * b : magnitude_ - (magnitude_ >> 2) + b;
+      first_block_ = false;
+      block_ready_ = false;
+      block_re_ = block_im_ = 0;
+    }
     if (!in.freewheel) {
-      if (block_ready_) {
-        int64_t b = (std::llabs(block_re_) + std::llabs(block_im_)) >> block_log2_;
-        magnitude_ = first_block_ ? 4 * b : magnitude_ - (magnitude_ >> 2) + b;
-        first_block_ = false;
-        block_ready_ = false;
-        block_re_ = block_im_ = 0;
-      }
       block_re_ += st.re_q;
       block_im_ += st.im_q;
       block_ready_ = ++block_count_ % (long(1) << block_log2_) == 0;
@@ -258,10 +261,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     }
     shift_used_[0] = shift_used_[1];
     shift_used_[1] = shift();
-    int64_t cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
-    int64_t dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
-    st.on = cn * 65536 >= dn * cfg.lock_on;
-    st.off = cn * 65536 < dn * cfg.lock_off;
+    st.cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
+    st.dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
 
     int64_t centroid = mimo_lock_in_ ? (int64_t(centroid_in_) * centroid_weight_in_) * 4 : 0;
     error_[v] = clamp(st.det + centroid, -((1 << 23) - 1), (1 << 23) - 1);
@@ -273,13 +274,23 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     st.wrong = st.u0 < 0 && st.u0 * st.u0 >= ((magnitude_ >> 2) >> 2);
   }
 
-  // Loop filter
-  int64_t u = n >= kLoopDelay ? error_.at(n - kLoopDelay) : 0;
-  int64_t prop = mute ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  // Lock thresholds as they are when vector v + 26 arrives
+  if (n >= kLockProductStage) {
+    Stage& st = stage_.at(n - kLockProductStage);
+    st.on = st.cn * 65536 >= st.dn * cfg.lock_on;
+    st.off = st.cn * 65536 < st.dn * cfg.lock_off;
+  }
+
+  // Loop filter, on the gain shifts applied one vector before
+  int64_t prop = mute ? 0 : gain_prop_;
+  int64_t integral = gain_integral_;
+  int64_t u = n >= kGainStage ? error_.at(n - kGainStage) : 0;
+  gain_prop_ = clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  gain_integral_ = u >> cfg.ki_shift;
   int64_t rotation = n >= kRotationDelay ? stage_.at(n - kRotationDelay).rot_n >> std::max(12 - 2 * levels_, 0) : 0;
   bool outward = (rotation < 0 && freq_ >= 8192) || (rotation >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : rotation;
-  int64_t freq_next = freewheel ? freq_ : clamp(freq_ - (u >> cfg.ki_shift) - pull, -(1 << 14), (1 << 14) - 1);
+  int64_t freq_next = freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
 
   // The half-symbol step of the previous vector's decision moves the new position by one sample
   pos_ = pos_ + pairs * step - (int64_t(ns_) << 24) - prop;

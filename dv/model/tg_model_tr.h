@@ -79,6 +79,7 @@ class TrModel {
     bool wrong = false;   // half-symbol test
     int64_t det = 0;      // normalized
     int64_t rot_n = 0;
+    int64_t cn = 0, dn = 0;
     bool on = false, off = false;
     int64_t pm = 0;
   };
@@ -101,6 +102,7 @@ class TrModel {
   std::map<long, Tones> tones_;
   std::map<long, Stage> stage_;
   std::map<long, int64_t> error_;
+  int64_t gain_prop_ = 0, gain_integral_ = 0;  // error of vector v shifted when vector v + 26 arrives
 
   // Inputs from other units, registered every cycle and kept through a restart
   int centroid_in_ = 0;
