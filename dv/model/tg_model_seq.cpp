@@ -11,6 +11,7 @@ const char* const kNames[kSeqStates] = {"IDLE",  "COLD", "SETTLE", "TIMING",   "
                                         "PHASE", "HUNT", "TRACK",  "HOLDOVER", "LOS_HOLD", "Y_RESTART", "REHUNT"};
 
 constexpr long kCommandCycles = 64;
+constexpr long kUnit = 64;  // timeout unit in cycles
 
 bool between(int state, int first, int last) { return state >= first && state <= last; }
 
@@ -27,7 +28,7 @@ SeqConfig seq_reset_config() {
 void SeqModel::reset() { *this = SeqModel(); }
 
 long SeqModel::limit(const SeqConfig& config, int state) {
-  return 64l * std::max(config.timeouts[state], 1);
+  return kUnit * std::max(config.timeouts[state], 1);
 }
 
 SeqCommands SeqModel::commands() const {
@@ -145,8 +146,9 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
   }
 
   // Progress
+  // A field changed while its state runs takes effect at the next unit boundary
   const long length = limit(config, s);
-  const bool expired = timer_ + 1 >= length;
+  const bool expired = (timer_ + 1) % kUnit == 0 && timer_ + 1 >= length;
   const SeqCommands c = commands();
   int forward = s;
   switch (s) {
@@ -173,7 +175,7 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
 
   // Time
   if (s == kSeqTrack) {
-    if (expired && ((timer_ + 1) % 64) == 0) counts_.fill(0);
+    if (expired) counts_.fill(0);
     ++timer_;
     return;
   }
