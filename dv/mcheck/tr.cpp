@@ -235,9 +235,11 @@ int main(int argc, char** argv) {
   plus.bubble_gap = 100;
 
   if (overflow_run) {
+    // At +200 ppm without the idle cycle the loop locks and the surplus overflows the re-packer.
+    // A faster clock is beyond the loop's pull-in at NS = 8 and never fills it.
     Scenario overflow = plus;
     overflow.name = "overflow";
-    overflow.ppm = 450.0;
+    overflow.cycles = 4 * cycles;
     overflow.idle_cycle = false;
     overflow.bubble_gap = 0;
     run(bench, args, overflow, args.seed * 13 + 4, score);
