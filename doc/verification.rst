@@ -82,13 +82,16 @@ tg_foe pre-rotator      the coarse estimate ``kappa log10(P+/P-)`` over tg_cdc's
                         fine term
 tg_cdc                  overlap-save with tg_cdc's block sizes and the same quantized
                         coefficients
-tg_tr                   the PI loop per vector with the detector of ``seq_ted_select = 0``
-                        (X and Y summed, the pair across the vector boundary included), the
-                        proportional gain of 1.14 / 2^6 of a timing error per vector at the
-                        nominal level (so the gain falls with the S-curve, as in the design),
-                        the integral path of ``tr_cfg_ki_shift``, the loop delay of 20 vectors
-                        and the tap-centroid term with the default weight of 16 while the
-                        equalizer is locked
+tg_tr                   the determinant detector: the four clock tones per vector (the pair
+                        across the vector boundary included, scaled by 1/16 per slot), the
+                        tone smoothers with the previous vector left out, ``Q`` and its
+                        quadrature part normalized by the power-of-two shift of the smoothed
+                        block magnitude at tg_tr's input level of 512 per component; the PI
+                        loop per vector in tg_tr's units with the gain shifts of ``TR_LOOP``,
+                        the loop delay of 27 vectors and the tap-centroid term with the
+                        default weight of 16 while the equalizer is locked; the lock ratio
+                        with its runs, and the half-symbol test and step while the
+                        equalizer is not locked
 tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the spike of
                         4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
                         rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
@@ -122,8 +125,11 @@ The model does not share the following:
   first pass ends with a fine term of Rs/64 or more (see below).
 * There is no sequencer. Timing, the equalizer and the fine loop run from the first vector,
   with no hold, restart or timeout. The timing loop's period starts at the channel's clock
-  ratio in place of the acquisition frequency detector, and tg_tr's lock detector, tap centering
-  and MUCMA are not modelled.
+  ratio in place of the acquisition rotation term, tg_tr's lock only gates the half-symbol test
+  (there is no holdover), and tap centering and MUCMA are not modelled.
+* The timing loop takes a fixed number of NSYM slots per vector with the midpoint one sample
+  after the symbol, so it has no re-packer, and its interpolator is the exact cubic at the exact
+  fractional position.
 * The frame is found by correlating with the known header and pilots over the record, and a
   timing slip of a symbol or two is followed by a new search.
 
@@ -242,10 +248,10 @@ mcheck-ingress         hybrid angle and gain errors with DC offsets, GSOP window
 mcheck-cdc             unit coefficients, random gains and a dispersion response    pass
 mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle, noise,  pass
                        centroid term, freewheel, dead input, restart, starved
-                       output (underflow), and half-symbol DGD at 45 degrees with
-                       bubbles
-mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
-                       idle cycle, so the re-packer overflows
+                       output (underflow), half-symbol DGD at 45 degrees with
+                       bubbles, and loop and lock settings changed in traffic
+mcheck-tr              with ``ARGS=+tr_overflow_expected``: +200 ppm without the    pass
+                       idle cycle over 48,000 cycles, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
                        reset, Y restart, MUCMA, saturation and the register reset
                        values
@@ -298,33 +304,33 @@ enters the matrix product, four cycles before the vector leaves, and the whole-b
 agrees with the design only with that choice. The tg_ingress document now states that cycle, and
 mcheck-ingress passes at NS = 8 (seed 1) and NS = 16 (seed 2) on the design that follows it.
 
-The tg_tr document gives the vector at which the loop error, the centroid registers, the lock
-comparisons, the half-symbol test and the power check are taken, but not the vector at which the
-tone smoothers, the block sums and ``C`` sample ``seq_freewheel``, which vectors count as live, or
-when a new block magnitude reaches the shift ``s``. The model takes the smoother update of vector v
-when vector v + 20 arrives and the normalization, the block sums and ``C`` when vector v + 24
-arrives, each with ``seq_freewheel`` as it is then, counts every vector from 0 as live, and
-normalizes with the shift of ``M`` as it stood two vectors earlier, so that a block completed by
-vector v first changes the shift of vector v + 3.
+The tg_tr document gives the vector at which the loop error, the centroid registers, the gain
+shifts, the lock products and comparisons, the half-symbol test and the power check are taken,
+but not the vector at which the tone smoothers, the block sums and ``C`` sample
+``seq_freewheel``, which vectors count as live, or when a new block magnitude reaches the shift
+``s``. The model takes the smoother update of vector v when vector v + 20 arrives and the
+normalization, the block sums and ``C`` when vector v + 24 arrives, each with ``seq_freewheel``
+as it is then, counts every vector from 0 as live, and normalizes with the shift of ``M`` as it
+stood two vectors earlier, so that a block completed by vector v first changes the shift of
+vector v + 3. These choices are what the design does, and the document should state them.
 
-On the determinant RTL (tg_tr of commit 6763d3f, merged at baa8520) the model of the first
-document differed from the first steps of the loop on, by the smoothing lengths that the second
-document (commit 1912952) changed, and by one vector of the shift. With the second document and
-the shift as above, ``make mcheck-tr NS=8 SEED=1`` passes all 18 groups, the half-symbol DGD run
-included, and so does the overflow run. It passes again on the tg_tr of commit 107abe6 (merged
-at 82f420f), whose document moves the half-symbol step behind the NCO update. The choices above are what the design does, and the
-document should state them. At NS = 16 (``make mcheck-tr NS=16 SEED=2``) 16 of 18 groups pass,
-and ``freewheel_over_dead`` parts as its freewheel ends, so one of those points is settled
-differently at NS = 16 and is not found yet.
+A completed block reaches ``M`` in the next vector even when ``seq_freewheel`` is high then, as
+the document has it ("``M`` takes a block in the vector after its last one"). The model used to
+hold ``M`` there as well. The errors formed during a freewheel are muted, but the last of them
+reach the loop after the freewheel ends, so at NS = 16 ``freewheel_over_dead`` parted from the
+design at that point. The ``config_change`` run changes the gain shifts, the centroid weight and
+the lock levels at random under traffic, and the overflow run now uses +200 ppm without the idle
+cycle over four times the usual length, because at +450 ppm the loop never locked and the
+re-packer never filled.
 
-On the tg_tr of 6763d3f the whole-block comparison (``make bittrue-top NS=8 SEED=1 TEST=clean``)
-parted from cycle 8,585 on, 84 cycles into EQUALIZE, by the half-symbol step. On the tg_tr of
-107abe6 the model agrees with the design in all 165,690 symbols of the clean test and in all
-228,900 of ``make bittrue-top NS=8 SEED=1 TEST=escalation``, and the acceptance runs repeated on
-6763d3f (below) agree in every delivered symbol. That test itself now fails, because timing lock falls in
-SOURCE after the first Y restart and the HOLDOVER timeout sends the link cold before the row
-escalates, and because 20 superframes after the first TRACK (cycles 10,444 to 11,661) leave
-unflagged a quadrant off.
+With these changes ``make mcheck-tr NS=8 SEED=1`` passes all 21 groups, the overflow run passes
+its 3 (24 overflows in the model), and ``make mcheck-tr NS=16 SEED=2`` passes all 21. The
+whole-block comparison agrees with the design in all 165,684 symbols of ``make bittrue-top NS=8
+SEED=1 TEST=clean`` and in all 228,876 of ``TEST=escalation``. The escalation test itself fails,
+because timing lock falls in SOURCE after the first Y restart and the HOLDOVER timeout sends the
+link cold before the row escalates. On the earlier form of the determinant RTL the clean
+comparison parted 84 cycles into EQUALIZE, by the half-symbol step, until the document moved the
+step behind the NCO update.
 
 At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2.
 The other model checks have not been run at NS = 16 and none at NS = 128.
@@ -856,9 +862,12 @@ los_warm             pass   TIMING now lasts 259 cycles, because a freewheel dro
 ==================== ====== =========================================================================
 
 The zero LLRs are erasures at the reset LLR scale of 32, whose zone is an eighth of the QPSK
-level. The double-precision model is no reference at these states, because its own timing loop
-is a summed Gardner loop (on pol_cold_67 and pol_rotation_050 it locks only near the end and reads
-a BER of 3.4e-2 and 5.1e-2). DGD and rotation are unitary, so the tests keep the zero-error rule
+level. The double-precision model is no reference at these states. With its former summed
+Gardner loop it locked only near the end of pol_cold_67 and pol_rotation_050 and read a BER of
+3.4e-2 and 5.1e-2. With the determinant loop its timing locks within the first 3,300 vectors of
+pol_cold_45 (seed 1) and stays locked, but the equalizer settles late and the model reads a BER
+of 1.7e-2, while its centroid term pulls the sampling about 0.1 sample off the determinant's
+zero. DGD and rotation are unitary, so the tests keep the zero-error rule
 of the clean channel. The eight tests were run again on the tg_tr of commit 107abe6 (merged at
 82f420f), which moves the half-symbol step behind the NCO update, with the same results, except
 that pol_rotation_050 then showed five zero LLRs. Each failure is listed in the known issues with
@@ -966,10 +975,8 @@ In 16QAM the model converges with CMA over the first 10% of the record and then 
 rings 0.2, 1.0 and 1.8 of unit energy. The fine frequency estimate uses only pairs of QPSK-like
 symbols (``|y|^2`` below 0.6 or at least 1.4), and the phase comes from a blind phase search over 32
 test phases across a quarter turn with a window of 17 symbols, unwrapped by quarter turns. The
-data are scaled by a decision-directed gain before they are decided. The model's Gardner loop
-alone walks its 16QAM equalizer off the taps within a few thousand vectors, because the model has
-no tap centering and no centroid feedback into timing, so in 16QAM the loop takes the clock ratio
-from the channel and runs with its proportional path only. The coarse frequency offset is removed
+data are scaled by a decision-directed gain before they are decided. The timing loop runs the
+same way in both formats, with the centroid term while the equalizer is locked. The coarse frequency offset is removed
 ahead of the CD equalizer as described under the reference model, in both formats. Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
 reset, and the model applies the same deskew as the testbench.
 
