@@ -26,6 +26,9 @@ constexpr int kDecisionDelay = 28;
 constexpr int kPowerDelay = 23;
 constexpr int kHalfStage = 25;
 constexpr int kLockRun = 48;
+constexpr int kConfirmRun = 8;
+constexpr int kContrastDelay = 23;
+constexpr int kSinglePeriodDelay = 3;
 constexpr int kHalfRun = 64;
 constexpr int kUnderflowWindow = 1024;
 constexpr int kUnderflowMinimum = 1000;
@@ -34,6 +37,11 @@ constexpr int64_t kSample = int64_t(1) << 24;
 // L1 amplitude of a symbol and its midpoint
 int64_t l1(const Sample& x, const Sample& y) {
   return std::llabs(x.i) + std::llabs(x.q) + std::llabs(y.i) + std::llabs(y.q);
+}
+
+// Contrast of a symbol against its midpoint in L1 amplitude
+int64_t contrast(const Sample& symbol, const Sample& midpoint) {
+  return std::llabs(symbol.i) + std::llabs(symbol.q) - std::llabs(midpoint.i) - std::llabs(midpoint.q);
 }
 
 int msb(int64_t x) {
@@ -60,7 +68,8 @@ std::array<int64_t, 4> farrow_taps(int mu) {
 
 TrModel::TrModel(int ns)
     : ns_(ns), nsym_(ns / 2), levels_(log2_of(ns / 2)), smooth_log2_(std::max(8 - log2_of(ns / 2), 2)),
-      block_log2_(std::max(6 - log2_of(ns / 2), 1)), depth_(5 * (ns / 2) / 2 + 8) {
+      block_log2_(std::max(6 - log2_of(ns / 2), 1)), contrast_log2_(std::max(6 - log2_of(ns / 2), 0)),
+      depth_(5 * (ns / 2) / 2 + 8) {
   clear();
 }
 
@@ -84,7 +93,10 @@ void TrModel::clear() {
   block_ready_ = false;
   first_block_ = true;
   magnitude_ = 0;
-  shift_used_ = {15, 15};
+  norm_used_ = {Norm(), Norm()};
+  flip_.clear();
+  as_ = ds_ = ab_ = 0;
+  seen_ = false;
   coherence_ = 0;
   ps_ = 0;
   lock_ = false;
@@ -180,10 +192,16 @@ TrModel::Tones TrModel::tones(long v) const {
   return t;
 }
 
-// Normalization shift from the smoothed block magnitude
-int TrModel::shift() const {
-  if (first_block_) return 15;
-  return static_cast<int>(std::min<int64_t>(std::max(msb(magnitude_ >> 2) - 8, 0), 31));
+// Normalization shift and single-period shift from the smoothed block magnitude
+TrModel::Norm TrModel::normalization() const {
+  Norm norm;
+  if (first_block_) return norm;
+  const int top = msb(magnitude_ >> 2);
+  norm.shift = std::min(std::max(top - 8, 0), 31);
+  norm.single = std::max(top, 0) / 2 + 2;
+  norm.started = true;
+  norm.magnitude = magnitude_;
+  return norm;
 }
 
 void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
@@ -207,6 +225,19 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   ps_ += power - (ps_ >> 6);
   stage_[n].pm = ps_ >> 12;
 
+  // Amplitude contrast, on every vector and under freewheel too
+  int64_t amplitude = 0;
+  for (const Pair& pair : slots.pairs) amplitude += contrast(pair.x, pair.xm) + contrast(pair.y, pair.ym);
+  as_ += amplitude - (as_ >> 6);
+  if (n % (long(1) << contrast_log2_) == 0) {
+    ds_ += std::llabs(ab_) - (ds_ >> (6 - contrast_log2_));
+    ab_ = amplitude;
+  } else {
+    ab_ += amplitude;
+  }
+  stage_[n].as = as_ >> 6;
+  stage_[n].ds = ds_ >> 6;
+
   // Pairs of the vector twelve back
   if (n >= kWriteDelay) {
     long v = n - kWriteDelay;
@@ -223,13 +254,25 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     const Tones& t = tones_.at(v);
     static const int sign[4] = {1, -1, -1, -1};
     Stage& st = stage_[v];
+    std::array<int64_t, 8> reference;
+    for (int k = 0; k < 8; ++k) reference[k] = before_[k] >> smooth_log2_;
+
+    // The first vector after a half-symbol step turns against its smoothers, so they are negated
+    if (flip_.count(v)) {
+      for (int k = 0; k < 8; ++k) {
+        reference[k] = std::min<int64_t>(-reference[k], 32767);
+        smooth_[k] = -smooth_[k];
+      }
+    }
     for (int k = 0; k < 4; ++k) {
-      int64_t ui = before_[k] >> smooth_log2_, uq = before_[k + 4] >> smooth_log2_;
+      int64_t ui = reference[k], uq = reference[k + 4];
       st.re_q += sign[k] * (t[k] * ui - t[k + 4] * uq);
       st.im_q += sign[k] * (t[k] * uq + t[k + 4] * ui);
       st.rot += t[k + 4] * ui - t[k] * uq;
     }
-    st.u0 = before_[0] >> smooth_log2_;
+    st.u0 = reference[0];
+    st.u4 = reference[4];
+    st.t4 = t[4];
     if (!in.freewheel) {
       for (int k = 0; k < 8; ++k) {
         before_[k] = smooth_[k];
@@ -242,8 +285,10 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   if (n >= kNormalizeStage) {
     long v = n - kNormalizeStage;
     Stage& st = stage_.at(v);
-    const int s = shift_used_[0];
-    st.det = clamp(st.im_q >> s, -32767, 32767);
+    const Norm norm = norm_used_[0];
+    const int s = norm.shift;
+    st.q = clamp(st.im_q >> s, -32767, 32767);
+    const int64_t r = clamp(st.re_q >> s, -32767, 32767);
     st.rot_n = clamp(st.rot >> s, -32767, 32767);
     // A completed block reaches M in the next vector, freewheel or not
     if (block_ready_) {
@@ -259,10 +304,20 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
       block_ready_ = ++block_count_ % (long(1) << block_log2_) == 0;
       coherence_ = coherence_ - (coherence_ >> 6) + st.re_q;
     }
-    shift_used_[0] = shift_used_[1];
-    shift_used_[1] = shift();
+    norm_used_[0] = norm_used_[1];
+    norm_used_[1] = normalization();
     st.cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
     st.dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
+
+    // Single-period term of the sum tone, joining the determinant three vectors later. Its level,
+    // shift and start come from M one vector later than the shift of q, so a block completed by
+    // vector v first reaches S of vector v + 2.
+    const Norm& later = norm_used_[0];
+    const int64_t level = std::min<int64_t>((later.magnitude >> 2) >> s, 1023);
+    const int64_t single = level * st.t4 + st.q * st.u0 - r * st.u4;
+    st.single = later.started ? single >> later.single : 0;
+    const int64_t earlier = v >= kSinglePeriodDelay ? stage_.at(v - kSinglePeriodDelay).single : 0;
+    st.det = clamp(st.q + earlier, -32767, 32767);
 
     int64_t centroid = mimo_lock_in_ ? (int64_t(centroid_in_) * centroid_weight_in_) * 4 : 0;
     error_[v] = clamp(st.det + centroid, -((1 << 23) - 1), (1 << 23) - 1);
@@ -297,6 +352,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   if (half_pending_) {
     pos_ += pos_ >= kSample ? -kSample : kSample;
     half_pending_ = false;
+    flip_.insert(n + 1);
+    ++half_steps_;
   }
   freq_ = freq_next;
 
@@ -316,12 +373,19 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     run_on_ = st.on ? std::min(run_on_ + 1, kLockRun) : 0;
     run_off_ = st.off ? std::min(run_off_ + 1, kLockRun) : 0;
     bool rise = !lock_ && warm_ >= 256 && power_ok && run_on_ == kLockRun;
-    bool fall = lock_ && (!power_ok || run_off_ == kLockRun || in.freewheel);
+    // Once the amplitude contrast has stood above the lock-on level under lock, a short run confirms a loss
+    const Stage& contrast_stage = stage_.at(n - kContrastDelay);
+    const bool contrast_on = contrast_stage.as * 65536 >= contrast_stage.ds * cfg.lock_on;
+    const bool contrast_off = contrast_stage.as * 65536 < contrast_stage.ds * cfg.lock_off;
+    const int run = seen_ ? kConfirmRun : kLockRun;
+    bool fall = lock_ && (!power_ok || (run_off_ >= run && contrast_off) || in.freewheel);
     if (fall) {
       lock_ = false;
       hold_ = true;
       warm_ = 0;
+      seen_ = false;
     } else {
+      if (lock_ && contrast_on) seen_ = true;
       if (rise) {
         lock_ = true;
         hold_ = false;
@@ -335,6 +399,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   long keep = n - kDecisionDelay - 2;
   slots_.erase(slots_.begin(), slots_.lower_bound(n - kWriteDelay - 1));
   tones_.erase(tones_.begin(), tones_.lower_bound(n - kSmoothStage - 1));
+  flip_.erase(flip_.begin(), flip_.lower_bound(n - kSmoothStage - 1));
   error_.erase(error_.begin(), error_.lower_bound(keep));
   stage_.erase(stage_.begin(), stage_.lower_bound(keep));
   ++count_;
@@ -358,6 +423,7 @@ TrCycleOutput TrModel::cycle(const TrCycleInput& in) {
     lock_ = false;
     hold_ = true;
     warm_ = 0;
+    seen_ = false;
     drop_lock_ = false;
   }
 

@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "tg_model.h"
@@ -56,6 +57,7 @@ class TrModel {
   long vectors() const { return count_; }
   long pairs_written() const { return pairs_written_; }
   long lock_rises() const { return lock_rises_; }
+  long half_steps() const { return half_steps_; }
   int max_fill() const { return max_fill_; }
 
  private:
@@ -75,13 +77,25 @@ class TrModel {
   // Detector results of one vector on its way to the loop and the lock decision
   struct Stage {
     int64_t re_q = 0, im_q = 0, rot = 0;
-    int64_t u0 = 0;       // smoothed sum tone the vector was multiplied by
+    int64_t u0 = 0, u4 = 0;  // smoothed sum tone the vector was multiplied by, after a flip
+    int64_t t4 = 0;          // quadrature part of the vector's own sum tone
     bool wrong = false;   // half-symbol test
-    int64_t det = 0;      // normalized
+    int64_t q = 0;        // normalized quadrature part of Q
+    int64_t single = 0;   // single-period term S
+    int64_t det = 0;      // q with S of three vectors before
     int64_t rot_n = 0;
     int64_t cn = 0, dn = 0;
     bool on = false, off = false;
     int64_t pm = 0;
+    int64_t as = 0, ds = 0;  // amplitude contrast and its block deviation, both >> 6
+  };
+
+  // Shifts of the normalization and of the single-period term, from one block magnitude
+  struct Norm {
+    int shift = 15;
+    int single = 0;
+    bool started = false;
+    int64_t magnitude = 0;
   };
 
   int ns_;
@@ -89,6 +103,7 @@ class TrModel {
   int levels_;
   int smooth_log2_;
   int block_log2_;
+  int contrast_log2_;
   int depth_;
 
   // Per-vector loop
@@ -117,7 +132,10 @@ class TrModel {
   bool block_ready_ = false;
   bool first_block_ = true;
   int64_t magnitude_ = 0;
-  std::array<int, 2> shift_used_{15, 15};  // the shift reaches the normalization two vectors after M
+  std::array<Norm, 2> norm_used_{};  // the shifts reach the normalization two vectors after M
+  std::set<long> flip_;               // first vectors laid out after a half-symbol step
+  int64_t as_ = 0, ds_ = 0, ab_ = 0;  // amplitude contrast
+  bool seen_ = false;                 // contrast stood above lock-on under lock
   int64_t coherence_ = 0;
   int64_t ps_ = 0;
   bool lock_ = false;
@@ -136,6 +154,7 @@ class TrModel {
 
   long pairs_written_ = 0;
   long lock_rises_ = 0;
+  long half_steps_ = 0;
   int max_fill_ = 0;
 
   void clear();
@@ -143,7 +162,7 @@ class TrModel {
   void process(const TrCycleInput& in, std::vector<Pair>& write);
   Slots interpolate(const TrCycleInput& in);
   Tones tones(long v) const;
-  int shift() const;
+  Norm normalization() const;
 };
 
 }  // namespace tgm
