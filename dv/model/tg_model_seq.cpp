@@ -42,7 +42,7 @@ SeqCommands SeqModel::commands() const {
   c.cpr_restart = restart;
   c.src_restart = restart || (s == kSeqYRestart && first_cycles);
   c.mimo_y_restart = s == kSeqYRestart && first_cycles;
-  c.tr_freewheel = s == kSeqHoldover || s == kSeqLosHold;
+  c.tr_freewheel = s == kSeqLosHold;
   c.mimo_hold = s == kSeqTiming || s == kSeqRehunt || s == kSeqHoldover || s == kSeqLosHold;
   c.mimo_center_en = s == kSeqEqualize && !warm_;
   c.mimo_mucma_en = c.mimo_center_en || (s == kSeqYRestart && escalated_);
