@@ -84,6 +84,9 @@ CENTROID_WEIGHT = 16
 TIMING_LOCK_ON = 0.5
 TIMING_LOCK_OFF = 0.25
 TIMING_LOCK_RUN = 48
+TIMING_CONFIRM_RUN = 8
+TIMING_CONTRAST_DELAY = 23
+TIMING_SINGLE_DELAY = 3
 TIMING_LOCK_WARM = 256
 TIMING_HALF_RUN = 64
 
@@ -123,41 +126,68 @@ def clock_tones(x, y, previous):
                      np.sum(cross.imag) + 1j * np.sum(gardner_cross.imag)]) / count
 
 
+def amplitude_contrast(x, y):
+    """L1 amplitude of the symbols less that of the midpoints, summed over a vector's slots."""
+    def l1(values):
+        return np.sum(np.abs(values.real) + np.abs(values.imag))
+    return l1(x[0::2]) + l1(y[0::2]) - l1(x[1::2]) - l1(y[1::2])
+
+
 class Determinant:
     """tg_tr's determinant detector in double precision: tone smoothers, Q against the smoothed tones
-    before the previous vector, the block magnitude and its power-of-two shift, the lock ratio with
-    its runs, and the half-symbol test."""
+    before the previous vector, the block magnitude and its power-of-two shifts, the single-period
+    term of the sum tone, the lock on the coherence of Q held by the amplitude contrast, and the
+    half-symbol test with the negation of the smoothers after a step."""
 
     def __init__(self, nsym):
         levels = int(np.log2(nsym))
         self.smooth_log2 = max(8 - levels, 2)
         self.block = 1 << max(6 - levels, 1)
+        self.contrast_block = 1 << max(6 - levels, 0)
         self.smooth = np.zeros(4, dtype=complex)
         self.before = np.zeros(4, dtype=complex)
         self.block_sum = 0j
         self.block_count = 0
         self.magnitude = None
         self.coherence = 0.0
+        self.single = [0.0] * TIMING_SINGLE_DELAY
+        self.contrast = 0.0
+        self.deviation = 0.0
+        self.contrast_sum = 0.0
+        self.contrast_count = 0
         self.lock = False
+        self.seen = False
         self.warm = 0
         self.run_on = 0
         self.run_off = 0
 
-    def shift(self):
+    def shifts(self):
+        """Normalization shift, single-period shift and whether a block magnitude exists."""
         if self.magnitude is None:
-            return 15
+            return 15, 0, False
         top = int(np.floor(np.log2(self.magnitude / 4))) if self.magnitude >= 4 else -1
-        return min(max(top - 8, 0), 31)
+        return min(max(top - 8, 0), 31), max(top, 0) // 2 + 2, True
 
-    def vector(self, tones):
-        """Q and the normalized detector output of one vector, with the half-symbol test."""
+    def vector(self, tones, flip):
+        """Detector output of one vector with the half-symbol test and the coherence ratio. flip is
+        set for the first vector laid out after a half-symbol step."""
         reference = self.before / 2.0 ** self.smooth_log2
+        if flip:
+            reference = -reference
+            self.smooth = -self.smooth
         q = np.sum(TONE_SIGN * tones * reference)
         self.before = self.smooth.copy()
         self.smooth += tones - self.smooth / 2.0 ** self.smooth_log2
-        shift = self.shift()
-        detector = q.imag / 2.0 ** shift
+        shift, single_shift, started = self.shifts()
         magnitude = 0.0 if self.magnitude is None else self.magnitude
+        quadrature = q.imag / 2.0 ** shift
+        level = min(magnitude / 4 / 2.0 ** shift, 1023.0)
+
+        # Single-period term, joining the determinant three vectors later
+        single = level * tones[0].imag + quadrature * reference[0].real - q.real / 2.0 ** shift * reference[0].imag
+        self.single.append(single / 2.0 ** single_shift if started else 0.0)
+        detector = quadrature + self.single.pop(0)
+
         wrong = reference[0].real < 0 and reference[0].real ** 2 >= magnitude / 16
         self.block_sum += q
         self.block_count += 1
@@ -170,14 +200,30 @@ class Determinant:
         ratio = self.coherence / 64 / max(magnitude / 4, 1e-30)
         return detector, wrong, ratio
 
-    def decide(self, ratio):
+    def amplitude(self, value):
+        """Amplitude contrast of one vector against its smoothed block deviation."""
+        self.contrast += value - self.contrast / 64
+        if self.contrast_count == 0:
+            self.deviation += abs(self.contrast_sum) - self.deviation / 2.0 ** (6 - int(np.log2(self.contrast_block)))
+            self.contrast_sum = value
+        else:
+            self.contrast_sum += value
+        self.contrast_count = (self.contrast_count + 1) % self.contrast_block
+        return self.contrast / 64 / max(self.deviation / 64, 1e-30)
+
+    def decide(self, ratio, contrast):
         self.run_on = min(self.run_on + 1, TIMING_LOCK_RUN) if ratio >= TIMING_LOCK_ON else 0
         self.run_off = min(self.run_off + 1, TIMING_LOCK_RUN) if ratio < TIMING_LOCK_OFF else 0
-        if self.lock and self.run_off == TIMING_LOCK_RUN:
+        run = TIMING_CONFIRM_RUN if self.seen else TIMING_LOCK_RUN
+        if self.lock and self.run_off >= run and contrast < TIMING_LOCK_OFF:
             self.lock = False
+            self.seen = False
             self.warm = 0
-        elif not self.lock and self.warm >= TIMING_LOCK_WARM and self.run_on == TIMING_LOCK_RUN:
-            self.lock = True
+        else:
+            if self.lock and contrast >= TIMING_LOCK_ON:
+                self.seen = True
+            if not self.lock and self.warm >= TIMING_LOCK_WARM and self.run_on == TIMING_LOCK_RUN:
+                self.lock = True
         self.warm = min(self.warm + 1, TIMING_LOCK_WARM)
 
 
@@ -205,6 +251,8 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     detector = Determinant(nsym)
     pending = [0.0] * TIMING_DELAY
     decisions = [None] * TIMING_DECISION_DELAY
+    contrasts = [None] * TIMING_CONTRAST_DELAY
+    flip = False
     steps = [0.0] * TIMING_HALF_DELAY
     half_run = 0
     position = 4.0
@@ -225,13 +273,15 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
 
         # Slot 0 pairs with the last slot of the previous vector
         tx, ty = sx * level_x, sy * level_y
-        error, wrong, ratio = detector.vector(clock_tones(tx, ty, previous))
+        error, wrong, ratio = detector.vector(clock_tones(tx, ty, previous), flip)
         previous = (tx[-2], tx[-1], ty[-2], ty[-1])
         pending.append(error + (centroid_weight * mimo.centroid if mimo.locked else 0.0))
         decisions.append((wrong, ratio))
+        contrasts.append(detector.amplitude(amplitude_contrast(tx, ty)))
 
-        # Lock decision and half-symbol test on the vector 28 back
+        # Lock decision and half-symbol test on the vector 28 back, the contrast of the vector 23 back
         decision = decisions.pop(0)
+        contrast = contrasts.pop(0)
         step = 0.0
         if decision is not None:
             wrong, ratio = decision
@@ -243,12 +293,14 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
                     half_run = 0
             else:
                 half_run = 0
-            detector.decide(ratio)
+            detector.decide(ratio, contrast)
         steps.append(step)
 
         # The step of a vector uses the period before its own integrator update
         error = pending.pop(0)
-        position += nsym * period - proportional * error + steps.pop(0)
+        half = steps.pop(0)
+        flip = half != 0.0
+        position += nsym * period - proportional * error + half
         period -= integral * error
     out, restarts = mimo.result()
     return out, restarts, np.array(trace)
