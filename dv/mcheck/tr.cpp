@@ -28,7 +28,7 @@ class RaisedCosine {
 
   // Sample k of both polarizations, 12-bit
   void sample(tgm::Sample& x, tgm::Sample& y) {
-    double t = start_ + 0.5 * k_ * (1.0 + ppm_ * 1e-6);
+    double t = start_ + offset_ + 0.5 * k_ * (1.0 + ppm_ * 1e-6);
     ++k_;
     long centre = static_cast<long>(std::floor(t));
     while (static_cast<long>(symbols_.size()) + first_ <= centre + kSpan + 1) {
@@ -65,6 +65,7 @@ class RaisedCosine {
   }
 
   void set_dead(bool dead) { dead_ = dead; }
+  void set_offset(double symbols) { offset_ = symbols; }
 
  private:
   static constexpr long kSpan = 16;
@@ -72,6 +73,7 @@ class RaisedCosine {
   std::normal_distribution<double> gauss_{0.0, 1.0};
   double ppm_, rotation_, noise_, dgd_, dgd_angle_;
   double start_ = 0;
+  double offset_ = 0;  // symbols added to every instant
   long k_ = 0;
   long first_ = 0;
   std::deque<std::array<double, 4>> symbols_;
@@ -110,6 +112,7 @@ struct Scenario {
   long dead_cycles = 0;
   long restart_at = -1;         // cycles of seq_restart
   int config_gap = 0;           // mean cycles between random changes of the loop and lock settings
+  long jump_every = 0;          // cycles between jumps of the transmit clock by half a symbol
 };
 
 void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -151,6 +154,7 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
     in.valid = !(sc.idle_cycle && c % 1024 == 1023) && extra.next() && !in.restart;
     in.freewheel = sc.freewheel_from >= 0 && c >= sc.freewheel_from && c < sc.freewheel_from + sc.freewheel_cycles;
     source.set_dead(sc.dead_from >= 0 && c >= sc.dead_from && c < sc.dead_from + sc.dead_cycles);
+    if (sc.jump_every) source.set_offset(0.5 * (c / sc.jump_every));
     if (in.valid) {
       in.x.resize(ns);
       in.y.resize(ns);
@@ -208,10 +212,12 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
                       dut.repack_overflow, dut.repack_underflow);
   }
 
-  char note[160];
+  char note[200];
   std::snprintf(note, sizeof(note),
-                "(%ld pairs, %ld lock rises, %ld locked cycles, fill up to %d, %ld overflows, %ld underflows in the model)",
-                model.pairs_written(), model.lock_rises(), locked, model.max_fill(), overflows, underflows);
+                "(%ld pairs, %ld lock rises, %ld half-symbol steps, %ld locked cycles, fill up to %d, %ld overflows, %ld "
+                "underflows in the model)",
+                model.pairs_written(), model.lock_rises(), model.half_steps(), locked, model.max_fill(), overflows,
+                underflows);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " status", status_compared, status.count());
@@ -295,6 +301,13 @@ int main(int argc, char** argv) {
   settings.config_gap = 700;
   settings.centroid = true;
   run(bench, args, settings, args.seed * 13 + 8, score);
+
+  // Half-symbol jumps of the transmit clock leave the loop on the other zero of Q, where the
+  // half-symbol test steps the NCO and the smoothers are negated
+  Scenario jumps = plus;
+  jumps.name = "half_symbol_jumps";
+  jumps.jump_every = cycles / 4;
+  run(bench, args, jumps, args.seed * 13 + 9, score);
 
   // An upstream that starves the output
   Scenario underflow = plus;

@@ -25,6 +25,7 @@ constexpr int kLockProductStage = 26;
 constexpr int kDecisionDelay = 28;
 constexpr int kPowerDelay = 23;
 constexpr int kHalfStage = 25;
+constexpr int kHalfDecisionDelay = 26;
 constexpr int kLockRun = 48;
 constexpr int kConfirmRun = 8;
 constexpr int kContrastDelay = 23;
@@ -358,11 +359,13 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   freq_ = freq_next;
 
   // Lock decision on runs of the ratio of the vector 28 back and on the power of the vector 23 back.
-  // While the equalizer is not locked, a run of wrong half-symbol tests steps the NCO at the next update.
+  // While the equalizer is not locked, a run of wrong half-symbol tests steps the NCO at the next
+  // update. The document does not say which vector's test a decision counts, and the design counts
+  // that of the vector 26 back.
   if (n >= kDecisionDelay) {
     const Stage& st = stage_.at(n - kDecisionDelay);
     bool power_ok = stage_.at(n - kPowerDelay).pm >= 16;
-    if (lock_ && !mimo_lock_in_ && st.wrong) {
+    if (lock_ && !mimo_lock_in_ && stage_.at(n - kHalfDecisionDelay).wrong) {
       if (++half_run_ == kHalfRun) {
         half_pending_ = true;
         half_run_ = 0;
