@@ -86,6 +86,7 @@ TIMING_LOCK_OFF = 0.25
 TIMING_LOCK_RUN = 48
 TIMING_CONFIRM_RUN = 8
 TIMING_CONTRAST_DELAY = 23
+TIMING_HALF_TEST_DELAY = 26
 TIMING_SINGLE_DELAY = 3
 TIMING_LOCK_WARM = 256
 TIMING_HALF_RUN = 64
@@ -252,6 +253,7 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     pending = [0.0] * TIMING_DELAY
     decisions = [None] * TIMING_DECISION_DELAY
     contrasts = [None] * TIMING_CONTRAST_DELAY
+    tests = [False] * TIMING_HALF_TEST_DELAY
     flip = False
     steps = [0.0] * TIMING_HALF_DELAY
     half_run = 0
@@ -276,15 +278,17 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
         error, wrong, ratio = detector.vector(clock_tones(tx, ty, previous), flip)
         previous = (tx[-2], tx[-1], ty[-2], ty[-1])
         pending.append(error + (centroid_weight * mimo.centroid if mimo.locked else 0.0))
-        decisions.append((wrong, ratio))
+        decisions.append(ratio)
+        tests.append(wrong)
         contrasts.append(detector.amplitude(amplitude_contrast(tx, ty)))
 
-        # Lock decision and half-symbol test on the vector 28 back, the contrast of the vector 23 back
-        decision = decisions.pop(0)
+        # Lock decision on the ratio of the vector 28 back and the contrast of the vector 23 back,
+        # half-symbol test of the vector 26 back
+        ratio = decisions.pop(0)
         contrast = contrasts.pop(0)
+        wrong = tests.pop(0)
         step = 0.0
-        if decision is not None:
-            wrong, ratio = decision
+        if ratio is not None:
             if detector.lock and not mimo.locked and wrong:
                 half_run += 1
                 if half_run == TIMING_HALF_RUN:
