@@ -86,12 +86,14 @@ tg_tr                   the determinant detector: the four clock tones per vecto
                         across the vector boundary included, scaled by 1/16 per slot), the
                         tone smoothers with the previous vector left out, ``Q`` and its
                         quadrature part normalized by the power-of-two shift of the smoothed
-                        block magnitude at tg_tr's input level of 512 per component; the PI
-                        loop per vector in tg_tr's units with the gain shifts of ``TR_LOOP``,
-                        the loop delay of 27 vectors and the tap-centroid term with the
-                        default weight of 16 while the equalizer is locked; the lock ratio
-                        with its runs, and the half-symbol test and step while the
-                        equalizer is not locked
+                        block magnitude at tg_tr's input level of 512 per component, and the
+                        single-period term of the sum tone with its own power-of-two shift,
+                        three vectors later; the PI loop per vector in tg_tr's units with the
+                        gain shifts of ``TR_LOOP``, the loop delay of 27 vectors and the
+                        tap-centroid term with the default weight of 16 while the equalizer
+                        is locked; the lock on the coherence of ``Q`` held by the amplitude
+                        contrast, with its runs; and the half-symbol test and step while the
+                        equalizer is not locked, with the smoothers negated after a step
 tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the spike of
                         4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
                         rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
@@ -249,7 +251,8 @@ mcheck-cdc             unit coefficients, random gains and a dispersion response
 mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle, noise,  pass
                        centroid term, freewheel, dead input, restart, starved
                        output (underflow), half-symbol DGD at 45 degrees with
-                       bubbles, and loop and lock settings changed in traffic
+                       bubbles, loop and lock settings changed in traffic, and
+                       half-symbol jumps of the transmit clock
 mcheck-tr              with ``ARGS=+tr_overflow_expected``: +200 ppm without the    pass
                        idle cycle over 48,000 cycles, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
@@ -305,34 +308,44 @@ agrees with the design only with that choice. The tg_ingress document now states
 mcheck-ingress passes at NS = 8 (seed 1) and NS = 16 (seed 2) on the design that follows it.
 
 The tg_tr document gives the vector at which the loop error, the centroid registers, the gain
-shifts, the lock products and comparisons, the half-symbol test and the power check are taken,
-but not the vector at which the tone smoothers, the block sums and ``C`` sample
-``seq_freewheel``, which vectors count as live, or when a new block magnitude reaches the shift
-``s``. The model takes the smoother update of vector v when vector v + 20 arrives and the
-normalization, the block sums and ``C`` when vector v + 24 arrives, each with ``seq_freewheel``
-as it is then, counts every vector from 0 as live, and normalizes with the shift of ``M`` as it
-stood two vectors earlier, so that a block completed by vector v first changes the shift of
-vector v + 3. These choices are what the design does, and the document should state them.
+shifts, the lock products and comparisons and the power check are taken, but not the vector at
+which the tone smoothers, the block sums and ``C`` sample ``seq_freewheel``, which vectors count
+as live, when a new block magnitude reaches the shift ``s``, or which vector's half-symbol test a
+lock decision counts. The model takes the smoother update of vector v when vector v + 20 arrives
+and the normalization, the block sums and ``C`` when vector v + 24 arrives, each with
+``seq_freewheel`` as it is then, and counts every vector from 0 as live. It normalizes with the
+shift of ``M`` as it stood two vectors earlier, so that a block completed by vector v first
+changes the shift of vector v + 3, and the decision made when vector n arrives counts the test
+of vector n - 26. These choices are what the design does, and the document should state them.
 
-A completed block reaches ``M`` in the next vector even when ``seq_freewheel`` is high then, as
-the document has it ("``M`` takes a block in the vector after its last one"). The model used to
-hold ``M`` there as well. The errors formed during a freewheel are muted, but the last of them
-reach the loop after the freewheel ends, so at NS = 16 ``freewheel_over_dead`` parted from the
-design at that point. The ``config_change`` run changes the gain shifts, the centroid weight and
-the lock levels at random under traffic, and the overflow run now uses +200 ppm without the idle
-cycle over four times the usual length, because at +450 ppm the loop never locked and the
-re-packer never filled.
+Two points of the document are read the way the design does them. A completed block reaches
+``M`` in the next vector even when ``seq_freewheel`` is high then ("``M`` takes a block in the
+vector after its last one"). The model used to hold ``M`` there as well, and because the last
+errors of a freewheel reach the loop after it ends, ``freewheel_over_dead`` parted from the
+design at NS = 16 at that point. The document takes the level, the shift and the start of the
+single-period term ``S`` "as for ``q_v``" and calls the level the lock detector's ``dn``, which
+contradict each other in the design's timing. The design takes all three from ``M`` one vector
+later than the shift of ``q`` and one vector earlier than ``dn``, so a block completed by vector
+v first reaches ``S`` of vector v + 2, and with either reading of the document the check parts
+from the design at the first block.
 
-With these changes ``make mcheck-tr NS=8 SEED=1`` passes all 21 groups, the overflow run passes
-its 3 (24 overflows in the model), and ``make mcheck-tr NS=16 SEED=2`` passes all 21. The
-whole-block comparison agrees with the design in all 165,684 symbols of ``make bittrue-top NS=8
-SEED=1 TEST=clean`` and in all 228,876 of ``TEST=escalation``. The escalation test itself fails,
-because timing lock falls in SOURCE after the first Y restart and the HOLDOVER timeout sends the
-link cold before the row escalates. On the earlier form of the determinant RTL the clean
-comparison parted 84 cycles into EQUALIZE, by the half-symbol step, until the document moved the
-step behind the NCO update.
+The check's ``config_change`` run changes the gain shifts, the centroid weight and the lock
+levels at random under traffic. It fails when the gain shifts are taken one vector late.
+``half_symbol_jumps`` moves the transmit clock by half a symbol three times, so that the loop
+sits on the other zero of ``Q`` with timing lock up until the half-symbol test steps the NCO and
+the smoothers are negated. The overflow run now uses +200 ppm without the idle cycle over four
+times the usual length, because at +450 ppm the loop never locked and the re-packer never filled.
 
-At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2.
+On the design of the tg_tr and tg_seq documents with the single-period term, ``make mcheck-tr
+NS=8 SEED=1`` passes all 24 groups (three half-symbol steps in ``half_symbol_jumps`` and one in
+``config_change``), the overflow run passes its 3 groups with 24 overflows in the model, and
+``make mcheck-tr NS=16 SEED=2`` passes all 24. The whole-block comparison agrees with the design in
+all 165,684 symbols of ``make bittrue-top NS=8 SEED=1 TEST=clean`` and in all 231,876 of
+``TEST=escalation``, and the escalation test itself passes there (four Y restarts, the last with
+MUCMA, then the cold start). On the design before these changes it failed, because timing lock
+fell in SOURCE after the first Y restart and the HOLDOVER timeout sent the link cold first.
+
+At NS = 16 mcheck-ingress, mcheck-foe, mcheck-foe_prerotator and mcheck-tr pass with seed 2.
 The other model checks have not been run at NS = 16 and none at NS = 128.
 
 Whole-block comparison
