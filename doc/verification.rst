@@ -878,9 +878,10 @@ The zero LLRs are erasures at the reset LLR scale of 32, whose zone is an eighth
 level. The double-precision model is no reference at these states. With its former summed
 Gardner loop it locked only near the end of pol_cold_67 and pol_rotation_050 and read a BER of
 3.4e-2 and 5.1e-2. With the determinant loop its timing locks within the first 3,300 vectors of
-pol_cold_45 (seed 1) and stays locked, but the equalizer settles late and the model reads a BER
-of 1.7e-2, while its centroid term pulls the sampling about 0.1 sample off the determinant's
-zero. DGD and rotation are unitary, so the tests keep the zero-error rule
+pol_cold_45 (seed 1) and holds, but its equalizer locks only late in the record (the centroid
+term first acts near vector 59,000), and the model reads a BER of 1.5e-1. Once the centroid
+term acts, it pulls the sampling off the determinant's zero, and the ratio of the lock detector
+falls from 0.83 to about 0.3, near the release level of 0.25. DGD and rotation are unitary, so the tests keep the zero-error rule
 of the clean channel. The eight tests were run again on the tg_tr of commit 107abe6 (merged at
 82f420f), which moves the half-symbol step behind the NCO update, with the same results, except
 that pol_rotation_050 then showed five zero LLRs. Each failure is listed in the known issues with
