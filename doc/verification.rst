@@ -1228,7 +1228,8 @@ no suspect beat after lock, and prints the cycle of the first beat as the lock t
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``make model-check`` runs it on
 the clean channel, where its hard-decision BER must stay at or below 1e-5, and on the
 ``operating_pos`` channel, where it must stay at or below 1e-3. With seed 1 at NS = 8 it counts
-0 hard errors in 352,296 bits and 84 in 528,432.
+0 hard errors in 352,296 bits and 40 in 528,804 with the determinant timing loop (84 in 528,432
+with the former summed Gardner loop).
 
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
