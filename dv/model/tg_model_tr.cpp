@@ -19,12 +19,17 @@ int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi 
 constexpr int kWriteDelay = 12;
 constexpr int kSmoothStage = 20;
 constexpr int kNormalizeStage = 24;
-constexpr int kLoopDelay = 27;
 constexpr int kRotationDelay = 26;
+constexpr int kGainStage = 26;
+constexpr int kLockProductStage = 26;
 constexpr int kDecisionDelay = 28;
 constexpr int kPowerDelay = 23;
 constexpr int kHalfStage = 25;
+constexpr int kHalfDecisionDelay = 26;
 constexpr int kLockRun = 48;
+constexpr int kConfirmRun = 8;
+constexpr int kContrastDelay = 23;
+constexpr int kSinglePeriodDelay = 3;
 constexpr int kHalfRun = 64;
 constexpr int kUnderflowWindow = 1024;
 constexpr int kUnderflowMinimum = 1000;
@@ -33,6 +38,11 @@ constexpr int64_t kSample = int64_t(1) << 24;
 // L1 amplitude of a symbol and its midpoint
 int64_t l1(const Sample& x, const Sample& y) {
   return std::llabs(x.i) + std::llabs(x.q) + std::llabs(y.i) + std::llabs(y.q);
+}
+
+// Contrast of a symbol against its midpoint in L1 amplitude
+int64_t contrast(const Sample& symbol, const Sample& midpoint) {
+  return std::llabs(symbol.i) + std::llabs(symbol.q) - std::llabs(midpoint.i) - std::llabs(midpoint.q);
 }
 
 int msb(int64_t x) {
@@ -59,7 +69,8 @@ std::array<int64_t, 4> farrow_taps(int mu) {
 
 TrModel::TrModel(int ns)
     : ns_(ns), nsym_(ns / 2), levels_(log2_of(ns / 2)), smooth_log2_(std::max(8 - log2_of(ns / 2), 2)),
-      block_log2_(std::max(6 - log2_of(ns / 2), 1)), depth_(5 * (ns / 2) / 2 + 8) {
+      block_log2_(std::max(6 - log2_of(ns / 2), 1)), contrast_log2_(std::max(6 - log2_of(ns / 2), 0)),
+      depth_(5 * (ns / 2) / 2 + 8) {
   clear();
 }
 
@@ -69,6 +80,7 @@ void TrModel::clear() {
   freq_ = 0;
   half_pending_ = false;
   half_run_ = 0;
+  gain_prop_ = gain_integral_ = 0;
   previous_x_.assign(ns_, Sample{});
   previous_y_.assign(ns_, Sample{});
   slots_.clear();
@@ -82,7 +94,10 @@ void TrModel::clear() {
   block_ready_ = false;
   first_block_ = true;
   magnitude_ = 0;
-  shift_used_ = {15, 15};
+  norm_used_ = {Norm(), Norm()};
+  flip_.clear();
+  as_ = ds_ = ab_ = 0;
+  seen_ = false;
   coherence_ = 0;
   ps_ = 0;
   lock_ = false;
@@ -178,10 +193,16 @@ TrModel::Tones TrModel::tones(long v) const {
   return t;
 }
 
-// Normalization shift from the smoothed block magnitude
-int TrModel::shift() const {
-  if (first_block_) return 15;
-  return static_cast<int>(std::min<int64_t>(std::max(msb(magnitude_ >> 2) - 8, 0), 31));
+// Normalization shift and single-period shift from the smoothed block magnitude
+TrModel::Norm TrModel::normalization() const {
+  Norm norm;
+  if (first_block_) return norm;
+  const int top = msb(magnitude_ >> 2);
+  norm.shift = std::min(std::max(top - 8, 0), 31);
+  norm.single = std::max(top, 0) / 2 + 2;
+  norm.started = true;
+  norm.magnitude = magnitude_;
+  return norm;
 }
 
 void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
@@ -205,6 +226,19 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   ps_ += power - (ps_ >> 6);
   stage_[n].pm = ps_ >> 12;
 
+  // Amplitude contrast, on every vector and under freewheel too
+  int64_t amplitude = 0;
+  for (const Pair& pair : slots.pairs) amplitude += contrast(pair.x, pair.xm) + contrast(pair.y, pair.ym);
+  as_ += amplitude - (as_ >> 6);
+  if (n % (long(1) << contrast_log2_) == 0) {
+    ds_ += std::llabs(ab_) - (ds_ >> (6 - contrast_log2_));
+    ab_ = amplitude;
+  } else {
+    ab_ += amplitude;
+  }
+  stage_[n].as = as_ >> 6;
+  stage_[n].ds = ds_ >> 6;
+
   // Pairs of the vector twelve back
   if (n >= kWriteDelay) {
     long v = n - kWriteDelay;
@@ -221,13 +255,25 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     const Tones& t = tones_.at(v);
     static const int sign[4] = {1, -1, -1, -1};
     Stage& st = stage_[v];
+    std::array<int64_t, 8> reference;
+    for (int k = 0; k < 8; ++k) reference[k] = before_[k] >> smooth_log2_;
+
+    // The first vector after a half-symbol step turns against its smoothers, so they are negated
+    if (flip_.count(v)) {
+      for (int k = 0; k < 8; ++k) {
+        reference[k] = std::min<int64_t>(-reference[k], 32767);
+        smooth_[k] = -smooth_[k];
+      }
+    }
     for (int k = 0; k < 4; ++k) {
-      int64_t ui = before_[k] >> smooth_log2_, uq = before_[k + 4] >> smooth_log2_;
+      int64_t ui = reference[k], uq = reference[k + 4];
       st.re_q += sign[k] * (t[k] * ui - t[k + 4] * uq);
       st.im_q += sign[k] * (t[k] * uq + t[k + 4] * ui);
       st.rot += t[k + 4] * ui - t[k] * uq;
     }
-    st.u0 = before_[0] >> smooth_log2_;
+    st.u0 = reference[0];
+    st.u4 = reference[4];
+    st.t4 = t[4];
     if (!in.freewheel) {
       for (int k = 0; k < 8; ++k) {
         before_[k] = smooth_[k];
@@ -240,28 +286,39 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   if (n >= kNormalizeStage) {
     long v = n - kNormalizeStage;
     Stage& st = stage_.at(v);
-    const int s = shift_used_[0];
-    st.det = clamp(st.im_q >> s, -32767, 32767);
+    const Norm norm = norm_used_[0];
+    const int s = norm.shift;
+    st.q = clamp(st.im_q >> s, -32767, 32767);
+    const int64_t r = clamp(st.re_q >> s, -32767, 32767);
     st.rot_n = clamp(st.rot >> s, -32767, 32767);
+    // A completed block reaches M in the next vector, freewheel or not
+    if (block_ready_) {
+      int64_t b = (std::llabs(block_re_) + std::llabs(block_im_)) >> block_log2_;
+      magnitude_ = first_block_ ? 4 * b : magnitude_ - (magnitude_ >> 2) + b;
+      first_block_ = false;
+      block_ready_ = false;
+      block_re_ = block_im_ = 0;
+    }
     if (!in.freewheel) {
-      if (block_ready_) {
-        int64_t b = (std::llabs(block_re_) + std::llabs(block_im_)) >> block_log2_;
-        magnitude_ = first_block_ ? 4 * b : magnitude_ - (magnitude_ >> 2) + b;
-        first_block_ = false;
-        block_ready_ = false;
-        block_re_ = block_im_ = 0;
-      }
       block_re_ += st.re_q;
       block_im_ += st.im_q;
       block_ready_ = ++block_count_ % (long(1) << block_log2_) == 0;
       coherence_ = coherence_ - (coherence_ >> 6) + st.re_q;
     }
-    shift_used_[0] = shift_used_[1];
-    shift_used_[1] = shift();
-    int64_t cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
-    int64_t dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
-    st.on = cn * 65536 >= dn * cfg.lock_on;
-    st.off = cn * 65536 < dn * cfg.lock_off;
+    norm_used_[0] = norm_used_[1];
+    norm_used_[1] = normalization();
+    st.cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
+    st.dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
+
+    // Single-period term of the sum tone, joining the determinant three vectors later. Its level,
+    // shift and start come from M one vector later than the shift of q, so a block completed by
+    // vector v first reaches S of vector v + 2.
+    const Norm& later = norm_used_[0];
+    const int64_t level = std::min<int64_t>((later.magnitude >> 2) >> s, 1023);
+    const int64_t single = level * st.t4 + st.q * st.u0 - r * st.u4;
+    st.single = later.started ? single >> later.single : 0;
+    const int64_t earlier = v >= kSinglePeriodDelay ? stage_.at(v - kSinglePeriodDelay).single : 0;
+    st.det = clamp(st.q + earlier, -32767, 32767);
 
     int64_t centroid = mimo_lock_in_ ? (int64_t(centroid_in_) * centroid_weight_in_) * 4 : 0;
     error_[v] = clamp(st.det + centroid, -((1 << 23) - 1), (1 << 23) - 1);
@@ -273,28 +330,42 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     st.wrong = st.u0 < 0 && st.u0 * st.u0 >= ((magnitude_ >> 2) >> 2);
   }
 
-  // Loop filter
-  int64_t u = n >= kLoopDelay ? error_.at(n - kLoopDelay) : 0;
-  int64_t prop = mute ? 0 : clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  // Lock thresholds as they are when vector v + 26 arrives
+  if (n >= kLockProductStage) {
+    Stage& st = stage_.at(n - kLockProductStage);
+    st.on = st.cn * 65536 >= st.dn * cfg.lock_on;
+    st.off = st.cn * 65536 < st.dn * cfg.lock_off;
+  }
+
+  // Loop filter, on the gain shifts applied one vector before
+  int64_t prop = mute ? 0 : gain_prop_;
+  int64_t integral = gain_integral_;
+  int64_t u = n >= kGainStage ? error_.at(n - kGainStage) : 0;
+  gain_prop_ = clamp((u * 8192) >> cfg.kp_shift, -(1 << 20), 1 << 20);
+  gain_integral_ = u >> cfg.ki_shift;
   int64_t rotation = n >= kRotationDelay ? stage_.at(n - kRotationDelay).rot_n >> std::max(12 - 2 * levels_, 0) : 0;
   bool outward = (rotation < 0 && freq_ >= 8192) || (rotation >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : rotation;
-  int64_t freq_next = freewheel ? freq_ : clamp(freq_ - (u >> cfg.ki_shift) - pull, -(1 << 14), (1 << 14) - 1);
+  int64_t freq_next = freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
 
   // The half-symbol step of the previous vector's decision moves the new position by one sample
   pos_ = pos_ + pairs * step - (int64_t(ns_) << 24) - prop;
   if (half_pending_) {
     pos_ += pos_ >= kSample ? -kSample : kSample;
     half_pending_ = false;
+    flip_.insert(n + 1);
+    ++half_steps_;
   }
   freq_ = freq_next;
 
   // Lock decision on runs of the ratio of the vector 28 back and on the power of the vector 23 back.
-  // While the equalizer is not locked, a run of wrong half-symbol tests steps the NCO at the next update.
+  // While the equalizer is not locked, a run of wrong half-symbol tests steps the NCO at the next
+  // update. The document does not say which vector's test a decision counts, and the design counts
+  // that of the vector 26 back.
   if (n >= kDecisionDelay) {
     const Stage& st = stage_.at(n - kDecisionDelay);
     bool power_ok = stage_.at(n - kPowerDelay).pm >= 16;
-    if (lock_ && !mimo_lock_in_ && st.wrong) {
+    if (lock_ && !mimo_lock_in_ && stage_.at(n - kHalfDecisionDelay).wrong) {
       if (++half_run_ == kHalfRun) {
         half_pending_ = true;
         half_run_ = 0;
@@ -305,12 +376,19 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     run_on_ = st.on ? std::min(run_on_ + 1, kLockRun) : 0;
     run_off_ = st.off ? std::min(run_off_ + 1, kLockRun) : 0;
     bool rise = !lock_ && warm_ >= 256 && power_ok && run_on_ == kLockRun;
-    bool fall = lock_ && (!power_ok || run_off_ == kLockRun || in.freewheel);
+    // Once the amplitude contrast has stood above the lock-on level under lock, a short run confirms a loss
+    const Stage& contrast_stage = stage_.at(n - kContrastDelay);
+    const bool contrast_on = contrast_stage.as * 65536 >= contrast_stage.ds * cfg.lock_on;
+    const bool contrast_off = contrast_stage.as * 65536 < contrast_stage.ds * cfg.lock_off;
+    const int run = seen_ ? kConfirmRun : kLockRun;
+    bool fall = lock_ && (!power_ok || (run_off_ >= run && contrast_off) || in.freewheel);
     if (fall) {
       lock_ = false;
       hold_ = true;
       warm_ = 0;
+      seen_ = false;
     } else {
+      if (lock_ && contrast_on) seen_ = true;
       if (rise) {
         lock_ = true;
         hold_ = false;
@@ -324,6 +402,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   long keep = n - kDecisionDelay - 2;
   slots_.erase(slots_.begin(), slots_.lower_bound(n - kWriteDelay - 1));
   tones_.erase(tones_.begin(), tones_.lower_bound(n - kSmoothStage - 1));
+  flip_.erase(flip_.begin(), flip_.lower_bound(n - kSmoothStage - 1));
   error_.erase(error_.begin(), error_.lower_bound(keep));
   stage_.erase(stage_.begin(), stage_.lower_bound(keep));
   ++count_;
@@ -347,6 +426,7 @@ TrCycleOutput TrModel::cycle(const TrCycleInput& in) {
     lock_ = false;
     hold_ = true;
     warm_ = 0;
+    seen_ = false;
     drop_lock_ = false;
   }
 
