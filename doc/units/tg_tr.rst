@@ -412,8 +412,8 @@ because every wrap of ``pos`` during the pull-in writes one pair more or one les
 no promise about it, and tg_frm finds the frame in any lane. It still matters at NS = 8 when the
 header hunt threshold is set below NSYM. On ``timeout_y_restart`` (``make top-test NS=8
 TEST=timeout_y_restart SEED=1``) this detector puts the X header in lane 1 after both
-acquisitions, where the summed Gardner detector put it in lane 0, and the symbols of every lane
-are taken on the symbol instants in both cases. That test and ``source_loss`` set a threshold of
+acquisitions, and on ``source_loss`` after the first, where the summed Gardner detector put it in
+lane 0. The symbols of every lane are taken on the symbol instants in both cases. That test and ``source_loss`` set a threshold of
 3, which lets the symbol just before the X header match. The hunt keeps the first hit in lane
 order, so with the header in lane 1 it takes lane 0 and aligns X one symbol early (tg_frm
 specification, section Lock). This is why both tests fail with the determinant detector and pass
