@@ -35,29 +35,40 @@ module tg_frm_hunt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !over);
 
   // Leaves delayed like the compare tree, then the best hit found by a plain search
-  logic [LEAVES-1:0] hits_delay[LEVELS];
-  logic [LEAVES*COUNT_W-1:0] counts_delay[LEVELS];
+  logic [LEAVES-1:0] hits_delay[LEVELS+1];
+  logic [LEAVES*COUNT_W-1:0] counts_delay[LEVELS+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int level = 0; level < LEVELS; level++) begin
+      for (int level = 0; level <= LEVELS; level++) begin
         hits_delay[level]   <= '0;
         counts_delay[level] <= '0;
       end
     end else if (step) begin
       hits_delay[0]   <= leaf_hits;
       counts_delay[0] <= leaf_counts;
-      for (int level = 1; level < LEVELS; level++) begin
+      for (int level = 1; level <= LEVELS; level++) begin
         hits_delay[level]   <= hits_delay[level-1];
         counts_delay[level] <= counts_delay[level-1];
       end
     end
   end
 
+  // A strictly better hit at the last offset of the previous vector voids the best hit
   logic expect_any;
   logic [LEVELS-2:0] expect_pair;
   logic [COUNT_W-1:0] expect_count;
+  logic edge_any;
+  logic [COUNT_W-1:0] edge_count;
   always_comb begin
+    edge_any   = 1'b0;
+    edge_count = '0;
+    for (int leaf = LEAVES - 4; leaf < LEAVES; leaf++) begin
+      if (hits_delay[LEVELS][leaf] && counts_delay[LEVELS][leaf*COUNT_W+:COUNT_W] >= edge_count) begin
+        edge_any   = 1'b1;
+        edge_count = counts_delay[LEVELS][leaf*COUNT_W+:COUNT_W];
+      end
+    end
     expect_any   = 1'b0;
     expect_pair  = '0;
     expect_count = '0;
@@ -68,6 +79,9 @@ module tg_frm_hunt_checker #(
         expect_pair  = (LEVELS - 1)'(leaf / 2);
         expect_count = counts_delay[LEVELS-1][leaf*COUNT_W+:COUNT_W];
       end
+    end
+    if (expect_any && edge_any && edge_count > expect_count) begin
+      expect_any = 1'b0;
     end
   end
 

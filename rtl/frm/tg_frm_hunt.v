@@ -206,6 +206,26 @@ module tg_frm_hunt #(
   localparam LEVELS = $clog2(LEAVES);
   localparam PAIR_W = LEVELS - 1;
 
+  // Best count at the last offset of the previous vector, taken from the tree at offset level
+  // and delayed to meet the root of the next vector. Offset 0 is its neighbor one symbol later.
+  wire edge_found;
+  wire [COUNT_W-1:0] edge_count;
+  reg [LEVELS-3:0] edge_found_reg;
+  reg [(LEVELS-2)*COUNT_W-1:0] edge_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edge_found_reg <= {(LEVELS - 2) {1'b0}};
+      edge_count_reg <= {(LEVELS - 2) * COUNT_W{1'b0}};
+    end else if (step) begin
+      edge_found_reg <= {edge_found_reg, g_best[2].found[NSYM-1]};
+      edge_count_reg <= {edge_count_reg, g_best[2].count[(NSYM-1)*COUNT_W+:COUNT_W]};
+    end
+  end
+
+  assign edge_found = edge_found_reg[LEVELS-3];
+  assign edge_count = edge_count_reg[(LEVELS-3)*COUNT_W+:COUNT_W];
+
   genvar level;
   genvar node;
   generate
@@ -250,6 +270,26 @@ module tg_frm_hunt #(
           end
         end
 
+        // At the root a strictly better hit at the last offset of the previous vector voids the
+        // pick. Both children are compared with it in parallel, so the stage keeps one compare.
+        if (level == LEVELS) begin : g_root
+          wire left_found = g_best[level-1].found[0];
+          wire right_found = g_best[level-1].found[1];
+          wire [COUNT_W-1:0] left_count = g_best[level-1].count[0+:COUNT_W];
+          wire [COUNT_W-1:0] right_count = g_best[level-1].count[COUNT_W+:COUNT_W];
+          wire edge_beats_left = !left_found || (edge_count > left_count);
+          wire edge_beats_right = !right_found || (edge_count > right_count);
+          reg void_reg;
+
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              void_reg <= 1'b0;
+            end else if (step) begin
+              void_reg <= edge_found && (g_node[0].take_left ? edge_beats_left : edge_beats_right);
+            end
+          end
+        end
+
         // Hits travel with the tree
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -268,7 +308,7 @@ module tg_frm_hunt #(
   endgenerate
 
   assign hits       = g_best[LEVELS].hits_at;
-  assign best_any   = g_best[LEVELS].found[0];
+  assign best_any   = g_best[LEVELS].found[0] && !g_best[LEVELS].g_level.g_root.void_reg;
   assign best_pair  = g_best[LEVELS].pick;
   assign best_count = g_best[LEVELS].count;
   assign counts     = count_reg;

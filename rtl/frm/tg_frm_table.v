@@ -74,11 +74,12 @@ module tg_frm_table #(
   wire [COUNT_BITS-1:0] own_count_plain = own_counts_reg[LEVELS-1][0+:COUNT_BITS];
   wire [COUNT_BITS-1:0] own_count_conj = own_counts_reg[LEVELS-1][COUNT_BITS+:COUNT_BITS];
 
-  // The entry repeats only while no other hit of the vector has a higher count
+  // The entry repeats only while no other hit of the vector has a higher count, and a void best
+  // hit voids the entry too
   wire [1:0] entry_hits = hits[{slot_offset_reg, slot_seed_reg, 1'b0}+:2];
   wire [1:0] entry_keep = entry_hits & slot_mask_reg;
-  wire entry_best = (entry_keep[0] && (own_count_plain == best_count)) ||
-      (entry_keep[1] && (own_count_conj == best_count));
+  wire entry_best = best_any && ((entry_keep[0] && (own_count_plain == best_count)) ||
+      (entry_keep[1] && (own_count_conj == best_count)));
   wire entry_repeats = (slot_count_reg != 4'd0) && entry_best;
 
   wire [1:0] best_mask = hits[{best_pair, 1'b0}+:2];

@@ -117,14 +117,18 @@ class Model:
         self.started = False
         self.step_index = 0
         self.hunt_delay = 3 + (4 * nsym).bit_length() - 1
+        # the vector before the first one has a window of zero differences
+        self.edge = {0: None, 1: None}
+        for p in (0, 1):
+            self.hits(p, [0] * (2 * nsym))
 
     @staticmethod
     def empty_table():
         return [dict(o=0, k=0, cm=0, n=0) for _ in range(BLOCKS)]
 
-    def hits(self, pol):
-        d_prev, d_cur = self.diffs[pol][-2], self.diffs[pol][-1]
-        window = d_prev + d_cur
+    def hits(self, pol, window=None):
+        if window is None:
+            window = self.diffs[pol][-2] + self.diffs[pol][-1]
         masks = {}
         scores = {}
         best = None
@@ -144,12 +148,22 @@ class Model:
         masks['best'] = None if best is None else best[1]
         masks['best_score'] = None if best is None else best[0]
         masks['scores'] = scores
+        edge = [scores[(self.nsym - 1, k, c)] for k in (0, 1) for c in (0, 1)
+                if (masks[(self.nsym - 1, k)] >> c) & 1]
+        masks['edge'] = max(edge) if edge else None
+        # a strictly better hit at the last offset of the previous vector voids the best hit
+        previous = self.edge[pol]
+        self.edge[pol] = masks['edge']
+        if best is not None and previous is not None and previous > best[0]:
+            masks['best'] = None
         return masks
 
     def table_next(self, pol, slot, masks):
         e = self.tables[pol][slot]
         keep = masks[(e['o'], e['k'])] & e['cm']
         # the entry repeats only while no hit of the vector has a higher count
+        if keep and masks['best'] is None:
+            keep = 0
         if keep:
             own = max(masks['scores'][(e['o'], e['k'], c)] for c in (0, 1) if (keep >> c) & 1)
             keep = keep if own == masks['best_score'] else 0
