@@ -218,8 +218,10 @@ module tg_frm_hunt #(
       edge_found_reg <= {(LEVELS - 2) {1'b0}};
       edge_count_reg <= {(LEVELS - 2) * COUNT_W{1'b0}};
     end else if (step) begin
-      edge_found_reg <= {edge_found_reg, g_best[2].found[NSYM-1]};
-      edge_count_reg <= {edge_count_reg, g_best[2].count[(NSYM-1)*COUNT_W+:COUNT_W]};
+      edge_found_reg <= {edge_found_reg[LEVELS-4:0], g_best[2].found[NSYM-1]};
+      edge_count_reg <= {
+          edge_count_reg[(LEVELS-3)*COUNT_W-1:0], g_best[2].count[(NSYM-1)*COUNT_W+:COUNT_W]
+      };
     end
   end
 
@@ -240,8 +242,8 @@ module tg_frm_hunt #(
         assign count   = count_reg;
         assign hits_at = hits_reg;
         for (node = 0; node < NODES; node = node + 1) begin : g_node
-          localparam [PAIR_W-1:0] PAIR = node / 2;
-          assign pick[node*PAIR_W+:PAIR_W] = PAIR;
+          localparam integer PAIR = node / 2;
+          assign pick[node*PAIR_W+:PAIR_W] = PAIR[PAIR_W-1:0];
         end
       end else begin : g_level
         reg [NODES-1:0] node_found_reg;

@@ -37,16 +37,16 @@ module tg_frm_lock #(
 );
 
   localparam LANE_W = `TG_LANE_W(NS);
-  localparam [3:0] HUNT_DELAY = 3 + LANE_W + 2;
+  localparam integer HUNT_DELAY = 3 + LANE_W + 2;
 
   // Decisions in the first HUNT_DELAY steps after reset refer to vectors before the first one
   reg [3:0] prime_reg;
-  wire decide = step && (prime_reg == HUNT_DELAY);
+  wire decide = step && (prime_reg == HUNT_DELAY[3:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prime_reg <= 4'd0;
-    end else if (step && (prime_reg != HUNT_DELAY)) begin
+    end else if (step && (prime_reg != HUNT_DELAY[3:0])) begin
       prime_reg <= prime_reg + 4'd1;
     end
   end

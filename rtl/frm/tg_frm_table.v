@@ -30,7 +30,6 @@ module tg_frm_table #(
     output wire [               3:0] prev_count
 );
 
-  localparam NSYM = `TG_NSYM(NS);
   localparam LANE_W = `TG_LANE_W(NS);
   localparam SLOTS = `TG_BLOCKS;
 
@@ -53,9 +52,8 @@ module tg_frm_table #(
   // the counts, so the entry is read that many slots ahead and its counts travel alongside. No
   // decision writes that slot in between.
   localparam LEVELS = LANE_W + 2;
-  localparam [5:0] AHEAD = LEVELS;
 
-  wire [5:0] slot_ahead = slot + AHEAD;
+  wire [5:0] slot_ahead = slot + LEVELS[5:0];
   wire [LANE_W-1:0] ahead_offset = entry_offset_reg[slot_ahead];
   wire ahead_seed = entry_seed_reg[slot_ahead];
   wire [2*COUNT_BITS-1:0] ahead_counts = counts[{ahead_offset, ahead_seed, 1'b0}*COUNT_BITS+:2*COUNT_BITS];
