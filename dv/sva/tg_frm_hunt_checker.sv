@@ -64,7 +64,8 @@ module tg_frm_hunt_checker #(
     edge_any   = 1'b0;
     edge_count = '0;
     for (int leaf = LEAVES - 4; leaf < LEAVES; leaf++) begin
-      if (hits_delay[LEVELS][leaf] && counts_delay[LEVELS][leaf*COUNT_W+:COUNT_W] >= edge_count) begin
+      if (hits_delay[LEVELS][leaf] &&
+          counts_delay[LEVELS][leaf*COUNT_W+:COUNT_W] >= edge_count) begin
         edge_any   = 1'b1;
         edge_count = counts_delay[LEVELS][leaf*COUNT_W+:COUNT_W];
       end

@@ -18,7 +18,7 @@ module tg_frm_table #(
     input  wire [`TG_NSYM(NS)*4-1:0] hits,
     input  wire                      best_any,
     input  wire [  `TG_LANE_W(NS):0] best_pair,
-    input  wire [      COUNT_BITS-1:0] best_count,
+    input  wire [    COUNT_BITS-1:0] best_count,
     input  wire [`TG_NSYM(NS)*4*COUNT_BITS-1:0] counts,
     output wire [`TG_LANE_W(NS)-1:0] cur_offset,
     output wire                      cur_seed,
@@ -56,7 +56,8 @@ module tg_frm_table #(
   wire [5:0] slot_ahead = slot + LEVELS[5:0];
   wire [LANE_W-1:0] ahead_offset = entry_offset_reg[slot_ahead];
   wire ahead_seed = entry_seed_reg[slot_ahead];
-  wire [2*COUNT_BITS-1:0] ahead_counts = counts[{ahead_offset, ahead_seed, 1'b0}*COUNT_BITS+:2*COUNT_BITS];
+  wire [LANE_W+1:0] ahead_leaf = {ahead_offset, ahead_seed, 1'b0};
+  wire [2*COUNT_BITS-1:0] ahead_counts = counts[ahead_leaf*COUNT_BITS+:2*COUNT_BITS];
   reg [2*COUNT_BITS-1:0] own_counts_reg[0:LEVELS-1];
   integer stage;
 
