@@ -439,7 +439,11 @@ Where no test covers a case yet, the table says so.
        tg_frm aligns X one symbol early, and almost every beat is flagged (724 slips). This keeps
        the determinant detector out of the design.
      - high
-     - Open. A hunt that prefers the hit with the highest count over the first lane is proposed.
+     - Open in the design. A hunt that takes the hit with the highest count, repeats an entry
+       only while it matches best and voids a hit beaten by the last lane of the vector before
+       passed both tests and the tg_frm testbench's new ``best_lane_*`` cases on the determinant
+       RTL. It is not in the design yet, because its bit-true model does not follow it and the
+       regression has not run on it.
      - top-level tests ``timeout_y_restart`` and ``source_loss`` on the determinant RTL
    * - M1
      - At NS = 8 CMA took its gradient from lane 0, where every pilot can fall. X's known symbols
