@@ -259,5 +259,14 @@ int main(int argc, char** argv) {
     run(bench, args, loose, args.seed * 101 + 10 + lane, score);
   }
 
+  // The neighbor after a header in the last lane falls in the next slot. It takes the lock only
+  // after a tie restarts the header's own entry, so this case runs on several streams.
+  for (int run_index = 1; run_index <= 4; ++run_index) {
+    Scenario last = make("loose_last_" + std::to_string(run_index));
+    last.config.hunt_thresh = nsym - nsym / std::min(nsym, tgm::kHuntLength);
+    last.channel.lane_offset = nsym - 1;
+    run(bench, args, last, args.seed * 101 + 40 + run_index, score);
+  }
+
   return score.finish();
 }
