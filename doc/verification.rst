@@ -329,7 +329,7 @@ a block two steps and passes it unflagged only when three known symbols in a row
 quadrant, its hunt table takes the best-scoring alignment of a vector and decides
 ``3 + log2(4 NSYM)`` steps after the vector, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
 ``fine_lock``, and ``CD_INJECT`` inverts the stored parity of the next accepted coefficient
-write. mcheck-frm (27 checks) and mcheck-foe (24 checks) pass against the designs of those
+write. mcheck-frm (39 checks) and mcheck-foe (24 checks) pass against the designs of those
 documents with seed 1 at NS = 8.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
