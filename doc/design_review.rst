@@ -442,7 +442,7 @@ Where no test covers a case yet, the table says so.
      - Open in the design. A hunt that takes the hit with the highest count, repeats an entry
        only while it matches best and voids a hit beaten by the last lane of the vector before
        passed both tests and the tg_frm testbench's new ``best_lane_*`` cases on the determinant
-       RTL. It is not in the design yet, because its bit-true model does not follow it and the
+       RTL, and its bit-true model agrees with it. It is not in the design yet, because the
        regression has not run on it.
      - top-level tests ``timeout_y_restart`` and ``source_loss`` on the determinant RTL
    * - M1

@@ -202,7 +202,8 @@ regression reads, each with its reason. The main causes behind them are these.
   `timeout_y_restart` and `source_loss` fail with it: their header lands in output lane 1, and
   tg_frm's hunt, which keeps the first hit in lane order, aligns X one symbol early at the
   tests' hunt threshold of 3 (design review D5 to D8). A hunt that takes the best-matching
-  alignment passes both on the determinant detector, but waits for its bit-true model. The same
+  alignment passes both on the determinant detector, and its bit-true model follows it, but the
+  regression has not run on the two together, so neither is in the design yet. The same
   first-hit hunt aligned X one symbol late on acquisition seed 4 (design review R25).
 - tg_mimo sums 16 blocks per update at NS = 8, gears its fixed step up while it acquires, steps
   its CMA gradient lane as RDE does, starts MUCMA from the restart rule and takes its first lock
