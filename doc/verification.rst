@@ -300,8 +300,10 @@ mcheck-foe_prerotator  words across the whole range and at its limits, bubbles, 
 mcheck-cpr             QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
                        16QAM blind phase search with ``W = 12``, noise only
 mcheck-frm             straight, swap and conjugation, late polarizations, slips,   pass
-                       echoed headers, loss and relock, noise, and known symbols
-                       turned by a quarter alone and two in a row
+                       echoed headers, loss and relock, noise, known symbols
+                       turned by a quarter alone and two in a row, and a hunt
+                       threshold one difference short of the full count with the
+                       header in lanes 1 to ``NSYM-1``
 mcheck-demap           QPSK and 16QAM, backpressure, output enable, FIFO overflow,  pass
                        soft resets
 ====================== ============================================================ =================
@@ -313,9 +315,10 @@ the design was corrected.
 
 The models of tg_frm, tg_foe and the register file follow the latest unit documents: tg_frm holds
 a block two steps and passes it unflagged only when three known symbols in a row agree on its
-quadrant, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
+quadrant, its hunt table takes the best-scoring alignment of a vector and decides
+``3 + log2(4 NSYM)`` steps after the vector, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
 ``fine_lock``, and ``CD_INJECT`` inverts the stored parity of the next accepted coefficient
-write. mcheck-frm (25 checks) and mcheck-foe (24 checks) pass against the designs of those
+write. mcheck-frm (39 checks) and mcheck-foe (24 checks) pass against the designs of those
 documents with seed 1 at NS = 8.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The

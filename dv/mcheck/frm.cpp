@@ -1,4 +1,5 @@
 // tg_frm against its model
+#include <algorithm>
 #include <cstdio>
 #include <random>
 #include <string>
@@ -52,6 +53,7 @@ void run(Bench<Vtg_frm>& bench, const Args& args, const Scenario& sc, uint64_t s
   Reporter blocks, status, idle;
   long blocks_compared = 0, status_compared = 0, idle_compared = 0;
   long model_blocks = 0, lock_steps = 0, model_slips = 0;
+  int first_lanes[2] = {-1, -1};
   const int quiet = 12;
   bool hunt = false;
   int last_lock = 0;
@@ -142,6 +144,10 @@ void run(Bench<Vtg_frm>& bench, const Args& args, const Scenario& sc, uint64_t s
     // Lock state
     ++status_compared;
     if (exp.lock) ++lock_steps;
+    if (exp.lock && first_lanes[0] < 0) {
+      first_lanes[0] = exp.pilot_lane_x;
+      first_lanes[1] = exp.pilot_lane_y;
+    }
     bool lanes_ok = !exp.lock || (static_cast<int>(dut.pilot_lane_x) == exp.pilot_lane_x &&
                                   static_cast<int>(dut.pilot_lane_y) == exp.pilot_lane_y);
     if (exp.lock != static_cast<bool>(dut.frm_lock) || exp.lock != static_cast<bool>(dut.pilot_valid) ||
@@ -156,7 +162,9 @@ void run(Bench<Vtg_frm>& bench, const Args& args, const Scenario& sc, uint64_t s
   std::snprintf(note, sizeof(note), "(%ld blocks, %ld locked steps, %ld slips in the model)", model_blocks, lock_steps,
                 model_slips);
   score.group(sc.name + " blocks", model_blocks > 0 ? blocks_compared : 0, blocks.count(), note);
-  score.group(sc.name + " lock", status_compared, status.count());
+  char lanes[64];
+  std::snprintf(lanes, sizeof(lanes), "(first lock at lanes %d,%d)", first_lanes[0], first_lanes[1]);
+  score.group(sc.name + " lock", status_compared, status.count(), lanes);
   if (sc.bubble_gap > 0) score.group(sc.name + " bubbles", idle_compared, idle.count());
 }
 
@@ -242,6 +250,23 @@ int main(int argc, char** argv) {
   wrong.channel.lane_offset = static_cast<int>(rng() % (nsym - 1));
   wrong.bubble_gap = 5;
   run(bench, args, wrong, args.seed * 101 + 10, score);
+
+  // One mismatch allowed, so the symbol before the header also hits in the same vector
+  for (int lane = 1; lane < nsym; ++lane) {
+    Scenario loose = make("loose_lane_" + std::to_string(lane));
+    loose.config.hunt_thresh = nsym - nsym / std::min(nsym, tgm::kHuntLength);
+    loose.channel.lane_offset = lane;
+    run(bench, args, loose, args.seed * 101 + 10 + lane, score);
+  }
+
+  // The neighbor after a header in the last lane falls in the next slot. It takes the lock only
+  // after a tie restarts the header's own entry, so this case runs on several streams.
+  for (int run_index = 1; run_index <= 4; ++run_index) {
+    Scenario last = make("loose_last_" + std::to_string(run_index));
+    last.config.hunt_thresh = nsym - nsym / std::min(nsym, tgm::kHuntLength);
+    last.channel.lane_offset = nsym - 1;
+    run(bench, args, last, args.seed * 101 + 40 + run_index, score);
+  }
 
   return score.finish();
 }

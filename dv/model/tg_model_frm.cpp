@@ -23,7 +23,10 @@ Sample derotate_quadrant(const Sample& s, int u) {
 
 Sample conjugate_saturating(const Sample& s) { return Sample{s.i, negate_saturating(s.q)}; }
 
-FrmModel::FrmModel(int ns, const FrmConfig& config) : nsym_(ns / 2), config_(config), reference_(ns) {
+FrmModel::FrmModel(int ns, const FrmConfig& config) : nsym_(ns / 2), hunt_delay_(3), config_(config), reference_(ns) {
+  // One step per level of the best-hit tree over the 4 NSYM triples
+  for (int triples = 4 * nsym_; triples > 1; triples >>= 1) ++hunt_delay_;
+
   // Known sequence: the header and the pilot of block 1
   for (int k = 0; k < 2; ++k) {
     std::vector<int> known(nsym_ + 1);
@@ -33,6 +36,10 @@ FrmModel::FrmModel(int ns, const FrmConfig& config) : nsym_(ns / 2), config_(con
     header_diff_[k].assign(nsym_ + 1, 0);
     for (int m = 1; m <= nsym_; ++m) header_diff_[k][m] = (known[m] - known[m - 1]) & 3;
   }
+
+  // With no history yet every symbol reads as zero, which gives the vector before the first one
+  // its window of zero differences
+  hits_before_ = {hunt(0), hunt(1)};
 }
 
 // Vectors before the first are taken as zero
@@ -45,9 +52,12 @@ const Sample& FrmModel::symbol(long n, int pol) const {
   return pol ? in.y[n % nsym_] : in.x[n % nsym_];
 }
 
-// Counts run over the first hunt_length differences and are scaled up to NSYM
-FrmModel::Masks FrmModel::hunt(int pol) const {
-  Masks masks(nsym_);
+// Counts run over the first hunt_length differences and are scaled up to NSYM. The best hit is
+// the highest S, and a tie goes to the lower offset, then seed.
+FrmModel::Hits FrmModel::hunt(int pol) const {
+  Hits hits;
+  hits.mask.assign(nsym_, {0, 0});
+  hits.score.assign(nsym_, {});
   long base = (step_ - 1) * nsym_;
   int length = std::min(nsym_, kHuntLength);
   int scale = nsym_ / length;
@@ -60,13 +70,21 @@ FrmModel::Masks FrmModel::hunt(int pol) const {
         if (d == header_diff_[k][m]) ++count[0];
         if (d == ((-header_diff_[k][m]) & 3)) ++count[1];
       }
-      int mask = 0;
-      if (count[0] * scale >= config_.hunt_thresh) mask |= 1;
-      if (count[1] * scale >= config_.hunt_thresh) mask |= 2;
-      masks[o][k] = mask;
+      for (int c = 0; c < 2; ++c) {
+        int scaled = count[c] * scale;
+        hits.score[o][k][c] = scaled;
+        if (scaled < config_.hunt_thresh) continue;
+        hits.mask[o][k] |= 1 << c;
+        if (scaled > hits.best) {
+          hits.best = scaled;
+          hits.best_o = o;
+          hits.best_k = k;
+        }
+        if (o == nsym_ - 1) hits.last_offset = std::max(hits.last_offset, scaled);
+      }
     }
   }
-  return masks;
+  return hits;
 }
 
 void FrmModel::clear_pol(int pol) {
@@ -76,7 +94,8 @@ void FrmModel::clear_pol(int pol) {
 }
 
 void FrmModel::decide(long t) {
-  const std::array<Masks, 2>& m = masks_.front();
+  const std::array<Hits, 2>& m = hits_.front();
+  const std::array<Hits, 2>& before_hits = hits_before_;
   int slot = static_cast<int>(t % kBlocks);
   int lock_hits = std::max(config_.lock_hits, 1);
   int loss_misses = std::max(config_.loss_misses, 1);
@@ -87,7 +106,7 @@ void FrmModel::decide(long t) {
     for (int pol = 0; pol < 2; ++pol) {
       if (slot != ((lock_.s_a - lock_.delay[pol]) & (kBlocks - 1))) continue;
       int k = pol == 0 ? (lock_.swap ? 1 : 0) : (lock_.swap ? 0 : 1);
-      bool hit = (m[pol][lock_.offset[pol]][k] >> (lock_.conj ? 1 : 0)) & 1;
+      bool hit = (m[pol].mask[lock_.offset[pol]][k] >> (lock_.conj ? 1 : 0)) & 1;
       if (hit) pol_[pol].misses = 0;
       else if (++pol_[pol].misses >= loss_misses) lost = true;
     }
@@ -99,27 +118,26 @@ void FrmModel::decide(long t) {
     return;
   }
 
-  // Table update
+  // Table update. An entry repeats only while no hit of the vector scores higher, and a better
+  // hit at the last offset of the vector before voids the best hit of this one.
   for (int pol = 0; pol < 2; ++pol) {
-    const Masks& mask = m[pol];
+    const Hits& hit = m[pol];
     Entry& e = pol_[pol].table[slot];
-    if (e.n > 0 && (mask[e.o][e.k] & e.cm)) {
-      e.cm &= mask[e.o][e.k];
+    bool void_best = before_hits[pol].last_offset >= 0 && before_hits[pol].last_offset > hit.best;
+    int keep = hit.mask[e.o][e.k] & e.cm;
+    int own = -1;
+    for (int c = 0; c < 2; ++c)
+      if ((keep >> c) & 1) own = std::max(own, hit.score[e.o][e.k][c]);
+    if (e.n > 0 && !void_best && keep && own == hit.best) {
+      e.cm = keep;
       e.n = std::min(e.n + 1, 15);
+    } else if (hit.best >= 0 && !void_best) {
+      e.o = hit.best_o;
+      e.k = hit.best_k;
+      e.cm = hit.mask[e.o][e.k];
+      e.n = 1;
     } else {
-      bool any = false;
-      for (int o = 0; o < nsym_ && !any; ++o) {
-        for (int k = 0; k < 2 && !any; ++k) {
-          if (mask[o][k]) {
-            e.o = o;
-            e.k = k;
-            e.cm = mask[o][k];
-            e.n = 1;
-            any = true;
-          }
-        }
-      }
-      if (!any) e.n = 0;
+      e.n = 0;
     }
   }
 
@@ -245,17 +263,21 @@ FrmOutput FrmModel::step(const FrmInput& in) {
   hold_reg_ = align_reg_;
   align_reg_ = aligned;
 
-  // Hunt decision of vector u-3
+  // Hunt decision of vector u-D
+  const size_t delay = static_cast<size_t>(hunt_delay_);
   if (!in.hunt_enable) {
     lock_ = LockState{};
     hypothesis_ = 0;
     clear_pol(0);
     clear_pol(1);
-  } else if (masks_.size() == 3) {
-    decide(u - 3);
+  } else if (hits_.size() == delay) {
+    decide(u - hunt_delay_);
   }
-  if (masks_.size() == 3) masks_.pop_front();
-  masks_.push_back({hunt(0), hunt(1)});
+  if (hits_.size() == delay) {
+    hits_before_ = hits_.front();
+    hits_.pop_front();
+  }
+  hits_.push_back({hunt(0), hunt(1)});
 
   locked_ = lock_.locked;
   out.lock = lock_.locked;

@@ -97,17 +97,27 @@ class FrmModel {
     bool suspect = false;
   };
 
-  // Masks M(o, k) of one input polarization, index [o][k]
-  using Masks = std::vector<std::array<int, 2>>;
+  // Masks M(o, k) and scaled counts S(o, k, c) of one input polarization, with the best hit and
+  // the best hit at offset NSYM-1 (-1 for none)
+  struct Hits {
+    std::vector<std::array<int, 2>> mask;
+    std::vector<std::array<std::array<int, 2>, 2>> score;
+    int best = -1;
+    int best_o = 0;
+    int best_k = 0;
+    int last_offset = -1;
+  };
 
   int nsym_;
+  int hunt_delay_;
   FrmConfig config_;
   FrameReference reference_;
   std::array<std::vector<int>, 2> header_diff_;
   long step_ = 0;
 
   std::deque<FrmInput> history_;
-  std::deque<std::array<Masks, 2>> masks_;
+  std::deque<std::array<Hits, 2>> hits_;
+  std::array<Hits, 2> hits_before_;
   std::array<PolState, 2> pol_;
   LockState lock_;
   bool locked_ = false;
@@ -119,7 +129,7 @@ class FrmModel {
   bool streaming_ = false;
 
   const Sample& symbol(long n, int pol) const;
-  Masks hunt(int pol) const;
+  Hits hunt(int pol) const;
   void clear_pol(int pol);
   void decide(long t);
   Aligned align(long u) const;
