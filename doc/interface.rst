@@ -124,7 +124,7 @@ stays there, unchanged, until it is accepted. APB is served normally throughout.
        tg_cpr, tg_frm (locks, loops, taps, counts, the hunt)
      - cleared
      - cleared
-   * - tg_seq (state IDLE, fallback counters, conjugation and TED hypotheses)
+   * - tg_seq (state IDLE, fallback counters, conjugation hypothesis)
      - cleared
      - cleared
    * - tg_demap pipeline, output FIFO, superframe state and monitor accumulators

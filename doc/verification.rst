@@ -82,13 +82,18 @@ tg_foe pre-rotator      the coarse estimate ``kappa log10(P+/P-)`` over tg_cdc's
                         fine term
 tg_cdc                  overlap-save with tg_cdc's block sizes and the same quantized
                         coefficients
-tg_tr                   the PI loop per vector with the detector of ``seq_ted_select = 0``
-                        (X and Y summed, the pair across the vector boundary included), the
-                        proportional gain of 1.14 / 2^6 of a timing error per vector at the
-                        nominal level (so the gain falls with the S-curve, as in the design),
-                        the integral path of ``tr_cfg_ki_shift``, the loop delay of 20 vectors
-                        and the tap-centroid term with the default weight of 16 while the
-                        equalizer is locked
+tg_tr                   the determinant detector: the four clock tones per vector (the pair
+                        across the vector boundary included, scaled by 1/16 per slot), the
+                        tone smoothers with the previous vector left out, ``Q`` and its
+                        quadrature part normalized by the power-of-two shift of the smoothed
+                        block magnitude at tg_tr's input level of 512 per component, and the
+                        single-period term of the sum tone with its own power-of-two shift,
+                        three vectors later; the PI loop per vector in tg_tr's units with the
+                        gain shifts of ``TR_LOOP``, the loop delay of 27 vectors and the
+                        tap-centroid term with the default weight of 16 while the equalizer
+                        is locked; the lock on the coherence of ``Q`` held by the amplitude
+                        contrast, with its runs; and the half-symbol test and step while the
+                        equalizer is not locked, with the smoothers negated after a step
 tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the spike of
                         4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
                         rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
@@ -127,8 +132,11 @@ The model does not share the following:
   first pass ends with a fine term of Rs/64 or more (see below).
 * There is no sequencer. Timing, the equalizer and the fine loop run from the first vector,
   with no hold, restart or timeout. The timing loop's period starts at the channel's clock
-  ratio in place of the acquisition frequency detector, and tg_tr's lock detector, tap centering
-  and MUCMA are not modelled.
+  ratio in place of the acquisition rotation term, tg_tr's lock only gates the half-symbol test
+  (there is no holdover), and tap centering and MUCMA are not modelled.
+* The timing loop takes a fixed number of NSYM slots per vector with the midpoint one sample
+  after the symbol, so it has no re-packer, and its interpolator is the exact cubic at the exact
+  fractional position.
 * tg_mimo's reload of the Y filters at the start of MUCMA is not modelled on its own. In the
   top level it finds the taps at the centre spike at the first EQUALIZE after a cold start,
   where it changes nothing, and in Y_RESTART it falls on the vector of ``seq_y_restart``, which
@@ -276,10 +284,11 @@ mcheck-ingress         hybrid angle and gain errors with DC offsets, GSOP window
 mcheck-cdc             unit coefficients, random gains and a dispersion response    pass
 mcheck-tr              raised-cosine QPSK at +-200 ppm with the idle cycle, noise,  pass
                        centroid term, freewheel, dead input, restart, starved
-                       output (underflow), and half-symbol DGD at 45 degrees with
-                       bubbles
-mcheck-tr              with ``ARGS=+tr_overflow_expected``: +450 ppm without the    pass
-                       idle cycle, so the re-packer overflows
+                       output (underflow), half-symbol DGD at 45 degrees with
+                       bubbles, loop and lock settings changed in traffic, and
+                       half-symbol jumps of the transmit clock
+mcheck-tr              with ``ARGS=+tr_overflow_expected``: +200 ppm without the    pass
+                       idle cycle over 48,000 cycles, so the re-packer overflows
 mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, tap  pass
                        reset, Y restart, MUCMA and its start, saturation, the
                        register reset values, the fixed step at exponent 12
@@ -311,7 +320,9 @@ mcheck-demap           QPSK and 16QAM, backpressure, output enable, FIFO overflo
 The overflow run stands alone because the re-packer's fill bound is asserted in every other run.
 mcheck-ingress found ``gsop_settled`` high from the first cycle after reset while ``cfg_gsop_en``
 was 0, where the tg_ingress document sets it only when the first good GSOP result is applied, and
-the design was corrected.
+the design was corrected. The tg_tr model follows the determinant detector of the tg_tr document
+(clock tones, smoothed references, normalization, half-symbol step, lock on the determinant),
+and the tg_seq model has no detector hypothesis.
 
 The models of tg_frm, tg_foe and the register file follow the latest unit documents: tg_frm holds
 a block two steps and passes it unflagged only when three known symbols in a row agree on its
@@ -337,7 +348,45 @@ enters the matrix product, four cycles before the vector leaves, and the whole-b
 agrees with the design only with that choice. The tg_ingress document now states that cycle, and
 mcheck-ingress passes at NS = 8 (seed 1) and NS = 16 (seed 2) on the design that follows it.
 
-At NS = 16 mcheck-ingress, mcheck-foe and mcheck-foe_prerotator pass with seed 2.
+The tg_tr document gives the vector at which the loop error, the centroid registers, the gain
+shifts, the lock products and comparisons and the power check are taken, but not the vector at
+which the tone smoothers, the block sums and ``C`` sample ``seq_freewheel``, which vectors count
+as live, when a new block magnitude reaches the shift ``s``, or which vector's half-symbol test a
+lock decision counts. The model takes the smoother update of vector v when vector v + 20 arrives
+and the normalization, the block sums and ``C`` when vector v + 24 arrives, each with
+``seq_freewheel`` as it is then, and counts every vector from 0 as live. It normalizes with the
+shift of ``M`` as it stood two vectors earlier, so that a block completed by vector v first
+changes the shift of vector v + 3, and the decision made when vector n arrives counts the test
+of vector n - 26. These choices are what the design does, and the document should state them.
+
+Two points of the document are read the way the design does them. A completed block reaches
+``M`` in the next vector even when ``seq_freewheel`` is high then ("``M`` takes a block in the
+vector after its last one"). The model used to hold ``M`` there as well, and because the last
+errors of a freewheel reach the loop after it ends, ``freewheel_over_dead`` parted from the
+design at NS = 16 at that point. The document takes the level, the shift and the start of the
+single-period term ``S`` "as for ``q_v``" and calls the level the lock detector's ``dn``, which
+contradict each other in the design's timing. The design takes all three from ``M`` one vector
+later than the shift of ``q`` and one vector earlier than ``dn``, so a block completed by vector
+v first reaches ``S`` of vector v + 2, and with either reading of the document the check parts
+from the design at the first block.
+
+The check's ``config_change`` run changes the gain shifts, the centroid weight and the lock
+levels at random under traffic. It fails when the gain shifts are taken one vector late.
+``half_symbol_jumps`` moves the transmit clock by half a symbol three times, so that the loop
+sits on the other zero of ``Q`` with timing lock up until the half-symbol test steps the NCO and
+the smoothers are negated. The overflow run now uses +200 ppm without the idle cycle over four
+times the usual length, because at +450 ppm the loop never locked and the re-packer never filled.
+
+On the design of the tg_tr and tg_seq documents with the single-period term, ``make mcheck-tr
+NS=8 SEED=1`` passes all 24 groups (three half-symbol steps in ``half_symbol_jumps`` and one in
+``config_change``), the overflow run passes its 3 groups with 24 overflows in the model, and
+``make mcheck-tr NS=16 SEED=2`` passes all 24. The whole-block comparison agrees with the design in
+all 165,684 symbols of ``make bittrue-top NS=8 SEED=1 TEST=clean`` and in all 231,876 of
+``TEST=escalation``, and the escalation test itself passes there (four Y restarts, the last with
+MUCMA, then the cold start). On the design before these changes it failed, because timing lock
+fell in SOURCE after the first Y restart and the HOLDOVER timeout sent the link cold first.
+
+At NS = 16 mcheck-ingress, mcheck-foe, mcheck-foe_prerotator and mcheck-tr pass with seed 2.
 The other model checks have not been run at NS = 16 and none at NS = 128.
 
 Whole-block comparison
@@ -840,11 +889,8 @@ pol_los_warm         fail   TRACK at 12,316 with unflagged errors before the los
 ==================== ====== =========================================================================
 
 The pol_los_warm row above is from its first form, with the loss at cycle 20,000, which the
-present cold starts do not always reach in time. A determinant detector (the tone matrix of the
-timing section of the architecture) was built and run on these tests. It is not in the design yet,
-because on the same RTL ``disagree``, ``timing_loss``, ``escalation``, ``timeout_y_restart`` and
-the ``noise_12db`` case of the tg_tr testbench, which pass with the summed detector, failed. On
-that detector (tg_tr of commit 6763d3f with tg_ingress of 64ab5a7) the tests gave the following.
+present cold starts do not always reach in time. On the determinant detector (tg_tr of commit
+6763d3f with tg_ingress of 64ab5a7, merged at baa8520) the same tests gave the following.
 
 ==================== ====== =========================================================================
 Test                 Result Seen
@@ -870,9 +916,13 @@ los_warm             pass   TIMING now lasts 259 cycles, because a freewheel dro
 ==================== ====== =========================================================================
 
 The zero LLRs are erasures at the reset LLR scale of 32, whose zone is an eighth of the QPSK
-level. The double-precision model is no reference at these states, because its own timing loop
-is a summed Gardner loop (on pol_cold_67 and pol_rotation_050 it locks only near the end and reads
-a BER of 3.4e-2 and 5.1e-2). DGD and rotation are unitary, so the tests keep the zero-error rule
+level. The double-precision model is no reference at these states. With its former summed
+Gardner loop it locked only near the end of pol_cold_67 and pol_rotation_050 and read a BER of
+3.4e-2 and 5.1e-2. With the determinant loop its timing locks within the first 3,300 vectors of
+pol_cold_45 (seed 1) and holds, but its equalizer locks only late in the record (the centroid
+term first acts near vector 59,000), and the model reads a BER of 1.5e-1. Once the centroid
+term acts, it pulls the sampling off the determinant's zero, and the ratio of the lock detector
+falls from 0.83 to about 0.3, near the release level of 0.25. DGD and rotation are unitary, so the tests keep the zero-error rule
 of the clean channel. The eight tests were run again on the tg_tr of commit 107abe6 (merged at
 82f420f), which moves the half-symbol step behind the NCO update, with the same results, except
 that pol_rotation_050 then showed five zero LLRs. Each failure is listed in the known issues with
@@ -980,10 +1030,8 @@ In 16QAM the model converges with CMA over the first 10% of the record and then 
 rings 0.2, 1.0 and 1.8 of unit energy. The fine frequency estimate uses only pairs of QPSK-like
 symbols (``|y|^2`` below 0.6 or at least 1.4), and the phase comes from a blind phase search over 32
 test phases across a quarter turn with a window of 17 symbols, unwrapped by quarter turns. The
-data are scaled by a decision-directed gain before they are decided. The model's Gardner loop
-alone walks its 16QAM equalizer off the taps within a few thousand vectors, because the model has
-no tap centering and no centroid feedback into timing, so in 16QAM the loop takes the clock ratio
-from the channel and runs with its proportional path only. The coarse frequency offset is removed
+data are scaled by a decision-directed gain before they are decided. The timing loop runs the
+same way in both formats, with the centroid term while the equalizer is locked. The coarse frequency offset is removed
 ahead of the CD equalizer as described under the reference model, in both formats. Both formats use a phase window of 17 symbols, as ``CPR_CFG`` does after
 reset, and the model applies the same deskew as the testbench.
 
@@ -1228,7 +1276,8 @@ no suspect beat after lock, and prints the cycle of the first beat as the lock t
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``make model-check`` runs it on
 the clean channel, where its hard-decision BER must stay at or below 1e-5, and on the
 ``operating_pos`` channel, where it must stay at or below 1e-3. With seed 1 at NS = 8 it counts
-0 hard errors in 352,296 bits and 84 in 528,432.
+0 hard errors in 352,296 bits and 40 in 528,804 with the determinant timing loop (84 in 528,432
+with the former summed Gardner loop).
 
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
@@ -2063,8 +2112,7 @@ The double-precision model recovers every one of these runs (Q 10.7 to 13.5 dB),
 model fails them the same way as the design, so the faults lie in the specified behaviour of the
 units named and not in their RTL.
 
-The runs that failed were repeated on the determinant detector described under the timing tests
-(not in the design; tg_tr of commit 6763d3f and
+The runs that failed were repeated on the determinant detector (tg_tr of commit 6763d3f and
 tg_ingress of 64ab5a7, merged at baa8520) with the same stimulus, the testbench and bit-true model
 of that merge given by ``ACCEPT_BIN`` and ``ACCEPT_BITTRUE`` and ``BUILD=build/tr``. The bit-true
 step was repeated once the model followed the design.

@@ -100,13 +100,32 @@ Each polarization keeps a table of 64 entries, one per slot, with fields ``o``, 
 conjugation mask ``cm`` and a count ``n`` (0 to 15, 0 means empty). While the frame is not
 locked, the decision of vector ``t`` updates the entry ``E`` at ``slot(t)`` as follows.
 
-#. If ``E.n > 0`` and ``M(E.o, E.k) & E.cm`` is not zero, the same header was seen one
-   superframe ago. ``E.cm`` becomes ``E.cm & M(E.o, E.k)`` and ``E.n`` grows by one (saturating
-   at 15).
-#. Otherwise, if any ``M(o, k)`` is not zero, the first one in the order
-   ``(0,0), (0,1), (1,0), (1,1), ...`` (offset first, then seed) replaces the entry with
-   ``n = 1``.
+Let ``B`` be the highest scaled count ``S(t, o, k, c)`` among the hits of vector ``t``, and let
+the best pair be the first ``(o, k)`` in the order ``(0,0), (0,1), (1,0), (1,1), ...`` (offset
+first, then seed) that has a hit with ``S = B``. Offset 0 of vector ``t`` is the neighbor one
+symbol after offset ``NSYM-1`` of vector ``t-1``, so let ``B'`` be the highest ``S(t-1, NSYM-1,
+k, c)`` among the hits of vector ``t-1`` at that offset. The best hit is void when ``B'`` exists
+and ``B' > B``. The vector before the first one has a window of zero differences, as above.
+The entry's own count ``S_E`` is the highest ``S(t, E.o, E.k, c)`` over the conjugations ``c``
+set in ``M(E.o, E.k) & E.cm``.
+
+#. If ``E.n > 0``, the best hit is not void, ``M(E.o, E.k) & E.cm`` is not zero and
+   ``S_E = B``, the same header was seen one superframe ago and nothing near it matches
+   better. ``E.cm`` becomes ``E.cm & M(E.o, E.k)`` and ``E.n`` grows by one (saturating at 15).
+#. Otherwise, if vector ``t`` has a hit and the best hit is not void, the best pair replaces the
+   entry with its mask and ``n = 1``.
 #. Otherwise ``E.n`` becomes 0.
+
+At ``cfg_hunt_thresh = NSYM`` every hit has ``S = NSYM``, so no best hit is void, the best pair
+is the first hit in lane order and rule 1 reduces to a repeated hit. With a lower threshold the
+neighbors of a header score below the header itself. A neighbor in the same vector never wins,
+and one that tied with the header once (its random symbol happened to match) is replaced when
+the header scores higher in a later superframe. The neighbor one symbol after a header in lane
+``NSYM-1`` falls in the next vector, and there the header's own count ``B'`` voids it.
+
+For example, at ``NS = 8`` with ``cfg_hunt_thresh = 3`` and the X header in lane 1 of vector
+``t-1``, offset 1 scores 4 and offset 0, one symbol early, scores 3 or 4. Offset 1 wins unless
+both score 4, and the next superframe replaces offset 0 with offset 1 when they differ.
 
 The tables are cleared (every ``n`` set to 0) by reset, while ``seq_hunt_en`` is low and on frame
 loss. They are not updated while the frame is locked.
@@ -148,22 +167,29 @@ A miss adds one to the miss counter of ``P`` and a hit clears it. When either co
 cleared and the hunt starts again. ``seq_hunt_en`` low clears the lock state, ``frm_hypothesis``
 and the pilot lanes included, and keeps the tables empty.
 
-The hunt runs as a pipeline, so the decision of vector ``t`` is taken at step ``t+3``. ``frm_lock``
-rises in the cycle after step ``t+3`` when vector ``t`` completes the lock, and it falls in the
-cycle after the step that decides the last miss. No decision is taken in the first three steps
-after reset.
+The hunt runs as a pipeline, so the decision of vector ``t`` is taken at step ``t+D`` with
+``D = 3 + log2(4 NSYM)`` (7 at ``NS = 8``, 8 at ``NS = 16``, 11 at ``NS = 128``). The counts
+are ready after step ``t+2`` and the best hit takes one step per level of a compare tree over the
+``4 NSYM`` triples. ``frm_lock`` rises in the cycle after step ``t+D`` when vector ``t`` completes
+the lock, and it falls in the cycle after the step that decides the last miss. No decision is
+taken in the first ``D`` steps after reset.
 
 At ``NS = 8`` the X header is four equal symbols, followed by a pilot of the same quadrant, so a
 data symbol of that quadrant just before it also matches one symbol early, and one just after
 pilot 1 matches one symbol late (each with probability 1/4 per superframe). A lock on such a
 position is lost again after ``cfg_loss_misses`` superframes, and ``cfg_lock_hits`` of 3 or more
 makes it rare. This needs ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``. With
-one mismatch allowed, both neighbors of the X header match on every superframe, the Y header's
-neighbors on a quarter of them, and the hunt table keeps the first hit in lane order. A relock at
-a new lane offset (after a dropped symbol or a cold start, for example) can then align a
-polarization one symbol off. Its header checks keep passing, so the frame stays locked while
-lane 0 of every block holds a data symbol, most blocks are reported as slips and the rest leave
-unflagged in the wrong quadrant. At ``NS = 128`` the first 16 differences of either header
+one mismatch allowed, both neighbors of the X header match on every superframe and the Y
+header's neighbors on a quarter of them. The best-count rule of the hunt table keeps these
+neighbors out of the table, so a header locks at its own lane. The one exception is the neighbor
+one symbol before a header in lane 0, which lies in the slot before the header's own and is
+decided first, with no count of the header to compare. It repeats in every superframe and can
+pair with the other polarization's header one slot later (``X1, Y0`` or ``X0, Y1``). The pair
+of the two real headers in the same slot is tried first, so the frame still locks correctly when
+both headers are in lane 0 of the same vector. When they are not, a threshold below ``NSYM`` can
+lock one polarization one symbol early. Its header checks then keep passing, so the frame stays
+locked while lane 0 of every block holds a data symbol, most blocks are reported as slips and
+the rest leave unflagged in the wrong quadrant. At ``NS = 128`` the first 16 differences of either header
 match no other alignment of the known sequences, or the conjugate of the other header, in more
 than 12 places. A neighboring offset that overlaps the header in part then needs the random
 symbols to make up the rest, and at the default threshold that happens on about 3 in 100,000
@@ -336,10 +362,10 @@ Latency
 =================================================== =========================
 Path                                                Steps
 =================================================== =========================
-vector ``t`` to its hunt decision                   3
+vector ``t`` to its hunt decision                   ``3 + log2(4 NSYM)``
 vector ``t`` (newest of block ``t``) to the output  3 (out in the cycle after step ``t+3``)
 ``frm_lock`` to the first output block              4 to 67
-first vector after reset to the first hunt decision  3
+first vector after reset to the first hunt decision  ``3 + log2(4 NSYM)``
 =================================================== =========================
 
 Implementation
@@ -375,9 +401,17 @@ Each lane rotator moves the block start from lane ``o_P`` of its two-vector wind
 ``log2(NSYM)`` stages of 2:1 lane multiplexers, stage ``s`` shifting by ``2^s`` lanes when bit
 ``s`` of the offset is set. That is 6 multiplexer levels and ``2 NSYM x 24 x log2(NSYM)`` bits of
 multiplexer at ``NS = 128``, with no register inside, followed by the swap and the saturating
-negation of the conjugation in the same cycle. The first hit of the hunt table is a tree of
-``log2(2 NSYM)`` levels of 2:1 picks that prefers the lower pair. Both polarizations use the same
-rotator module with the same parameters.
+negation of the conjugation in the same cycle. Both polarizations use the same rotator module
+with the same parameters.
+
+The best hit is a tree of ``log2(4 NSYM)`` registered levels of 2:1 picks, one magnitude compare
+of two unscaled counts per level, where the left child wins a tie. The unscaled count orders the
+hits like ``S``, because the scale is a constant shift. The hit masks travel alongside the tree.
+The count ``B'`` is the level-2 node of offset ``NSYM-1``, delayed by one vector, and the root
+compares it with both of its children in parallel, so the root stage keeps one compare in depth.
+Rule 1 needs the entry's own counts at the decision, so each table reads the entry of the slot
+``log2(4 NSYM)`` steps ahead, selects its two counts from the registered counts and delays them
+with the tree. No decision writes that slot in between.
 
 Every variable index stays inside its vector. The known lane-0 symbol of block ``j`` is read
 from a 64-entry table (the header symbol, then the 63 pilots) with the 6-bit block index.
@@ -408,12 +442,17 @@ pilot_pair            two wrong known symbols in a row, inside a superframe and 
 bubbles               random bubbles with noise, bubble independence
 bubble_on_header      bubbles right at the header vectors
 suspect_hunt_off      in-band suspect flags and a short drop of ``seq_hunt_en``
+best_lane_1..         header in lanes 1 to ``NSYM-1`` at ``cfg_hunt_thresh = NSYM-1``, lock lane
+                      and alignment
 ===================== ===========================================================================
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on
 the last one, no output on a bubble, slips only on flagged data blocks and a stable hypothesis
 while locked. ``tg_frm_hunt_checker`` asserts that no partial count of the hunt exceeds ``L/2``,
-so no count exceeds ``L``. The cases pass at ``NS = 8`` and ``NS = 16`` on seeds 1 to 6. Before
+so no count exceeds ``L``, and that the best pair of the tree is the one a plain search over the
+delayed counts finds, void rule included. The cases pass at ``NS = 8`` on seed 1 and at
+``NS = 16`` on seed 2. The cases before ``best_lane`` also passed at both sizes on seeds 1 to 6
+before the best-count rule. Before
 the three-symbol quadrant rule they also passed on seed 1 at ``NS = 64``, the smallest size at
 which the hunt covers only part of the header, and at ``NS = 128`` (six sampled offsets at both),
 and those two sizes have not been run since. A run at ``NS = 128`` builds a full-size unit, so it

@@ -98,7 +98,7 @@ loss that tg_srcmon declares during SOURCE sends the link to Y_RESTART in the fi
 COARSE, or of FINE after a first TRACK.
 
 ``cfg_enable`` low sends every state to IDLE in the next cycle. In IDLE the restart commands are
-held and the conjugation and TED hypotheses return to 0.
+held and the conjugation hypothesis returns to 0.
 
 Commands
 --------
@@ -115,7 +115,7 @@ Commands
    * - ``mimo_y_restart``
      - the first 64 cycles of Y_RESTART
    * - ``tr_freewheel``
-     - HOLDOVER, LOS_HOLD
+     - LOS_HOLD
    * - ``mimo_hold``
      - TIMING, REHUNT, HOLDOVER, LOS_HOLD
    * - ``mimo_center_en``
@@ -135,14 +135,16 @@ Commands
      - conjugation hypothesis, see below
    * - ``seq_swap``
      - never (tg_frm resolves the swap)
-   * - ``tr_ted_select``
-     - TED hypothesis, see below
 
 "After a first TRACK" means the state was reached from TRACK through fallbacks without a cold
 start in between. Those entries form the warm path: the taps, NCOs and frequency are kept,
 centering and MUCMA stay off, the frequency stays held until FINE, and SOURCE goes straight to
 FINE because the coarse estimate is still loaded. tg_frm keeps its lock through the warm path
 and through short fallbacks, and its own loss hysteresis decides whether the frame survived.
+
+HOLDOVER does not command a freewheel. tg_tr holds its lock metric under the command, so the
+lock could never return in HOLDOVER, and after a timing loss tg_tr freezes its own integrator and
+mutes its proportional path anyway. In LOS_HOLD the held metric keeps the dead input out of it.
 
 The coarse estimator runs from TIMING on, in parallel with timing and equalizer acquisition, so
 its estimate is usually ready when COARSE is reached. It keeps running in TRACK, because tg_foe
@@ -195,11 +197,8 @@ Hypotheses
 ----------
 
 ``seq_conj`` flips on every entry into COLD other than from IDLE, so successive cold attempts
-alternate the ingress conjugation. A timing timeout also steps ``tr_ted_select`` (0, 1, 2, 3
-and round again), so the timing detector tries the single projections after the combined one has
-failed. It returns to 0 when ``mimo_lock`` takes EQUALIZE to SOURCE. Conjugation and TED then
-change together on timing failures, which costs nothing because conjugation does not affect the
-timing detector.
+alternate the ingress conjugation. There is no timing-detector hypothesis, because tg_tr's
+determinant detector works in every polarization state and at any DGD up to half a symbol.
 
 Fallbacks
 ---------
@@ -323,7 +322,7 @@ Verification
 
 The unit testbench drives the lock inputs directly and checks the acquisition order with the
 commands of every state, the timeout of every acquisition state to the cycle, the conjugation
-and TED stepping, every fallback row with its escalation and the clearing of the counts in TRACK,
+stepping, every fallback row with its escalation and the clearing of the counts in TRACK,
 the warm restarts, and a random run of 400,000 cycles in which the locks arrive and drop at
 random while ``lock_down`` and ``out_enable`` are checked on every cycle. The bound checker
 asserts the output gating, the state of every command and the two progress bounds.

@@ -4,23 +4,28 @@ tg_tr: timing recovery
 tg_tr resamples both polarizations from the ADC clock onto the transmitter's symbol clock. A
 numerically controlled oscillator (NCO) lays out the positions of the symbols that fall in each
 input vector, a cubic Lagrange interpolator in Farrow form computes a symbol sample and the
-midpoint after it at each position, and a Gardner detector measures the timing error of those
-samples. A PI loop filter closes the loop onto the NCO. The number of symbols per input vector is
+midpoint after it at each position, and a detector built on the determinant of the 2x2
+clock-tone matrix of the two polarizations measures the timing error of those samples. A PI
+loop filter closes the loop onto the NCO. The number of symbols per input vector is
 NSYM - 1, NSYM or NSYM + 1, so an elastic re-packer collects the symbol/midpoint pairs and emits
 a full vector of NSYM pairs whenever it holds enough of them.
 
-The detector and the loop filter are those of *Processamento de sinais para redes ópticas
+The Gardner term and the loop filter are those of *Processamento de sinais para redes ópticas
 coerentes digitais de alta velocidade* (Signal processing for high-speed coherent optical
-networks), section 4.2.
+networks), section 4.2. The summed Gardner detector of that section is the trace of the clock-tone
+matrix, and with half a symbol of DGD at 45 degrees the two principal states' S-curves cancel in
+it, in every polarization basis. The determinant does not cancel, so the loop is driven from it.
+Its S-curve repeats every half symbol, so a term that turns once per symbol is added to it. That
+term comes from the sum tone, keeps the determinant's zero and fades where the sum tone cancels.
 
 Everything up to the re-packer's write side is one pipeline that advances only on valid input
 vectors (its registers sit behind the clock gate, enabled by ``in_valid``, reset or
 ``seq_restart``). Delays inside it are counted in vectors, and the sequence of pairs it writes is
 a function of the sequence of valid input vectors alone. The re-packer's read side and output
 run every cycle. A bit-true model is therefore a per-vector model of the loop followed by a
-cycle model of the re-packer. ``seq_freewheel``, ``seq_ted_select`` and the tg_mimo inputs only
-act on the processing of a vector, so they need no clock edge of their own and are not part of
-the gate enable.
+cycle model of the re-packer. ``seq_freewheel`` and the tg_mimo inputs only act on the
+processing of a vector, so they need no clock edge of their own and are not part of the gate
+enable.
 
 Notation: ``x >>> s`` is an arithmetic right shift (floor), ``sat(x, lo, hi)`` clamps, and all
 values are integers. Vectors are the valid input vectors, numbered from 0 after reset or
@@ -59,7 +64,7 @@ Ports
    * - cfg_lock_on, cfg_lock_off
      - in
      - 16
-     - lock thresholds of the tone coherence, 1.0 = 65536
+     - lock thresholds of the coherence of ``Q`` and of the amplitude contrast, 1.0 = 65536
    * - mimo_centroid
      - in
      - 8
@@ -76,10 +81,6 @@ Ports
      - in
      - 1
      - level, holds the loop (holdover)
-   * - seq_ted_select
-     - in
-     - 2
-     - detector input: 0 X and Y, 1 X only, 2 X+Y, 3 X+jY
    * - out_valid, out_suspect
      - out
      - 1
@@ -213,77 +214,220 @@ the same parameters. The bound checker asserts that ``pos`` stays in [-1/16, 2 +
 (a_pos_range) and that the offsets of slot 0 and slot NSYM stay in [-1, 3) samples
 (a_slot_offset). The offset is linear in i, so these two bound every slot.
 
-Gardner detector
-----------------
+Clock tones
+-----------
 
-``seq_ted_select`` picks two channels ``A`` and ``B`` from the interpolated samples of each
-slot, for the symbol and the midpoint alike:
+Every slot carries a symbol ``s`` and the midpoint ``m`` after it, each a complex pair (X, Y) of
+12-bit components. The clock tone of a single channel has the symbol-minus-midpoint power as its
+in-phase part and the Gardner term as its quadrature part. On time the tone is real and positive,
+sampling late turns it positive, and it turns once per symbol of timing offset. For a channel
+``a^H (X, Y)`` with a unit vector ``a`` both parts are quadratic forms in ``a``, so the tones of
+all channels come from one 2x2 matrix. We sum four of its tones over the slots of a vector: the
+sum ``T_S`` of X and Y, and ``V_X``, ``V_D`` and ``V_C``, which are ``2 T_k - T_S`` for the
+projections X, (X+Y)/sqrt 2 and (X+jY)/sqrt 2. Only the cross products of X and Y are added to
+the usual terms.
 
-.. list-table::
-   :header-rows: 1
-
-   * - seq_ted_select
-     - A
-     - B
-   * - 0
-     - X
-     - Y
-   * - 1
-     - X
-     - 0
-   * - 2
-     - X + Y
-     - 0
-   * - 3
-     - X + jY = (XI - YQ) + j (XQ + YI)
-     - 0
-
-Channel components are 13-bit signed. For every symbol slot ``i < count_v`` and each channel:
+For every symbol slot ``i < count_v``, with ``d = s_i - s_{i-1}`` (13-bit) and ``p = m_{i-1}``,
+the midpoint between the two symbols:
 
 .. code-block:: text
 
-   e_i = Re{ Am_{i-1} * conj(A_i - A_{i-1}) }
-       = AmI_{i-1}*(AI_i - AI_{i-1}) + AmQ_{i-1}*(AQ_i - AQ_{i-1})
+   PX = sXi^2 + sXq^2 - mXi^2 - mXq^2              midpoint m = m_i, after the symbol
+   PY = sYi^2 + sYq^2 - mYi^2 - mYq^2
+   PR = 2 ((sXi sYi + sXq sYq) - (mXi mYi + mXq mYq))
+   PI = 2 ((sXq sYi - sXi sYq) - (mXq mYi - mXi mYq))
+   GX = pXi dXi + pXq dXq
+   GY = pYi dYi + pYq dYq
+   GR = pXi dYi + pXq dYq + pYi dXi + pYq dXq
+   GI = pXq dYi - pXi dYq + pYi dXq - pYq dXi
 
-where slot ``i - 1`` of slot 0 is the last symbol slot (``count - 1``) of the previous vector.
-Slot 0 of vector 0 adds nothing. Each product is 13 x 14 bits in two stages. The vector's
-detector output is
+   T_S = sum (PX + PY) + j sum (GX + GY)
+   V_X = sum (PX - PY) + j sum (GX - GY)
+   V_D = sum PR        + j sum GR
+   V_C = sum PI        + j sum GI
+
+Slot ``i - 1`` of slot 0 is the last symbol slot of the previous vector, as its symbol and its
+midpoint. The G terms of slot 0 of vector 0 are zero. Every product is exact (12 x 12 or
+12 x 13 bits, formed in two stages), the eight sums are 36-bit signed and cannot overflow, and the
+power and Gardner parts need no relative weight because their amplitudes agree within 3% for a
+raised-cosine pulse with a roll-off of 0.1 (``PX + PY`` has a mean of about 53,400 per slot on
+time and ``GX + GY`` about 52,300 a quarter symbol late, at an RMS level of 512 per component).
+Each of the eight sums is then scaled to 16 bits:
 
 .. code-block:: text
 
-   E_v   = sum over i < count_v of e_i(A) + e_i(B)         36-bit signed, cannot overflow
-   ted_v = sat(E_v >>> (L + 6), -(2^23 - 1), 2^23 - 1)
+   t_k = sat(sum_k >>> (L + 4), -32767, 32767)      k = 0 .. 7
 
-With this sign ``ted`` is positive when we sample late. For raised-cosine QPSK with a roll-off of
-0.1 at the nominal level the S-curve of ``ted`` in mode 0 peaks near 780 at a quarter symbol off
-and has a slope of about 2,300 per sample at the origin. The projections in modes 2 and 3
-exist because at half-symbol DGD at 45 degrees the S-curves of the two polarizations cancel in
-the sum while one projection keeps at least 58% of it. The sequencer steps through modes 1 to 3
-after a timing timeout. ``seq_ted_select`` fans out to every slot, so it is registered with the
-vectors. The detector terms of vector v are formed when vector v + 12 arrives, with the value the
-select had when vector v + 11 arrived. This holds for slot 0 as well, because the last pair of the
-previous vector is kept as samples and projected together with the slots of vector v.
+in the order ``T_S``, ``V_X``, ``V_D``, ``V_C`` for the in-phase parts (k = 0 to 3) and the same
+for the quadrature parts (k = 4 to 7). Tone k is ``t_k + j t_{k+4}``.
+
+The determinant
+---------------
+
+With ``M`` the clock-tone matrix, ``Q = T_S^2 - V_X^2 - V_D^2 - V_C^2 = 4 det M``. After DGD the
+signal has two principal states whose tones are a half turn of DGD apart, so ``det M`` is the
+product of the two states' tones and its phase is twice the phase at the midpoint between them.
+Its zero is therefore the principal-state midpoint for any DGD up to half a symbol and any
+polarization state, which is also the zero of tg_mimo's tap-centroid term, and PDL scales it by a
+positive factor without moving its phase. ``Q`` repeats every half symbol, and the half is
+resolved once during acquisition (see below).
+
+Squaring a tone estimate squares its noise as well, and at NS = 8 a vector's tones come from four
+slots, so the noise term would swamp ``Q``. We therefore multiply each new tone by a smoothed copy
+that contains none of its noise. Each tone has a smoother ``U_k`` (``16 + A`` bits, with
+``A = max(8 - L, 2)``: 64 vectors at NS = 8, four at NS = 128, about 256 symbols either way) and a copy ``W_k`` of its value
+before the last update. Vector v is multiplied by ``u_k = W_k >>> A`` as it is when vector v's own
+update is made:
+
+.. code-block:: text
+
+   Q_v  = sum over k = 0..3 of  sigma_k (t_k + j t_{k+4}) (u_k + j u_{k+4})
+   R_v  = sum over k = 0..3 of  (t_{k+4} u_k - t_k u_{k+4})
+   sigma = (+1, -1, -1, -1)
+
+   if flip_v:             u_k = -u_k (32767 for -32768),  U_k = -U_k
+   if not seq_freewheel:  W_k = U_k,  U_k = U_k - (U_k >>> A) + t_k
+
+``flip_v`` is set for the first vector laid out after a half-symbol step of the NCO (see
+Half-symbol resolution). That step turns every tone by half a cycle, and without the negation
+``Q`` of the following vectors would change sign until the smoothers had caught up, which pushes
+the loop away and drops the lock. ``u`` is thus the smoothed tone before the previous vector was added. The previous vector is left
+out because slot 0 reuses its last symbol and midpoint, and that shared noise biased the
+quadrature part of ``Q`` by several times its signal at NS = 8. ``Re Q``, ``Im Q`` and ``R`` are
+36-bit signed. Each 16 x 16 product is formed as a signed high-byte and an unsigned low-byte
+product in one stage and added in the next.
+
+On time and without noise, ``Q`` at an RMS level of 512 per component is about ``1.1 x 10^7``
+(``(53,400 / 16)^2``) in any polarization state and at any DGD up to half a symbol. PDL with a
+power ratio ``g`` multiplies ``det M`` by ``1/g`` in any orientation, and holding the total power
+constant brings the factor to ``4g / (1 + g)^2``. tg_ingress normalizes each polarization on its
+own, which can only raise it, so the worst state is a PDL axis at 45 degrees to X and Y, where
+both polarizations keep equal power. At 6 dB that is 0.64 of the lossless ``Q``, about
+``7.1 x 10^6`` at level 512, and the normalization brings the detector's slope back within a
+factor of two.
+
+The detector costs 16 real products per slot more than a summed Gardner detector with an energy
+contrast (28 against 12: 16 of 12 x 12 bits and 12 of 12 x 13 bits), which is 1,040 more per
+cycle at NS = 128, plus 34 products of 16 x 8 bits per vector for ``Q``, ``R`` and the
+half-symbol test.
+
+Normalization and detector output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``Q`` grows with the square of the signal level and shrinks with PDL, so the loop gain would
+follow both. We take a power-of-two shift from the smoothed magnitude of ``Q`` instead of
+dividing. ``Q`` is summed over blocks of ``2^BL`` vectors, ``BL = max(6 - L, 1)`` (16 vectors at
+NS = 8, two at NS = 128), and the block magnitude is smoothed over four blocks:
+
+.. code-block:: text
+
+   B     = sum of Q_v over the block                (36 + BL)-bit signed per part
+   b     = (|Re B| + |Im B|) >> BL
+   M     = first block ? 4 b : M - (M >> 2) + b      42-bit unsigned, reset 0
+   s     = first block done ? min(max(msb(M >> 2) - 8, 0), 31) : 15
+   q_v   = sat(Im Q_v >>> s, -32767, 32767)
+   det_v = sat(q_v + S_{v-3}, -32767, 32767)        S below, 0 for v < 3
+   rot_v = sat(R_v >>> s, -32767, 32767)
+
+``msb(x)`` is the index of the highest set bit. ``q`` has an S-curve of period one sample
+(half a symbol) with a slope near ``2 pi 2^8 |Q| / 2^msb`` per sample, between about 1,600 and
+3,200 per sample. The block index, the block sums and ``C`` below advance only on live vectors
+while ``seq_freewheel`` is low. ``M`` takes a block in the vector after its last one. Until the
+first block is complete, ``s`` is 15, which suits the level tg_ingress delivers.
+
+Single-period term
+~~~~~~~~~~~~~~~~~~
+
+An S-curve that repeats every half symbol has its unstable point a quarter symbol from the lock
+point, half the margin of a Gardner detector. At 12 dB and NS = 8 noise pushed the loop over it
+and the lock metric could not hold, so the loop drifted in holdover (``noise_12db`` failed with
+a timing error of 0.60 sample RMS). The summed Gardner term of the sum tone turns once per symbol,
+but under PDL its zero moves toward the stronger principal state (0.2 sample at 0.3T and 6 dB
+with the states on the PDL axis). We therefore add a term built from the sum tone whose zero is
+exactly the determinant's:
+
+.. code-block:: text
+
+   r_v   = sat(Re Q_v >>> s, -32767, 32767)
+   n_v   = min((M >> 2) >> s, 1023)                  the dn of the lock detector
+   P_v   = n_v t_4 + q_v u_0 - r_v u_4                 34-bit signed, exact
+   h_v   = msb(M >> 2) / 2 + 2                          integer division, msb(0) taken as 0
+   S_v   = started ? P_v >>> h_v : 0
+
+``t_4`` is the quadrature part of the vector's own sum tone and ``u_0``, ``u_4`` are the smoothed
+sum tone that its products used (after a flip). ``s``, ``M`` and ``started`` (the first block done)
+are taken as for ``q_v``. With the sum tone at the phase of the principal-state midpoint ``phi``
+plus an offset ``psi`` that PDL brings, ``n t_4`` turns as ``sin(phi + psi)`` and
+``Im(Q U*)`` as ``sin(phi - psi)``, so their sum is ``2 sin(phi) cos(psi)``, which turns once per
+symbol with its zero at the midpoint. The shift by ``h`` divides by about ``sqrt |Q|``, so ``S``
+against ``q`` scales with ``|T_S| / sqrt |Q|``, which is ``cos(pi DGD / T)`` without PDL. The
+detector is then about ``sin 2 phi + k sin phi`` with ``k`` between 0.7 and 1.4 times that
+cosine, depending on where ``M`` falls between two powers of four. Without DGD the unstable point
+moves from a quarter symbol to a third of a symbol or more from the lock point, and the zero half
+a symbol away keeps a slope of only a third of the right one. At half-symbol DGD the sum tone
+cancels, ``S`` fades and the detector is the determinant alone.
+
+``P`` is formed from registers of the stage of ``q`` (``n``, ``t_4``, ``u_0`` and ``u_4`` delayed
+with the vector), as six 16 x 8 half products when vector v + 25 arrives, and summed when v + 26
+arrives. ``S_v`` joins ``q_{v+3}`` so that the term adds nothing to the loop delay of ``q``, and
+the error of vector v thus carries ``S`` of vector v - 3. The term costs three 16 x 16 products
+per vector (as six halves) and about 160 register bits, nothing per slot.
+
+On ``noise_12db`` (``make unit-tr NS=8``, 12 dB, +200 ppm, random polarization) the loop now
+tracks at 0.127 sample RMS and stays on its half symbol after the lock, where the determinant
+alone ended at 0.60 sample RMS. The lock rises late there (cycle 13,100), because the coherence of
+``Q`` is noisy at NS = 8 (see Lock detector). Other polarization states at 12 dB and NS = 8 can
+still drop the lock and slip in holdover, where the amplitude contrast is weak.
+
+Half-symbol resolution
+~~~~~~~~~~~~~~~~~~~~~~
+
+The loop can settle at either zero of ``Q``. The sum tone tells them apart where it is strong:
+its in-phase part is positive at the right one and negative half a symbol away. At 45 degrees it
+keeps ``cos(pi DGD / T)`` of the magnitude of ``sqrt Q``, so it is strong enough up to a DGD of
+T/3. For every vector we test
+
+.. code-block:: text
+
+   wrong = u_0 < 0  &&  u_0^2 >= (M >> 2) >> 2
+
+with ``u_0`` the in-phase sum tone that vector v's products used and ``M`` as it is when vector
+v + 25 arrives. While ``tr_lock`` is high and the registered ``mimo_lock`` is low, a run of 64 lock
+decisions at which ``wrong`` holds steps the NCO by one sample, and the run starts again. The
+step is made in the NCO update two vectors after the decision (``half_v``): the new ``pos`` from
+the NCO equations gets ``-2^24`` added when it is at least one sample and ``+2^24`` otherwise.
+The step turns every tone by half a cycle, and the smoothers are negated with the first vector
+laid out after it (``flip``), so ``Q``, ``C`` and ``M`` carry on unchanged and the lock stays up,
+while ``S`` turns with the tones and holds the loop on the new half. Once tg_mimo has locked the half is
+never changed again, because the equalizer has converged on it. The test is repeated until then
+rather than made once, because at NS = 8 the loop can still slip by half a symbol while it
+settles. ``pos`` stays within [-1/16, 2 + 1/8) with the step, and the re-packer can hold one
+pair more than the clock rate alone brings. Above T/3 the test does not
+fire, and the two zeros put the principal states at ``+-DGD/2`` or ``+-(T - DGD)/2``, which the
+equalizer compensates equally well, with its centroid zero at the same place. The step with a
+one-position tap shift after tg_mimo locks, which would settle that case too, is not in the design.
+
+The transmitted symbol that lands in output lane 0 depends on the path of the acquisition,
+because every wrap of ``pos`` during the pull-in writes one pair more or one less. The unit makes
+no promise about it, and tg_frm finds the frame in any lane. It still matters at NS = 8 when the
+header hunt threshold is set below NSYM. On ``timeout_y_restart`` (``make top-test NS=8
+TEST=timeout_y_restart SEED=1``) this detector puts the X header in lane 1 after both
+acquisitions, and on ``source_loss`` after the first, where the summed Gardner detector put it in
+lane 0. The symbols of every lane are taken on the symbol instants in both cases. That test and ``source_loss`` set a threshold of
+3, which lets the symbol just before the X header match. The hunt keeps the first hit in lane
+order, so with the header in lane 1 it takes lane 0 and aligns X one symbol early (tg_frm
+specification, section Lock). This is why both tests fail with the determinant detector and pass
+with the summed one.
 
 Carrier offset
 ~~~~~~~~~~~~~~
 
-The detector, the lock metric and the frequency detector all work on the clock tone, which comes
-from the two roll-off edges of the signal spectrum, at ``+-Rs/2`` around the carrier. They need
-both edges to reach tg_tr. A carrier offset ``df`` moves the edges to ``df +- Rs/2``, so any
-filter ahead of us must pass ``|f|`` up to ``(1 + 0.1) Rs/2 + |df|``. The detector product itself
-is a function of the phase difference across half a symbol, and at an offset of 5 GHz it keeps
-``cos(pi df/Rs)``, about 90%, of its slope.
-
-A root-raised-cosine matched filter centered at 0 Hz in the CD coefficient set does not meet
-this. It removes the upper edge at a positive offset and the lower edge at a negative one, and
-with one edge gone the signal carries no tone at the symbol rate at all. For example, the slope
-of the S-curve drops to about half at 1.4 GHz, to a few percent at 2.5 GHz, and to nothing from
-about ``0.1 Rs`` (3.4 GHz). On the top-level test at +2.5 GHz the lock metric's ``qm`` then sits
-near 20 to 80 instead of about 580, and the lock drops again within a few hundred vectors. The
-same stimulus with the matched filter's passband widened by 5 GHz on each side locks within
-about 500 cycles with ``qm`` near 580 and ``dm``, and after the sequencer's cold restart it keeps
-the lock for the rest of the run except for one loss of about 250 cycles. The fix therefore
-belongs ahead of tg_tr, for example a matched filter centered on the coarse frequency estimate.
+The tones come from the two roll-off edges of the signal spectrum, at ``+-Rs/2`` around the
+carrier, so both edges must reach tg_tr. A carrier offset ``df`` moves the edges to
+``df +- Rs/2``, and any filter ahead of us must pass ``|f|`` up to ``(1 + 0.1) Rs/2 + |df|``. A
+root-raised-cosine matched filter centered at 0 Hz in the CD coefficient set removes one edge at
+an offset of more than about ``0.1 Rs`` (3.4 GHz), and no tone is left. The Gardner part keeps
+``cos(pi df/Rs)`` of its slope, about 90% at 5 GHz, and the power part is unaffected.
 
 Centroid term and loop error
 ----------------------------
@@ -291,213 +435,148 @@ Centroid term and loop error
 .. code-block:: text
 
    cent_v = mimo_lock ? (mimo_centroid * cfg_centroid_weight) << 2 : 0
-   err_v  = sat(ted_v + cent_v, -(2^23 - 1), 2^23 - 1)
+   err_v  = sat(det_v + cent_v, -(2^23 - 1), 2^23 - 1)
 
 A positive centroid means the equalizer's energy sits in the taps above the center, which is what
-it does when we sample late, so it adds with the sign of a late Gardner error. A weight of
-37 gives one sample of centroid offset the same weight as one sample of timing error in the
-Gardner S-curve at the nominal level in mode 0. ``mimo_centroid``, ``mimo_lock`` and
-``cfg_centroid_weight`` are registered on the core clock as they arrive from other units, and
-those registers are sampled when vector v + 17 arrives. The term of ``err_v`` therefore uses the
-values the three inputs had in the clock cycle before the one in which vector v + 17 arrives,
-which need not be a vector cycle (after a reset the registers read 0, and ``seq_restart`` does not
-clear them). The term enters ``err_v``, which is formed when vector v + 18 arrives.
-``cfg_kp_shift`` and ``cfg_ki_shift`` apply to ``err_v`` when vector v + 19 arrives.
+it does when we sample late, so it adds with the sign of a late detector output. A weight of 37
+gives one sample of centroid offset the same weight as about one sample of timing error at a
+detector slope of 2,400 per sample. ``mimo_centroid``, ``mimo_lock`` and ``cfg_centroid_weight``
+are registered on the core clock as they arrive from other units, and those registers are sampled
+when vector v + 24 arrives. The term of ``err_v`` therefore uses the values the three inputs had
+in the clock cycle before the one in which vector v + 24 arrives (after a reset the registers read
+0, and ``seq_restart`` does not clear them). ``err_v`` is formed when vector v + 25 arrives, and
+``err_v`` and ``rot_v`` are zero for vectors that are not live. ``cfg_kp_shift`` and
+``cfg_ki_shift`` apply to ``err_v`` when vector v + 26 arrives.
 
 Loop filter
 -----------
 
-The loop error of vector v reaches the NCO with a loop delay of ``D = 20`` vectors. The filter
-input of vector v is ``u_v = err_{v-20}``, and ``u_v = 0`` for v < 20. With ``fw_v`` the holdover
+The loop error of vector v reaches the NCO with a loop delay of ``D = 27`` vectors. The filter
+input of vector v is ``u_v = err_{v-27}``, and ``u_v = 0`` for v < 27. With ``fw_v`` the holdover
 state (below) as it is when vector v arrives:
 
 .. code-block:: text
 
    prop_v  = mute_v ? 0 : sat((u_v << 13) >>> cfg_kp_shift, -2^20, 2^20)
-   d_v     = fd_{v-22} >>> 12
-   out_v   = (d_v < 0 && f_v >= 8192) || (d_v >= 0 && f_v <= -8192)
-   t_v     = (tr_lock || out_v) ? 0 : d_v
+   r_v     = rot_{v-26} >>> max(12 - 2L, 0)
+   out_v   = (r_v < 0 && f_v >= 8192) || (r_v >= 0 && f_v <= -8192)
+   t_v     = (tr_lock || out_v) ? 0 : r_v
    f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
 
-Here ``mute_v`` is the mute of the proportional path (see Holdover), ``tr_lock`` is the lock
-state when vector v arrives, and ``fd`` is the acquisition frequency
-detector below (``fd_w = 0`` for w < 0). The detector may move ``f`` outward only while
-``|f|`` is below 8,192 (250 ppm), which is explained with the detector.
+Here ``mute_v`` is the mute of the proportional path (see Holdover) and ``tr_lock`` is the lock
+state when vector v arrives. When ``half_v`` is set (the half-symbol step of the decision made
+when vector v - 1 arrived), ``pos_{v+1}`` from the NCO equations is moved by one sample as
+described above. The
+rotation term may move ``f`` outward only while ``|f|`` is below 8,192 (250 ppm).
 
 ``prop`` is a phase step of at most 1/16 sample per vector, applied to ``pos`` as shown in the
-NCO equations. The error of vector v therefore moves the position of vector v + 21 first. The
+NCO equations. The error of vector v therefore moves the position of vector v + 28 first. The
 pipeline behind the delay is: NCO (1 vector), slot products and positions (2), tap selection and
-Farrow taps (5), tap products and sums (3), detector channels, products and slot terms (4), sums
-over the slots (2), loop error (1), gain shifts (1) and the filter itself (1). The gain shifts
-are registered, and so are the step candidates with and without ``prop`` together with
-``mute_v``, so that the NCO recursion itself is one 28-bit addition behind a select per vector and
-``seq_freewheel`` only reaches a register.
+Farrow taps (5), tap products and sums (3), tone products, pairs and slot tones (5), sums over the
+slots (2), tone scaling (1), tone products (2), tone combinations and ``Q`` (2), normalization (1),
+loop error (1), gain shifts (1) and the filter itself (1). The single-period term ``S`` reaches the
+loop error three vectors later than ``q`` of the same vector, so its own loop delay is 30 vectors.
+The gain shifts are registered, and so are the step candidates with and without ``prop`` together with ``mute_v``, so that the NCO
+recursion itself is one 28-bit addition behind a select per vector and ``seq_freewheel`` only
+reaches a register.
 
-At the nominal level in mode 0 the proportional path corrects a fraction ``g = 1.14 / 2^cfg_kp_shift``
-of a timing error per vector. ``cfg_kp_shift = 6`` (g near 1/56, ``g * D`` near 0.36) with
-``cfg_ki_shift = 3`` at NS = 8 gives a damping near 1, and ``cfg_ki_shift = 5`` at NS = 128 a
-damping near 0.55, which the tests use. A larger
-``cfg_kp_shift`` lowers the jitter from the detector's pattern noise, which is large at a roll-off
-of 0.1. In noise the NS = 8 gains are on the edge. At 12 dB SNR per symbol they give 0.12 to 0.17
-sample RMS and slip cycles on some seeds of the unit test, while ``cfg_kp_shift = 7`` with
-``cfg_ki_shift = 5`` gives about 0.08 and passes every seed tried.
+The detector's slope at the normalized level is close to the old Gardner detector's, so the same
+gains apply: ``cfg_kp_shift = 6`` with ``cfg_ki_shift = 3`` at NS = 8 and ``cfg_ki_shift = 5`` at
+NS = 128. The determinant collects the noise of four tones where the summed Gardner detector had
+one, and the loop delay is seven vectors longer, so the timing jitter is larger than before.
 
-Acquisition frequency detector
-------------------------------
+Acquisition rotation term
+-------------------------
 
-The Gardner sum and the L1 contrast between the symbol instants and the midpoints are the sine
-and the cosine of the phase of the symbol-rate clock tone. While the clock slips, that phase
-turns, and the cross product of two consecutive vectors measures how fast:
-
-.. code-block:: text
-
-   l_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|           symbol samples
-   lm_i = same on the midpoints
-   C_w  = sum over i < count_w of (l_i - lm_i)         23-bit signed
-   s_w  = sat(ted_w, -32767, 32767)
-   c_w  = sat(C_w >>> L, -32767, 32767)
-   fd_w = s_w * c_{w-1} - c_w * s_{w-1}            33-bit signed, s_{-1} = c_{-1} = 0
-
-The L1 contrast is taken on X and Y whatever ``seq_ted_select`` is. ``fd`` is positive when we
-drift late. It drives the integrator until the lock detector declares
-lock, and it is what makes acquisition work at NS = 128. There a clock offset of 200 ppm moves
-the tone by a quarter cycle within the 20-vector loop delay, and at that phase lag the Gardner
-loop alone pulls the integrator the wrong way, out to its limit. At NS = 8 the same offset moves
-the tone 16 times slower, and the detector only speeds up the pull-in. The error of vector w
-enters ``fd`` when vector w + 18 arrives, the products take two more vectors, and ``fd_w``
-reaches the integrator when vector w + 22 arrives.
-
-In noise ``fd`` has a bias. Slot 0 of vector w reuses the last symbol and midpoint of vector
-w - 1, so ``s_w`` and ``c_{w-1}`` share noise while ``c_w`` and ``s_{w-1}`` do not. Left alone
-until lock, the bias can walk ``f`` into its limit at 12 dB SNR even at 0 ppm. We therefore let
-the detector push ``f`` outward only up to 8,192 (250 ppm), which covers the supported 200 ppm
-with margin. Beyond that it can still pull ``f`` back toward zero, and Gardner alone pulls in the
-rest.
-
-On the top-level operating channel (``make top-test NS=8 TEST=operating_pos``) this bias pushes
-``f`` up before lock at either sign of the clock offset. At +200 ppm, where the clock needs about
--6,700, it drove ``f`` to +3,800 before the first lock and to the +8,192 limit within 500 cycles
-of a later cold start. The bias only decides there because the clock tone reaching us is weak
-(``qm`` near 130, against 330 on the -200 ppm channel, see Carrier offset above). At NS = 8 the
-detector has a second fault. A vector holds only four slots, so ``s_w`` and ``c_w`` carry the
-pattern noise of four symbols, and ``fd`` spreads by several hundred LSB of ``f`` per vector
-while the turning of the tone at 200 ppm adds well under one. Before lock this walked ``f`` by
-7,000 to 10,000 within 200 vectors of a cold start even at 0 ppm. A sine without slot 0, with
-both values averaged over blocks of 64 slots as in the lock detector and the cross product formed
-once per block, removes both. On that channel it holds ``f`` between -6,000 and -7,500 from the
-first lock and the frame locks at cycle 13,704, and the -200 ppm channel still locks. It is not
-in the design yet, because it changes the acquisition path of every test and the 16QAM mode
-change test (``TEST=mode_change``) then sees two unflagged bit errors in 466,000, where it sees
-none with the present detector.
+While the clock slips, every tone turns at the same rate, and ``R`` is the sum of the tones'
+turns from the smoothed value to the new one (the in-phase and quadrature parts of ``t u*``
+summed over the four tones with equal signs, so it never cancels). It is positive when we drift
+late and drives the integrator until the lock rises, which matters at NS = 128, where 200 ppm
+turns the tone a quarter cycle within the loop delay. Its shift ``max(12 - 2L, 0)`` makes its pull
+per vector about 1% of the frequency error at NS = 128 and negligible at NS = 8, where its noise
+would otherwise walk ``f`` by thousands before lock.
 
 Lock detector
 -------------
 
-The lock detector measures how steady the clock tone is rather than how large it is. It looks at
-the tone's cosine through two contrasts between the symbol instants and the midpoints, both
-always taken on X and Y whatever ``seq_ted_select`` is. The first is taken on the energy
-``|X|^2 + |Y|^2`` and the second on the L1 amplitude ``|XI| + |XQ| + |YI| + |YQ|``, which is
-the contrast the frequency detector uses. A Nyquist pulse puts more energy in the symbol
-instants than in the midpoints, and constant-modulus symbols also have a larger L1 amplitude
-there, so both contrasts are positive when we sample on time and change sign every half symbol
-while the clock slips. For each contrast we compare its smoothed mean with the smoothed
-magnitude of the same contrast summed over blocks of about 64 slots. The ratio is near 1 when the
-tone stands still and near 0 when it turns.
-
-The energy contrast depends only on the pulse and the symbol power. A polarization rotation ahead
-of us and the carrier phase leave it unchanged, and it is the same in QPSK and 16QAM. The L1
-contrast has neither property. Behind a rotation of 53 degrees it shrinks from 21% of the
-symbol-instant level to 1%, at 45 degrees it turns negative, and in 16QAM at 17 dB its ratio
-drops below the release level often enough to lose the lock. On QPSK without such a rotation,
-however, the symbol instants all carry the same L1 amplitude, and the L1 ratio is much less
-noisy than the energy ratio. On the unit test ``noise_12db`` (``make unit-tr NS=8``), with the
-energy contrast alone driving the lock, its ratio fell below 0.25 in 1,153 of 20,978 decisions,
-where the L1 ratio did so in 13. Both are therefore used. The lock rises when the L1 ratio
-reaches the lock-on level, as it always has, or when the energy ratio has been at that level for
-64 decisions in a row. It falls when both ratios are below the release level. Where the L1 tone
-is clean, the lock therefore behaves as it did with the L1 contrast alone, and the energy tone
-takes over where rotation or modulation weaken it.
-
-The 64 decisions keep a slipping clock from raising the lock through the energy tone. While the
-tone turns once in about 50 vectors, as after a clock step of 5,000 ppm at NS = 8, the energy
-ratio still passes the lock-on level for a few decisions at a time. The fall has no such delay,
-so a real loss drops the lock as fast as the smoothing allows. A smoothing of the energy
-contrast over 256 vectors instead of 64 would make the count unnecessary, but it delays the fall
-on that clock step long enough for the phase and frame stages to fail first, and the sequencer
-then goes cold without a holdover (``make top-test NS=8 TEST=timing_loss``).
-
-Note that a contrast must not be divided by the total energy or amplitude instead. That ratio is
-only a few percent on time, and noise adds to the normalizer but not to the contrast, so its
-level would depend on the SNR and no fixed threshold would suit it.
-
-Per vector, with blocks of ``B = 2^K`` vectors, ``K = max(6 - L, 0)`` (16 vectors at NS = 8,
-one at NS = 128):
+The lock detector measures how steadily ``Q`` points at zero phase. Its in-phase part is smoothed
+over 64 vectors and compared with the block magnitude ``M`` used for the normalization:
 
 .. code-block:: text
 
-   e_i  = (XI_i^2 + XQ_i^2 + YI_i^2 + YQ_i^2) >> 10  symbol samples, 0 to 2^14
-   em_i = same on the midpoints
-   l_i  = |XI_i| + |XQ_i| + |YI_i| + |YQ_i|           symbol samples
-   lm_i = same on the midpoints
-   E_v  = sum over i < count_v of (e_i - em_i)         22-bit signed
-   C_v  = sum over i < count_v of (l_i - lm_i)         23-bit signed
-   P_v  = sum over i < count_v of (l_i + lm_i)
-   Ps  += P_v - (Ps >> 6)                            29-bit unsigned, reset 0
-   pm   = Ps >> 12
+   C    = C - (C >>> 6) + Re Q_v                    42-bit signed, reset 0
+   cn   = sat((C >>> 6) >>> s, -32767, 32767)
+   dn   = min(((M >> 2) >> s), 1023)
+   on   = cn * 65536 >= dn * cfg_lock_on
+   off  = cn * 65536 <  dn * cfg_lock_off
 
-and for each contrast ``Z_v`` (``E_v`` and ``C_v``) a state of its own:
+The ratio is near 0.7 to 0.9 while locked and near zero while the clock slips, whatever the level,
+the polarization state, the DGD and the PDL. At 12 dB and NS = 8, however, the smoothed in-phase
+part crosses the release level for a few tens of vectors at a time, so both decisions need a run
+of 48 agreeing comparisons. ``cn`` and ``dn`` are formed when vector v + 25
+arrives, the products when v + 26 arrives and the comparisons when v + 27 arrives. A lock decision
+is made when vector n arrives, for every n >= 28, from the comparisons of vector n - 28 and the
+power check of vector n - 23. ``pm`` is the smoothed signal power of the former lock detector:
 
 .. code-block:: text
 
-   Qs  += Z_v - (Qs >>> 6)                           29-bit signed, reset 0
-   if v mod B == 0:
-     Ds += |Qb| - (Ds >> (6 - K))                    29-bit unsigned, reset 0
-     Qb  = Z_v                                       24-bit signed, reset 0
+   l_i   = |sXi| + |sXq| + |sYi| + |sYq| + |mXi| + |mXq| + |mYi| + |mYq|
+   P_v   = sum over i < count_v of l_i
+   Ps   += P_v - (Ps >> 6)                          29-bit unsigned, reset 0
+   pm    = Ps >> 12
+
+The coherence of ``Q`` alone dropped the lock on ``noise_12db``, where a vector's ``Q`` carries
+about ten times its mean in noise and even the ratio of the smoothed sums stays near 0.3 for
+hundreds of vectors while the loop tracks. The L1 amplitude contrast between symbol instants and
+midpoints is far cleaner in QPSK, because every symbol instant carries the same amplitude, but it
+depends on the polarization state (at a rotation of 45 degrees it turns negative on time). It
+therefore only holds the lock and never raises it. Per vector, with blocks of ``2^K`` vectors,
+``K = max(6 - L, 0)`` (16 vectors at NS = 8, one at NS = 128):
+
+.. code-block:: text
+
+   c_i   = |sXi| + |sXq| + |sYi| + |sYq| - |mXi| - |mXq| - |mYi| - |mYq|
+   A_v   = sum over i < count_v of c_i                23-bit signed
+   As   += A_v - (As >>> 6)                           29-bit signed, reset 0
+   if v mod 2^K == 0:
+     Ds += |Ab| - (Ds >> (6 - K))                     29-bit unsigned, reset 0
+     Ab  = A_v                                        24-bit signed, reset 0
    else:
-     Qb += Z_v
-   qm   = Qs >>> 6,  dm = Ds >> 6
+     Ab += A_v
+   aon  = (As >>> 6) * 65536 >= (Ds >> 6) * cfg_lock_on
+   aoff = (As >>> 6) * 65536 <  (Ds >> 6) * cfg_lock_off
 
-The smoothing time constant is 64 vectors for ``Qs`` and ``Ps`` and ``2^(6 - K)`` blocks, also
-64 vectors, for ``Ds``, so at steady state ``qm/dm`` is the mean of the block contrast over its
-mean magnitude. A slot adds at most 2^14 to ``|E_v|`` and 2^15 to ``P_v``, so ``|E_v|`` stays
-below 2^21 and ``P_v`` below 2^22 (65 slots at NS = 128). ``|Qb|`` stays below 2^22 (80 slots
-in a block of 16 vectors at NS = 8), which keeps every sum below 2^28 without saturation. ``qm``
-(signed) and ``dm`` are 23 bits and ``pm`` is 17 bits. ``Ps`` only checks that there is a
-signal. The contrasts keep six more bits than the power because they are only a few percent of
-it. The squares are formed in the first detector stage, the energies in the next and the energy
-contrast in the third, so its sum is complete at the same stage as the other sums.
+``As``, ``Ds`` and ``Ab`` advance on every live vector, also under freewheel, and the decision
+made when vector n arrives uses ``aon`` and ``aoff`` of vector n - 23. No sum can overflow at the
+supported sizes.
 
-``cfg_lock_on`` and ``cfg_lock_off`` are registered on the core clock, and each product of a
-threshold with a ``dm`` is formed as four nibble products, two byte sums and the full sum over
-the three stages after the smoothed sums. A lock decision is made when vector n arrives, for
-every n >= 22, from the sums as they were after vector n - 22 was added (the sums are complete
-18 vectors after a vector arrives, and the comparison takes four more). With ``warm`` the number
-of decisions since reset, restart or the last loss (saturating at 256, and counted after the
-decision), and ``steady`` the number of decisions in a row, this one included, at which
-``pm >= 16`` and the energy contrast passed the lock-on level (saturating at 64, and cleared
-only by reset and restart):
+With ``warm`` the number of decisions since reset, restart or the last loss that were made while
+``seq_freewheel`` was low (saturating at 256):
 
 .. code-block:: text
 
-   on(E)  = qm(E) * 65536 >= dm(E) * cfg_lock_on,   likewise on(C)
-   off(E) = qm(E) * 65536 <  dm(E) * cfg_lock_off,  likewise off(C)
-   steady = (pm >= 16 && on(E)) ? min(steady + 1, 64) : 0
-   rise   = !tr_lock && warm >= 256 && pm >= 16 && (on(C) || steady == 64)
-   fall   = tr_lock && (pm < 16 || (off(E) && off(C)))
+   son  = on  ? min(son + 1, 48) : 0               at every decision
+   soff = off ? min(soff + 1, 48) : 0
+   run  = seen ? 8 : 48
+   rise = !tr_lock && warm >= 256 && pm >= 16 && son == 48
+   fall = tr_lock && (pm < 16 || (soff >= run && aoff) || seq_freewheel)
+   seen = set at a decision without a fall at which tr_lock and aon hold
 
-A fall clears ``tr_lock``, sets ``hold`` and clears ``warm``. A rise sets ``tr_lock`` and clears
-``hold``. The ``pm`` term of the fall drops the lock on a dead input, where every ``qm`` and
-``dm`` decays to zero. ``cfg_lock_off`` must be below ``cfg_lock_on``.
+A fall clears ``tr_lock``, ``seen`` and ``warm`` and sets ``hold``. A rise sets ``tr_lock`` and
+clears ``hold``. ``son`` and ``soff`` are cleared by reset and restart only, ``seen`` also by a
+re-packer error. Once the amplitude contrast has stood above the lock-on level under lock, it is
+trusted to confirm a loss, and a run of 8 suffices. On the clock step of ``clock_step`` the lock
+then drops 113 vectors after the step instead of 197 (``make unit-tr NS=8``). At the top level
+this lets it fall before the carrier stages have used up their fallbacks, so the sequencer holds
+over instead of going cold (``make top-test NS=8 TEST=timing_loss``). Where the contrast never
+rose (a rotation near 45 degrees, half-symbol DGD) the run stays at 48.
 
-The recommended thresholds are ``cfg_lock_on = 32768`` (0.5) and ``cfg_lock_off = 16384``
-(0.25). While the clock slips by most of a symbol per 64 vectors, as at 200 ppm and NS = 128
-before the frequency detector has pulled in, both ratios stay near zero. At NS = 8 the tone turns
-slowly enough that a ratio reaches the lock-on level while the clock is still within a quarter
-symbol of the tone's peak, and from there the Gardner loop alone pulls in. The earliest lock is
-at vector 278 after a reset.
-
-The ``qm`` values quoted under Carrier offset, Acquisition frequency detector and Holdover are
-those of the L1 contrast ``C``, measured when it alone drove the lock.
+A freewheel command drops the lock because the metric is held through it, so a warm restart after a loss of
+signal locks only on the returning signal, at least 256 vectors after the command ends. tg_seq
+commands it in LOS_HOLD only, so that the metric keeps running in HOLDOVER and the lock can return
+there.
+``cfg_lock_off`` must be below ``cfg_lock_on``, and the recommended values are 32768 (0.5) and
+16384 (0.25).
 
 Holdover
 --------
@@ -507,6 +586,12 @@ overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``se
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
 or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
 frequency and the interpolator keeps producing pairs, which leave flagged suspect.
+
+While ``seq_freewheel`` is high the tone smoothers ``U`` and ``W``, the block sums, the block
+index and ``C`` hold their values, and so does ``M`` because no block completes. A loss of signal
+therefore leaves the reference tones and the normalization where they were, and when the signal
+returns the detector starts from the phase and the level the loop had before. ``pm`` keeps
+running, so a dead input still shows.
 
 The proportional path is muted in holdover too, with one exception. With ``sf_v`` the value of
 ``seq_freewheel`` when vector v arrives and ``rel`` a flag that is 0 after a reset or restart:
@@ -565,7 +650,8 @@ entries from the inputs of the storage rather than from the storage itself, so t
 no latency and a read still leaves in the next cycle. Only the storage contents lag by a cycle,
 which the conservation proof accounts for.
 
-Every pair is emitted exactly once and in the order written. Output lane 2m is the symbol of pair
+The half-symbol step of the NCO can add one pair to any of these fills. Every pair is emitted
+exactly once and in the order written. Output lane 2m is the symbol of pair
 m and lane 2m + 1 its midpoint, each as 12-bit I in [11:0] and Q in [23:12]. ``repack_fill`` is
 the fill at the start of the cycle.
 
@@ -580,8 +666,9 @@ Latency
 -------
 
 A vector's pairs are written to the re-packer twelve valid vectors after the vector arrives and
-leave at least one cycle later. The loop delay is ``D = 20`` vectors, and a lock decision uses the
-metric of the vector that arrived 22 vectors earlier. Bubbles only stretch these delays in
+leave at least one cycle later. The loop delay is ``D = 27`` vectors, and a lock decision uses the
+tone metric of the vector that arrived 28 vectors earlier (23 for the amplitude contrast and the
+power check). Bubbles only stretch these delays in
 cycles.
 
 Restart and reset
@@ -601,7 +688,7 @@ The unit testbench runs the RTL beside a per-vector model written from this docu
 compares every pair that leaves the re-packer, in order, and every output suspect flag. It uses
 raised-cosine QPSK (roll-off 0.1, two samples per symbol) from ``gen.py``, noiseless except for
 one noisy record, and runs at NS = 8
-(``make unit-tr NS=8``), and it also passes at NS = 16. At NS = 128, where the generator alone
+(``make unit-tr NS=8``). At NS = 16 it was not run after the determinant detector came in. At NS = 128, where the generator alone
 takes about four minutes, the suite was last run before the tap selection and the re-packer took
 their present form. Every run ends with idle cycles that drain the re-packer,
 and the pairs left behind must equal the fill and be fewer than NSYM. The bound checker asserts
@@ -625,23 +712,27 @@ overflow, and that the loop only moves on a valid vector.
        noise at 12 dB SNR per symbol: lock, still locked at the end, ``|f|`` below 16,000
        throughout, and a timing error below 0.2 sample RMS
    * - rotation_45
-     - 22,000 cycles at +200 ppm behind a real rotation of 45 degrees without noise, where the L1
-       contrast is negative on time: the energy contrast raises the lock, which never drops, and
-       a timing error below 0.15 sample RMS
+     - 22,000 cycles at +200 ppm behind a real rotation of 45 degrees without noise: the lock
+       rises, never drops, and a timing error below 0.15 sample RMS
+   * - determinant_grid
+     - 4,000 vectors at 0 ppm, no noise, for each of 32 channels: DGD of 0, 0.3, 0.45 and
+       0.5 symbol, principal states at 0, 45 and 67.5 degrees and circular, no PDL and 6 dB on an
+       axis at 45 degrees. Lock, the loop's mean position within 0.1 sample of the
+       principal-state midpoint (on either half symbol), and the smoothed in-phase part of ``Q``
+       over the second half within 25% of ``|Q|`` from a double-precision evaluation of the tone
+       formulas at the midpoint (``gen.py``)
    * - clock_step
      - lock at 0 ppm, then a clock step of -5,000 ppm after 6,000 vectors, which the loop cannot
        follow: the lock drops within 200 vectors of the step and does not rise again
    * - bubble_independence
      - one input with the idle cycle alone and with 1% random bubbles added gives the same
        pairs and flags
-   * - ted_select_1 to ted_select_3
-     - lock and a timing error below 0.2 sample RMS with X alone and with each projection
    * - centroid_term
-     - a centroid of +0.125 sample at a weight of 37 moves the sampling about an eighth of a
-       sample early (sign and scale of the term)
+     - a centroid of +0.0625 sample at a weight of 37, with ``mimo_lock`` from vector 3,000 on,
+       moves the sampling between 0.03 and 0.1 sample early (sign and scale of the term)
    * - lock_loss_freewheel
-     - lock, ``f`` frozen under ``seq_freewheel``, suspect inputs flagged, timing loss on a dead
-       signal with ``f`` held in holdover, and relock
+     - lock, ``f`` frozen under ``seq_freewheel`` (which also drops the lock), suspect inputs
+       flagged, timing loss on a dead signal with ``f`` held in holdover, and relock
    * - restart, reset_mid_traffic
      - ``seq_restart`` or ``rst_n`` under traffic: quiet outputs during the command, then exactly
        the behaviour after the first reset, with a vector in the first cycle after it

@@ -17,33 +17,45 @@ namespace {
 
 constexpr double kPi = 3.14159265358979323846;
 
-// Raised-cosine QPSK at two samples per symbol, on a transmit clock offset by ppm
+// Raised-cosine QPSK at two samples per symbol, on a transmit clock offset by ppm. A DGD in symbols
+// splits the principal states at angle dgd_angle, before the rotation.
 class RaisedCosine {
  public:
-  RaisedCosine(uint64_t seed, double ppm, double rotation, double noise)
-      : rng_(seed), ppm_(ppm), rotation_(rotation), noise_(noise) {
+  RaisedCosine(uint64_t seed, double ppm, double rotation, double noise, double dgd = 0.0, double dgd_angle = 0.0)
+      : rng_(seed), ppm_(ppm), rotation_(rotation), noise_(noise), dgd_(dgd), dgd_angle_(dgd_angle) {
     start_ = 0.37 * (rng_() % 1000) / 1000.0;
   }
 
   // Sample k of both polarizations, 12-bit
   void sample(tgm::Sample& x, tgm::Sample& y) {
-    double t = start_ + 0.5 * k_ * (1.0 + ppm_ * 1e-6);
+    double t = start_ + offset_ + 0.5 * k_ * (1.0 + ppm_ * 1e-6);
     ++k_;
     long centre = static_cast<long>(std::floor(t));
-    while (static_cast<long>(symbols_.size()) + first_ <= centre + kSpan) {
+    while (static_cast<long>(symbols_.size()) + first_ <= centre + kSpan + 1) {
       std::array<double, 4> s;
       for (double& v : s) v = rng_() & 1 ? 1.0 : -1.0;
       symbols_.push_back(s);
     }
-    while (first_ < centre - kSpan) {
+    while (first_ < centre - kSpan - 1) {
       symbols_.pop_front();
       ++first_;
     }
-    double value[4] = {0, 0, 0, 0};
-    for (long m = centre - kSpan + 1; m <= centre + kSpan; ++m) {
+    // Fast and slow principal states, half the DGD each way
+    double ca = std::cos(dgd_angle_), sa = std::sin(dgd_angle_);
+    double fast[2] = {0, 0}, slow[2] = {0, 0};
+    for (long m = centre - kSpan; m <= centre + kSpan + 1; ++m) {
       if (m < first_) continue;
-      double h = pulse(t - m);
-      for (int c = 0; c < 4; ++c) value[c] += h * symbols_[m - first_][c];
+      const std::array<double, 4>& s = symbols_[m - first_];
+      double hf = pulse(t + dgd_ / 2 - m), hs = pulse(t - dgd_ / 2 - m);
+      for (int c = 0; c < 2; ++c) {
+        fast[c] += hf * (ca * s[c] + sa * s[c + 2]);
+        slow[c] += hs * (-sa * s[c] + ca * s[c + 2]);
+      }
+    }
+    double value[4];
+    for (int c = 0; c < 2; ++c) {
+      value[c] = ca * fast[c] - sa * slow[c];
+      value[c + 2] = sa * fast[c] + ca * slow[c];
     }
     double cr = std::cos(rotation_), sr = std::sin(rotation_);
     double xi = cr * value[0] - sr * value[2], xq = cr * value[1] - sr * value[3];
@@ -53,13 +65,15 @@ class RaisedCosine {
   }
 
   void set_dead(bool dead) { dead_ = dead; }
+  void set_offset(double symbols) { offset_ = symbols; }
 
  private:
   static constexpr long kSpan = 16;
   std::mt19937_64 rng_;
   std::normal_distribution<double> gauss_{0.0, 1.0};
-  double ppm_, rotation_, noise_;
+  double ppm_, rotation_, noise_, dgd_, dgd_angle_;
   double start_ = 0;
+  double offset_ = 0;  // symbols added to every instant
   long k_ = 0;
   long first_ = 0;
   std::deque<std::array<double, 4>> symbols_;
@@ -89,25 +103,26 @@ struct Scenario {
   bool idle_cycle = true;       // one idle cycle in every 1,024
   int bubble_gap = 0;           // extra random bubbles beside the idle cycle
   int suspect_rate = 0;
-  int ted_select = 0;
-  int select_every = 0;         // a new detector mode about this often, in any cycle
+  double dgd = 0.0;             // symbols, principal states at dgd_angle
+  double dgd_angle = 0.0;
   bool centroid = false;
   long freewheel_from = -1;     // cycles of seq_freewheel
   long freewheel_cycles = 0;
   long dead_from = -1;          // cycles of a dead input
   long dead_cycles = 0;
   long restart_at = -1;         // cycles of seq_restart
+  int config_gap = 0;           // mean cycles between random changes of the loop and lock settings
+  long jump_every = 0;          // cycles between jumps of the transmit clock by half a symbol
 };
 
 void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
   Vtg_tr& dut = bench.dut();
   const int ns = args.ns;
   std::mt19937_64 rng(seed);
-  RaisedCosine source(seed + 3, sc.ppm, sc.rotation, sc.noise);
+  RaisedCosine source(seed + 3, sc.ppm, sc.rotation, sc.noise, sc.dgd, sc.dgd_angle);
 
   tgm::TrCycleInput in;
   in.config = sc.config;
-  in.ted_select = sc.ted_select;
   auto drive = [&]() {
     dut.in_valid = in.valid;
     dut.in_suspect = in.suspect;
@@ -124,7 +139,6 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
     dut.mimo_lock = in.mimo_lock;
     dut.seq_restart = in.restart;
     dut.seq_freewheel = in.freewheel;
-    dut.seq_ted_select = in.ted_select;
   };
   drive();
   bench.reset();
@@ -140,13 +154,22 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
     in.valid = !(sc.idle_cycle && c % 1024 == 1023) && extra.next() && !in.restart;
     in.freewheel = sc.freewheel_from >= 0 && c >= sc.freewheel_from && c < sc.freewheel_from + sc.freewheel_cycles;
     source.set_dead(sc.dead_from >= 0 && c >= sc.dead_from && c < sc.dead_from + sc.dead_cycles);
+    if (sc.jump_every) source.set_offset(0.5 * (c / sc.jump_every));
     if (in.valid) {
       in.x.resize(ns);
       in.y.resize(ns);
       for (int n = 0; n < ns; ++n) source.sample(in.x[n], in.y[n]);
       in.suspect = sc.suspect_rate && rng() % sc.suspect_rate == 0;
     }
-    if (sc.select_every && rng() % sc.select_every == 0) in.ted_select = static_cast<int>(rng() % 4);
+    if (sc.config_gap && rng() % sc.config_gap == 0) {
+      static const int kp[] = {5, 6, 7}, ki[] = {3, 4, 5}, weight[] = {0, 16, 37};
+      static const int on[] = {32768, 36000, 45875}, off[] = {12000, 16384, 24000};
+      in.config.kp_shift = kp[rng() % 3];
+      in.config.ki_shift = ki[rng() % 3];
+      in.config.centroid_weight = weight[rng() % 3];
+      in.config.lock_on = on[rng() % 3];
+      in.config.lock_off = off[rng() % 3];
+    }
     if (sc.centroid && rng() % 64 == 0) {
       in.mimo_lock = rng() % 4 != 0;
       in.mimo_centroid = static_cast<int>(rng() % 9) - 4;
@@ -189,10 +212,12 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
                       dut.repack_overflow, dut.repack_underflow);
   }
 
-  char note[160];
+  char note[200];
   std::snprintf(note, sizeof(note),
-                "(%ld pairs, %ld lock rises, %ld locked cycles, fill up to %d, %ld overflows, %ld underflows in the model)",
-                model.pairs_written(), model.lock_rises(), locked, model.max_fill(), overflows, underflows);
+                "(%ld pairs, %ld lock rises, %ld half-symbol steps, %ld locked cycles, fill up to %d, %ld overflows, %ld "
+                "underflows in the model)",
+                model.pairs_written(), model.lock_rises(), model.half_steps(), locked, model.max_fill(), overflows,
+                underflows);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " status", status_compared, status.count());
@@ -216,9 +241,11 @@ int main(int argc, char** argv) {
   plus.bubble_gap = 100;
 
   if (overflow_run) {
+    // At +200 ppm without the idle cycle the loop locks and the surplus overflows the re-packer.
+    // A faster clock is beyond the loop's pull-in at NS = 8 and never fills it.
     Scenario overflow = plus;
     overflow.name = "overflow";
-    overflow.ppm = 450.0;
+    overflow.cycles = 4 * cycles;
     overflow.idle_cycle = false;
     overflow.bubble_gap = 0;
     run(bench, args, overflow, args.seed * 13 + 4, score);
@@ -228,11 +255,10 @@ int main(int argc, char** argv) {
   run(bench, args, plus, args.seed * 13 + 1, score);
 
   Scenario minus = plus;
-  minus.name = "ppm_minus200_x_jy";
+  minus.name = "ppm_minus200_noise";
   minus.ppm = -200.0;
   minus.rotation = 0.5;
   minus.noise = 40.0;
-  minus.ted_select = 3;
   minus.config.kp_shift = 7;
   minus.config.ki_shift = 5;
   minus.config.centroid_weight = 37;
@@ -242,7 +268,6 @@ int main(int argc, char** argv) {
 
   Scenario holdover = plus;
   holdover.name = "freewheel_dead_restart";
-  holdover.ted_select = 2;
   holdover.freewheel_from = cycles / 4;
   holdover.freewheel_cycles = 200;
   holdover.dead_from = cycles / 2;
@@ -261,12 +286,28 @@ int main(int argc, char** argv) {
   warm.freewheel_cycles = 1000;
   run(bench, args, warm, args.seed * 13 + 7, score);
 
-  // Detector mode changed in traffic, bubbles and idle cycles included
-  Scenario select = minus;
-  select.name = "mode_changes";
-  select.select_every = 150;
-  select.bubble_gap = 9;
-  run(bench, args, select, args.seed * 13 + 6, score);
+  // Half-symbol DGD at 45 degrees, where the summed Gardner detector has no S-curve, with bubbles
+  Scenario collapse = minus;
+  collapse.name = "dgd_half_45";
+  collapse.rotation = 0.0;
+  collapse.dgd = 0.5;
+  collapse.dgd_angle = kPi / 4;
+  collapse.bubble_gap = 9;
+  run(bench, args, collapse, args.seed * 13 + 6, score);
+
+  // Loop gains, centroid weight and lock levels changed under traffic
+  Scenario settings = plus;
+  settings.name = "config_change";
+  settings.config_gap = 700;
+  settings.centroid = true;
+  run(bench, args, settings, args.seed * 13 + 8, score);
+
+  // Half-symbol jumps of the transmit clock leave the loop on the other zero of Q, where the
+  // half-symbol test steps the NCO and the smoothers are negated
+  Scenario jumps = plus;
+  jumps.name = "half_symbol_jumps";
+  jumps.jump_every = cycles / 4;
+  run(bench, args, jumps, args.seed * 13 + 9, score);
 
   // An upstream that starves the output
   Scenario underflow = plus;

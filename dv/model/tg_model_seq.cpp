@@ -11,6 +11,7 @@ const char* const kNames[kSeqStates] = {"IDLE",  "COLD", "SETTLE", "TIMING",   "
                                         "PHASE", "HUNT", "TRACK",  "HOLDOVER", "LOS_HOLD", "Y_RESTART", "REHUNT"};
 
 constexpr long kCommandCycles = 64;
+constexpr long kUnit = 64;  // timeout unit in cycles
 
 bool between(int state, int first, int last) { return state >= first && state <= last; }
 
@@ -27,7 +28,7 @@ SeqConfig seq_reset_config() {
 void SeqModel::reset() { *this = SeqModel(); }
 
 long SeqModel::limit(const SeqConfig& config, int state) {
-  return 64l * std::max(config.timeouts[state], 1);
+  return kUnit * std::max(config.timeouts[state], 1);
 }
 
 SeqCommands SeqModel::commands() const {
@@ -41,7 +42,7 @@ SeqCommands SeqModel::commands() const {
   c.cpr_restart = restart;
   c.src_restart = restart || (s == kSeqYRestart && first_cycles);
   c.mimo_y_restart = s == kSeqYRestart && first_cycles;
-  c.tr_freewheel = s == kSeqHoldover || s == kSeqLosHold;
+  c.tr_freewheel = s == kSeqLosHold;
   c.mimo_hold = s == kSeqTiming || s == kSeqRehunt || s == kSeqHoldover || s == kSeqLosHold;
   c.mimo_center_en = s == kSeqEqualize && !warm_;
   c.mimo_mucma_en = c.mimo_center_en || (s == kSeqYRestart && escalated_);
@@ -52,7 +53,6 @@ SeqCommands SeqModel::commands() const {
   c.frm_hunt_en = s == kSeqHunt || s == kSeqTrack || s == kSeqRehunt || (warm_ && !restart);
   c.conj = conj_;
   c.swap = false;
-  c.tr_ted_select = ted_;
   return c;
 }
 
@@ -95,7 +95,6 @@ void SeqModel::enter(int next, bool by_timeout, bool by_fallback, int previous) 
   }
   if (next == kSeqIdle) {
     conj_ = false;
-    ted_ = 0;
   }
   if (next == kSeqCoarse) fine_on_ = false;
   if (next == kSeqFine) fine_on_ = true;
@@ -147,8 +146,9 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
   }
 
   // Progress
+  // A field changed while its state runs takes effect at the next unit boundary
   const long length = limit(config, s);
-  const bool expired = timer_ + 1 >= length;
+  const bool expired = (timer_ + 1) % kUnit == 0 && timer_ + 1 >= length;
   const SeqCommands c = commands();
   int forward = s;
   switch (s) {
@@ -169,19 +169,17 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
     default: break;
   }
   if (forward != s) {
-    if (s == kSeqEqualize) ted_ = 0;
     enter(forward, false, false, s);
     return;
   }
 
   // Time
   if (s == kSeqTrack) {
-    if (expired && ((timer_ + 1) % 64) == 0) counts_.fill(0);
+    if (expired) counts_.fill(0);
     ++timer_;
     return;
   }
   if (expired && s != kSeqIdle && s != kSeqSource) {
-    if (s == kSeqTiming) ted_ = (ted_ + 1) & 3;
     enter(kSeqCold, true, false, s);
     return;
   }

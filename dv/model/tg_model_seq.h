@@ -53,7 +53,6 @@ struct SeqLocks {
 struct SeqCommands {
   bool tr_restart = true;
   bool tr_freewheel = false;
-  int tr_ted_select = 0;
   bool mimo_taps_reset = true;
   bool mimo_hold = false;
   bool mimo_center_en = false;
@@ -97,7 +96,6 @@ class SeqModel {
   bool coarse_fallback_ = false;
   bool escalated_ = false;     // Y_RESTART run with MUCMA on
   bool conj_ = false;
-  int ted_ = 0;
   std::array<int, kRows> counts_{};
   bool state_change_ = false;
   bool timeout_ = false;

@@ -401,7 +401,6 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tre
   f.tr.config = registers_.tr();
   f.tr.restart = cmds.tr_restart;
   f.tr.freewheel = cmds.tr_freewheel;
-  f.tr.ted_select = cmds.tr_ted_select;
   f.tr.mimo_centroid = mimo_centroid_;
   f.tr.mimo_lock = mimo_lock_;
   FrontCycleOutput front = front_.cycle(f);

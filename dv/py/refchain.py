@@ -73,59 +73,190 @@ def cubic(signal, positions):
             - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
 
 
-# tg_tr's loop at reset: proportional gain 1.14 / 2^kp_shift per vector at the nominal level, and the
-# error of a vector reaching the NCO 20 vectors later
+# tg_tr at its reset settings: gain shifts, centroid weight, lock levels of 0.5 and 0.25, and the
+# delays of the loop (27 vectors) and of the lock decision (28). The half-symbol step of a
+# decision moves the position of the vector after the next one.
 TIMING_KP_SHIFT = 6
-TIMING_DELAY = 20
-TIMING_GAIN = 1.14
+TIMING_DELAY = 27
+TIMING_DECISION_DELAY = 28
+TIMING_HALF_DELAY = 1
 CENTROID_WEIGHT = 16
+TIMING_LOCK_ON = 0.5
+TIMING_LOCK_OFF = 0.25
+TIMING_LOCK_RUN = 48
+TIMING_CONFIRM_RUN = 8
+TIMING_CONTRAST_DELAY = 23
+TIMING_HALF_TEST_DELAY = 26
+TIMING_SINGLE_DELAY = 3
+TIMING_LOCK_WARM = 256
+TIMING_HALF_RUN = 64
 
-# Slope per sample of the mean Gardner term at its zero, per unit of signal power, for raised-cosine
-# pulses with a roll-off of 0.1. The design's gain is stated at the nominal level, so it falls with
-# the S-curve under DGD or noise, and the model's gain does the same.
-GARDNER_SLOPE = 0.163
-CENTROID_WEIGHT_SAMPLE = 37
+# tg_tr sees 512 LSB RMS per component from tg_ingress, and the power-of-two normalization
+# depends on that level, so the tones are formed at it
+TIMING_LEVEL = 512.0 * np.sqrt(2.0)
+TONE_SIGN = np.array([1.0, -1.0, -1.0, -1.0])
 
 
 def timing_ki_shift(ns):
     return 3 + int(np.log2(ns // 8)) // 2
 
 
-def gardner_error(x, y, points):
-    """Gardner term of X and Y per symbol slot, Re{m[i-1] (s[i] - s[i-1])*} with the midpoint m[i-1]
-    between the two symbols. points holds (symbol, midpoint) positions of consecutive slots."""
-    error = 0.0
-    for signal in (x, y):
-        samples = cubic(signal, points)
-        symbol = samples[0::2]
-        middle = samples[1::2]
-        error = error + (middle[:-1] * np.conj(symbol[1:] - symbol[:-1])).real
-    return error
+def clock_tones(x, y, previous):
+    """T_S, V_X, V_D and V_C of one vector, each the mean over its slots divided by 16 as tg_tr
+    scales them. x and y hold symbol and midpoint in turn, previous the last slot of the vector
+    before (symbol and midpoint of both polarizations) or None."""
+    sx, mx = x[0::2], x[1::2]
+    sy, my = y[0::2], y[1::2]
+    power_x = np.abs(sx) ** 2 - np.abs(mx) ** 2
+    power_y = np.abs(sy) ** 2 - np.abs(my) ** 2
+    cross = 2.0 * (sx * np.conj(sy) - mx * np.conj(my))
+    if previous is None:
+        px, py, dx, dy = mx[:-1], my[:-1], np.diff(sx), np.diff(sy)
+    else:
+        px = np.concatenate([[previous[1]], mx[:-1]])
+        py = np.concatenate([[previous[3]], my[:-1]])
+        dx = sx - np.concatenate([[previous[0]], sx[:-1]])
+        dy = sy - np.concatenate([[previous[2]], sy[:-1]])
+    gardner_x = (px * np.conj(dx)).real
+    gardner_y = (py * np.conj(dy)).real
+    gardner_cross = px * np.conj(dy) + dx * np.conj(py)
+    count = 16.0 * len(sx)
+    return np.array([np.sum(power_x + power_y) + 1j * np.sum(gardner_x + gardner_y),
+                     np.sum(power_x - power_y) + 1j * np.sum(gardner_x - gardner_y),
+                     np.sum(cross.real) + 1j * np.sum(gardner_cross.real),
+                     np.sum(cross.imag) + 1j * np.sum(gardner_cross.imag)]) / count
+
+
+def amplitude_contrast(x, y):
+    """L1 amplitude of the symbols less that of the midpoints, summed over a vector's slots."""
+    def l1(values):
+        return np.sum(np.abs(values.real) + np.abs(values.imag))
+    return l1(x[0::2]) + l1(y[0::2]) - l1(x[1::2]) - l1(y[1::2])
+
+
+class Determinant:
+    """tg_tr's determinant detector in double precision: tone smoothers, Q against the smoothed tones
+    before the previous vector, the block magnitude and its power-of-two shifts, the single-period
+    term of the sum tone, the lock on the coherence of Q held by the amplitude contrast, and the
+    half-symbol test with the negation of the smoothers after a step."""
+
+    def __init__(self, nsym):
+        levels = int(np.log2(nsym))
+        self.smooth_log2 = max(8 - levels, 2)
+        self.block = 1 << max(6 - levels, 1)
+        self.contrast_block = 1 << max(6 - levels, 0)
+        self.smooth = np.zeros(4, dtype=complex)
+        self.before = np.zeros(4, dtype=complex)
+        self.block_sum = 0j
+        self.block_count = 0
+        self.magnitude = None
+        self.coherence = 0.0
+        self.single = [0.0] * TIMING_SINGLE_DELAY
+        self.contrast = 0.0
+        self.deviation = 0.0
+        self.contrast_sum = 0.0
+        self.contrast_count = 0
+        self.lock = False
+        self.seen = False
+        self.warm = 0
+        self.run_on = 0
+        self.run_off = 0
+
+    def shifts(self):
+        """Normalization shift, single-period shift and whether a block magnitude exists."""
+        if self.magnitude is None:
+            return 15, 0, False
+        top = int(np.floor(np.log2(self.magnitude / 4))) if self.magnitude >= 4 else -1
+        return min(max(top - 8, 0), 31), max(top, 0) // 2 + 2, True
+
+    def vector(self, tones, flip):
+        """Detector output of one vector with the half-symbol test and the coherence ratio. flip is
+        set for the first vector laid out after a half-symbol step."""
+        reference = self.before / 2.0 ** self.smooth_log2
+        if flip:
+            reference = -reference
+            self.smooth = -self.smooth
+        q = np.sum(TONE_SIGN * tones * reference)
+        self.before = self.smooth.copy()
+        self.smooth += tones - self.smooth / 2.0 ** self.smooth_log2
+        shift, single_shift, started = self.shifts()
+        magnitude = 0.0 if self.magnitude is None else self.magnitude
+        quadrature = q.imag / 2.0 ** shift
+        level = min(magnitude / 4 / 2.0 ** shift, 1023.0)
+
+        # Single-period term, joining the determinant three vectors later
+        single = level * tones[0].imag + quadrature * reference[0].real - q.real / 2.0 ** shift * reference[0].imag
+        self.single.append(single / 2.0 ** single_shift if started else 0.0)
+        detector = quadrature + self.single.pop(0)
+
+        wrong = reference[0].real < 0 and reference[0].real ** 2 >= magnitude / 16
+        self.block_sum += q
+        self.block_count += 1
+        if self.block_count == self.block:
+            b = (abs(self.block_sum.real) + abs(self.block_sum.imag)) / self.block
+            self.magnitude = 4 * b if self.magnitude is None else self.magnitude * 0.75 + b
+            self.block_sum = 0j
+            self.block_count = 0
+        self.coherence += q.real - self.coherence / 64
+        ratio = self.coherence / 64 / max(magnitude / 4, 1e-30)
+        return detector, wrong, ratio
+
+    def amplitude(self, value):
+        """Amplitude contrast of one vector against its smoothed block deviation."""
+        self.contrast += value - self.contrast / 64
+        if self.contrast_count == 0:
+            self.deviation += abs(self.contrast_sum) - self.deviation / 2.0 ** (6 - int(np.log2(self.contrast_block)))
+            self.contrast_sum = value
+        else:
+            self.contrast_sum += value
+        self.contrast_count = (self.contrast_count + 1) % self.contrast_block
+        return self.contrast / 64 / max(self.deviation / 64, 1e-30)
+
+    def decide(self, ratio, contrast):
+        self.run_on = min(self.run_on + 1, TIMING_LOCK_RUN) if ratio >= TIMING_LOCK_ON else 0
+        self.run_off = min(self.run_off + 1, TIMING_LOCK_RUN) if ratio < TIMING_LOCK_OFF else 0
+        run = TIMING_CONFIRM_RUN if self.seen else TIMING_LOCK_RUN
+        if self.lock and self.run_off >= run and contrast < TIMING_LOCK_OFF:
+            self.lock = False
+            self.seen = False
+            self.warm = 0
+        else:
+            if self.lock and contrast >= TIMING_LOCK_ON:
+                self.seen = True
+            if not self.lock and self.warm >= TIMING_LOCK_WARM and self.run_on == TIMING_LOCK_RUN:
+                self.lock = True
+        self.warm = min(self.warm + 1, TIMING_LOCK_WARM)
 
 
 def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_shift=None, steps=None):
-    """tg_tr's PI loop per vector of NSYM symbol slots feeding tg_mimo, with the tap-centroid term.
+    """tg_tr's PI loop per vector of NSYM symbol slots feeding tg_mimo, driven by the determinant
+    detector with the tap-centroid term while the equalizer is locked.
 
-    The Gardner term is averaged over the slots of a vector, including the pair across the vector
-    boundary, and scaled by the S-curve's slope, so that the proportional path corrects
-    1.14 / 2^kp_shift of a timing error per vector at the nominal level, as in the design. The loop error of a vector
-    reaches the NCO 20 vectors later, together with the centroid that tg_mimo shows then while it
-    is locked, weighted as tg_tr's default weight of 16 (37 would match one sample of timing error).
-    The period starts at the channel's clock ratio, in place of tg_tr's acquisition frequency
-    detector. Returns the equalizer outputs, the Y restarts and the period per vector."""
+    The detector output, the proportional step of (err << 13) >> kp_shift and the integral step of
+    err >> ki_shift are in tg_tr's units (2^-24 sample). The period starts at the channel's clock
+    ratio, in place of tg_tr's acquisition rotation term. Returns the equalizer outputs, the Y
+    restarts and the period per vector."""
     nsym = ns // 2
     ki_shift = timing_ki_shift(ns) if ki_shift is None else ki_shift
     nominal = 2.0 / (1 + ppm * 1e-6)
-    slope = GARDNER_SLOPE * (np.mean(np.abs(x) ** 2) + np.mean(np.abs(y) ** 2))
-    proportional = TIMING_GAIN * 2.0**-kp_shift / slope
-    integral = proportional * 2.0 ** (kp_shift - ki_shift - 13)
-    centroid_weight = slope * CENTROID_WEIGHT / CENTROID_WEIGHT_SAMPLE
+    proportional = 2.0 ** (13 - kp_shift - 24)
+    integral = 2.0 ** (-ki_shift - 24)
+    centroid_weight = 4.0 * 16 * CENTROID_WEIGHT
 
     # Unit RMS, as tg_tr's output holds 512 LSB per component
     scale = 1 / np.sqrt(np.mean(np.abs(x) ** 2))
+    level_x = TIMING_LEVEL / np.sqrt(np.mean(np.abs(x) ** 2))
+    level_y = TIMING_LEVEL / np.sqrt(np.mean(np.abs(y) ** 2))
     # A fast transmitter clock brings more symbol slots than input samples, so leave room for 1%
     mimo = Mimo(nsym, qam, steps or mimo_steps(ns), int(len(x) * 1.01) + 4 * ns + 64)
+    detector = Determinant(nsym)
     pending = [0.0] * TIMING_DELAY
+    decisions = [None] * TIMING_DECISION_DELAY
+    contrasts = [None] * TIMING_CONTRAST_DELAY
+    tests = [False] * TIMING_HALF_TEST_DELAY
+    flip = False
+    half_steps = [0.0] * TIMING_HALF_DELAY
+    half_run = 0
     position = 4.0
     period = nominal
     limit = len(x) - 4
@@ -133,22 +264,48 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     trace = []
     while True:
         offsets = np.arange(nsym) * period
-        if position + offsets[-1] + period / 2 + 1 >= limit:
+        if position + offsets[-1] + 2 >= limit:
             break
         points = np.empty(2 * nsym)
         points[0::2] = position + offsets
-        points[1::2] = position + offsets + period / 2
-        mimo.feed(cubic(x, points) * scale, cubic(y, points) * scale)
+        points[1::2] = position + offsets + 1.0
+        sx, sy = cubic(x, points), cubic(y, points)
+        mimo.feed(sx * scale, sy * scale)
         trace.append(period)
 
         # Slot 0 pairs with the last slot of the previous vector
-        both = points if previous is None else np.concatenate([previous, points])
-        pending.append(float(np.mean(gardner_error(x, y, both))))
-        previous = points[-2:]
+        tx, ty = sx * level_x, sy * level_y
+        error, wrong, ratio = detector.vector(clock_tones(tx, ty, previous), flip)
+        previous = (tx[-2], tx[-1], ty[-2], ty[-1])
+        pending.append(error + (centroid_weight * mimo.centroid if mimo.locked else 0.0))
+        decisions.append(ratio)
+        tests.append(wrong)
+        contrasts.append(detector.amplitude(amplitude_contrast(tx, ty)))
 
-        error = pending.pop(0) + (centroid_weight * mimo.centroid if mimo.locked else 0.0)
+        # Lock decision on the ratio of the vector 28 back and the contrast of the vector 23 back,
+        # half-symbol test of the vector 26 back
+        ratio = decisions.pop(0)
+        contrast = contrasts.pop(0)
+        wrong = tests.pop(0)
+        step = 0.0
+        if ratio is not None:
+            if detector.lock and not mimo.locked and wrong:
+                half_run += 1
+                if half_run == TIMING_HALF_RUN:
+                    phase = (position + nsym * period) % 2.0
+                    step = -1.0 if phase >= 1.0 else 1.0
+                    half_run = 0
+            else:
+                half_run = 0
+            detector.decide(ratio, contrast)
+        half_steps.append(step)
+
+        # The step of a vector uses the period before its own integrator update
+        error = pending.pop(0)
+        half = half_steps.pop(0)
+        flip = half != 0.0
+        position += nsym * period - proportional * error + half
         period -= integral * error
-        position += nsym * period - proportional * error
     out, restarts = mimo.result()
     return out, restarts, np.array(trace)
 

@@ -18,10 +18,7 @@ module tg_frm_checker #(
     input logic [       NS*24-1:0] window_x,
     input logic [       NS*24-1:0] window_y,
     input logic [     NS/2*24-1:0] aligned_x,
-    input logic [     NS/2*24-1:0] aligned_y,
-    input logic [        NS*2-1:0] table_hits_x,
-    input logic                    table_any_x,
-    input logic [  $clog2(NS)-1:0] table_first_x
+    input logic [     NS/2*24-1:0] aligned_y
 );
 
   // Block index since the last header, and whether the sequence was broken by a loss
@@ -97,19 +94,6 @@ module tg_frm_checker #(
   a_align_y :
   assert property (@(posedge clk) disable iff (!rst_n) aligned_y == shifted_y[NS/2*24-1:0]);
 
-  // the hunt table takes the lowest offset-and-seed pair with a hit
-  logic [NS-1:0] pair_hit_x;
-  always_comb begin
-    for (int pair = 0; pair < NS; pair++) begin
-      pair_hit_x[pair] = table_hits_x[2*pair+:2] != 2'd0;
-    end
-  end
-
-  a_first_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) table_any_x == (pair_hit_x != '0) &&
-      (!table_any_x || (pair_hit_x[table_first_x] &&
-      (pair_hit_x & ((NS'(1) << table_first_x) - NS'(1))) == '0)));
-
   c_slip :
   cover property (@(posedge clk) slip);
 
@@ -137,8 +121,5 @@ bind tg_frm tg_frm_checker #(
     .window_x      (window_x),
     .window_y      (window_y),
     .aligned_x     (aligned_x),
-    .aligned_y     (aligned_y),
-    .table_hits_x  (u_lock.u_table_x.hits),
-    .table_any_x   (u_lock.u_table_x.first_any),
-    .table_first_x (u_lock.u_table_x.first_pair)
+    .aligned_y     (aligned_y)
 );

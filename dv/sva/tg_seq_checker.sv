@@ -117,7 +117,7 @@ module tg_seq_checker (
 
   a_freewheel_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_freewheel |-> state == `TG_SEQ_HOLDOVER || state == `TG_SEQ_LOS_HOLD);
+      tr_freewheel == (state == `TG_SEQ_LOS_HOLD));
 
 endmodule
 

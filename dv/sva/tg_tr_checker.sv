@@ -95,8 +95,9 @@ module tg_tr_checker #(
   // proven on the re-packer at NS = 8, with the rate held within the supported range
   localparam FILL_BOUND = 2 * NSYM + (2046 * NSYM + 9999) / 10000;
 
+  // a half-symbol step of the NCO can bring one pair more than the clock rate alone
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (clear || overflow_expected) fill <= FILL_BOUND);
+  assert property (@(posedge clk) disable iff (clear || overflow_expected) fill <= FILL_BOUND + 1);
 
   a_read_rule :
   assert property (@(posedge clk) disable iff (clear) read == (fill >= NSYM));

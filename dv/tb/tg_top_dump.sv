@@ -7,8 +7,8 @@ module tg_top_dump #(
     input logic        [        3:0] seq_state,
     input logic                      tr_valid,
     input logic                      tr_lock,
-    input logic signed [       28:0] tr_l1_mean,
-    input logic signed [       28:0] tr_energy_mean,
+    input logic signed [       41:0] tr_coherent,
+    input logic        [       41:0] tr_magnitude,
     input logic        [       28:0] tr_power,
     input logic signed [       15:0] tr_freq,
     input logic signed [       23:0] tr_error,
@@ -66,7 +66,7 @@ module tg_top_dump #(
       trace_file = $fopen("trace.txt", "w");
       $fwrite(
           trace_file,
-          {"# cycle state tr_lock l1 energy pm freq error term mimo_lock centroid metric src_ok coarse",
+          {"# cycle state tr_lock coherent magnitude pm freq error term mimo_lock centroid metric src_ok coarse",
            " fine estimate E/256 A/256 measured angle_mean angle_rms coarse_done fine_lock disagree\n"});
     end
   end
@@ -76,7 +76,7 @@ module tg_top_dump #(
     if (trace_file != 0) begin
       if (cycle % trace_period == trace_period - 1) begin
         $fwrite(trace_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
-                seq_state, tr_lock, tr_l1_mean >>> 6, tr_energy_mean >>> 6, tr_power >> 12, tr_freq,
+                seq_state, tr_lock, tr_coherent >>> 6, tr_magnitude >> 2, tr_power >> 12, tr_freq,
                 vectors ? error_sum / vectors : 0, vectors ? term_sum / vectors : 0, mimo_lock,
                 mimo_centroid, mimo_metric, src_ok, coarse_word);
         $fwrite(trace_file, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", foe_fine, foe_estimate,
@@ -156,8 +156,8 @@ bind tg_top tg_top_dump #(
     .seq_state       (seq_state),
     .tr_valid        (cdc_valid),
     .tr_lock         (tr_lock),
-    .tr_l1_mean      (u_tr.u_l1_coherence.mean_reg),
-    .tr_energy_mean  (u_tr.u_energy_coherence.mean_reg),
+    .tr_coherent     (u_tr.coherent),
+    .tr_magnitude    (u_tr.magnitude),
     .tr_power        (u_tr.power_smooth_reg),
     .tr_freq         (u_tr.freq_reg),
     .tr_error        (u_tr.err_reg),

@@ -42,7 +42,8 @@ module tg_frm #(
   localparam LANE_W = `TG_LANE_W(NS);
   localparam DATA_W = NSYM * `TG_CW;
   localparam HALF_W = `TG_CW / 2;
-  localparam HUNT_DELAY = 3;
+  localparam HUNT_DELAY = 3 + LANE_W + 2;
+  localparam COUNT_W = (NSYM < 16) ? LANE_W + 1 : 5;
 
   wire step = in_valid;
 
@@ -60,6 +61,14 @@ module tg_frm #(
   // Hunt and lock
   wire [NSYM*4-1:0] hits_x;
   wire [NSYM*4-1:0] hits_y;
+  wire best_any_x;
+  wire best_any_y;
+  wire [LANE_W:0] best_x;
+  wire [LANE_W:0] best_y;
+  wire [COUNT_W-1:0] best_count_x;
+  wire [COUNT_W-1:0] best_count_y;
+  wire [NSYM*4*COUNT_W-1:0] counts_x;
+  wire [NSYM*4*COUNT_W-1:0] counts_y;
 
   tg_frm_hunt #(
       .NS(NS)
@@ -69,7 +78,11 @@ module tg_frm #(
       .step           (step),
       .in_data        (in_x_data),
       .cfg_hunt_thresh(cfg_hunt_thresh),
-      .hits           (hits_x)
+      .hits           (hits_x),
+      .best_any       (best_any_x),
+      .best_pair      (best_x),
+      .best_count     (best_count_x),
+      .counts         (counts_x)
   );
 
   tg_frm_hunt #(
@@ -80,7 +93,11 @@ module tg_frm #(
       .step           (step),
       .in_data        (in_y_data),
       .cfg_hunt_thresh(cfg_hunt_thresh),
-      .hits           (hits_y)
+      .hits           (hits_y),
+      .best_any       (best_any_y),
+      .best_pair      (best_y),
+      .best_count     (best_count_y),
+      .counts         (counts_y)
   );
 
   wire locked;
@@ -102,6 +119,14 @@ module tg_frm #(
       .slot           (step_count_reg - HUNT_DELAY[5:0]),
       .hits_x         (hits_x),
       .hits_y         (hits_y),
+      .best_any_x     (best_any_x),
+      .best_any_y     (best_any_y),
+      .best_pair_x    (best_x),
+      .best_pair_y    (best_y),
+      .best_count_x   (best_count_x),
+      .best_count_y   (best_count_y),
+      .counts_x       (counts_x),
+      .counts_y       (counts_y),
       .cfg_lock_hits  (cfg_lock_hits),
       .cfg_loss_misses(cfg_loss_misses),
       .locked         (locked),

@@ -2,18 +2,23 @@
 
 // Differential header hunt of one polarization. For every lane offset, seed and conjugation it
 // counts the differential quadrants of a two-vector window that match the first HUNT_LEN known
-// differences, and it flags a hit where the count, scaled to NSYM, reaches the threshold. Each
-// window position is decoded once into a one-hot quadrant that every offset shares. The pipeline
-// advances on valid input vectors only, so hits for vector t leave after step t+2.
+// differences, and it flags a hit where the count, scaled to NSYM, reaches the threshold. A
+// compare tree then picks the hit with the highest count, one tree level per step, and the hits
+// travel alongside it. The pipeline advances on valid input vectors only.
 module tg_frm_hunt #(
-    parameter NS = 128
+    parameter NS = 128,
+    parameter COUNT_BITS = (NS < 32) ? $clog2(NS / 2) + 1 : 5
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           step,
     input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_data,
     input  wire [                    7:0] cfg_hunt_thresh,
-    output wire [     `TG_NSYM(NS)*4-1:0] hits
+    output wire [     `TG_NSYM(NS)*4-1:0] hits,
+    output wire                           best_any,
+    output wire [       `TG_LANE_W(NS):0] best_pair,
+    output wire [        COUNT_BITS-1:0] best_count,
+    output wire [`TG_NSYM(NS)*4*COUNT_BITS-1:0] counts
 );
 
   localparam NSYM = `TG_NSYM(NS);
@@ -170,6 +175,8 @@ module tg_frm_hunt #(
   // Threshold compare on the count scaled to NSYM, hit bit (offset*4 + seed*2 + conj)
   reg [NSYM*4-1:0] hits_reg;
   reg [NSYM*4-1:0] hits_next;
+  reg [NSYM*HYPS*COUNT_W-1:0] count_reg;
+  reg [NSYM*HYPS*COUNT_W-1:0] count_next;
   reg [TOTAL_W-1:0] total;
   integer index;
 
@@ -177,6 +184,7 @@ module tg_frm_hunt #(
     for (index = 0; index < NSYM * HYPS; index = index + 1) begin
       total = {{(TOTAL_W - COUNT_W) {1'b0}}, part_a_reg[index*COUNT_W+:COUNT_W]} +
           {{(TOTAL_W - COUNT_W) {1'b0}}, part_b_reg[index*COUNT_W+:COUNT_W]};
+      count_next[index*COUNT_W+:COUNT_W] = total[COUNT_W-1:0];
       total = total << SCALE_LOG2;
       hits_next[index] = ({8'd0, total} >= {{TOTAL_W{1'b0}}, cfg_hunt_thresh});
     end
@@ -184,12 +192,127 @@ module tg_frm_hunt #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hits_reg <= {NSYM * 4{1'b0}};
+      hits_reg  <= {NSYM * 4{1'b0}};
+      count_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
     end else if (step) begin
-      hits_reg <= hits_next;
+      hits_reg  <= hits_next;
+      count_reg <= count_next;
     end
   end
 
-  assign hits = hits_reg;
+  // Best hit, one registered level of 2:1 compares per step. The unscaled count orders the hits
+  // like the scaled one, and the left child wins a tie.
+  localparam LEAVES = NSYM * HYPS;
+  localparam LEVELS = $clog2(LEAVES);
+  localparam PAIR_W = LEVELS - 1;
+
+  // Best count at the last offset of the previous vector, taken from the tree at offset level
+  // and delayed to meet the root of the next vector. Offset 0 is its neighbor one symbol later.
+  wire edge_found;
+  wire [COUNT_W-1:0] edge_count;
+  reg [LEVELS-3:0] edge_found_reg;
+  reg [(LEVELS-2)*COUNT_W-1:0] edge_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edge_found_reg <= {(LEVELS - 2) {1'b0}};
+      edge_count_reg <= {(LEVELS - 2) * COUNT_W{1'b0}};
+    end else if (step) begin
+      edge_found_reg <= {edge_found_reg[LEVELS-4:0], g_best[2].found[NSYM-1]};
+      edge_count_reg <= {
+          edge_count_reg[(LEVELS-3)*COUNT_W-1:0], g_best[2].count[(NSYM-1)*COUNT_W+:COUNT_W]
+      };
+    end
+  end
+
+  assign edge_found = edge_found_reg[LEVELS-3];
+  assign edge_count = edge_count_reg[(LEVELS-3)*COUNT_W+:COUNT_W];
+
+  genvar level;
+  genvar node;
+  generate
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_best
+      localparam NODES = LEAVES >> level;
+      wire [NODES-1:0] found;
+      wire [NODES*COUNT_W-1:0] count;
+      wire [NODES*PAIR_W-1:0] pick;
+      wire [NSYM*4-1:0] hits_at;
+      if (level == 0) begin : g_leaf
+        assign found   = hits_reg;
+        assign count   = count_reg;
+        assign hits_at = hits_reg;
+        for (node = 0; node < NODES; node = node + 1) begin : g_node
+          localparam integer PAIR = node / 2;
+          assign pick[node*PAIR_W+:PAIR_W] = PAIR[PAIR_W-1:0];
+        end
+      end else begin : g_level
+        reg [NODES-1:0] node_found_reg;
+        reg [NODES*COUNT_W-1:0] node_count_reg;
+        reg [NODES*PAIR_W-1:0] node_pick_reg;
+        reg [NSYM*4-1:0] node_hits_reg;
+        for (node = 0; node < NODES; node = node + 1) begin : g_node
+          wire left_found = g_best[level-1].found[2*node];
+          wire right_found = g_best[level-1].found[2*node+1];
+          wire [COUNT_W-1:0] left_count = g_best[level-1].count[(2*node)*COUNT_W+:COUNT_W];
+          wire [COUNT_W-1:0] right_count = g_best[level-1].count[(2*node+1)*COUNT_W+:COUNT_W];
+          wire take_left = left_found && (!right_found || (left_count >= right_count));
+
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              node_found_reg[node] <= 1'b0;
+              node_count_reg[node*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+              node_pick_reg[node*PAIR_W+:PAIR_W] <= {PAIR_W{1'b0}};
+            end else if (step) begin
+              node_found_reg[node] <= left_found || right_found;
+              node_count_reg[node*COUNT_W+:COUNT_W] <= take_left ? left_count : right_count;
+              node_pick_reg[node*PAIR_W+:PAIR_W] <= take_left ?
+                  g_best[level-1].pick[(2*node)*PAIR_W+:PAIR_W] :
+                  g_best[level-1].pick[(2*node+1)*PAIR_W+:PAIR_W];
+            end
+          end
+        end
+
+        // At the root a strictly better hit at the last offset of the previous vector voids the
+        // pick. Both children are compared with it in parallel, so the stage keeps one compare.
+        if (level == LEVELS) begin : g_root
+          wire left_found = g_best[level-1].found[0];
+          wire right_found = g_best[level-1].found[1];
+          wire [COUNT_W-1:0] left_count = g_best[level-1].count[0+:COUNT_W];
+          wire [COUNT_W-1:0] right_count = g_best[level-1].count[COUNT_W+:COUNT_W];
+          wire edge_beats_left = !left_found || (edge_count > left_count);
+          wire edge_beats_right = !right_found || (edge_count > right_count);
+          reg void_reg;
+
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              void_reg <= 1'b0;
+            end else if (step) begin
+              void_reg <= edge_found && (g_node[0].take_left ? edge_beats_left : edge_beats_right);
+            end
+          end
+        end
+
+        // Hits travel with the tree
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            node_hits_reg <= {NSYM * 4{1'b0}};
+          end else if (step) begin
+            node_hits_reg <= g_best[level-1].hits_at;
+          end
+        end
+
+        assign found   = node_found_reg;
+        assign count   = node_count_reg;
+        assign pick    = node_pick_reg;
+        assign hits_at = node_hits_reg;
+      end
+    end
+  endgenerate
+
+  assign hits       = g_best[LEVELS].hits_at;
+  assign best_any   = g_best[LEVELS].found[0] && !g_best[LEVELS].g_level.g_root.void_reg;
+  assign best_pair  = g_best[LEVELS].pick;
+  assign best_count = g_best[LEVELS].count;
+  assign counts     = count_reg;
 
 endmodule

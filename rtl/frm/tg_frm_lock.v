@@ -6,7 +6,8 @@
 // reference and the earlier polarization gets one extra vector. In lock each polarization
 // checks its own header once per superframe and counts misses towards loss.
 module tg_frm_lock #(
-    parameter NS = 128
+    parameter NS = 128,
+    parameter COUNT_BITS = (NS < 32) ? $clog2(NS / 2) + 1 : 5
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -15,6 +16,14 @@ module tg_frm_lock #(
     input  wire [               5:0] slot,
     input  wire [`TG_NSYM(NS)*4-1:0] hits_x,
     input  wire [`TG_NSYM(NS)*4-1:0] hits_y,
+    input  wire                      best_any_x,
+    input  wire                      best_any_y,
+    input  wire [  `TG_LANE_W(NS):0] best_pair_x,
+    input  wire [  `TG_LANE_W(NS):0] best_pair_y,
+    input  wire [      COUNT_BITS-1:0] best_count_x,
+    input  wire [      COUNT_BITS-1:0] best_count_y,
+    input  wire [`TG_NSYM(NS)*4*COUNT_BITS-1:0] counts_x,
+    input  wire [`TG_NSYM(NS)*4*COUNT_BITS-1:0] counts_y,
     input  wire [               3:0] cfg_lock_hits,
     input  wire [               3:0] cfg_loss_misses,
     output wire                      locked,
@@ -28,16 +37,17 @@ module tg_frm_lock #(
 );
 
   localparam LANE_W = `TG_LANE_W(NS);
+  localparam integer HUNT_DELAY = 3 + LANE_W + 2;
 
-  // Decisions before the third step after reset refer to vectors before the first one
-  reg [1:0] prime_reg;
-  wire decide = step && (prime_reg == 2'd3);
+  // Decisions in the first HUNT_DELAY steps after reset refer to vectors before the first one
+  reg [3:0] prime_reg;
+  wire decide = step && (prime_reg == HUNT_DELAY[3:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prime_reg <= 2'd0;
-    end else if (step && (prime_reg != 2'd3)) begin
-      prime_reg <= prime_reg + 2'd1;
+      prime_reg <= 4'd0;
+    end else if (step && (prime_reg != HUNT_DELAY[3:0])) begin
+      prime_reg <= prime_reg + 4'd1;
     end
   end
 
@@ -86,6 +96,10 @@ module tg_frm_lock #(
       .clear      (clear),
       .slot       (slot),
       .hits       (hits_x),
+      .best_any   (best_any_x),
+      .best_pair  (best_pair_x),
+      .best_count (best_count_x),
+      .counts     (counts_x),
       .cur_offset (cur_offset_x),
       .cur_seed   (cur_seed_x),
       .cur_mask   (cur_mask_x),
@@ -106,6 +120,10 @@ module tg_frm_lock #(
       .clear      (clear),
       .slot       (slot),
       .hits       (hits_y),
+      .best_any   (best_any_y),
+      .best_pair  (best_pair_y),
+      .best_count (best_count_y),
+      .counts     (counts_y),
       .cur_offset (cur_offset_y),
       .cur_seed   (cur_seed_y),
       .cur_mask   (cur_mask_y),

@@ -6,7 +6,8 @@
 // entries are read into registers a step ahead, so the decision starts from flops rather than
 // from a 64-way read.
 module tg_frm_table #(
-    parameter NS = 128
+    parameter NS = 128,
+    parameter COUNT_BITS = (NS < 32) ? $clog2(NS / 2) + 1 : 5
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -15,6 +16,10 @@ module tg_frm_table #(
     input  wire                      clear,
     input  wire [               5:0] slot,
     input  wire [`TG_NSYM(NS)*4-1:0] hits,
+    input  wire                      best_any,
+    input  wire [  `TG_LANE_W(NS):0] best_pair,
+    input  wire [    COUNT_BITS-1:0] best_count,
+    input  wire [`TG_NSYM(NS)*4*COUNT_BITS-1:0] counts,
     output wire [`TG_LANE_W(NS)-1:0] cur_offset,
     output wire                      cur_seed,
     output wire [               1:0] cur_mask,
@@ -25,10 +30,8 @@ module tg_frm_table #(
     output wire [               3:0] prev_count
 );
 
-  localparam NSYM = `TG_NSYM(NS);
   localparam LANE_W = `TG_LANE_W(NS);
   localparam SLOTS = `TG_BLOCKS;
-  localparam PAIRS = NSYM * 2;
 
   reg [LANE_W-1:0] entry_offset_reg[0:SLOTS-1];
   reg entry_seed_reg[0:SLOTS-1];
@@ -45,41 +48,40 @@ module tg_frm_table #(
   reg [1:0] prev_mask_reg;
   reg [3:0] prev_count_reg;
 
-  wire [1:0] entry_hits = hits[{slot_offset_reg, slot_seed_reg, 1'b0}+:2];
-  wire [1:0] entry_keep = entry_hits & slot_mask_reg;
-  wire entry_repeats = (slot_count_reg != 4'd0) && (entry_keep != 2'd0);
+  // Counts of the entry's own header position. The tree reaches the decision LEVELS steps after
+  // the counts, so the entry is read that many slots ahead and its counts travel alongside. No
+  // decision writes that slot in between.
+  localparam LEVELS = LANE_W + 2;
 
-  // First hit in offset-then-seed order, a tree of 2:1 picks that prefers the lower half
-  localparam LOG_PAIRS = LANE_W + 1;
+  wire [5:0] slot_ahead = slot + LEVELS[5:0];
+  wire [LANE_W-1:0] ahead_offset = entry_offset_reg[slot_ahead];
+  wire ahead_seed = entry_seed_reg[slot_ahead];
+  wire [LANE_W+1:0] ahead_leaf = {ahead_offset, ahead_seed, 1'b0};
+  wire [2*COUNT_BITS-1:0] ahead_counts = counts[ahead_leaf*COUNT_BITS+:2*COUNT_BITS];
+  reg [2*COUNT_BITS-1:0] own_counts_reg[0:LEVELS-1];
+  integer stage;
 
-  genvar level;
-  genvar node;
-  generate
-    for (level = 0; level <= LOG_PAIRS; level = level + 1) begin : g_pick
-      localparam NODES = PAIRS >> level;
-      wire [          NODES-1:0] found;
-      wire [NODES*LOG_PAIRS-1:0] pick;
-      for (node = 0; node < NODES; node = node + 1) begin : g_node
-        if (level == 0) begin : g_leaf
-          localparam [LOG_PAIRS-1:0] PAIR = node;
-          assign found[node] = hits[2*node+:2] != 2'd0;
-          assign pick[node*LOG_PAIRS+:LOG_PAIRS] = PAIR;
-        end else begin : g_merge
-          wire left = g_pick[level-1].found[2*node];
-          wire right = g_pick[level-1].found[2*node+1];
-          assign found[node] = left | right;
-          assign pick[node*LOG_PAIRS+:LOG_PAIRS] = left ?
-              g_pick[level-1].pick[(2*node)*LOG_PAIRS+:LOG_PAIRS] :
-              g_pick[level-1].pick[(2*node+1)*LOG_PAIRS+:LOG_PAIRS];
-        end
+  always @(posedge clk) begin
+    if (step) begin
+      own_counts_reg[0] <= ahead_counts;
+      for (stage = 1; stage < LEVELS; stage = stage + 1) begin
+        own_counts_reg[stage] <= own_counts_reg[stage-1];
       end
     end
-  endgenerate
+  end
 
-  wire first_any = g_pick[LOG_PAIRS].found[0];
-  wire [LANE_W:0] first_pair = g_pick[LOG_PAIRS].pick;
+  wire [COUNT_BITS-1:0] own_count_plain = own_counts_reg[LEVELS-1][0+:COUNT_BITS];
+  wire [COUNT_BITS-1:0] own_count_conj = own_counts_reg[LEVELS-1][COUNT_BITS+:COUNT_BITS];
 
-  wire [1:0] first_mask = hits[{first_pair, 1'b0}+:2];
+  // The entry repeats only while no other hit of the vector has a higher count, and a void best
+  // hit voids the entry too
+  wire [1:0] entry_hits = hits[{slot_offset_reg, slot_seed_reg, 1'b0}+:2];
+  wire [1:0] entry_keep = entry_hits & slot_mask_reg;
+  wire entry_best = best_any && ((entry_keep[0] && (own_count_plain == best_count)) ||
+      (entry_keep[1] && (own_count_conj == best_count)));
+  wire entry_repeats = (slot_count_reg != 4'd0) && entry_best;
+
+  wire [1:0] best_mask = hits[{best_pair, 1'b0}+:2];
 
   // Next entry
   reg [LANE_W-1:0] next_offset;
@@ -95,10 +97,10 @@ module tg_frm_table #(
     if (entry_repeats) begin
       next_mask  = entry_keep;
       next_count = (slot_count_reg == 4'd15) ? 4'd15 : slot_count_reg + 4'd1;
-    end else if (first_any) begin
-      next_offset = first_pair[LANE_W:1];
-      next_seed   = first_pair[0];
-      next_mask   = first_mask;
+    end else if (best_any) begin
+      next_offset = best_pair[LANE_W:1];
+      next_seed   = best_pair[0];
+      next_mask   = best_mask;
       next_count  = 4'd1;
     end
   end

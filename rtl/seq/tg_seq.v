@@ -25,7 +25,6 @@ module tg_seq (
     output wire                         seq_swap,
     output wire                         tr_restart,
     output wire                         tr_freewheel,
-    output wire [                  1:0] tr_ted_select,
     output wire                         mimo_taps_reset,
     output wire                         mimo_hold,
     output wire                         mimo_center_en,
@@ -79,8 +78,6 @@ module tg_seq (
   reg [TIMEOUT_W-1:0] units_reg;
   reg [TIMEOUT_W-1:0] limit_reg;
   reg conj_reg;
-  reg [1:0] ted_reg;
-  reg [1:0] ted_next;
   reg converged_reg;
   reg fine_on_reg;
   reg coarse_retry_reg;
@@ -163,7 +160,6 @@ module tg_seq (
   // Next state
   always @(*) begin
     state_next        = state_reg;
-    ted_next          = ted_reg;
     count_next        = count_reg;
     timeout_next      = 1'b0;
     clear_counts      = 1'b0;
@@ -236,13 +232,11 @@ module tg_seq (
           end else if (time_up) begin
             state_next   = COLD;
             timeout_next = 1'b1;
-            ted_next     = ted_reg + 1'b1;
           end
         end
         EQUALIZE: begin
           if (mimo_lock) begin
             state_next = SOURCE;
-            ted_next   = 2'd0;
           end else if (time_up) begin
             state_next   = COLD;
             timeout_next = 1'b1;
@@ -329,16 +323,12 @@ module tg_seq (
     if (state_next != Y_RESTART) begin
       mucma_retry_next = 1'b0;
     end
-    if (state_next == IDLE) begin
-      ted_next = 2'd0;
-    end
   end
 
   // State and hypotheses
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= IDLE;
-      ted_reg          <= 2'd0;
       conj_reg         <= 1'b0;
       converged_reg    <= 1'b0;
       fine_on_reg      <= 1'b0;
@@ -349,7 +339,6 @@ module tg_seq (
       timeout_reg      <= 1'b0;
     end else begin
       state_reg        <= state_next;
-      ted_reg          <= ted_next;
       coarse_retry_reg <= coarse_retry_next;
       mucma_retry_reg  <= mucma_retry_next;
       count_reg        <= count_next;
@@ -387,8 +376,9 @@ module tg_seq (
   assign seq_conj = conj_reg;
   assign seq_swap = 1'b0;
   assign tr_restart = in_reset;
-  assign tr_freewheel = in_hold;
-  assign tr_ted_select = ted_reg;
+  // HOLDOVER leaves tg_tr's lock metric running, because tg_tr holds it under freewheel and the
+  // lock could then never return there. tg_tr freezes its own integrator after a timing loss.
+  assign tr_freewheel = (state_reg == LOS_HOLD);
   assign mimo_taps_reset = in_reset;
   assign mimo_hold = (state_reg == TIMING) || (state_reg == REHUNT) || in_hold;
   assign mimo_center_en = first_acquire;

@@ -99,7 +99,6 @@ module tg_top #(
   wire                 seq_swap;
   wire                 tr_restart;
   wire                 tr_freewheel;
-  wire [          1:0] tr_ted_select;
   wire                 mimo_taps_reset;
   wire                 mimo_hold;
   wire                 mimo_center_en;
@@ -294,7 +293,6 @@ module tg_top #(
       .mimo_lock          (mimo_lock),
       .seq_restart        (tr_restart),
       .seq_freewheel      (tr_freewheel),
-      .seq_ted_select     (tr_ted_select),
       .out_valid          (tr_valid),
       .out_suspect        (tr_suspect),
       .out_x_data         (tr_x_data),
@@ -501,7 +499,6 @@ module tg_top #(
       .seq_swap          (seq_swap),
       .tr_restart        (tr_restart),
       .tr_freewheel      (tr_freewheel),
-      .tr_ted_select     (tr_ted_select),
       .mimo_taps_reset   (mimo_taps_reset),
       .mimo_hold         (mimo_hold),
       .mimo_center_en    (mimo_center_en),

@@ -1,11 +1,11 @@
 `include "tg_defs.vh"
 
 // Timing recovery. An NCO lays out the symbol positions inside each input vector, the Farrow
-// interpolators produce a symbol and a midpoint per position, and a Gardner detector with a PI
-// loop filter steers the NCO, helped by a clock-tone frequency detector until lock. The loop
-// runs on a clock gated by the input valid, so its delays
-// are whole vectors; the re-packer behind it runs on the free clock and turns the varying number
-// of pairs per vector into full output vectors and bubbles.
+// interpolators produce a symbol and a midpoint per position, and the determinant of the 2x2
+// clock-tone matrix drives a PI loop filter onto the NCO, helped by the rotation of that matrix
+// until lock. The loop runs on a clock gated by the input valid, so its delays are whole vectors;
+// the re-packer behind it runs on the free clock and turns the varying number of pairs per vector
+// into full output vectors and bubbles.
 module tg_tr #(
     parameter NS = 128
 ) (
@@ -24,7 +24,6 @@ module tg_tr #(
     input  wire                        mimo_lock,
     input  wire                        seq_restart,
     input  wire                        seq_freewheel,
-    input  wire        [          1:0] seq_ted_select,
     output wire                        out_valid,
     output wire                        out_suspect,
     output wire        [NS*`TG_CW-1:0] out_x_data,
@@ -56,20 +55,21 @@ module tg_tr #(
   // 977 ppm, so the re-packer cannot overflow at any frequency the loop can reach.
   localparam F_MAX = (1 << (F_W - 2)) - 1;
   localparam F_MIN = -(1 << (F_W - 2));
-  localparam TED_SHIFT = LOG_NSYM + 6;
   localparam WIN_BASE = NS - 6;
   localparam TAIL = NS - WIN_BASE;
   localparam SPAN_W = (NS + TAIL) * CW;
   localparam QS_W = 29;
   localparam WARM = 256;
   localparam TONE_W = 16;
-  localparam TONE_MAX = (1 << (TONE_W - 1)) - 1;
-  localparam FD_W = 2 * TONE_W + 1;
-  localparam FD_SHIFT = 12;
+  localparam TURN_SHIFT = (LOG_NSYM < 6) ? 12 - 2 * LOG_NSYM : 0;
   localparam signed [F_W-1:0] TONE_REACH = 8192;
   localparam MIN_POWER = 16;
-  localparam STEADY = 64;
-  localparam STEADY_W = 7;
+  localparam signed [POS_W-1:0] POS_HALF = 1 << FRAC;
+  localparam RUN_W = 7;
+  localparam [RUN_W-1:0] RUN_FULL = 48;
+  localparam [RUN_W-1:0] RUN_SHORT = 8;
+  localparam HALF_W = 6;
+  localparam [HALF_W-1:0] HALF_LAST = {HALF_W{1'b1}};
 
   genvar i;
 
@@ -96,6 +96,10 @@ module tg_tr #(
   reg signed [ERR_W-1:0] err_reg;
   reg signed [21:0] gain_prop_reg;
   reg signed [ERR_W-1:0] gain_freq_reg;
+  reg half_step_reg;
+  reg half_move_reg;
+  wire half_step;
+  reg signed [POS_W-1:0] pos_reg;
 
   wire signed [ERR_W+13:0] err_wide14 = $signed({{14{err_reg[ERR_W-1]}}, err_reg}) <<< 13;
   wire signed [ERR_W+13:0] prop_wide = err_wide14 >>> cfg_kp_shift;
@@ -106,23 +110,26 @@ module tg_tr #(
     if (clear) begin
       gain_prop_reg <= 22'sd0;
       gain_freq_reg <= {ERR_W{1'b0}};
+      half_step_reg <= 1'b0;
+      half_move_reg <= 1'b0;
     end else begin
       gain_prop_reg <= prop_sat;
       gain_freq_reg <= err_reg >>> cfg_ki_shift;
+      half_step_reg <= half_step;
+      half_move_reg <= half_step_reg;
     end
   end
 
   reg signed [F_W-1:0] freq_reg;
   wire signed [ERR_W-1:0] freq_step = gain_freq_reg;
-  wire signed [FD_W-1:0] tone_fd;
-  wire signed [FD_W-1:0] tone_shifted = tone_fd >>> FD_SHIFT;
-  // The frequency detector may only push the integrator out to +-250 ppm. A bias from noise would
-  // otherwise run it into the limit, where Gardner cannot pull it back.
-  wire tone_outward = (tone_shifted[FD_W-1] && (freq_reg >= TONE_REACH)) ||
-      (!tone_shifted[FD_W-1] && (freq_reg <= -TONE_REACH));
-  wire signed [FD_W-1:0] tone_step = (lock_reg || tone_outward) ? {FD_W{1'b0}} : tone_shifted;
-  wire signed [FD_W+1:0] freq_sum = {{(FD_W + 2 - F_W) {freq_reg[F_W-1]}}, freq_reg} -
-      {{(FD_W + 2 - ERR_W) {freq_step[ERR_W-1]}}, freq_step} - {{2{tone_step[FD_W-1]}}, tone_step};
+  reg signed [TONE_W-1:0] turn_reg;
+  // The rotation may only push the integrator out to +-250 ppm. Noise would otherwise run it
+  // into the limit, where the loop cannot pull it back.
+  wire tone_outward = (turn_reg[TONE_W-1] && (freq_reg >= TONE_REACH)) ||
+      (!turn_reg[TONE_W-1] && (freq_reg <= -TONE_REACH));
+  wire signed [TONE_W-1:0] tone_step = (lock_reg || tone_outward) ? {TONE_W{1'b0}} : turn_reg;
+  wire signed [ERR_W+1:0] freq_sum = {{(ERR_W + 2 - F_W) {freq_reg[F_W-1]}}, freq_reg} -
+      {{2{freq_step[ERR_W-1]}}, freq_step} - {{(ERR_W + 2 - TONE_W) {tone_step[TONE_W-1]}}, tone_step};
   wire signed [F_W-1:0]    freq_next = freewheel ? freq_reg :
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
@@ -150,7 +157,6 @@ module tg_tr #(
   reg signed [POS_W-1:0] move_less_reg;
   reg signed [POS_W-1:0] move_mid_reg;
   reg signed [POS_W-1:0] move_more_reg;
-  reg signed [POS_W-1:0] pos_reg;
   reg signed [F_W-1:0] freq_lay_reg;
   reg live0_reg;
 
@@ -161,8 +167,15 @@ module tg_tr #(
   wire signed [POS_W-1:0] next_less = step_hold_reg ? step_less_reg : move_less_reg;
   wire signed [POS_W-1:0] next_mid = step_hold_reg ? step_mid_reg : move_mid_reg;
   wire signed [POS_W-1:0] next_more = step_hold_reg ? step_more_reg : move_more_reg;
-  wire signed [POS_W-1:0] pos_next = pos_reg + (!ahead_less[POS_W-1] ? next_less :
+  wire signed [POS_W-1:0] pos_sum = pos_reg + (!ahead_less[POS_W-1] ? next_less :
       !ahead_mid[POS_W-1] ? next_mid : next_more);
+
+  // The half-symbol step moves the NCO by one sample, back when the next symbol lies a sample or
+  // more into the window and forward otherwise, so the position stays inside its range. Only the
+  // integer bits change, so it adds a 4-bit step behind the position sum.
+  wire [POS_W-FRAC-1:0] pos_whole = pos_sum[POS_W-1:FRAC];
+  wire [POS_W-FRAC-1:0] pos_whole_half = (pos_sum >= POS_HALF) ? pos_whole - 1'b1 : pos_whole + 1'b1;
+  wire signed [POS_W-1:0] pos_next = half_move_reg ? {pos_whole_half, pos_sum[FRAC-1:0]} : pos_sum;
 
   // Stage 0: input vector and NCO
   reg [NS*CW-1:0] cur_x_reg;
@@ -310,41 +323,76 @@ module tg_tr #(
     end
   endgenerate
 
-  // Detector select, registered with the vectors because it fans out to every slot of stage 12
-  reg [1:0] ted_select_reg;
+  // Lock thresholds, registered as they come from the register block
+  reg [15:0] lock_on_reg;
+  reg [15:0] lock_off_reg;
 
-  always @(posedge gclk) begin
-    if (clear) begin
-      ted_select_reg <= 2'd0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_on_reg  <= 16'd0;
+      lock_off_reg <= 16'd0;
     end else begin
-      ted_select_reg <= seq_ted_select;
+      lock_on_reg  <= cfg_lock_on;
+      lock_off_reg <= cfg_lock_off;
     end
   end
 
-  // Stages 12 to 17: detector
-  wire               ted_live;
-  wire signed [35:0] ted_sum;
-  wire signed [22:0] quality_sum;
-  wire        [22:0] power_sum;
-  wire signed [22:0] energy_sum;
+  // Stages 12 to 18: tone sums
+  wire         tones_live;
+  wire [287:0] tone_sums;
+  wire [ 22:0] power_sum;
+  wire signed [22:0] contrast_sum;
 
-  tg_tr_gardner #(
+  tg_tr_tones #(
       .NS(NS)
-  ) u_gardner (
-      .gclk       (gclk),
-      .clear      (clear),
-      .in_live    (live_reg[11]),
-      .ted_select (ted_select_reg),
-      .count      (count_reg[11]),
-      .pairs      (pairs11),
-      .out_live   (ted_live),
-      .ted_sum    (ted_sum),
-      .quality_sum(quality_sum),
-      .power_sum  (power_sum),
-      .energy_sum (energy_sum)
+  ) u_tones (
+      .gclk     (gclk),
+      .clear    (clear),
+      .in_live  (live_reg[11]),
+      .count    (count_reg[11]),
+      .pairs    (pairs11),
+      .out_live (tones_live),
+      .tone_sums(tone_sums),
+      .power_sum(power_sum),
+      .contrast_sum(contrast_sum)
   );
 
-  // Stage 18: loop error with the centroid term, whose product is registered with the vector
+  // Stages 19 to 27: determinant, rotation and lock metric
+  wire                     detector_live;
+  wire signed [TONE_W-1:0] detector;
+  wire signed [TONE_W-1:0] rotation;
+  wire                     metric_live;
+  wire                     tone_steady;
+  wire                     tone_unsteady;
+  wire                     wrong_half;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [      41:0] coherent;
+  wire        [      41:0] magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_tr_determinant #(
+      .NS(NS)
+  ) u_determinant (
+      .gclk         (gclk),
+      .clear        (clear),
+      .in_live      (tones_live),
+      .hold         (seq_freewheel),
+      .flip         (half_move_reg),
+      .tone_sums    (tone_sums),
+      .lock_on      (lock_on_reg),
+      .lock_off     (lock_off_reg),
+      .detector_live(detector_live),
+      .detector     (detector),
+      .rotation     (rotation),
+      .metric_live  (metric_live),
+      .steady       (tone_steady),
+      .unsteady     (tone_unsteady),
+      .wrong_half   (wrong_half),
+      .coherent     (coherent),
+      .magnitude    (magnitude)
+  );
+
+  // Stage 25: loop error with the centroid term, whose product is registered with the vector
   // before so that it stays off the error path. Its inputs are registered first because they
   // come straight from other units.
   reg signed [7:0] centroid_in_reg;
@@ -369,131 +417,29 @@ module tg_tr #(
         (centroid_in_reg * $signed({1'b0, centroid_weight_reg})) <<< 2 : 18'sd0;
   end
 
-  wire signed [35:0] ted_scaled = ted_sum >>> TED_SHIFT;
-  wire signed [36:0] err_wide = {ted_scaled[35], ted_scaled} + {{19{centroid_term_reg[17]}}, centroid_term_reg};
+  wire signed [ERR_W:0] err_wide = {{(ERR_W + 1 - TONE_W) {detector[TONE_W-1]}}, detector} +
+      {{(ERR_W + 1 - 18) {centroid_term_reg[17]}}, centroid_term_reg};
   wire signed [ERR_W-1:0] err_sat = (err_wide > ERR_MAX) ? ERR_MAX[ERR_W-1:0] :
       (err_wide < -ERR_MAX) ? -ERR_MAX[ERR_W-1:0] : err_wide[ERR_W-1:0];
+  wire signed [TONE_W-1:0] turn_scaled = rotation >>> TURN_SHIFT;
 
   always @(posedge gclk) begin
     if (clear) begin
-      err_reg <= {ERR_W{1'b0}};
+      err_reg  <= {ERR_W{1'b0}};
+      turn_reg <= {TONE_W{1'b0}};
     end else begin
-      err_reg <= ted_live ? err_sat : {ERR_W{1'b0}};
+      err_reg  <= detector_live ? err_sat : {ERR_W{1'b0}};
+      turn_reg <= detector_live ? turn_scaled : {TONE_W{1'b0}};
     end
   end
-
-  // Frequency detector for acquisition. The detector sum and the L1 contrast are the sine and
-  // cosine of the clock-tone phase, so the cross product of consecutive vectors measures how fast
-  // that phase turns. At NS = 128 and 200 ppm the tone turns a quarter cycle within the loop
-  // delay, where the Gardner loop alone pulls the wrong way, so this term drives the integrator
-  // until the lock detector declares lock.
-  wire signed [35:0] tone_cos_full = $signed({{13{quality_sum[22]}}, quality_sum}) >>> LOG_NSYM;
-  wire signed [TONE_W-1:0] tone_sin = (ted_scaled > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
-      (ted_scaled < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : ted_scaled[TONE_W-1:0];
-  wire signed [TONE_W-1:0] tone_cos = (tone_cos_full > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
-      (tone_cos_full < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : tone_cos_full[TONE_W-1:0];
-
-  // Each cross product is formed from a signed high byte product and an unsigned low byte
-  // product, and summed in the next stage, because a full 16 x 16 product missed the clock
-  reg signed [TONE_W-1:0] sin18_reg;
-  reg signed [TONE_W-1:0] cos18_reg;
-  reg signed [TONE_W-1:0] sin_prev18_reg;
-  reg signed [TONE_W-1:0] cos_prev18_reg;
-  reg signed [TONE_W+7:0] high19_a_reg;
-  reg signed [TONE_W+8:0] low19_a_reg;
-  reg signed [TONE_W+7:0] high19_b_reg;
-  reg signed [TONE_W+8:0] low19_b_reg;
-  reg signed [FD_W-2:0] cross20_a_reg;
-  reg signed [FD_W-2:0] cross20_b_reg;
-  reg signed [FD_W-1:0] fd21_reg;
-
-  always @(posedge gclk) begin
-    if (clear) begin
-      sin18_reg <= {TONE_W{1'b0}};
-      cos18_reg <= {TONE_W{1'b0}};
-      sin_prev18_reg <= {TONE_W{1'b0}};
-      cos_prev18_reg <= {TONE_W{1'b0}};
-      high19_a_reg <= {(TONE_W + 8) {1'b0}};
-      low19_a_reg <= {(TONE_W + 9) {1'b0}};
-      high19_b_reg <= {(TONE_W + 8) {1'b0}};
-      low19_b_reg <= {(TONE_W + 9) {1'b0}};
-      cross20_a_reg <= {(FD_W - 1) {1'b0}};
-      cross20_b_reg <= {(FD_W - 1) {1'b0}};
-      fd21_reg <= {FD_W{1'b0}};
-    end else begin
-      sin18_reg <= ted_live ? tone_sin : {TONE_W{1'b0}};
-      cos18_reg <= ted_live ? tone_cos : {TONE_W{1'b0}};
-      sin_prev18_reg <= sin18_reg;
-      cos_prev18_reg <= cos18_reg;
-      high19_a_reg <= sin18_reg * $signed(cos_prev18_reg[TONE_W-1:8]);
-      low19_a_reg <= sin18_reg * $signed({1'b0, cos_prev18_reg[7:0]});
-      high19_b_reg <= cos18_reg * $signed(sin_prev18_reg[TONE_W-1:8]);
-      low19_b_reg <= cos18_reg * $signed({1'b0, sin_prev18_reg[7:0]});
-      cross20_a_reg <= ({{(FD_W - TONE_W - 9) {high19_a_reg[TONE_W+7]}}, high19_a_reg} <<< 8) +
-          {{(FD_W - TONE_W - 10) {low19_a_reg[TONE_W+8]}}, low19_a_reg};
-      cross20_b_reg <= ({{(FD_W - TONE_W - 9) {high19_b_reg[TONE_W+7]}}, high19_b_reg} <<< 8) +
-          {{(FD_W - TONE_W - 10) {low19_b_reg[TONE_W+8]}}, low19_b_reg};
-      fd21_reg <= {cross20_a_reg[FD_W-2], cross20_a_reg} - {cross20_b_reg[FD_W-2], cross20_b_reg};
-    end
-  end
-
-  assign tone_fd = fd21_reg;
 
   // Lock detector, advancing with the loop but kept on the free clock so that re-packer errors
-  // reach it in any cycle. The energy contrast holds the lock behind any polarization rotation
-  // and in 16QAM, and the L1 contrast, which is far less noisy on QPSK, keeps it in noise.
+  // reach it in any cycle
   wire advance = in_valid && !clear;
   wire repack_error;
 
-  reg [15:0] lock_on_reg;
-  reg [15:0] lock_off_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lock_on_reg  <= 16'd0;
-      lock_off_reg <= 16'd0;
-    end else begin
-      lock_on_reg  <= cfg_lock_on;
-      lock_off_reg <= cfg_lock_off;
-    end
-  end
-
-  wire energy_steady;
-  wire energy_unsteady;
-  wire l1_steady;
-  wire l1_unsteady;
-
-  tg_tr_coherence #(
-      .NS(NS)
-  ) u_energy_coherence (
-      .clk     (clk),
-      .clear   (clear),
-      .advance (advance),
-      .live    (ted_live),
-      .contrast(energy_sum),
-      .lock_on (lock_on_reg),
-      .lock_off(lock_off_reg),
-      .steady  (energy_steady),
-      .unsteady(energy_unsteady)
-  );
-
-  tg_tr_coherence #(
-      .NS(NS)
-  ) u_l1_coherence (
-      .clk     (clk),
-      .clear   (clear),
-      .advance (advance),
-      .live    (ted_live),
-      .contrast(quality_sum),
-      .lock_on (lock_on_reg),
-      .lock_off(lock_off_reg),
-      .steady  (l1_steady),
-      .unsteady(l1_unsteady)
-  );
-
   // Signal power, checked in step with the threshold products
   reg [QS_W-1:0] power_smooth_reg;
-  reg [3:0] metric_live_reg;
   reg [16:0] pm19_reg;
   reg power_ok20_reg;
   reg power_ok21_reg;
@@ -502,10 +448,8 @@ module tg_tr #(
   always @(posedge clk) begin
     if (clear) begin
       power_smooth_reg <= {QS_W{1'b0}};
-      metric_live_reg  <= 4'd0;
     end else if (advance) begin
-      metric_live_reg <= {metric_live_reg[2:0], ted_live};
-      if (ted_live) begin
+      if (tones_live) begin
         power_smooth_reg <= power_smooth_reg - (power_smooth_reg >> 6) + {{(QS_W - 23) {1'b0}}, power_sum};
       end
     end
@@ -519,24 +463,66 @@ module tg_tr #(
     end
   end
 
-  // Decisions. The L1 tone raises the lock as soon as it is steady. The energy tone must be
-  // steady for STEADY decisions in a row, because a tone slipping by a symbol in about 50 vectors
-  // still lifts the energy ratio over the lock-on level for a few decisions at a time. A fall
-  // needs both tones unsteady.
+  // Amplitude contrast. Where the symbol instants carry more L1 amplitude than the midpoints, as
+  // in QPSK away from a rotation near 45 degrees, its ratio is far less noisy than Q's, so the lock
+  // falls only when both ratios are below the release level. Once the contrast has been steady
+  // under lock, a short run of Q suffices, so a clock step drops the lock before the later stages
+  // fail.
+  wire amplitude_steady;
+  wire amplitude_unsteady;
+  reg amplitude_seen_reg;
+
+  tg_tr_coherence #(
+      .NS(NS)
+  ) u_amplitude (
+      .clk     (clk),
+      .clear   (clear),
+      .advance (advance),
+      .live    (tones_live),
+      .contrast(contrast_sum),
+      .lock_on (lock_on_reg),
+      .lock_off(lock_off_reg),
+      .steady  (amplitude_steady),
+      .unsteady(amplitude_unsteady)
+  );
+
+  // Decisions. A freewheel command drops the lock, and warm-up only counts outside it, because
+  // the metric is held then and a warm restart must see the returning signal before it locks.
+  // While timing is locked and the equalizer is not, a sum tone that points half a symbol away
+  // for 64 decisions in a row steps the NCO by one sample.
   reg [8:0] warm_reg;
-  reg [STEADY_W-1:0] steady_reg;
-  wire decide = advance && metric_live_reg[3];
-  wire [STEADY_W-1:0] steady_next = !(power_ok21_reg && energy_steady) ? {STEADY_W{1'b0}} :
-      (steady_reg == STEADY[STEADY_W-1:0]) ? steady_reg : steady_reg + 1'b1;
-  wire lock_rise = !lock_reg && (warm_reg >= WARM) && power_ok21_reg &&
-      (l1_steady || (steady_next == STEADY[STEADY_W-1:0]));
-  wire lock_fall = lock_reg && (!power_ok21_reg || (energy_unsteady && l1_unsteady));
+  reg [HALF_W-1:0] wrong_count_reg;
+  wire decide = advance && metric_live;
+  reg [RUN_W-1:0] steady_run_reg;
+  reg [RUN_W-1:0] unsteady_run_reg;
+  wire [RUN_W-1:0] steady_run = !tone_steady ? {RUN_W{1'b0}} :
+      (steady_run_reg == RUN_FULL) ? RUN_FULL : steady_run_reg + 1'b1;
+  wire [RUN_W-1:0] unsteady_run = !tone_unsteady ? {RUN_W{1'b0}} :
+      (unsteady_run_reg == RUN_FULL) ? RUN_FULL : unsteady_run_reg + 1'b1;
+  wire lock_rise = !lock_reg && (warm_reg >= WARM) && power_ok21_reg && (steady_run == RUN_FULL);
+  wire [RUN_W-1:0] fall_run = amplitude_seen_reg ? RUN_SHORT : RUN_FULL;
+  wire lock_fall = lock_reg && (!power_ok21_reg || ((unsteady_run >= fall_run) && amplitude_unsteady) ||
+      seq_freewheel);
+
+  // The metric of a noisy QPSK signal at NS = 8 crosses the release level for a few tens of
+  // vectors at a time, so both decisions need a run of RUN_FULL agreeing comparisons
+  always @(posedge clk) begin
+    if (clear) begin
+      steady_run_reg   <= {RUN_W{1'b0}};
+      unsteady_run_reg <= {RUN_W{1'b0}};
+    end else if (decide) begin
+      steady_run_reg   <= steady_run;
+      unsteady_run_reg <= unsteady_run;
+    end
+  end
+  wire half_test = lock_reg && !centroid_on_reg && wrong_half;
+  assign half_step = decide && half_test && (wrong_count_reg == HALF_LAST);
 
   always @(posedge clk) begin
     if (clear) begin
-      steady_reg <= {STEADY_W{1'b0}};
+      wrong_count_reg <= {HALF_W{1'b0}};
     end else if (decide) begin
-      steady_reg <= steady_next;
+      wrong_count_reg <= (half_test && !half_step) ? wrong_count_reg + 1'b1 : {HALF_W{1'b0}};
     end
   end
 
@@ -545,21 +531,27 @@ module tg_tr #(
       lock_reg <= 1'b0;
       hold_reg <= 1'b0;
       warm_reg <= 9'd0;
+      amplitude_seen_reg <= 1'b0;
     end else if (repack_error) begin
       lock_reg <= 1'b0;
       hold_reg <= 1'b1;
       warm_reg <= 9'd0;
+      amplitude_seen_reg <= 1'b0;
     end else if (decide) begin
       if (lock_fall) begin
         lock_reg <= 1'b0;
         hold_reg <= 1'b1;
         warm_reg <= 9'd0;
+        amplitude_seen_reg <= 1'b0;
       end else begin
+        if (lock_reg && amplitude_steady) begin
+          amplitude_seen_reg <= 1'b1;
+        end
         if (lock_rise) begin
           lock_reg <= 1'b1;
           hold_reg <= 1'b0;
         end
-        if (warm_reg < WARM) begin
+        if (warm_reg < WARM && !seq_freewheel) begin
           warm_reg <= warm_reg + 9'd1;
         end
       end

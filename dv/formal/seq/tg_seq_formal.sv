@@ -57,7 +57,6 @@ module tg_seq_formal (
       .seq_swap          (),
       .tr_restart        (),
       .tr_freewheel      (),
-      .tr_ted_select     (),
       .mimo_taps_reset   (),
       .mimo_hold         (),
       .mimo_center_en    (),

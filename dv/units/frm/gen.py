@@ -116,35 +116,62 @@ class Model:
         self.last_turns = (0, 0)
         self.started = False
         self.step_index = 0
+        self.hunt_delay = 3 + (4 * nsym).bit_length() - 1
+        # the vector before the first one has a window of zero differences
+        self.edge = {0: None, 1: None}
+        for p in (0, 1):
+            self.hits(p, [0] * (2 * nsym))
 
     @staticmethod
     def empty_table():
         return [dict(o=0, k=0, cm=0, n=0) for _ in range(BLOCKS)]
 
-    def hits(self, pol):
-        d_prev, d_cur = self.diffs[pol][-2], self.diffs[pol][-1]
-        window = d_prev + d_cur
+    def hits(self, pol, window=None):
+        if window is None:
+            window = self.diffs[pol][-2] + self.diffs[pol][-1]
         masks = {}
+        scores = {}
+        best = None
         for o in range(self.nsym):
             for k in (0, 1):
                 mask = 0
                 for c in (0, 1):
                     target = self.targets[(k, c)]
                     count = sum(1 for m in range(1, self.hunt_len + 1) if window[o + m] == target[m])
-                    if count * (self.nsym // self.hunt_len) >= self.thresh:
+                    scaled = count * (self.nsym // self.hunt_len)
+                    if scaled >= self.thresh:
                         mask |= 1 << c
+                        if best is None or scaled > best[0]:
+                            best = (scaled, (o, k))
+                        scores[(o, k, c)] = scaled
                 masks[(o, k)] = mask
+        masks['best'] = None if best is None else best[1]
+        masks['best_score'] = None if best is None else best[0]
+        masks['scores'] = scores
+        edge = [scores[(self.nsym - 1, k, c)] for k in (0, 1) for c in (0, 1)
+                if (masks[(self.nsym - 1, k)] >> c) & 1]
+        masks['edge'] = max(edge) if edge else None
+        # a strictly better hit at the last offset of the previous vector voids the best hit
+        previous = self.edge[pol]
+        self.edge[pol] = masks['edge']
+        if best is not None and previous is not None and previous > best[0]:
+            masks['best'] = None
         return masks
 
     def table_next(self, pol, slot, masks):
         e = self.tables[pol][slot]
         keep = masks[(e['o'], e['k'])] & e['cm']
+        # the entry repeats only while no hit of the vector has a higher count
+        if keep and masks['best'] is None:
+            keep = 0
+        if keep:
+            own = max(masks['scores'][(e['o'], e['k'], c)] for c in (0, 1) if (keep >> c) & 1)
+            keep = keep if own == masks['best_score'] else 0
         if e['n'] > 0 and keep:
             return dict(o=e['o'], k=e['k'], cm=keep, n=min(e['n'] + 1, 15))
-        for o in range(self.nsym):
-            for k in (0, 1):
-                if masks[(o, k)]:
-                    return dict(o=o, k=k, cm=masks[(o, k)], n=1)
+        if masks['best'] is not None:
+            o, k = masks['best']
+            return dict(o=o, k=k, cm=masks[(o, k)], n=1)
         return dict(e, n=0)
 
     def clear(self):
@@ -257,7 +284,7 @@ class Model:
         self.hold = nxt
         self.next = al
         self.al = al_new
-        # hunt decision for vector n - 3
+        # hunt decision for vector n - hunt_delay
         for p in (0, 1):
             vec = vec_x if p == 0 else vec_y
             qs = [quad(s) for s in vec]
@@ -266,9 +293,9 @@ class Model:
             if not self.diffs[p]:
                 self.diffs[p].append([0] * self.nsym)
             self.diffs[p].append(d)
-        if n >= 3:
-            # window for vector t = n - 3 is diffs of vectors t - 1 and t
-            t = n - 3
+        if n >= self.hunt_delay:
+            # window for vector t is diffs of vectors t - 1 and t
+            t = n - self.hunt_delay
             masks = []
             for p in (0, 1):
                 saved = self.diffs[p]
@@ -400,6 +427,7 @@ def build_case(name, nsym, rng, opt):
     hunt_off = opt.get('hunt_off', set())
     stim, exp = [], []
     model_outputs = []
+    wrong_lanes = 0
     for v in range(nvec):
         vec_x = rx[0][v * nsym:(v + 1) * nsym]
         vec_y = rx[1][v * nsym:(v + 1) * nsym]
@@ -413,6 +441,8 @@ def build_case(name, nsym, rng, opt):
         out, locked, hyp, lanes = model.step(vec_x, vec_y, suspect, hunt_en)
         if out is not None:
             model_outputs.append(out)
+        if locked and 'lane' in opt and lanes != [opt['lane'], opt['lane']]:
+            wrong_lanes += 1
         stim.append('1 %d %d ' % (suspect, hunt_en) + ' '.join('%x' % pack(s) for s in vec_x + vec_y))
         if out is None:
             exp.append('%d %d %d %d %d 0' % (v, int(locked), hyp, lanes[0], lanes[1]))
@@ -424,6 +454,7 @@ def build_case(name, nsym, rng, opt):
             text += ' ' + ' '.join('%x' % pack(s) for s in out['x'] + out['y'])
             exp.append(text)
     truth = check_truth(nsym, sx, sy, prefix, superframes, model_outputs, opt)
+    truth['errors'] += wrong_lanes
     return dict(name=name, truth=truth, cfg='%d %d %d' % (thresh, lock_hits, loss_misses), stim=stim, exp=exp,
                 tx=(sx, sy), opt=opt)
 
@@ -467,6 +498,11 @@ def main():
                                      bad_known=[(0, 5, 20, 1), (1, 5, 41, 3), (1, 6, 0, 1)])))
     cases.append(('pilot_pair', dict(prefix=6, superframes=9, false_slips=4,
                                      bad_known=[(0, 5, 30, 1), (0, 5, 31, 1), (1, 6, 63, 3), (1, 7, 0, 3)])))
+    # Header in every lane but 0 with one mismatch allowed, where the alignment one symbol early
+    # also hits. The lock must take the header's own lane in both polarizations.
+    for o in range(1, nsym):
+        cases.append(('best_lane_%d' % o, dict(prefix=o + nsym * rng.randrange(64), thresh=nsym - 1,
+                                               lane=o, turns=(rng.randrange(4), rng.randrange(4)))))
     os.makedirs(args.out, exist_ok=True)
     names = []
     for name, opt in cases:

@@ -182,7 +182,7 @@ void test_reset() {
         "restarts low in IDLE");
   check(!dut->out_enable && dut->lock_down, "output open in IDLE");
   check(!dut->foe_coarse_run && !dut->foe_fine_en && !dut->frm_hunt_en, "runs high in IDLE");
-  check(dut->tr_ted_select == 0 && dut->seq_conj == 0 && dut->seq_swap == 0, "hypotheses");
+  check(dut->seq_conj == 0 && dut->seq_swap == 0, "hypotheses");
   check(!dut->state_change && !dut->timeout, "pulses after reset");
   for (int i = 0; i < 100; ++i) tick();
   check(state() == IDLE, "left IDLE without enable");
@@ -296,40 +296,20 @@ void test_hypotheses() {
   default_timeouts();
   timeouts[TIMING] = 1;
   start();
-  // Timing never locks: conjugation alternates and the TED steps on every attempt
+  // Timing never locks: conjugation alternates on every attempt
   int expected_conj = 0;
-  int expected_ted = 0;
   for (int attempt = 0; attempt < 6; ++attempt) {
     if (!acquire_to(TIMING)) {
       check(false, "attempt %d did not reach TIMING", attempt);
       break;
     }
     check(dut->seq_conj == expected_conj, "attempt %d conj %d", attempt, dut->seq_conj);
-    check(dut->tr_ted_select == expected_ted, "attempt %d ted %d", attempt, dut->tr_ted_select);
     locks.gsop = true;
     locks.tr = false;
     if (wait_state(COLD, 200) < 0) check(false, "attempt %d no timeout", attempt);
     expected_conj ^= 1;
-    expected_ted = (expected_ted + 1) % 4;
     tick();
   }
-
-  // After three steps the equalizer locks and the TED returns to combined
-  start();
-  for (int attempt = 0; attempt < 3; ++attempt) {
-    acquire_to(TIMING);
-    wait_state(COLD, 200);
-    tick();
-  }
-  acquire_to(TIMING);
-  check(dut->tr_ted_select == 3, "ted %d after three timing timeouts", dut->tr_ted_select);
-  locks.tr = true;
-  tick();
-  check(dut->tr_ted_select == 3, "ted changed before mimo_lock");
-  locks.mimo = true;
-  tick();
-  check(state() == SOURCE && dut->tr_ted_select == 0, "ted %d after mimo_lock",
-        dut->tr_ted_select);
 
   // An equalizer timeout also flips the conjugation
   default_timeouts();
@@ -340,9 +320,8 @@ void test_hypotheses() {
   check(dut->seq_conj == (conj ^ 1), "conj not flipped after EQUALIZE timeout");
   dut->cfg_enable = 0;
   tick();
-  check(state() == IDLE && dut->seq_conj == 0 && dut->tr_ted_select == 0,
-        "IDLE keeps hypotheses");
-  end_group("conj and ted select");
+  check(state() == IDLE && dut->seq_conj == 0, "IDLE keeps hypotheses");
+  end_group("conj hypothesis");
 }
 
 void reach_track() {
@@ -491,7 +470,7 @@ void test_timing_fallback() {
   locks.tr = false;
   tick();
   check(state() == HOLDOVER, "timing loss gives %s", kStateName[state()]);
-  check(dut->tr_freewheel && dut->mimo_hold && dut->foe_freq_hold && !dut->tr_restart,
+  check(!dut->tr_freewheel && dut->mimo_hold && dut->foe_freq_hold && !dut->tr_restart,
         "HOLDOVER commands");
   for (int i = 0; i < 100; ++i) tick();
   locks.tr = true;

@@ -64,6 +64,78 @@ def stream(rng, nsamples, ppm, delay, snr_db=None, rotation_deg=None, step=None)
     return out
 
 
+def pmd_stream(rng, nsamples, dgd, state, pdl_db):
+    """Two polarizations through DGD with principal states at an angle or circular, then PDL on
+    an axis at 45 degrees to X and Y. dgd is in symbols and split evenly around the nominal
+    instants, so the principal-state midpoint is the symbol instant. Each polarization is scaled
+    to an RMS of RMS_LEVEL per component, as tg_ingress delivers it."""
+    times = np.arange(nsamples) / 2.0 + 40.0
+    nsym = int(times[-1]) + 80
+    symbols = [rng.choice([-1.0, 1.0], nsym) + 1j * rng.choice([-1.0, 1.0], nsym) for _ in range(2)]
+    slow = sample_qpsk(symbols[0], times - dgd / 2.0)
+    fast = sample_qpsk(symbols[1], times + dgd / 2.0)
+    first, second = principal_states(state)
+    pols = np.outer(first, slow) + np.outer(second, fast)
+    pols = pdl_matrix(pdl_db) @ pols
+    out = np.zeros((nsamples, 2, 2), dtype=np.int16)
+    for index in range(2):
+        scale = RMS_LEVEL / np.sqrt(np.mean(pols[index].real ** 2 + pols[index].imag ** 2) / 2.0)
+        out[:, index, 0] = np.clip(np.round(pols[index].real * scale), -2048, 2047)
+        out[:, index, 1] = np.clip(np.round(pols[index].imag * scale), -2048, 2047)
+    return out
+
+
+def principal_states(state):
+    if state == "circular":
+        return np.array([1.0, 1.0j]) / np.sqrt(2.0), np.array([1.0j, 1.0]) / np.sqrt(2.0)
+    angle = np.radians(float(state))
+    return np.array([np.cos(angle), np.sin(angle)]), np.array([-np.sin(angle), np.cos(angle)])
+
+
+def pdl_matrix(pdl_db):
+    rotate = np.array([[1.0, -1.0], [1.0, 1.0]]) / np.sqrt(2.0)
+    return rotate @ np.diag([1.0, 10.0 ** (-pdl_db / 20.0)]) @ rotate.T
+
+
+def reference_q(rng, dgd, state, pdl_db, nsym=20000):
+    """Double-precision Q of the specification at the principal-state midpoint: the clock tones
+    of the sum and the three projections from symbol and midpoint samples, scaled as the unit
+    scales them (the mean per slot over 16), with the same per-polarization level."""
+    symbols = [rng.choice([-1.0, 1.0], nsym) + 1j * rng.choice([-1.0, 1.0], nsym) for _ in range(2)]
+    instants = np.arange(100, nsym - 100, dtype=float)
+    first, second = principal_states(state)
+    loss = pdl_matrix(pdl_db)
+
+    def field(times):
+        return loss @ (np.outer(first, sample_qpsk(symbols[0], times - dgd / 2.0)) +
+                       np.outer(second, sample_qpsk(symbols[1], times + dgd / 2.0)))
+
+    sym, mid = field(instants), field(instants + 0.5)
+    both = field(np.arange(200, 2 * nsym - 200) / 2.0)
+    for index in range(2):
+        scale = RMS_LEVEL / np.sqrt(np.mean(np.abs(both[index]) ** 2) / 2.0)
+        sym[index] *= scale
+        mid[index] *= scale
+    s, m = sym[:, 1:], mid[:, 1:]
+    p, d = mid[:, :-1], sym[:, 1:] - sym[:, :-1]
+    px = np.abs(s[0]) ** 2 - np.abs(m[0]) ** 2
+    py = np.abs(s[1]) ** 2 - np.abs(m[1]) ** 2
+    cross = s[0] * np.conj(s[1]) - m[0] * np.conj(m[1])
+    gx = np.real(p[0] * np.conj(d[0]))
+    gy = np.real(p[1] * np.conj(d[1]))
+    gc = p[0] * np.conj(d[1]) + d[0] * np.conj(p[1])
+    tones = [np.mean(px + py) + 1j * np.mean(gx + gy), np.mean(px - py) + 1j * np.mean(gx - gy),
+             2.0 * np.mean(cross.real) + 1j * np.mean(gc.real), 2.0 * np.mean(cross.imag) + 1j * np.mean(gc.imag)]
+    tones = [t / 16.0 for t in tones]
+    q = tones[0] ** 2 - tones[1] ** 2 - tones[2] ** 2 - tones[3] ** 2
+    return q, tones[0].real
+
+
+GRID_DGD = (0.0, 0.3, 0.45, 0.5)
+GRID_STATE = ("0", "45", "67.5", "circular")
+GRID_PDL = (0.0, 6.0)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ns", type=int, default=8)
@@ -86,6 +158,18 @@ def main():
         data.reshape(nvec, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
     with open(os.path.join(args.out, "tr_params.txt"), "w") as handle:
         handle.write("nvec %d\n" % nvec)
+    # Grid of DGD, principal state and PDL, with the reference Q of each point
+    grid_vectors = 4000
+    with open(os.path.join(args.out, "tr_grid.txt"), "w") as handle:
+        for dgd in GRID_DGD:
+            for state in GRID_STATE:
+                for pdl_db in GRID_PDL:
+                    name = "grid_%d_%s_%d" % (round(dgd * 100), state.replace(".", "p"), pdl_db)
+                    data = pmd_stream(rng, grid_vectors * ns, dgd, state, pdl_db)
+                    data.reshape(grid_vectors, ns, 2, 2).transpose(0, 2, 1, 3).tofile(
+                        os.path.join(args.out, "tr_%s.bin" % name))
+                    q, sum_tone = reference_q(rng, dgd, state, pdl_db)
+                    handle.write("%s %.3f %s %.1f %.6e %.6e %.6e\n" % (name, dgd, state, pdl_db, q.real, q.imag, sum_tone))
 
 
 if __name__ == "__main__":

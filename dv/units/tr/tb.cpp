@@ -1,5 +1,6 @@
 // tg_tr unit testbench
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -64,29 +65,51 @@ struct Controls {
   int centroid = 0;
   bool mimo_lock = false;
   bool freewheel = false;
-  int ted_select = 0;
 };
 
 // Bit-true per-vector reference of the loop, from the unit specification
 struct Model {
-  static constexpr int kDelay = 20;
+  static constexpr int kDelay = 27;
   static constexpr int kWriteLag = 12;
-  static constexpr int kLockLag = 22;
-  int ns, nsym, log_nsym;
-  int64_t pos = 0, freq = 0;
-  std::vector<int64_t> err_hist;
+  static constexpr int kTurnLag = 26;
+  static constexpr int kMetricLag = 28;
+  static constexpr int kPowerLag = 23;
+  static constexpr int kWrongLag = 26;
+  static constexpr int kAmplitudeLag = 23;
+  int ns, nsym, log_nsym, smooth_shift, block_log;
+  int64_t pos = 0, pos_before = 0, freq = 0;
+  std::vector<int64_t> err_hist, turn_hist, ps_hist;
+  std::vector<bool> steady_hist, unsteady_hist, wrong_hist;
+  // Amplitude contrast, which only holds the lock
+  std::vector<bool> amplitude_on_hist, amplitude_off_hist;
+  bool amplitude_seen = false;
+  int64_t amplitude_mean = 0, amplitude_spread = 0, amplitude_block = 0;
+  long amplitude_index = 0;
   Vec prev;
   bool have_prev = false;
-  Cplx last_a[2], last_am[2];
+  Pair last_pair;
   bool last_valid = false;
-  // Tone steadiness on the energy (index 0) and the L1 amplitude (index 1)
-  int64_t qs[2] = {0, 0}, ds[2] = {0, 0}, qb[2] = {0, 0}, ps = 0;
-  std::vector<int64_t> qs_hist[2], ds_hist[2], ps_hist;
-  int steady = 0;
-  std::vector<int64_t> tone_fd;
-  int64_t tone_sin_prev = 0, tone_cos_prev = 0;
-  static constexpr int kToneLag = 22;
-  bool lock = false, hold = false, released = false;
+  // Determinant state: tones of each vector, smoothers, lock sums and normalization
+  std::vector<std::array<int64_t, 8>> tone_hist;
+  int64_t smooth[8] = {}, smooth_prev[8] = {};
+  std::vector<int64_t> q_re, q_im, q_rot, sum_square, gardner_hist, sum_re_hist, sum_im_hist, single_hist;
+  std::vector<bool> flip_hist;
+  std::vector<bool> sum_negative;
+  int64_t coherent = 0, magnitude = 0, block_re = 0, block_im = 0, ps = 0;
+  long block_index = 0;
+  bool block_ready = false, started = false;
+  int shift = 15;
+  bool lock = false, hold = false, released = false, half_next = false, flip_next = false;
+  int wrong_count = 0, steady_run = 0, unsteady_run = 0;
+  // The tg_mimo inputs as registered on the core clock in the cycle before
+  bool mimo_lock_q = false;
+  int64_t centroid_q = 0, weight_q = 0;
+  void sample(const Controls& c) {
+    mimo_lock_q = c.mimo_lock;
+    centroid_q = c.centroid;
+    weight_q = c.weight;
+  }
+  int64_t centroid_term = 0;
   int warm = 0;
   long n = 0;
   struct Pending {
@@ -98,12 +121,15 @@ struct Model {
   std::vector<bool> written_suspect;
   std::vector<int> mu_seen;
   long edge_slots = 0;
+  long half_steps = 0;
   // Positions of the written pairs, for the accuracy check
   std::vector<double> position;
 
   explicit Model(int ns_value) : ns(ns_value), nsym(ns_value / 2) {
     log_nsym = 0;
     while ((1 << log_nsym) < nsym) log_nsym++;
+    smooth_shift = log_nsym < 6 ? 8 - log_nsym : 2;
+    block_log = log_nsym < 6 ? 6 - log_nsym : 1;
     mu_seen.assign(1024, 0);
   }
 
@@ -120,33 +146,51 @@ struct Model {
     return clamp((sum + (1 << 13)) >> 14, -2048, 2047);
   }
 
-  void channels(int sel, const Cplx& x, const Cplx& y, Cplx& a, Cplx& b) const {
-    b = Cplx();
-    switch (sel) {
-      case 0:
-        a = x;
-        b = y;
-        break;
-      case 1:
-        a = x;
-        break;
-      case 2:
-        a.i = x.i + y.i;
-        a.q = x.q + y.q;
-        break;
-      default:
-        a.i = x.i - y.q;
-        a.q = x.q + y.i;
-        break;
-    }
+  static int highest_bit(int64_t value) {
+    int bit = -1;
+    for (int k = 0; k < 63; k++)
+      if ((value >> k) & 1) bit = k;
+    return bit;
   }
 
-  // One valid vector arrives (edge n). Returns nothing; fills written/written_suspect.
+  // Eight tone sums of one vector's slots: in-phase T_S, V_X, V_D, V_C, then the quadrature parts
+  std::array<int64_t, 8> tones(const std::vector<Pair>& pairs) {
+    std::array<int64_t, 8> sum{};
+    for (size_t i = 0; i < pairs.size(); i++) {
+      const Pair& c = pairs[i];
+      int64_t px = c.sym_x.i * c.sym_x.i + c.sym_x.q * c.sym_x.q - c.mid_x.i * c.mid_x.i - c.mid_x.q * c.mid_x.q;
+      int64_t py = c.sym_y.i * c.sym_y.i + c.sym_y.q * c.sym_y.q - c.mid_y.i * c.mid_y.i - c.mid_y.q * c.mid_y.q;
+      int64_t pr = 2 * ((c.sym_x.i * c.sym_y.i + c.sym_x.q * c.sym_y.q) - (c.mid_x.i * c.mid_y.i + c.mid_x.q * c.mid_y.q));
+      int64_t pi = 2 * ((c.sym_x.q * c.sym_y.i - c.sym_x.i * c.sym_y.q) - (c.mid_x.q * c.mid_y.i - c.mid_x.i * c.mid_y.q));
+      sum[0] += px + py;
+      sum[1] += px - py;
+      sum[2] += pr;
+      sum[3] += pi;
+      bool usable = i > 0 || last_valid;
+      if (!usable) continue;
+      const Pair& b = i > 0 ? pairs[i - 1] : last_pair;
+      Cplx dx{c.sym_x.i - b.sym_x.i, c.sym_x.q - b.sym_x.q}, dy{c.sym_y.i - b.sym_y.i, c.sym_y.q - b.sym_y.q};
+      const Cplx& mx = b.mid_x;
+      const Cplx& my = b.mid_y;
+      int64_t gx = mx.i * dx.i + mx.q * dx.q;
+      int64_t gy = my.i * dy.i + my.q * dy.q;
+      int64_t gr = mx.i * dy.i + mx.q * dy.q + my.i * dx.i + my.q * dx.q;
+      int64_t gi = mx.q * dy.i - mx.i * dy.q + my.i * dx.q - my.q * dx.i;
+      sum[4] += gx + gy;
+      sum[5] += gx - gy;
+      sum[6] += gr;
+      sum[7] += gi;
+    }
+    return sum;
+  }
+
+  // One valid vector arrives (edge n). Fills written/written_suspect.
   void step(const Vec& in, const Controls& ctl) {
     bool fw = ctl.freewheel || hold;
     bool mute = ctl.freewheel || (hold && !released);
     released = hold && (released || ctl.freewheel);
     bool lock_before = lock;
+    const int64_t tone_max = 32767;
 
     // Write of vector n - 12, seen with the lock state before this edge
     if (n >= kWriteLag) {
@@ -158,42 +202,142 @@ struct Model {
       }
     }
 
-    // Lock decision from the metric of vector n - 22
-    if (n >= kLockLag) {
-      long w = n - kLockLag;
-      int64_t pm = ps_hist[w] >> 12;
-      bool power_ok = pm >= 16;
-      bool on[2], all_unsteady = true;
-      for (int t = 0; t < 2; t++) {
-        int64_t qm = qs_hist[t][w] >> 6, dm = ds_hist[t][w] >> 6;
-        on[t] = (qm << 16) >= dm * ctl.lock_on;
-        all_unsteady = all_unsteady && (qm << 16) < dm * ctl.lock_off;
+    // Loop filter, with the half-symbol step decided at the edge before
+    int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
+    int64_t prop = mute ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
+    bool half_now = half_next;
+    half_next = false;
+    int64_t turn = n >= kTurnLag ? turn_hist[n - kTurnLag] : 0;
+    bool outward = (turn < 0 && freq >= 8192) || (turn >= 0 && freq <= -8192);
+    if (lock_before || outward) turn = 0;
+    int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+
+    // Lock decision from the metric of vector n - 28 and the power of vector n - 23, and the
+    // half-symbol test while timing is locked and the equalizer is not
+    if (n >= kMetricLag) {
+      bool power_ok = (ps_hist[n - kPowerLag] >> 12) >= 16;
+      steady_run = steady_hist[n - kMetricLag] ? std::min(steady_run + 1, 48) : 0;
+      unsteady_run = unsteady_hist[n - kMetricLag] ? std::min(unsteady_run + 1, 48) : 0;
+      bool amplitude_off = amplitude_off_hist[n - kAmplitudeLag];
+      bool rise = !lock && warm >= 256 && power_ok && steady_run == 48;
+      bool amplitude_on = amplitude_on_hist[n - kAmplitudeLag];
+      int fall_run = amplitude_seen ? 8 : 48;
+      bool fall = lock && (!power_ok || (unsteady_run >= fall_run && amplitude_off) || ctl.freewheel);
+      bool half_test = lock && !mimo_lock_q && wrong_hist[n - kWrongLag];
+      if (half_test && wrong_count == 63) {
+        half_next = true;
+        wrong_count = 0;
+      } else {
+        wrong_count = half_test ? wrong_count + 1 : 0;
       }
-      // The energy tone needs 64 steady decisions in a row, the L1 tone one
-      steady = power_ok && on[0] ? std::min(steady + 1, 64) : 0;
-      bool rise = !lock && warm >= 256 && power_ok && (on[1] || steady == 64);
-      bool fall = lock && (!power_ok || all_unsteady);
       if (fall) {
         lock = false;
         hold = true;
         warm = 0;
+        amplitude_seen = false;
       } else {
+        if (lock && amplitude_on) amplitude_seen = true;
         if (rise) {
           lock = true;
           hold = false;
         }
-        if (warm < 256) warm++;
+        if (warm < 256 && !ctl.freewheel) warm++;
       }
     }
 
-    // Loop filter
-    int64_t u = n >= kDelay ? err_hist[n - kDelay] : 0;
-    int64_t prop = mute ? 0 : clamp((u << 13) >> ctl.kp, -(1 << 20), 1 << 20);
-    int64_t fd = n >= kToneLag ? tone_fd[n - kToneLag] : 0;
-    int64_t tone_step = fd >> 12;
-    bool outward = (tone_step < 0 && freq >= 8192) || (tone_step > 0 && freq <= -8192);
-    if (lock_before || outward) tone_step = 0;
-    int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - tone_step, -16384, 16383);
+    // Determinant pipeline of earlier vectors, register by register as at this edge
+    centroid_term = mimo_lock_q ? centroid_q * weight_q * 4 : 0;
+    int shift_before = shift;
+    int64_t magnitude_before = magnitude;
+    int64_t coherent_before = coherent;
+    bool started_before = started;
+    // Stage 20: products with the smoothed tones of two updates back, then the smoother update
+    if (n >= 20) {
+      long w = n - 20;
+      const auto& t = tone_hist[w];
+      int64_t u_tone[8];
+      // The first vector after a half-symbol step negates the smoothers and its own smoothed tones
+      bool flip = flip_hist[w];
+      for (int k = 0; k < 8; k++) {
+        u_tone[k] = smooth_prev[k] >> smooth_shift;
+        if (flip) u_tone[k] = u_tone[k] == -32768 ? 32767 : -u_tone[k];
+      }
+      int64_t re = 0, im = 0, rot = 0;
+      for (int k = 0; k < 4; k++) {
+        int64_t sign = k == 0 ? 1 : -1;
+        re += sign * (t[k] * u_tone[k] - t[k + 4] * u_tone[k + 4]);
+        im += sign * (t[k] * u_tone[k + 4] + t[k + 4] * u_tone[k]);
+        rot += t[k + 4] * u_tone[k] - t[k] * u_tone[k + 4];
+      }
+      gardner_hist.push_back(t[4]);
+      sum_re_hist.push_back(u_tone[0]);
+      sum_im_hist.push_back(u_tone[4]);
+      q_re.push_back(re);
+      q_im.push_back(im);
+      q_rot.push_back(rot);
+      sum_square.push_back(u_tone[0] * u_tone[0]);
+      sum_negative.push_back(u_tone[0] < 0);
+      if (!ctl.freewheel) {
+        for (int k = 0; k < 8; k++) {
+          int64_t base = flip ? -smooth[k] : smooth[k];
+          smooth_prev[k] = base;
+          smooth[k] = base - (base >> smooth_shift) + t[k];
+        }
+      }
+    }
+    // Magnitude from the block completed at the edge before
+    if (block_ready) {
+      int64_t b = (std::llabs(block_re) + std::llabs(block_im)) >> block_log;
+      magnitude = started ? magnitude - (magnitude >> 2) + b : b << 2;
+      started = true;
+    }
+    block_ready = false;
+    // Stage 24: normalized detector and rotation, lock sums, block sums
+    if (n >= 24) {
+      long w = n - 24;
+      int64_t det = clamp(q_im[w] >> shift_before, -tone_max, tone_max);
+      // Single-period term of this vector, added three vectors later
+      int64_t single = 0;
+      if (started_before) {
+        int64_t qn_re = clamp(q_re[w] >> shift_before, -tone_max, tone_max);
+        int64_t qn_im = clamp(q_im[w] >> shift_before, -tone_max, tone_max);
+        int64_t level = std::min<int64_t>((magnitude_before >> 2) >> shift_before, 1023);
+        int64_t term = level * gardner_hist[w] + qn_im * sum_re_hist[w] - qn_re * sum_im_hist[w];
+        int root = std::max(highest_bit(magnitude_before >> 2), 0) / 2 + 2;
+        single = term >> root;
+      }
+      single_hist.push_back(single);
+      if (w >= 3) det = clamp(det + single_hist[w - 3], -tone_max, tone_max);
+      int64_t rot = clamp(q_rot[w] >> shift_before, -tone_max, tone_max);
+      int64_t cent = centroid_term;
+      const int64_t err_max = (int64_t(1) << 23) - 1;
+      err_hist.push_back(clamp(det + cent, -err_max, err_max));
+      int turn_shift = log_nsym < 6 ? 12 - 2 * log_nsym : 0;
+      turn_hist.push_back(rot >> turn_shift);
+      if (!ctl.freewheel) {
+        coherent = coherent - (coherent >> 6) + q_re[w];
+        bool first = (block_index & ((1L << block_log) - 1)) == 0;
+        bool last = (block_index & ((1L << block_log) - 1)) == (1L << block_log) - 1;
+        block_re = (first ? 0 : block_re) + q_re[w];
+        block_im = (first ? 0 : block_im) + q_im[w];
+        block_index++;
+        block_ready = last;
+      }
+    }
+    // Stage 25 to 27: metric, thresholds and the half-symbol test
+    if (n >= 25) {
+      long w = n - 25;
+      int64_t mean = magnitude_before >> 2;
+      int64_t cn = clamp((coherent_before >> 6) >> shift_before, -tone_max, tone_max);
+      int64_t dn = std::min<int64_t>(mean >> shift_before, 1023);
+      steady_hist.push_back((cn << 16) >= dn * ctl.lock_on);
+      unsteady_hist.push_back((cn << 16) < dn * ctl.lock_off);
+      wrong_hist.push_back(sum_negative[w] && sum_square[w] >= (mean >> 2));
+    }
+    if (started_before) {
+      int lead = highest_bit(magnitude_before >> 2) - 8;
+      shift = std::min(std::max(lead, 0), 31);
+    }
 
     // Slots of vector n
     int64_t step = (int64_t(1) << 25) + freq;
@@ -209,6 +353,8 @@ struct Model {
     }
     Pending pend;
     pend.suspect_in = in.suspect || (have_prev && prev.suspect);
+    flip_hist.push_back(flip_next);
+    flip_next = false;
     for (int i = 0; i < count; i++) {
       int64_t p = pos + i * step;
       int64_t whole = p >> 24;
@@ -243,73 +389,47 @@ struct Model {
       position.push_back(double(n) * ns - 4.0 + double(p) / 16777216.0);
     }
 
-    // Detector
-    int64_t e_sum = 0, q_sum = 0, p_sum = 0, n_sum = 0;
-    for (int i = 0; i < count; i++) {
-      const Pair& pr = pend.pairs[i];
-      Cplx a[2], am[2];
-      channels(ctl.ted_select, pr.sym_x, pr.sym_y, a[0], a[1]);
-      channels(ctl.ted_select, pr.mid_x, pr.mid_y, am[0], am[1]);
-      Cplx before_a[2], before_am[2];
-      bool usable = i > 0 || last_valid;
-      if (i == 0) {
-        for (int c = 0; c < 2; c++) {
-          before_a[c] = last_a[c];
-          before_am[c] = last_am[c];
-        }
-      } else {
-        const Pair& pp = pend.pairs[i - 1];
-        channels(ctl.ted_select, pp.sym_x, pp.sym_y, before_a[0], before_a[1]);
-        channels(ctl.ted_select, pp.mid_x, pp.mid_y, before_am[0], before_am[1]);
-      }
-      if (usable) {
-        for (int c = 0; c < 2; c++) {
-          e_sum += before_am[c].i * (a[c].i - before_a[c].i) + before_am[c].q * (a[c].q - before_a[c].q);
-        }
-      }
-      int64_t ls = std::llabs(pr.sym_x.i) + std::llabs(pr.sym_x.q) + std::llabs(pr.sym_y.i) + std::llabs(pr.sym_y.q);
-      int64_t lm = std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
-      q_sum += ls - lm;
-      p_sum += ls + lm;
-      int64_t es = pr.sym_x.i * pr.sym_x.i + pr.sym_x.q * pr.sym_x.q + pr.sym_y.i * pr.sym_y.i + pr.sym_y.q * pr.sym_y.q;
-      int64_t em = pr.mid_x.i * pr.mid_x.i + pr.mid_x.q * pr.mid_x.q + pr.mid_y.i * pr.mid_y.i + pr.mid_y.q * pr.mid_y.q;
-      n_sum += (es >> 10) - (em >> 10);
-      if (i == count - 1) {
-        last_a[0] = a[0];
-        last_a[1] = a[1];
-        last_am[0] = am[0];
-        last_am[1] = am[1];
-      }
+    // Tones and power of vector n
+    std::array<int64_t, 8> sum = tones(pend.pairs);
+    std::array<int64_t, 8> scaled;
+    for (int k = 0; k < 8; k++) scaled[k] = clamp(sum[k] >> (log_nsym + 4), -tone_max, tone_max);
+    tone_hist.push_back(scaled);
+    if (count > 0) {
+      last_pair = pend.pairs[count - 1];
+      last_valid = true;
     }
-    last_valid = true;
-    int64_t cent = ctl.mimo_lock ? int64_t(ctl.centroid) * ctl.weight * 4 : 0;
-    const int64_t err_max = (int64_t(1) << 23) - 1;
-    int64_t ted = clamp(e_sum >> (log_nsym + 6), -err_max, err_max);
-    err_hist.push_back(clamp((e_sum >> (log_nsym + 6)) + cent, -err_max, err_max));
-    int64_t tone_sin = clamp(ted, -32767, 32767);
-    int64_t tone_cos = clamp(q_sum >> log_nsym, -32767, 32767);
-    tone_fd.push_back(tone_sin * tone_cos_prev - tone_cos * tone_sin_prev);
-    tone_sin_prev = tone_sin;
-    tone_cos_prev = tone_cos;
+    int64_t p_sum = 0;
+    for (const Pair& pr : pend.pairs) {
+      p_sum += std::llabs(pr.sym_x.i) + std::llabs(pr.sym_x.q) + std::llabs(pr.sym_y.i) + std::llabs(pr.sym_y.q);
+      p_sum += std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
+    }
     ps = ps - (ps >> 6) + p_sum;
-    // Blocks of 64 / NSYM vectors (one at NSYM >= 64)
-    int block_log = log_nsym < 6 ? 6 - log_nsym : 0;
-    const int64_t tone[2] = {n_sum, q_sum};
-    for (int t = 0; t < 2; t++) {
-      qs[t] = qs[t] - (qs[t] >> 6) + tone[t];
-      if ((n & ((1L << block_log) - 1)) == 0) {
-        ds[t] = ds[t] - (ds[t] >> (6 - block_log)) + std::llabs(qb[t]);
-        qb[t] = tone[t];
-      } else {
-        qb[t] += tone[t];
-      }
-      qs_hist[t].push_back(qs[t]);
-      ds_hist[t].push_back(ds[t]);
+    int64_t contrast = 0;
+    for (const Pair& pr : pend.pairs) {
+      contrast += std::llabs(pr.sym_x.i) + std::llabs(pr.sym_x.q) + std::llabs(pr.sym_y.i) + std::llabs(pr.sym_y.q);
+      contrast -= std::llabs(pr.mid_x.i) + std::llabs(pr.mid_x.q) + std::llabs(pr.mid_y.i) + std::llabs(pr.mid_y.q);
     }
+    int amplitude_log = log_nsym < 6 ? 6 - log_nsym : 0;
+    amplitude_mean = amplitude_mean - (amplitude_mean >> 6) + contrast;
+    if ((amplitude_index & ((1L << amplitude_log) - 1)) == 0) {
+      amplitude_spread = amplitude_spread + std::llabs(amplitude_block) - (amplitude_spread >> (6 - amplitude_log));
+      amplitude_block = contrast;
+    } else {
+      amplitude_block += contrast;
+    }
+    amplitude_index++;
+    amplitude_on_hist.push_back((amplitude_mean >> 6) * 65536 >= (amplitude_spread >> 6) * ctl.lock_on);
+    amplitude_off_hist.push_back((amplitude_mean >> 6) * 65536 < (amplitude_spread >> 6) * ctl.lock_off);
     ps_hist.push_back(ps);
     produced.push_back(pend);
 
+    pos_before = pos;
     pos = pos + count * step - limit - prop;
+    if (half_now) {
+      pos += pos >= (int64_t(1) << 24) ? -(int64_t(1) << 24) : (int64_t(1) << 24);
+      half_steps++;
+      flip_next = true;
+    }
     freq = freq_next;
     prev = in;
     have_prev = true;
@@ -336,7 +456,6 @@ struct Harness {
     dut->mimo_centroid = c.centroid;
     dut->mimo_lock = c.mimo_lock;
     dut->seq_freewheel = c.freewheel;
-    dut->seq_ted_select = c.ted_select;
   }
 
   void drive(bool valid, const Vec* v) {
@@ -446,6 +565,7 @@ RunStats run(Harness& h, Model& model, const std::vector<Vec>& rec, long ncycles
       h.drive(false, nullptr);
     }
     h.tick();
+    model.sample(ctl);
     if (st.lock_cycle < 0 && h.dut->tr_lock) st.lock_cycle = c;
     st.cycles++;
   }
@@ -571,41 +691,26 @@ double timing_bias(const Model& model, double ppm, double delay) {
   return count ? sum / count : 1e9;
 }
 
-// Detector projections and the centroid term
-void test_modes(Vtg_tr* dut, const std::vector<Vec>& rec) {
-  for (int sel = 1; sel <= 3; sel++) {
-    Harness h(dut);
-    Controls ctl;
-    ctl.ted_select = sel;
-    h.controls(ctl);
-    h.reset();
-    Model model(g_ns);
-    // X alone halves the detector and the frequency detector, so acquisition takes up to about
-    // 6,000 vectors at NS = 128; the timing error is measured over the second half of the run
-    RunStats st = run(h, model, rec, 16000, ctl, 0.0, 31 + sel, no_hook);
-    double jitter = timing_error(model, 200.0, 0.37);
-    char text[80];
-    std::snprintf(text, sizeof text, ", timing error %.3f sample RMS", jitter);
-    report("ted_select_" + std::to_string(sel),
-           st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && jitter < 0.2,
-           stats_text(st, h, model) + text);
-  }
-  // A centroid of +0.125 sample (2 in Q4.4) at a weight of 37 matches a Gardner error of an eighth
-  // of a sample late, so the loop settles about an eighth of a sample early
+// Sign and scale of the centroid term
+void test_centroid_term(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  // A centroid of +0.0625 sample (1 in Q4.4) at a weight of 37 adds 148 to the loop error. The
+  // detector's S-curve peaks near 384 at a quarter sample, so the loop settles where
+  // 384 sin(2 pi t) = -148, about 0.063 sample early.
+  // The equalizer locks only after timing has settled on its half symbol.
   Harness h(dut);
   Controls ctl;
-  ctl.mimo_lock = true;
-  ctl.centroid = 2;
+  ctl.centroid = 1;
   ctl.weight = 37;
   h.controls(ctl);
   h.reset();
   Model model(g_ns);
-  RunStats st = run(h, model, rec, 8000, ctl, 0.0, 41, no_hook);
+  auto equalizer = [](long, long v, Controls& c) { c.mimo_lock = v >= 3000; };
+  RunStats st = run(h, model, rec, 8000, ctl, 0.0, 41, equalizer);
   double bias = timing_bias(model, 200.0, 0.37);
   double jitter = timing_error(model, 200.0, 0.37);
   char text[120];
-  std::snprintf(text, sizeof text, ", timing offset %.3f sample (expected near -0.13), %.3f sample RMS", bias, jitter);
-  report("centroid_term", st.pair_errors == 0 && st.suspect_errors == 0 && bias > -0.2 && bias < -0.07,
+  std::snprintf(text, sizeof text, ", timing offset %.3f sample (expected near -0.06), %.3f sample RMS", bias, jitter);
+  report("centroid_term", st.pair_errors == 0 && st.suspect_errors == 0 && bias > -0.1 && bias < -0.03,
          stats_text(st, h, model) + text);
 }
 
@@ -846,6 +951,72 @@ void test_overflow(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("overflow_out_of_range", first_overflow > 0 && lock_after == 0 && over_depth == 0, text);
 }
 
+// The determinant over a grid of DGD, principal state and PDL: lock, the loop's zero at the
+// principal-state midpoint (either half symbol) and the magnitude of Q against the double-precision
+// reference that gen.py computes from the specification's tone formulas
+void test_grid(Vtg_tr* dut) {
+  std::ifstream list("tr_grid.txt");
+  if (!list) {
+    report("determinant_grid", false, "missing tr_grid.txt from gen.py");
+    return;
+  }
+  std::string name, state;
+  double dgd, pdl, q_re, q_im, sum_tone;
+  int points = 0, good = 0;
+  double worst_ratio = 1.0, worst_offset = 0.0;
+  std::string worst_name;
+  while (list >> name >> dgd >> state >> pdl >> q_re >> q_im >> sum_tone) {
+    long nvec = 0;
+    std::vector<Vec> rec = load_record(name, nvec);
+    Harness h(dut);
+    Controls ctl;
+    h.controls(ctl);
+    h.reset();
+    Model model(g_ns);
+    double coherent_sum = 0.0;
+    long coherent_count = 0;
+    long half = long(rec.size()) / 2;
+    auto measure = [&](long, long v, Controls&) {
+      if (v > half) {
+        coherent_sum += double(model.coherent >> 6);
+        coherent_count++;
+      }
+    };
+    RunStats st = run(h, model, rec, long(rec.size()) + long(rec.size()) / 1000 + 8, ctl, 0.0, 81, measure);
+    double offset = 0.0;
+    long count = 0;
+    for (size_t k = model.position.size() / 2; k < model.position.size(); k++) {
+      double error = 2.0 * (model.position[k] / 2.0 - std::floor(model.position[k] / 2.0 + 0.5));
+      offset += error - std::floor(error + 0.5);
+      count++;
+    }
+    offset = count ? offset / count : 1.0;
+    double reference = std::hypot(q_re, q_im);
+    double ratio = coherent_count ? coherent_sum / coherent_count / reference : 0.0;
+    // Tolerance: 25% on Q for the interpolator, the jitter and the smoothing, and 0.1 sample on
+    // the zero
+    bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && h.dut->tr_lock &&
+              ratio > 0.75 && ratio < 1.25 && std::fabs(offset) < 0.1;
+    points++;
+    good += ok;
+    if (!ok || std::fabs(ratio - 1.0) > std::fabs(worst_ratio - 1.0)) {
+      if (!ok || worst_name.empty() || std::fabs(ratio - 1.0) > std::fabs(worst_ratio - 1.0)) {
+        worst_ratio = ratio;
+        worst_offset = offset;
+        worst_name = name;
+      }
+    }
+    if (!ok)
+      std::printf("  %s: lock %d, Q %.3g against %.3g (ratio %.2f), offset %.3f sample, %ld data errors\n",
+                  name.c_str(), int(h.dut->tr_lock), coherent_count ? coherent_sum / coherent_count : 0.0,
+                  reference, ratio, offset, st.pair_errors);
+  }
+  char text[200];
+  std::snprintf(text, sizeof text, "%d of %d points, furthest Q ratio %.2f at %s (offset %.3f sample)", good, points,
+                worst_ratio, worst_name.c_str(), worst_offset);
+  report("determinant_grid", points == 32 && good == points, text);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -886,8 +1057,9 @@ int main(int argc, char** argv) {
   if (want("rotation")) test_rotation(dut, rotated);
   if (want("slip")) test_clock_step(dut, slip);
   if (want("bubbles")) test_bubbles(dut, zero);
-  if (want("modes")) test_modes(dut, plus);
+  if (want("centroid")) test_centroid_term(dut, plus);
   if (want("lock")) test_lock_loss_freewheel(dut, plus);
+  if (want("grid")) test_grid(dut);
   if (want("restart")) {
     test_restart(dut, zero, false);
     test_restart(dut, zero, true);
