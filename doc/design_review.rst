@@ -342,9 +342,9 @@ Where no test covers a case yet, the table says so.
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,
        and after the load the phase can sit half a symbol off the tone, so the attempt goes cold.
      - high
-     - None yet. A lock rise that needs a tone of some size, or a TIMING state that waits for the
-       coarse load, passes in trial trees.
-     - top-level test ``freq_qpsk_m5000``, which fails and is listed
+     - The determinant detector's lock, held by the amplitude contrast (D4), no longer rises on
+       the tiny tone ahead of the load.
+     - top-level test ``freq_qpsk_m5000``
    * - R24
      - At NS = 8, CMA from the reset taps on an even split of the sources converges more slowly
        than one EQUALIZE (acquisition seed 7, |M11|^2 0.47; sweep cases 14 and 28 at 45 and 46
@@ -362,7 +362,7 @@ Where no test covers a case yet, the table says so.
        (acquisition seed 4 on the previous tg_mimo). The bit-true model does the same. It is the
        first-hit hunt of D8.
      - high
-     - Open, as D8.
+     - As D8.
      - acceptance run ``acquire_04``
    * - R26
      - 70 ps DGD with 3 dB PDL at 40 degrees: tg_tr's L1 lock contrast reads -60 to 140 in TRACK
@@ -382,12 +382,9 @@ Where no test covers a case yet, the table says so.
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6
        apart, and a handover moves the sampling point with timing lock up.
      - high
-     - Planned: the determinant of the 2x2 clock-tone matrix, whose zero is the principal-state
-       midpoint at any DGD. It was built and held ``pol_dgd_sweep``, ``los_dgd`` and
-       ``pol_cold_45``, but it is not in the design, because it broke ``disagree``,
-       ``timing_loss``, ``escalation``, ``timeout_y_restart`` and the tg_tr testbench's
-       ``noise_12db``, which pass with the summed detector.
-     - top-level test ``pol_dgd_sweep``, which fails on the summed detector and is listed
+     - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, whose zero is
+       the principal-state midpoint at any DGD, with the fixes of D4 to D8 beside it.
+     - top-level tests ``pol_dgd_sweep``, ``los_dgd`` and ``pol_cold_45``
    * - D2
      - Linear principal states at 67.5 degrees with half-symbol DGD: the X and diagonal
        projections tie with opposite signs, so a projection choice sees no error while a
@@ -395,56 +392,52 @@ Where no test covers a case yet, the table says so.
      - high
      - As D1.
      - top-level tests ``pol_cold_67``, ``pol_cold_circular``, ``pol_rotation_045`` and
-       ``pol_rotation_050``, which fail and are listed
+       ``pol_rotation_050``
    * - D3
      - Warm restart after a loss of signal at 0.45T DGD and 45 degrees: a projection's zero lies
        up to a quarter symbol from where the held taps converged.
      - medium
      - As D1, with the tone smoothers held through the loss.
-     - top-level test ``pol_los_warm``, which fails and is listed
+     - top-level test ``pol_los_warm``
    * - D4
      - In the determinant detector the S-curve repeats every half symbol, so its unstable point
        lies half a sample from the lock point, half the margin of the Gardner detector. At 12 dB
        and NS = 8 noise slips it, and a half-symbol slip after tg_mimo locks is not seen by the
        timing lock.
      - high
-     - Open in the design. A single-period term from the sum tone beside the determinant, and a
-       lock held by the amplitude contrast, brought ``noise_12db`` to 0.127 sample RMS with no
-       slip after lock on the determinant RTL, which is not in the design (D8).
-     - tg_tr testbench ``noise_12db`` on the determinant RTL
+     - A single-period term from the sum tone beside the determinant, and a lock held by the
+       amplitude contrast. ``noise_12db`` reads 0.127 sample RMS with no slip after lock.
+     - tg_tr testbench ``noise_12db``
    * - D5
      - A half-symbol step of the NCO turns every clock tone against its smoother, so Q changes
        sign for about 64 vectors and drops the lock.
      - medium
-     - On the determinant RTL, the smoothers are negated with the first vector after the step.
+     - The smoothers are negated with the first vector after the step.
      - no test isolates it
    * - D6
      - HOLDOVER with ``tr_freewheel`` raised froze tg_tr's lock metric, so after a polarization
        transient HOLDOVER could never relock and always ended in its timeout.
      - high
-     - On the determinant RTL, ``tr_freewheel`` is raised in LOS_HOLD only.
-     - top-level tests ``escalation`` and ``disagree`` on the determinant RTL
+     - ``tr_freewheel`` is raised in LOS_HOLD only.
+     - top-level tests ``escalation`` and ``disagree``
    * - D7
      - After a -5,000 ppm clock step the timing lock fell only after the carrier row had gone
        cold, so HOLDOVER was never entered.
      - medium
-     - On the determinant RTL, a run of 8 bad decisions confirmed by the amplitude contrast drops
-       the lock once the contrast has been steady.
-     - top-level test ``timing_loss`` and tg_tr testbench ``clock_step`` on the determinant RTL
+     - A run of 8 bad decisions confirmed by the amplitude contrast drops the lock once the
+       contrast has been steady.
+     - top-level test ``timing_loss`` and tg_tr testbench ``clock_step``
    * - D8
      - Which transmitted symbol lands in tg_tr's output lane 0 depends on the acquisition path.
        With a header hunt threshold below NSYM the symbol just before the header also makes a
        hit, and tg_frm keeps the first hit in lane order. With the determinant detector the X
        header of ``timeout_y_restart`` and ``source_loss`` (threshold 3 at NS = 8) lands in lane 1,
-       tg_frm aligns X one symbol early, and almost every beat is flagged (724 slips). This keeps
-       the determinant detector out of the design.
+       tg_frm aligned X one symbol early, and almost every beat was flagged (724 slips).
      - high
-     - Open in the design. A hunt that takes the hit with the highest count, repeats an entry
-       only while it matches best and voids a hit beaten by the last lane of the vector before
-       passed both tests and the tg_frm testbench's new ``best_lane_*`` cases on the determinant
-       RTL, and its bit-true model agrees with it. It is not in the design yet, because the
-       regression has not run on it.
-     - top-level tests ``timeout_y_restart`` and ``source_loss`` on the determinant RTL
+     - The hunt takes the hit with the highest count, repeats an entry only while it matches
+       best, and voids a hit beaten by the last lane of the vector before.
+     - top-level tests ``timeout_y_restart`` and ``source_loss``, tg_frm testbench
+       ``best_lane_*``
    * - M1
      - At NS = 8 CMA took its gradient from lane 0, where every pilot can fall. X's known symbols
        are not white, so CMA fitted X's filters to the pilots, and after a change to 16QAM RDE
@@ -464,9 +457,11 @@ Where no test covers a case yet, the table says so.
      - Half-symbol DGD at 45 degrees while tracking: the per-tap step levels sit near the slowest
        step (mean 88 to 94 of 96), so the taps follow neither the DGD steps nor the drift of the
        timing loop, and the tap centroid, which reads the taps correctly, stays at 0.
-     - high
-     - Open.
-     - top-level test ``los_dgd``, which fails and is listed
+     - medium
+     - With the determinant detector (D1) the timing loop no longer drifts at half-symbol DGD, so
+       the taps need not follow it and ``los_dgd`` passes. The per-tap steps still sit near the
+       slowest level in tracking, so a fast DGD change is followed slowly.
+     - top-level test ``los_dgd``
    * - L1
      - The lint at NS = 128 runs each unit alone and tg_top on port-only copies of the units, and
        Verilator finds UNOPTFLAT only on a flattened design, so a loop through two units at

@@ -9,7 +9,7 @@ it over APB4. The RTL is Verilog-2005.
  ADC 4 x 128 x 8 bit                                                                      FEC, AXI4-Stream
     |                                                                                         ^
  tg_ingress -> pre-rotator -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
- deskew, DC,   coarse FO     overlap-  Gardner,  2x2 CMA,   coarse     fourth     header,   LLRs, FIFO,
+ deskew, DC,   coarse FO     overlap-  clock tone 2x2 CMA,   coarse     fourth     header,   LLRs, FIFO,
  GSOP, LOS     (word from    save CD   Farrow,   15 T/2     estimate,  power,     pilots,   monitors
                tg_foe)                 re-packer taps       fine FO    BPS,       slips
                                                     |                  unwrap
@@ -25,8 +25,10 @@ The status of each feature is kept in the known-issues list below.
   of signal.
 - Overlap-save CD equalizer with a 1,024-point FFT per polarization, double-banked coefficients
   with parity and an atomic bank swap.
-- Gardner timing recovery with a cubic Farrow interpolator on an eight-sample tap window per
-  slot, and an elastic re-packer that appends through a log-depth rotator.
+- Timing recovery driven by the determinant of the 2x2 clock-tone matrix (the sum and three
+  Stokes projections), so that no polarization state or DGD cancels it, with a cubic Farrow
+  interpolator on an eight-sample tap window per slot and an elastic re-packer that appends
+  through a log-depth rotator.
 - 2x2 MIMO equalizer of 15 T/2 taps with CMA and RDE, per-tap steps, tap centering, a source
   monitor with MUCMA and Y restart.
 - Coarse frequency correction ahead of the CD equalizer by a sample-rate rotator whose word
@@ -34,7 +36,7 @@ The status of each feature is kept in the known-issues list below.
 - Frequency estimation (spectral power ratio and fourth-power differential) and carrier phase
   estimation (fourth power for QPSK, blind phase search with 32 test phases for 16QAM) with
   window sums shared across lanes and a parallel unwrap.
-- Header hunt per polarization, X/Y swap and conjugation, pilot quadrant and slip correction.
+- Header hunt per polarization on the best-matching alignment, X/Y swap and conjugation, pilot quadrant and slip correction.
 - Max-log LLRs, SNR, EVM and Q-factor monitors, AXI4-Stream output with a suspect flag.
 - Acquisition sequencer with per-state timeouts and escalating fallbacks, and an APB4 register
   block with sticky flags, counters and an event log.
@@ -89,9 +91,9 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 55 of 78 pass; the 23 that fail are listed with their causes, 7 of them new cold starts in fixed polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 64 of 78 pass; the 14 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
-| regression coverage at NS = 8 | 99.1% of line points (2,396 of 2,417) and 97.7% of branch points (1,022 of 1,046) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
+| regression coverage at NS = 8 | 99.1% of line points (2,432 of 2,453) and 97.5% of branch points (1,104 of 1,132) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,855, 331,884 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 12,370, 284 counted errors in 561,348 bits (5.1e-4, 276 of them zero LLRs) against 6.6e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
@@ -191,27 +193,18 @@ regression reads, each with its reason. The main causes behind them are these.
   product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
   clock. The pre-rotator has not been synthesized at full size since its last change, and tg_foe
   misses by 229 ps at NS = 8 by the estimate on `cfg_fine_shift`, which its layout meets.
-- Half-symbol DGD at 45 degrees, 67.5 degrees or with circular principal states cancels the
-  summed Gardner S-curve in every basis. Cold starts there fail (`top_los_cold`,
-  `top_pol_cold_*`), and tracking through the collapse sends unflagged wrong bits
-  (`top_los_dgd`, `top_pol_dgd_sweep`, `top_pol_rotation_*`, `top_pol_los_warm`). The
-  determinant detector of the plan, with a single-period term from the sum tone beside it,
-  smoothers negated after a half-symbol step and freewheel in LOS_HOLD only, passes `los_dgd`,
-  `pol_dgd_sweep`, `pol_cold_45`, `pol_los_warm`, `freq_qpsk_m5000`, `disagree`, `escalation`,
-  `timing_loss` and the tg_tr testbench's `noise_12db`. It is still not in the design, because
-  `timeout_y_restart` and `source_loss` fail with it: their header lands in output lane 1, and
-  tg_frm's hunt, which keeps the first hit in lane order, aligns X one symbol early at the
-  tests' hunt threshold of 3 (design review D5 to D8). A hunt that takes the best-matching
-  alignment passes both on the determinant detector, and its bit-true model follows it, but the
-  regression has not run on the two together, so neither is in the design yet. The same
-  first-hit hunt aligned X one symbol late on acquisition seed 4 (design review R25).
-- tg_mimo sums 16 blocks per update at NS = 8, gears its fixed step up while it acquires, steps
-  its CMA gradient lane as RDE does, starts MUCMA from the restart rule and takes its first lock
-  only within 8,192 adapting vectors of a taps reset. With these `mimo_ns8_seed2/6`,
-  `top_edge_qam16_pos_run` and `top_step_adapt` pass. The equalizer's per-tap steps sit near
-  their slowest level in tracking, so at half-symbol DGD the taps follow neither the DGD steps
-  nor the drift of the timing loop, and the tap centroid, which reads them correctly, stays at 0
-  (`top_los_dgd`).
+- tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
+  term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
+  the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
+  rotation and DGD sweeps while tracking and the warm restart at 0.45T pass
+  (`top_pol_cold_*`, `top_pol_rotation_*`, `top_pol_dgd_sweep`, `top_pol_los_warm`,
+  `top_los_dgd`), and so does `top_freq_qpsk_m5000`. tg_frm's hunt takes the best-matching
+  alignment, so the header landing in any output lane is aligned (design review D8, R25).
+  With 6 dB of PDL at 45 degrees timing locks but tg_mimo does not (`top_pol_cold_45_pdl6`).
+  `top_los_cold` waits for a cold start after the loss of signal, but the warm restart now
+  succeeds, so the case no longer shows a cold start at half-symbol DGD.
+- tg_mimo's per-tap steps sit near their slowest level in tracking, so a fast DGD change is
+  followed slowly (design review M3).
 - A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
   RDE ring decisions pull the gain toward the inner ring, the error metric falls below the lock
   threshold and `mimo_lock` rises on a mixed, low-gain output (`top_qam16_operating_*`,
@@ -220,11 +213,10 @@ regression reads, each with its reason. The main causes behind them are these.
   channels. A lock that needs 3/4 of the nominal power, geared per-tap steps and a CMA error
   while acquiring were tried; the last acquired the +-200 ppm runs but lost `freq_qam16_0`, so
   none is in the design (the tg_mimo specification has the figures).
-- At -5 GHz in QPSK timing lock rises on a tiny tone before the pre-rotator word loads, and the
-  attempt goes cold (`top_freq_qpsk_m5000`, design review R23).
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz
-  (`ingress_framed_dc_ns8`). A balanced seed fixes it, but with it the summed detector raised
-  timing lock on the 5,000 ppm clock of `timeout_timing` (design review R15).
+  (`ingress_framed_dc_ns8`). A balanced seed fixes it, but with it the earlier summed detector
+  raised timing lock on the 5,000 ppm clock of `timeout_timing` (design review R15), and it has
+  not been tried on the determinant detector.
 - With `FOE_KAPPA` at 0 the coarse correction is off and timing cannot hold at 4.18 GHz
   (`top_edge_qpsk_*_held`), as the tg_foe specification predicts. The fine loop alone at
   +-0.98 Rs/8 with unit CD coefficients passes (`top_edge_qpsk_*_plain`).
