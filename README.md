@@ -9,7 +9,7 @@ it over APB4. The RTL is Verilog-2005.
  ADC 4 x 128 x 8 bit                                                                      FEC, AXI4-Stream
     |                                                                                         ^
  tg_ingress -> pre-rotator -> tg_cdc -> tg_tr -> tg_mimo -> tg_foe -> tg_cpr -> tg_frm -> tg_demap
- deskew, DC,   coarse FO     overlap-  clock tone 2x2 CMA,   coarse     fourth     header,   LLRs, FIFO,
+ deskew, DC,   coarse FO     overlap-  clock det 2x2 CMA,   coarse     fourth     header,   LLRs, FIFO,
  GSOP, LOS     (word from    save CD   Farrow,   15 T/2     estimate,  power,     pilots,   monitors
                tg_foe)                 re-packer taps       fine FO    BPS,       slips
                                                     |                  unwrap
