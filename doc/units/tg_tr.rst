@@ -715,12 +715,12 @@ overflow, and that the loop only moves on a valid vector.
      - 22,000 cycles at +200 ppm behind a real rotation of 45 degrees without noise: the lock
        rises, never drops, and a timing error below 0.15 sample RMS
    * - determinant_grid
-     - 4,000 vectors at 0 ppm, no noise, for each of 32 channels: DGD of 0, 0.3, 0.45 and
+     - 16,000 vectors at 0 ppm, no noise, for each of 32 channels: DGD of 0, 0.3, 0.45 and
        0.5 symbol, principal states at 0, 45 and 67.5 degrees and circular, no PDL and 6 dB on an
        axis at 45 degrees. Lock, the loop's mean position within 0.1 sample of the
        principal-state midpoint (on either half symbol), and the smoothed in-phase part of ``Q``
-       over the second half within 25% of ``|Q|`` from a double-precision evaluation of the tone
-       formulas at the midpoint (``gen.py``)
+       over the second half within 25% of the expected ``|Q|``, which ``gen.py`` derives from the
+       tone formulas and the pulse (see below)
    * - clock_step
      - lock at 0 ppm, then a clock step of -5,000 ppm after 6,000 vectors, which the loop cannot
        follow: the lock drops within 200 vectors of the step and does not rise again
@@ -739,3 +739,28 @@ overflow, and that the loop only moves on a valid vector.
    * - overflow_out_of_range
      - run on request only (``ARGS="+test=overflow +tr_overflow_expected"``): +200 ppm without the
        idle cycle overflows, pulses ``repack_overflow`` and drops the lock
+
+The expected ``|Q|`` of the grid follows from the tone formulas. For one raised-cosine channel
+sampled ``theta`` symbols late, the expected clock tone per slot is
+
+.. code-block:: text
+
+   z(theta) = 2 sum over n of (p(theta - n)^2 - p(theta + 1/2 - n)^2)
+            + 2j sum over n of p(theta - 1/2 - n) (p(theta - n) - p(theta - 1 - n))
+
+with the pulse ``p`` and QPSK symbols of power 2. The principal states are orthogonal, so the
+clock-tone matrix at the midpoint is ``D L (e1 e1^H z(-DGD/2) + e2 e2^H z(DGD/2)) L^H D`` over 16,
+where ``L`` is the PDL matrix and ``D`` the per-polarization scaling to an RMS of 512. ``Q`` is four
+times its determinant, which gives
+
+.. code-block:: text
+
+   |Q| = (2 * 512^2 |z(DGD/2)| / (16 (1 - beta/4)))^2 * 4g / (1 + g)^2
+
+for a roll-off ``beta`` and a PDL power ratio ``g``, whatever the principal states. With a
+roll-off of 0.1 that is 1.13 x 10^7 without PDL and 7.25 x 10^6 at 6 dB, and it changes by less
+than 0.3% between 0 and 0.5 symbol of DGD. An estimate from 400,000 symbols at four of the points
+agrees within 1% (``gen.py --check-q 400000``). The smoothed in-phase part that the test measures
+comes out about 6% below ``|Q|``, because of the loop's jitter, and the data of one record scatter it
+by about 5% (one sigma over 8,000 vectors), so the band of 25% holds more than three sigma. On
+``make unit-tr NS=8`` the 32 points read 0.86 to 1.00 of the expectation.

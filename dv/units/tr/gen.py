@@ -97,10 +97,36 @@ def pdl_matrix(pdl_db):
     return rotate @ np.diag([1.0, 10.0 ** (-pdl_db / 20.0)]) @ rotate.T
 
 
-def reference_q(rng, dgd, state, pdl_db, nsym=20000):
-    """Double-precision Q of the specification at the principal-state midpoint: the clock tones
-    of the sum and the three projections from symbol and midpoint samples, scaled as the unit
-    scales them (the mean per slot over 16), with the same per-polarization level."""
+def clock_tone(theta, beta=0.1, span=200):
+    """Clock tone of one QPSK channel sampled theta symbols late, per slot and per unit of the
+    pulse: symbol-minus-midpoint power plus j times the Gardner term, expected over the data."""
+    n = np.arange(-span, span + 1, dtype=float)
+    power = np.sum(raised_cosine(theta - n, beta) ** 2 - raised_cosine(theta + 0.5 - n, beta) ** 2)
+    gardner = np.sum(raised_cosine(theta - 0.5 - n, beta) *
+                     (raised_cosine(theta - n, beta) - raised_cosine(theta - 1.0 - n, beta)))
+    # E|s|^2 = 2 for the QPSK symbols of sample_qpsk
+    return 2.0 * (power + 1j * gardner)
+
+
+def expected_q(dgd, state, pdl_db, beta=0.1):
+    """Expected Q and in-phase sum tone at the principal-state midpoint, scaled as the unit scales
+    them (the mean per slot over 16). The clock-tone matrix is D L (e1 e1^H z(-dgd/2) + e2 e2^H
+    z(dgd/2)) L^H D, with the PDL matrix L, the per-polarization scaling D of pmd_stream and the
+    principal states e1 (slow) and e2 (fast). Q is four times its determinant."""
+    first, second = principal_states(state)
+    loss = pdl_matrix(pdl_db)
+    slow, fast = clock_tone(-dgd / 2.0, beta), clock_tone(dgd / 2.0, beta)
+    # Time-averaged power of the pulse train on the two-sample grid is 2 (1 - beta/4) per source
+    field = loss @ loss.conj().T * 2.0 * (1.0 - beta / 4.0)
+    scale = np.diag(RMS_LEVEL / np.sqrt(np.real(np.diag(field)) / 2.0))
+    tones = scale @ loss @ (slow * np.outer(first, first.conj()) + fast * np.outer(second, second.conj())) @ \
+        loss.conj().T @ scale / 16.0
+    return 4.0 * np.linalg.det(tones), np.trace(tones).real
+
+
+def estimated_q(rng, dgd, state, pdl_db, nsym):
+    """Q and in-phase sum tone estimated from nsym random symbols at the principal-state midpoint,
+    the tone formulas applied to each slot and averaged. Only used to check expected_q."""
     symbols = [rng.choice([-1.0, 1.0], nsym) + 1j * rng.choice([-1.0, 1.0], nsym) for _ in range(2)]
     instants = np.arange(100, nsym - 100, dtype=float)
     first, second = principal_states(state)
@@ -131,6 +157,16 @@ def reference_q(rng, dgd, state, pdl_db, nsym=20000):
     return q, tones[0].real
 
 
+def check_expected(rng, nsym):
+    """Prints expected_q beside a long estimate for one point of each DGD, state and PDL."""
+    points = ((0.0, "0", 6.0), (0.3, "circular", 6.0), (0.45, "67.5", 0.0), (0.5, "45", 0.0))
+    for dgd, state, pdl_db in points:
+        q, sum_tone = expected_q(dgd, state, pdl_db)
+        estimate, estimate_tone = estimated_q(rng, dgd, state, pdl_db, nsym)
+        print("dgd %.2f state %s pdl %.0f dB: expected Q %.4e, estimated %.4e%+.2ej (ratio %.4f), sum tone %.1f against %.1f"
+              % (dgd, state, pdl_db, q.real, estimate.real, estimate.imag, estimate.real / q.real, sum_tone, estimate_tone))
+
+
 GRID_DGD = (0.0, 0.3, 0.45, 0.5)
 GRID_STATE = ("0", "45", "67.5", "circular")
 GRID_PDL = (0.0, 6.0)
@@ -141,8 +177,13 @@ def main():
     parser.add_argument("--ns", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=".")
+    parser.add_argument("--check-q", type=int, metavar="NSYM",
+                        help="compare the expected Q with an estimate over NSYM symbols and exit")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    if args.check_q:
+        check_expected(rng, args.check_q)
+        return
     ns = args.ns
     os.makedirs(args.out, exist_ok=True)
     # Vectors per record: a run covers 20,000 cycles and more at any NS
@@ -158,8 +199,8 @@ def main():
         data.reshape(nvec, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
     with open(os.path.join(args.out, "tr_params.txt"), "w") as handle:
         handle.write("nvec %d\n" % nvec)
-    # Grid of DGD, principal state and PDL, with the reference Q of each point
-    grid_vectors = 4000
+    # Grid of DGD, principal state and PDL, with the expected Q of each point
+    grid_vectors = 16000
     with open(os.path.join(args.out, "tr_grid.txt"), "w") as handle:
         for dgd in GRID_DGD:
             for state in GRID_STATE:
@@ -168,7 +209,7 @@ def main():
                     data = pmd_stream(rng, grid_vectors * ns, dgd, state, pdl_db)
                     data.reshape(grid_vectors, ns, 2, 2).transpose(0, 2, 1, 3).tofile(
                         os.path.join(args.out, "tr_%s.bin" % name))
-                    q, sum_tone = reference_q(rng, dgd, state, pdl_db)
+                    q, sum_tone = expected_q(dgd, state, pdl_db)
                     handle.write("%s %.3f %s %.1f %.6e %.6e %.6e\n" % (name, dgd, state, pdl_db, q.real, q.imag, sum_tone))
 
 

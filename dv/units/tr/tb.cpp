@@ -952,8 +952,8 @@ void test_overflow(Vtg_tr* dut, const std::vector<Vec>& rec) {
 }
 
 // The determinant over a grid of DGD, principal state and PDL: lock, the loop's zero at the
-// principal-state midpoint (either half symbol) and the magnitude of Q against the double-precision
-// reference that gen.py computes from the specification's tone formulas
+// principal-state midpoint (either half symbol) and the magnitude of Q against its expectation,
+// which gen.py derives from the specification's tone formulas and the pulse
 void test_grid(Vtg_tr* dut) {
   std::ifstream list("tr_grid.txt");
   if (!list) {
@@ -991,10 +991,18 @@ void test_grid(Vtg_tr* dut) {
       count++;
     }
     offset = count ? offset / count : 1.0;
+    double jitter = 0.0;
+    for (size_t k = model.position.size() / 2; k < model.position.size(); k++) {
+      double error = 2.0 * (model.position[k] / 2.0 - std::floor(model.position[k] / 2.0 + 0.5));
+      error -= std::floor(error + 0.5);
+      jitter += (error - offset) * (error - offset);
+    }
+    jitter = count ? std::sqrt(jitter / count) : 1.0;
     double reference = std::hypot(q_re, q_im);
     double ratio = coherent_count ? coherent_sum / coherent_count / reference : 0.0;
-    // Tolerance: 25% on Q for the interpolator, the jitter and the smoothing, and 0.1 sample on
-    // the zero
+    // Tolerance: 25% on Q and 0.1 sample on the zero. The data of one record scatter the smoothed
+    // Q by about 5% (one sigma over the last 8,000 vectors), and the loop's jitter takes about 6%
+    // off it, so the band holds more than three sigma below and six above.
     bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && h.dut->tr_lock &&
               ratio > 0.75 && ratio < 1.25 && std::fabs(offset) < 0.1;
     points++;
@@ -1006,10 +1014,9 @@ void test_grid(Vtg_tr* dut) {
         worst_name = name;
       }
     }
-    if (!ok)
-      std::printf("  %s: lock %d, Q %.3g against %.3g (ratio %.2f), offset %.3f sample, %ld data errors\n",
-                  name.c_str(), int(h.dut->tr_lock), coherent_count ? coherent_sum / coherent_count : 0.0,
-                  reference, ratio, offset, st.pair_errors);
+    std::printf("  %s %s: lock %d, Q %.3g against %.3g (ratio %.3f), offset %.3f sample, %.3f sample RMS, %ld data errors\n",
+                ok ? "pass" : "FAIL", name.c_str(), int(h.dut->tr_lock),
+                coherent_count ? coherent_sum / coherent_count : 0.0, reference, ratio, offset, jitter, st.pair_errors);
   }
   char text[200];
   std::snprintf(text, sizeof text, "%d of %d points, furthest Q ratio %.2f at %s (offset %.3f sample)", good, points,
