@@ -246,12 +246,40 @@ class Scoreboard {
     uint64_t errors = count_errors(beats, data_beats, best, true, &bits_checked, &zero_llrs);
     count_rotated(beats, data_beats, best);
     bit_errors += errors;
-    if (errors) report("payload bit errors in a superframe", beats.back().cycle);
+    if (errors) {
+      report("payload bit errors in a superframe", beats.back().cycle);
+      list_errors(beats, data_beats, best);
+    }
+  }
+
+  // Each wrong or zero LLR of an unflagged beat, with the beat's cycle and its place in the beat
+  void list_errors(const std::vector<Beat>& beats, int data_beats, int superframe) {
+    for (int block = 0; block < data_beats; block++) {
+      const Beat& beat = beats[block];
+      if (beat.user) continue;
+      for (int symbol = 0; symbol < nsym_ - 1; symbol++) {
+        for (int pol = 0; pol < 2; pol++) {
+          uint8_t sent = stim_.payload_bits(superframe, block * (nsym_ - 1) + symbol, pol);
+          for (int bit = 0; bit < stim_.bits_per_symbol; bit++) {
+            int value = llr(beat, symbol, pol, bit);
+            int decided = value < 0 ? 1 : 0;
+            if (value != 0 && decided == ((sent >> bit) & 1)) continue;
+            if (listed_++ >= kListed) return;
+            fprintf(stderr, "scoreboard: %s LLR at cycle %lu, superframe %d, beat %d (block %d), data symbol %d "
+                    "(lane %d), %s, b%d = %d, sent %d\n", value == 0 ? "zero" : "wrong",
+                    static_cast<unsigned long>(beat.cycle), superframe, block, block + 1, symbol, symbol + 1,
+                    pol ? "Y" : "X", bit, value, (sent >> bit) & 1);
+          }
+        }
+      }
+    }
   }
 
   const Stimulus& stim_;
   int nsym_;
   int expected_ = -1;
   int reports_ = 0;
+  static constexpr int kListed = 64;
+  int listed_ = 0;
   std::vector<Beat> current_;
 };
