@@ -696,8 +696,12 @@ Some tests set registers first. The source-loss and escalation tests shorten the
 to 32 vectors (``SRC_CFG``), so that a loss is declared within about 160 cycles, and raise the
 frame loss count to 15 misses, so that the source row and not the frame row answers the event.
 The loss-of-signal tests raise the ``LOS_HOLD`` timeout to 4,096 units because 85,328 cycles
-exceed its reset value of 65,536, and shorten the ``TIMING`` timeout to 64 units (4,096 cycles)
-so that the detector modes are stepped through quickly. The timing-loss test raises
+exceed its reset value of 65,536, and shorten the ``TIMING`` timeout to 64 units (4,096 cycles).
+The determinant detector relocks on the channel that los_cold switches on during the loss, so
+the warm restart there would succeed. That test therefore cuts the ``TIMING`` time to 2 units
+(128 cycles) as ``LOS_HOLD`` begins and sets it back to 64 units in ``COLD``. tg_tr raises its lock
+no sooner than 256 vectors after the freewheel ends, so the warm restart must time out, and the
+cold start then acquires on the changed channel with the usual ``TIMING`` time. The timing-loss test raises
 tg_mimo's lock threshold to 0xFFFF from the event until the first cold start. On a sliding clock
 tg_mimo's metric, averaged over 16 blocks, crosses its threshold well before tg_tr's detector,
 smoothed over 64 vectors, drops the timing lock, and the equalizer row would go cold at once.
@@ -741,8 +745,10 @@ los_warm              loss of signal for 341,312 symbols        LOS_HOLD first, 
                                                                 value in LOS_HOLD, no cold start, TRACK
                                                                 within 10,000 cycles of the signal's return,
                                                                 ``LOS`` set, both LOS events
-los_cold              as los_warm, with half-symbol DGD at 45   LOS_HOLD, then TIMING, then a cold start,
-                      degrees switched on during the loss       TRACK again
+los_cold              as los_warm, with half-symbol DGD at 45   LOS_HOLD, then TIMING, which leaves to COLD
+                      degrees switched on during the loss,      after 128 cycles, then a cold start, TRACK
+                      TIMING time 128 cycles from LOS_HOLD to   again
+                      the next COLD
 los_dgd               DGD raised to half a symbol at 45         LOS_HOLD, then TIMING, TRACK again after
                       degrees in eight steps while tracking,    the detector mode retries
                       then the loss of signal

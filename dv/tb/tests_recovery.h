@@ -813,12 +813,28 @@ inline void test_los(Bench& bench, Verdict& verdict, uint64_t lock_limit, bool e
   });
   link.run_to(event - 256);
   link.mark();
+
+  // The determinant detector relocks on the changed channel from the held state, so the cold
+  // case cuts the warm TIMING to 128 cycles, below the 256 vectors after the freewheel that tg_tr
+  // needs at least to relock. The cold start then runs with the TIMING time of 64 units again.
+  enum { kWaitHold, kWarm, kCold } steer = kWaitHold;
   link.watch = [&] {
-    if (link.state() == TG_SEQ_LOS_HOLD) centroids.insert(static_cast<int8_t>(link.apb.read(TG_MON_TR) >> 16));
+    unsigned state = link.state();
+    if (state == TG_SEQ_LOS_HOLD && link.bench.cycle < back)
+      centroids.insert(static_cast<int8_t>(link.apb.read(TG_MON_TR) >> 16));
+    if (!expect_cold) return;
+    if (steer == kWaitHold && state == TG_SEQ_LOS_HOLD) {
+      steer = kWarm;
+      link.set_timeout(TG_SEQ_TIMING, 2);
+      link.apb.write(TG_COMMIT, 1);
+    } else if (steer == kWarm && state == TG_SEQ_COLD) {
+      steer = kCold;
+      link.set_timeout(TG_SEQ_TIMING, 64);
+      link.apb.write(TG_COMMIT, 1);
+    }
   };
-  link.run_to(back);
-  link.watch = nullptr;
   link.run_to(end_of(bench));
+  link.watch = nullptr;
   link.finish();
 
   std::vector<Visit> visits = link.visits_after(link.mark_cycle);
@@ -836,6 +852,13 @@ inline void test_los(Bench& bench, Verdict& verdict, uint64_t lock_limit, bool e
            static_cast<unsigned long>((hold + 1)->enter), static_cast<unsigned long>((hold + 1)->leave));
   verdict.check(hold != logged.end() && hold + 1 != logged.end() && (hold + 1)->state == TG_SEQ_TIMING,
                 "a warm restart from TIMING follows LOS_HOLD");
+  if (expect_cold) {
+    bool timed_out = hold != logged.end() && hold + 1 != logged.end() && hold + 2 != logged.end() &&
+                     (hold + 1)->state == TG_SEQ_TIMING && (hold + 2)->state == TG_SEQ_COLD &&
+                     (hold + 1)->leave - (hold + 1)->enter + kSlack >= 128 &&
+                     (hold + 1)->leave - (hold + 1)->enter <= 128 + kSlack;
+    verdict.check(timed_out, "the warm TIMING leaves to COLD at its timeout of 128 cycles");
+  }
   printf("los: %zu distinct centroid values read during LOS_HOLD\n", centroids.size());
   verdict.check(centroids.size() == 1, "tap centroid unchanged while the signal is lost");
   bool cold = false;
