@@ -196,11 +196,11 @@ regression reads, each with its reason. The main causes behind them are these.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
   the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
-  rotation and DGD sweeps while tracking and the warm restart at 0.45T pass
-  (`top_pol_cold_*`, `top_pol_rotation_*`, `top_pol_dgd_sweep`, `top_pol_los_warm`,
-  `top_los_dgd`, `top_los_cold`), and so does `top_freq_qpsk_m5000`. tg_frm's hunt takes the best-matching
-  alignment, so the header landing in any output lane is aligned (design review D8, R25).
-  With 6 dB of PDL at 45 degrees timing locks but tg_mimo does not (`top_pol_cold_45_pdl6`).
+  rotation and DGD sweeps while tracking and the warm restart at 0.45T pass (`top_pol_cold_*`,
+  `top_pol_rotation_*`, `top_pol_dgd_sweep`, `top_pol_los_warm`, `top_los_dgd`, `top_los_cold`),
+  and so does `top_freq_qpsk_m5000`. tg_frm's hunt takes the best-matching alignment, so the
+  header landing in any output lane is aligned (design review D8, R25). With 6 dB of PDL at 45
+  degrees timing locks but tg_mimo does not (`top_pol_cold_45_pdl6`).
 - tg_mimo's per-tap steps sit near their slowest level in tracking, so a fast DGD change is
   followed slowly (design review M3).
 - A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
