@@ -87,9 +87,12 @@ module tg_tr_determinant #(
   // products, because Q would otherwise change sign until the smoothers had caught up.
   reg signed [SMOOTH_W-1:0] smooth_reg[0:7];
   reg signed [SMOOTH_W-1:0] smooth_prev_reg[0:7];
+  reg signed [TONE_W-1:0] smoothed_reg[0:7];
   wire signed [TONE_W-1:0] smoothed[0:7];
   reg [19:0] flip_reg;
   wire flip_now = flip_reg[19];
+  wire flip_soon = flip_reg[18];
+  wire smooth_update = live_reg[0] && !hold;
 
   always @(posedge gclk) begin
     if (clear) begin
@@ -102,16 +105,28 @@ module tg_tr_determinant #(
   generate
     for (k = 0; k < 8; k = k + 1) begin : g_smooth
       wire signed [SMOOTH_W-1:0] base = flip_now ? -smooth_reg[k] : smooth_reg[k];
-      wire signed [TONE_W-1:0] held = smooth_prev_reg[k][SMOOTH_W-1:SMOOTH_SHIFT];
-      assign smoothed[k] = !flip_now ? held : (held == -TONE_MAX - 1) ? TONE_MAX[TONE_W-1:0] : -held;
+      wire signed [SMOOTH_W-1:0] prev_next = smooth_update ? base : smooth_prev_reg[k];
+      wire signed [TONE_W-1:0] held_next = prev_next[SMOOTH_W-1:SMOOTH_SHIFT];
+      assign smoothed[k] = smoothed_reg[k];
       always @(posedge gclk) begin
         if (clear) begin
           smooth_reg[k] <= {SMOOTH_W{1'b0}};
           smooth_prev_reg[k] <= {SMOOTH_W{1'b0}};
-        end else if (live_reg[0] && !hold) begin
+        end else if (smooth_update) begin
           smooth_prev_reg[k] <= base;
           smooth_reg[k] <= base - (base >>> SMOOTH_SHIFT) +
               $signed({{(SMOOTH_W - TONE_W) {tone19_reg[k][TONE_W-1]}}, tone19_reg[k]});
+        end
+      end
+
+      // The negated copy for a flip is formed a vector ahead, to keep the negation off the
+      // multiplier inputs
+      always @(posedge gclk) begin
+        if (clear) begin
+          smoothed_reg[k] <= {TONE_W{1'b0}};
+        end else begin
+          smoothed_reg[k] <= !flip_soon ? held_next : (held_next == -TONE_MAX - 1) ? TONE_MAX[TONE_W-1:0] :
+              -held_next;
         end
       end
     end
