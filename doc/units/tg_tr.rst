@@ -295,21 +295,47 @@ the loop away and drops the lock. ``u`` is thus the smoothed tone before the pre
 out because slot 0 reuses its last symbol and midpoint, and that shared noise biased the
 quadrature part of ``Q`` by several times its signal at NS = 8. ``Re Q``, ``Im Q`` and ``R`` are
 36-bit signed. Each 16 x 16 product is formed as a signed high-byte and an unsigned low-byte
-product in one stage and added in the next.
+product in one stage and added in the next. The ``u_k`` of a vector, negated when its flip is
+set, is registered one vector ahead of its products, so that no negation sits in front of the
+multipliers.
 
-On time and without noise, ``Q`` at an RMS level of 512 per component is about ``1.1 x 10^7``
-(``(53,400 / 16)^2``) in any polarization state and at any DGD up to half a symbol. PDL with a
-power ratio ``g`` multiplies ``det M`` by ``1/g`` in any orientation, and holding the total power
-constant brings the factor to ``4g / (1 + g)^2``. tg_ingress normalizes each polarization on its
-own, which can only raise it, so the worst state is a PDL axis at 45 degrees to X and Y, where
-both polarizations keep equal power. At 6 dB that is 0.64 of the lossless ``Q``, about
-``7.1 x 10^6`` at level 512, and the normalization brings the detector's slope back within a
-factor of two.
+On time and without noise, ``Q`` at an RMS level of 512 per component is about ``1.13 x 10^7``
+(``(53,400 / 16)^2`` from the slot means above, or ``1.1295 x 10^7`` from the pulse) in any
+polarization state and at any DGD up to half a symbol, where it changes by less than 0.3%. PDL
+with a power ratio ``g`` multiplies ``det M`` by ``1/g`` in any orientation, and holding the total
+power constant brings the factor to ``4g / (1 + g)^2``. tg_ingress normalizes each polarization
+on its own, which can only raise it, so the worst state is a PDL axis at 45 degrees to X and Y,
+where both polarizations keep equal power. At 6 dB (``g = 3.98``) the factor is 0.642, and ``|Q|``
+in that state is ``7.25 x 10^6`` at level 512 for every principal state and DGD up to half a
+symbol. These are the expected values that ``gen.py`` of ``make unit-tr NS=8`` computes from the
+tone formulas for the determinant_grid test, and they do not depend on NS, because the tone
+scaling follows ``L``. The normalization below brings the detector's slope back within a factor of
+two.
 
 The detector costs 16 real products per slot more than a summed Gardner detector with an energy
 contrast (28 against 12: 16 of 12 x 12 bits and 12 of 12 x 13 bits), which is 1,040 more per
-cycle at NS = 128, plus 34 products of 16 x 8 bits per vector for ``Q``, ``R`` and the
-half-symbol test.
+cycle at NS = 128. Per vector it adds 34 products of 16 x 8 bits for ``Q``, ``R`` and the
+half-symbol test and six for the single-period term, which do not grow with NS. At NS = 8,
+where the slots are few and the per-vector part weighs most, synthesis of the unit gives the
+figures below (``make synth-unit DESIGN=tg_tr NS=8``, slow corner).
+
+.. list-table::
+   :header-rows: 1
+
+   * - detector
+     - cells
+     - registers
+     - area (um2)
+   * - summed Gardner
+     - 144,866
+     - 27,050
+     - 21,981
+   * - determinant
+     - 196,614
+     - 36,970
+     - 29,998
+
+The determinant thus adds 36% to the unit at NS = 8. It was not synthesized at NS = 128.
 
 Normalization and detector output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,6 +433,14 @@ fire, and the two zeros put the principal states at ``+-DGD/2`` or ``+-(T - DGD)
 equalizer compensates equally well, with its centroid zero at the same place. The step with a
 one-position tap shift after tg_mimo locks, which would settle that case too, is not in the design.
 
+Beyond half a symbol the zero of ``Q`` stays at the principal-state midpoint, because each
+state's tone only turns with its own delay. The sum tone at the midpoint then goes with
+``cos(pi DGD / T)``, so the test fires for a DGD between 2T/3 and 4T/3 (modulo 2T) and moves the
+loop to the zero where the sum tone is positive, and elsewhere the loop keeps either zero as
+above. For example, NS = 8 sweep case 22 (40 degrees, 3 dB PDL, 70 ps or 2.4 T of DGD) reaches
+TRACK at cycle 15,417 and keeps timing lock to the end of its run, with the tap centroid at 0
+(``make NS=8 ACCEPT_SET=full ACCEPT_ONLY=sweep``, run ``sweep_22``).
+
 The transmitted symbol that lands in output lane 0 depends on the path of the acquisition,
 because every wrap of ``pos`` during the pull-in writes one pair more or one less. The unit makes
 no promise about it, and tg_frm finds the frame in any lane. It still matters at NS = 8 when the
@@ -428,6 +462,65 @@ carrier, so both edges must reach tg_tr. A carrier offset ``df`` moves the edges
 root-raised-cosine matched filter centered at 0 Hz in the CD coefficient set removes one edge at
 an offset of more than about ``0.1 Rs`` (3.4 GHz), and no tone is left. The Gardner part keeps
 ``cos(pi df/Rs)`` of its slope, about 90% at 5 GHz, and the power part is unaffected.
+
+Widths and saturation
+~~~~~~~~~~~~~~~~~~~~~
+
+Every value of the detector is an integer of the width below. Only the values with a range in
+the last column saturate, and the others are wide enough that they cannot overflow at NS up to
+128 with 12-bit samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - width
+     - range or bound
+   * - tone sums (eight per vector)
+     - 36-bit signed
+     - exact, at most ``NSYM + 1`` slots of 26-bit terms
+   * - ``t_k``
+     - 16-bit signed
+     - saturates at +-32767
+   * - ``U_k``, ``W_k``
+     - ``16 + A``-bit signed
+     - ``-32767 * 2^A`` to ``2^(15 + A) - 1``, cannot overflow
+   * - ``u_k``
+     - 16-bit signed
+     - -32768 negated by a flip becomes 32767
+   * - tone products
+     - 32-bit signed
+     - exact
+   * - ``Re Q``, ``Im Q``, ``R``
+     - 36-bit signed
+     - exact, at most ``2^33`` in magnitude
+   * - ``B`` (per part)
+     - ``36 + BL``-bit signed
+     - exact
+   * - ``M``
+     - 42-bit unsigned
+     - at most ``2^36``
+   * - ``C``
+     - 42-bit signed
+     - at most ``2^39`` in magnitude
+   * - ``s``
+     - 5-bit
+     - 0 to 31, 15 before the first block
+   * - ``q``, ``r``, ``rot``, ``det``
+     - 16-bit signed
+     - saturate at +-32767
+   * - ``n``
+     - 10-bit
+     - saturates at 1023
+   * - ``P``
+     - 34-bit signed
+     - exact
+   * - ``h``
+     - 6-bit
+     - 2 to 19
+   * - ``err``
+     - 24-bit signed
+     - saturates at +-(2^23 - 1)
 
 Centroid term and loop error
 ----------------------------
