@@ -447,11 +447,12 @@ no promise about it, and tg_frm finds the frame in any lane. It still matters at
 header hunt threshold is set below NSYM. On ``timeout_y_restart`` (``make top-test NS=8
 TEST=timeout_y_restart SEED=1``) this detector puts the X header in lane 1 after both
 acquisitions, and on ``source_loss`` after the first, where the summed Gardner detector put it in
-lane 0. The symbols of every lane are taken on the symbol instants in both cases. That test and ``source_loss`` set a threshold of
-3, which lets the symbol just before the X header match. The hunt keeps the first hit in lane
-order, so with the header in lane 1 it takes lane 0 and aligns X one symbol early (tg_frm
-specification, section Lock). This is why both tests fail with the determinant detector and pass
-with the summed one.
+lane 0. The symbols of every lane are taken on the symbol instants in both cases. Both tests set
+a threshold of 3, which lets the symbol just before the X header match. A hunt that kept the
+first hit in lane order would take lane 0 and align X one symbol early, but the best-count rule
+of tg_frm keeps that neighbor out of its table (tg_frm specification, section Hunt table), and
+both tests pass with this detector (``make top-test NS=8 TEST=timeout_y_restart SEED=1`` and
+``TEST=source_loss``).
 
 Carrier offset
 ~~~~~~~~~~~~~~
