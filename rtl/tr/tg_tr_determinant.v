@@ -86,7 +86,7 @@ module tg_tr_determinant #(
   // cycle. The smoothers are negated as it arrives, and so is the smoothed tone of its own
   // products, because Q would otherwise change sign until the smoothers had caught up.
   reg signed [SMOOTH_W-1:0] smooth_reg[0:7];
-  reg signed [SMOOTH_W-1:0] smooth_prev_reg[0:7];
+  reg signed [TONE_W-1:0] smooth_prev_reg[0:7];
   reg signed [TONE_W-1:0] smoothed_reg[0:7];
   wire signed [TONE_W-1:0] smoothed[0:7];
   reg [19:0] flip_reg;
@@ -105,15 +105,15 @@ module tg_tr_determinant #(
   generate
     for (k = 0; k < 8; k = k + 1) begin : g_smooth
       wire signed [SMOOTH_W-1:0] base = flip_now ? -smooth_reg[k] : smooth_reg[k];
-      wire signed [SMOOTH_W-1:0] prev_next = smooth_update ? base : smooth_prev_reg[k];
-      wire signed [TONE_W-1:0] held_next = prev_next[SMOOTH_W-1:SMOOTH_SHIFT];
+      wire signed [TONE_W-1:0] held_next = smooth_update ? base[SMOOTH_W-1:SMOOTH_SHIFT] :
+          smooth_prev_reg[k];
       assign smoothed[k] = smoothed_reg[k];
       always @(posedge gclk) begin
         if (clear) begin
           smooth_reg[k] <= {SMOOTH_W{1'b0}};
-          smooth_prev_reg[k] <= {SMOOTH_W{1'b0}};
+          smooth_prev_reg[k] <= {TONE_W{1'b0}};
         end else if (smooth_update) begin
-          smooth_prev_reg[k] <= base;
+          smooth_prev_reg[k] <= base[SMOOTH_W-1:SMOOTH_SHIFT];
           smooth_reg[k] <= base - (base >>> SMOOTH_SHIFT) +
               $signed({{(SMOOTH_W - TONE_W) {tone19_reg[k][TONE_W-1]}}, tone19_reg[k]});
         end
@@ -253,6 +253,7 @@ module tg_tr_determinant #(
   reg signed [TONE_W-1:0] sum_im_reg[20:24];
   reg signed [TONE_W-1:0] q_re24_reg;
   reg signed [TONE_W-1:0] q_im24_reg;
+  wire [SHIFT_W:0] root_shift;
   reg [SHIFT_W:0] root_shift_reg[24:26];
   reg [1:0] single_on_reg;
   reg signed [TONE_W+7:0] term_high25_reg[0:2];
@@ -379,7 +380,7 @@ module tg_tr_determinant #(
       end
     end
   end
-  wire [SHIFT_W:0] root_shift = (highest >> 1) + ROOT_EXTRA[SHIFT_W:0];
+  assign root_shift = (highest >> 1) + ROOT_EXTRA[SHIFT_W:0];
 
   wire [SHIFT_W-1:0] shift_next = started_reg ? ((leading > 31) ? 5'd31 : leading[SHIFT_W-1:0]) :
       SHIFT_START;
