@@ -282,5 +282,16 @@ int main(int argc, char** argv) {
     run(bench, args, soft, args.seed * 31 + 6 + k, score);
   }
 
+  // Components spread across the ring threshold 2a and the kink of g(), at a random scale
+  Scenario levels;
+  levels.name = "qam16_levels";
+  levels.config.mode = tgm::Mode::qam16;
+  levels.config.llr_scale = 16 + static_cast<int>(rng() % 240);
+  levels.config.mon_win_log2 = 2;
+  levels.noise = 240;
+  levels.cycles = cycles;
+  levels.bubble_gap = 5;
+  run(bench, args, levels, args.seed * 31 + 8, score);
+
   return score.finish();
 }
