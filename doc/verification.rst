@@ -2259,6 +2259,25 @@ Coarse frequency
    (``q_qam16_m5000``: 0xa769 in the model, 0xa759 in the design). The QPSK runs match the bit-true
    model in every symbol.
 
+   We traced the pattern on ``freq_qam16_0`` with the balanced training seeds (``make bittrue-top
+   NS=8 SEED=1 TEST=freq_qam16_0``, 118 of 270,468 symbols differ). The output of tg_cpr is turned
+   by whole quarter turns against the model's from its first vector, a half turn on X and a quarter
+   turn on Y, while tg_mimo and tg_foe agree. tg_cpr starts its unwrap on the sixth input vector
+   after its restart, as its specification says, and that vector and its window lie among the first
+   ten vectors from tg_foe after the cold start, which carry no real data yet (leftover pipeline
+   contents in the design, zeros in the model, and not compared). Given the design's own tg_foe
+   vectors, the tg_cpr model reproduces the design's tg_cpr output bit for bit (3,729 vectors).
+   tg_frm takes the quarter turns out exactly, but the derotation rounds half up, so a value at a
+   tie (x.5) comes out one LSB apart after the turn (189 components). Each of the 16 single-LLR
+   differences is such a tie at ``|y| = 633.5``, which is the step of b1 and b3 from 5 to 6 at an
+   LLR scale of 128, and the other ties cross no LLR step. The other 102 symbols are nine
+   beats whose suspect flag differs (eight of them in pairs whose second beat is turned by a
+   quarter), each following a known symbol with a component of exactly 0, whose sign decision is
+   not symmetric under a quarter turn either. tg_demap and its model agree, also with components
+   spread across the ring threshold (``make mcheck-demap NS=8``). Neither unit departs from its
+   specification. The chain leaves those first vectors undefined, and the quadrant of the whole run
+   follows from them.
+
 The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit 2070736
 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come within 8,192
 adapting vectors") into ae04e85. That tree was built on its own (``BUILD=bld``) and given the same
