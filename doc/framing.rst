@@ -64,8 +64,8 @@ For example, a seed of ``15'h0001`` opens with thirteen zero bits, its known sym
 the DC removal would take 2.2% of the power of that polarization at 0 Hz. Of the balanced seeds,
 the two above also keep the sum within 3 at the sizes in between. The first 16 header
 differences of either seed at ``NS = 128`` agree with no other alignment of the two known
-sequences, or with the conjugate of either header, in more than 10 places (see the header hunt
-of tg_frm).
+sequences, or with the conjugate of either header, in more than 10 places (see Header hunt in
+the tg_frm specification).
 
 Constellations
 --------------
