@@ -274,12 +274,11 @@ Where no test covers a case yet, the table says so.
        to ``47 + 25j`` per superframe at NS = 8. At 0 Hz the ingress DC removal takes that line
        out of every X symbol (3 dB on the clean 16QAM channel).
      - medium
-     - None yet. The X seed ``15'h02E3``, whose known symbols sum to ``-1 + j`` at NS = 8 and
-       ``1 - j`` at NS = 128, removes the loss (``qam16_clean`` 26.0 dB against 23.4 dB), but
-       with it tg_tr's summed detector raised timing lock on the 5,000 ppm clock of
-       ``timeout_timing``, which must never lock. Both wait for a lock rise that needs a tone of
-       some size (R23).
-     - tg_ingress testbench ``framed_dc``, which fails and is listed; top-level tests
+     - The seeds are ``15'h02E3`` for X and ``15'h0FBB`` for Y, whose known symbols sum to +-1 in
+       each part at NS = 8 and 128 (within +-3 at NS = 16 to 64). With the determinant detector
+       ``timeout_timing`` no longer locks on its 5,000 ppm clock (it did with the summed
+       detector and the balanced X seed), and ``qam16_clean`` reads 26.0 dB against 23.4 dB.
+     - tg_ingress testbench ``framed_dc`` (X -36.5 dB, Y -35.7 dB); top-level tests
        ``qam16_clean``, ``freq_qam16_0`` and ``timeout_timing``
    * - R16
      - The framing specification put the 16QAM header and pilots at the QPSK level ``A``, on the
@@ -375,8 +374,14 @@ Where no test covers a case yet, the table says so.
        the first time in one level-bit LLR (b1 or b3) one step apart, for example 0xa759 against
        0xa769.
      - medium
-     - Open. tg_demap against its model is the first suspect.
-     - acceptance runs ``q_qam16_*`` at NS = 8
+     - Open. tg_demap and tg_cpr follow their specifications. After a cold restart tg_foe hands
+       tg_cpr about 10 vectors of pipeline leftovers (zeros in the model), and tg_cpr's unwrap
+       starts inside them, so the design and the model start a quadrant or a half turn apart.
+       tg_frm removes the turn, but half-up rounding ties in the derotation and sign decisions at
+       0 are not symmetric under a turn, so a level-bit LLR moves by one step at a tie and a few
+       suspect flags differ. The unwrap must start on defined data.
+     - acceptance runs ``q_qam16_*`` at NS = 8; ``make bittrue-top NS=8 SEED=1
+       TEST=freq_qam16_0`` (118 of 270,468 symbols differ, the test itself passes)
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6

@@ -211,10 +211,10 @@ regression reads, each with its reason. The main causes behind them are these.
   channels. A lock that needs 3/4 of the nominal power, geared per-tap steps and a CMA error
   while acquiring were tried; the last acquired the +-200 ppm runs but lost `freq_qam16_0`, so
   none is in the design (the tg_mimo specification has the figures).
-- X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz
-  (`ingress_framed_dc_ns8`). A balanced seed fixes it, but with it the earlier summed detector
-  raised timing lock on the 5,000 ppm clock of `timeout_timing` (design review R15), and it has
-  not been tried on the determinant detector.
+- X's known symbols carried a DC line that the ingress DC removal took out at 0 Hz (3 dB on the
+  clean 16QAM channel). The training seeds are now balanced at every NS from 8 to 128
+  (`15'h02E3` for X, `15'h0FBB` for Y), so `ingress_framed_dc_ns8` and `top_qam16_clean` pass
+  (design review R15).
 - With `FOE_KAPPA` at 0 the coarse correction is off and timing cannot hold at 4.18 GHz
   (`top_edge_qpsk_*_held`), as the tg_foe specification predicts. The fine loop alone at
   +-0.98 Rs/8 with unit CD coefficients passes (`top_edge_qpsk_*_plain`).
