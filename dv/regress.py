@@ -58,6 +58,25 @@ def top_weight(target):
     return case.get("cycles", 0) * (2 if case.get("model") else 1)
 
 
+def wait_with_usage(proc, timeout):
+    """Exit code and CPU seconds (user and system) of a run and every child it waited for, or None
+    for the code after a time-out. The run is then ended with all its children, so no compiler or
+    simulator of it goes on in the background."""
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(proc.pid, 0)
+            status = None
+            break
+        time.sleep(0.2)
+    proc.returncode = -1 if status is None else os.waitstatus_to_exitcode(status)
+    return (None if status is None else proc.returncode), usage.ru_utime + usage.ru_stime
+
+
 def run_group(tests, log_dir, timeout, coverage):
     results = []
     for name, target in tests:
@@ -66,21 +85,30 @@ def run_group(tests, log_dir, timeout, coverage):
         command = ["make", "--no-print-directory"] + target.split()
         if coverage:
             command += coverage_words(name, target)
-        # A run that times out is ended with all its children, so no compiler or simulator of
-        # it goes on in the background
         with open(log_path, "w") as log:
             proc = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                     start_new_session=True)
-            try:
-                status = "pass" if proc.wait(timeout=timeout) == 0 else "fail"
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                status = "timeout"
+            code, cpu = wait_with_usage(proc, timeout)
+        status = "timeout" if code is None else "pass" if code == 0 else "fail"
         if coverage and target.startswith("accept-ci"):
             collect_accept_coverage(name, start)
-        results.append((name, status, time.time() - start, log_path))
+        results.append((name, status, time.time() - start, cpu, log_path))
     return results
+
+
+def print_times(results, wall, path):
+    """Rows by CPU time, heaviest first, and the totals. The table is also written for CI."""
+    rows = sorted(results, key=lambda row: -row[3])
+    total = sum(row[3] for row in rows)
+    with open(path, "w") as table:
+        table.write("# name | status | wall s | cpu s\n")
+        for name, status, seconds, cpu, _ in rows:
+            table.write(f"{name} | {status} | {seconds:.1f} | {cpu:.1f}\n")
+    print("time per row, by CPU (user and system of the row and its children)")
+    for name, status, seconds, cpu, _ in rows:
+        print(f"  {name:32s} {cpu:8.1f} s CPU {seconds:8.1f} s wall  {status}")
+    print(f"regression: {wall:.0f} s wall, {total:.0f} s CPU in {len(rows)} rows, "
+          f"CPU over two cores {total / 2:.0f} s")
 
 
 def main():
@@ -130,6 +158,7 @@ def main():
     if any(group[0][1].startswith(("accept-ci", "bittrue-top")) for group in order):
         shared.append(("bittrue_build", "build/accept/bittrue"))
     results = []
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         builds = [pool.submit(run_group, [row], log_dir, args.build_timeout, args.coverage and
                               row[1].startswith("top-build")) for row in shared]
@@ -148,12 +177,14 @@ def main():
     # The list of runs tells make coverage which data files to expect
     if args.coverage:
         with open(os.path.join(COVERAGE_RUNS, "runs.list"), "w") as listing:
-            for name, status, seconds, log_path in sorted(results):
+            for name, status, seconds, cpu, log_path in sorted(results):
                 if not name.startswith(("top_build_", "bittrue_build")):
                     listing.write(f"{name} | {status}\n")
 
+    print_times(results, time.time() - started, os.path.join(log_dir, "times.list"))
+
     passed = failed = known_failed = 0
-    for name, status, seconds, log_path in sorted(results):
+    for name, status, seconds, cpu, log_path in sorted(results):
         if status == "pass":
             passed += 1
             note = "  (listed as a known issue, now passes)" if name in known else ""
