@@ -14,7 +14,8 @@ VERILATOR ?= verilator
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique \
-	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/mcheck -I$(CURDIR)/dv/units -I$(CURDIR)/sw"
+	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/mcheck -I$(CURDIR)/dv/units -I$(CURDIR)/sw" \
+	$(EXTRA_VFLAGS)
 
 UNITS := ingress cdc tr mimo srcmon foe cpr frm demap seq csr
 

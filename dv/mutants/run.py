@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -27,9 +28,38 @@ BUILD_ENV = dict(os.environ)
 BUILD_ENV.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
 BUILD_ENV.setdefault("CCACHE_BASEDIR", ROOT)
 
+# Verilator's DFG pass numbers its temporaries across the design, so a one-line mutant renames
+# them in nearly every generated file and no file of the build comes from the cache. Without the
+# pass only the files that hold the mutated logic change. The first build of a unit compiles
+# about a third longer that way, so the pass is turned off only where mutants share a unit build.
+SHARED_BUILD_VFLAGS = os.environ.get("MUTANT_SHARED_VFLAGS", "-fno-dfg")
 
-def run_one(row, timeout):
+
+def run_timed(command, log_path, timeout=None):
+    """Exit code (None after a time-out), wall seconds and CPU seconds (user and system of the run
+    and every child it waited for)."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=BUILD_ENV,
+                                start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if timeout is not None and time.time() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(proc.pid, 0)
+                code = None
+                break
+            time.sleep(0.2)
+    proc.returncode = -1 if code is None else code
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def run_one(row, timeout, shared):
     ident, unit, path, number, _kind, old_text, new_text, test = row
+    words = [f"EXTRA_VFLAGS={SHARED_BUILD_VFLAGS}"] if shared and SHARED_BUILD_VFLAGS else []
     work = os.path.join(ROOT, "build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -39,25 +69,31 @@ def run_one(row, timeout):
         lines = handle.readlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old_text:
-        return ident, "line gone", (0.0, 0.0)
+        return ident, "line gone", (0.0, 0.0, 0.0, 0.0)
     lines[index] = lines[index].replace(old_text, new_text, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
 
-    start = time.time()
-    build = subprocess.run(["make", "--no-print-directory", "-C", work, f"build-{test}", "NS=8"],
-                           capture_output=True, text=True, env=BUILD_ENV)
-    built = time.time()
-    times = (built - start, 0.0)
-    if build.returncode != 0:
-        return ident, "does not build", times
-    try:
-        result = subprocess.run(["make", "--no-print-directory", "-C", work, test, "NS=8", "SEED=1"],
-                                capture_output=True, text=True, timeout=timeout, env=BUILD_ENV)
-    except subprocess.TimeoutExpired:
-        return ident, "survived (wall-clock time-out, no kill)", (built - start, time.time() - built)
-    times = (built - start, time.time() - built)
-    return ident, "killed" if result.returncode != 0 else "survived", times
+    code, build_wall, build_cpu = run_timed(["make", "--no-print-directory", "-C", work, f"build-{test}", "NS=8"] + words,
+                                            os.path.join(work, "build.log"))
+    if code != 0:
+        return ident, "does not build", (build_wall, build_cpu, 0.0, 0.0)
+    code, run_wall, run_cpu = run_timed(["make", "--no-print-directory", "-C", work, test, "NS=8", "SEED=1"] + words,
+                                        os.path.join(work, "run.log"), timeout)
+    times = (build_wall, build_cpu, run_wall, run_cpu)
+    if code is None:
+        return ident, "survived (time-out, killed with its children)", times
+    return ident, "killed" if code != 0 else "survived", times
+
+
+def cache_counts():
+    """Hits and misses of the compiler cache so far, or None without one."""
+    if not shutil.which("ccache"):
+        return None
+    result = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True, env=BUILD_ENV)
+    counts = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = int(counts.get("direct_cache_hit", 0)) + int(counts.get("preprocessed_cache_hit", 0))
+    return hits, int(counts.get("cache_miss", 0))
 
 
 def main():
@@ -88,13 +124,16 @@ def main():
     firsts, rests = [], []
     for row in rows:
         (rests if any(first[7] == row[7] for first in firsts) else firsts).append(row)
+    cache_before = cache_counts()
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout), firsts))
-        results += list(pool.map(lambda row: run_one(row, args.timeout), rests))
+        shared = {row[7] for row in rests}
+        results = list(pool.map(lambda row: run_one(row, args.timeout, row[7] in shared), firsts))
+        results += list(pool.map(lambda row: run_one(row, args.timeout, True), rests))
     results.sort()
 
     killed = survived = 0
-    for ident, status, (build_seconds, run_seconds) in results:
+    for ident, status, (build_wall, build_cpu, run_wall, run_cpu) in results:
         if status == "killed":
             killed += 1
         elif status.startswith("survived") and ident in equivalent:
@@ -106,7 +145,16 @@ def main():
             status += f" (known issue: {known[ident]})"
         else:
             survived += 1
-        print(f"{ident}  build {build_seconds:6.1f} s  run {run_seconds:6.1f} s  {status}")
+        print(f"{ident}  build {build_cpu:6.1f} s CPU {build_wall:6.1f} s wall  "
+              f"run {run_cpu:6.1f} s CPU {run_wall:6.1f} s wall  {status}")
+
+    build_cpu = sum(times[1] for _, _, times in results)
+    run_cpu = sum(times[3] for _, _, times in results)
+    print(f"mutants: {time.time() - started:.0f} s wall, {build_cpu:.0f} s CPU in builds, {run_cpu:.0f} s CPU in runs")
+    cache_after = cache_counts()
+    if cache_before and cache_after:
+        hits, misses = (after - before for after, before in zip(cache_after, cache_before))
+        print(f"compiler cache: {hits} hits, {misses} misses ({100 * hits / max(hits + misses, 1):.0f}% hit rate)")
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
 
