@@ -6,7 +6,6 @@ import os
 import sys
 
 import numpy as np
-from scipy.signal import lfilter
 from scipy.special import erfc, erfcinv
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -41,9 +40,22 @@ def remove_dc(samples, ns, shift=DC_SHIFT):
     """Leaky integrator of the vector means, each vector corrected with the estimate of the vectors before it."""
     vectors = samples.reshape(-1, ns)
     weight = 2.0 ** -shift
-    estimate = lfilter([weight], [1.0, weight - 1.0], vectors.mean(axis=1))
+    estimate = leaky(vectors.mean(axis=1), weight)
     previous = np.concatenate([[0.0], estimate[:-1]])
     return (vectors - previous[:, None]).reshape(-1)
+
+
+def leaky(values, weight):
+    """scipy.signal.lfilter([weight], [1, weight - 1], values) with its own operations in its own
+    order, because importing scipy.signal costs more CPU time than the rest of a short run."""
+    feedback = weight - 1.0
+    state = 0.0
+    out = []
+    for value in values.tolist():
+        result = state + weight * value
+        state = value * 0.0 - result * feedback
+        out.append(result)
+    return np.array(out)
 
 
 def gsop(in_phase, quadrature):
@@ -134,6 +146,41 @@ def amplitude_contrast(x, y):
     return l1(x[0::2]) + l1(y[0::2]) - l1(x[1::2]) - l1(y[1::2])
 
 
+def block_tones(x, y, previous):
+    """clock_tones of consecutive vectors, one per row, with the same sums in the same order.
+    previous holds the last slot of the vector before the first row."""
+    sx, mx = x[:, 0::2], x[:, 1::2]
+    sy, my = y[:, 0::2], y[:, 1::2]
+    power_x = np.abs(sx) ** 2 - np.abs(mx) ** 2
+    power_y = np.abs(sy) ** 2 - np.abs(my) ** 2
+    cross = 2.0 * (sx * np.conj(sy) - mx * np.conj(my))
+    last_sx = np.concatenate([[previous[0]], sx[:-1, -1]])[:, None]
+    last_mx = np.concatenate([[previous[1]], mx[:-1, -1]])[:, None]
+    last_sy = np.concatenate([[previous[2]], sy[:-1, -1]])[:, None]
+    last_my = np.concatenate([[previous[3]], my[:-1, -1]])[:, None]
+    px = np.concatenate([last_mx, mx[:, :-1]], axis=1)
+    py = np.concatenate([last_my, my[:, :-1]], axis=1)
+    dx = sx - np.concatenate([last_sx, sx[:, :-1]], axis=1)
+    dy = sy - np.concatenate([last_sy, sy[:, :-1]], axis=1)
+    gardner_x = (px * np.conj(dx)).real
+    gardner_y = (py * np.conj(dy)).real
+    gardner_cross = px * np.conj(dy) + dx * np.conj(py)
+    count = 16.0 * sx.shape[1]
+    tones = np.empty((len(x), 4), dtype=complex)
+    tones[:, 0] = np.sum(power_x + power_y, axis=1) + 1j * np.sum(gardner_x + gardner_y, axis=1)
+    tones[:, 1] = np.sum(power_x - power_y, axis=1) + 1j * np.sum(gardner_x - gardner_y, axis=1)
+    tones[:, 2] = np.sum(cross.real, axis=1) + 1j * np.sum(gardner_cross.real, axis=1)
+    tones[:, 3] = np.sum(cross.imag, axis=1) + 1j * np.sum(gardner_cross.imag, axis=1)
+    return tones / count
+
+
+def block_contrast(x, y):
+    """amplitude_contrast of consecutive vectors, one per row."""
+    def l1(values):
+        return np.sum(np.abs(values.real) + np.abs(values.imag), axis=1)
+    return l1(x[:, 0::2]) + l1(y[:, 0::2]) - l1(x[:, 1::2]) - l1(y[:, 1::2])
+
+
 class Determinant:
     """tg_tr's determinant detector in double precision: tone smoothers, Q against the smoothed tones
     before the previous vector, the block magnitude and its power-of-two shifts, the single-period
@@ -176,7 +223,7 @@ class Determinant:
         if flip:
             reference = -reference
             self.smooth = -self.smooth
-        q = np.sum(TONE_SIGN * tones * reference)
+        q = np.add.reduce(TONE_SIGN * tones * reference)
         self.before = self.smooth.copy()
         self.smooth += tones - self.smooth / 2.0 ** self.smooth_log2
         shift, single_shift, started = self.shifts()
@@ -262,25 +309,56 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     limit = len(x) - 4
     previous = None
     trace = []
+    slots = np.arange(nsym)
+    block = []
     while True:
-        offsets = np.arange(nsym) * period
-        if position + offsets[-1] + 2 >= limit:
-            break
-        points = np.empty(2 * nsym)
-        points[0::2] = position + offsets
-        points[1::2] = position + offsets + 1.0
-        sx, sy = cubic(x, points), cubic(y, points)
-        mimo.feed(sx * scale, sy * scale)
+        # The loop error of a vector moves the position TIMING_DELAY vectors later, so the positions
+        # of that many vectors are known ahead if no half-symbol step comes between. They are
+        # interpolated and reduced together, and a position that differs when its turn comes
+        # starts a new block.
+        if not block or block[0][0] != position or block[0][1] != period:
+            speculative_position, speculative_period = position, period
+            block = []
+            for ahead in range(TIMING_DELAY):
+                if speculative_position + slots[-1] * speculative_period + 2 >= limit:
+                    break
+                block.append((speculative_position, speculative_period))
+                error = pending[ahead]
+                half = half_steps[0] if ahead == 0 else 0.0
+                speculative_position += nsym * speculative_period - proportional * error + half
+                speculative_period -= integral * error
+            if not block:
+                break
+            starts = np.array([entry[0] for entry in block])
+            periods = np.array([entry[1] for entry in block])
+            offsets = slots[None, :] * periods[:, None]
+            points = np.empty((len(block), 2 * nsym))
+            points[:, 0::2] = starts[:, None] + offsets
+            points[:, 1::2] = starts[:, None] + offsets + 1.0
+            block_x, block_y = cubic(x, points), cubic(y, points)
+            fed_x, fed_y = block_x * scale, block_y * scale
+            level_block_x, level_block_y = block_x * level_x, block_y * level_y
+            if previous is not None:
+                tones = block_tones(level_block_x, level_block_y, previous)
+            else:
+                # The first vector of the record has no slot before it
+                tones = np.array([clock_tones(level_block_x[0], level_block_y[0], None)])
+                if len(block) > 1:
+                    first = (level_block_x[0, -2], level_block_x[0, -1], level_block_y[0, -2], level_block_y[0, -1])
+                    tones = np.concatenate([tones, block_tones(level_block_x[1:], level_block_y[1:], first)])
+            amplitudes = block_contrast(level_block_x, level_block_y)
+            row = 0
+        mimo.feed(fed_x[row], fed_y[row])
         trace.append(period)
 
         # Slot 0 pairs with the last slot of the previous vector
-        tx, ty = sx * level_x, sy * level_y
-        error, wrong, ratio = detector.vector(clock_tones(tx, ty, previous), flip)
+        tx, ty = level_block_x[row], level_block_y[row]
+        error, wrong, ratio = detector.vector(tones[row], flip)
         previous = (tx[-2], tx[-1], ty[-2], ty[-1])
         pending.append(error + (centroid_weight * mimo.centroid if mimo.locked else 0.0))
         decisions.append(ratio)
         tests.append(wrong)
-        contrasts.append(detector.amplitude(amplitude_contrast(tx, ty)))
+        contrasts.append(detector.amplitude(amplitudes[row]))
 
         # Lock decision on the ratio of the vector 28 back and the contrast of the vector 23 back,
         # half-symbol test of the vector 26 back
@@ -306,6 +384,8 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
         flip = half != 0.0
         position += nsym * period - proportional * error + half
         period -= integral * error
+        block.pop(0)
+        row += 1
     out, restarts = mimo.result()
     return out, restarts, np.array(trace)
 
@@ -501,7 +581,7 @@ class Mimo:
         # Lock metric with its hysteresis per block, the first lock within the window, and the gear
         # on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
-        for number, value in zip(block, np.mean(error ** 2, axis=(0, 2))):
+        for number, value in zip(block.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
             self.step_gear(number, self.locked)
             may_lock = self.acquired or number < LOCK_WINDOW
             self.acquired = self.acquired or self.locked
@@ -516,7 +596,7 @@ class Mimo:
             self.update += 1
 
         # Centroid snapshot every 16 blocks, published 12 blocks later
-        for number in block:
+        for number in block.tolist():
             if number % CENTROID_PERIOD == 0:
                 self.centroid_next = tap_centroid(self.h)
             elif number % CENTROID_PERIOD == CENTROID_PUBLISH:
@@ -599,6 +679,12 @@ def qpsk_like(values, qam, pilots=None):
     return used if pilots is None else used | pilots
 
 
+def product(a, b):
+    """Complex product by its four real products, as NumPy forms the product of two scalars. The
+    array loop may fuse a multiply and an add, which changes the last bit."""
+    return (a.real * b.real - a.imag * b.imag) + 1j * (a.real * b.imag + a.imag * b.real)
+
+
 def fine_frequency(out, nsym, qam=False, preset=0.0, pilots=None, shift=FINE_SHIFT):
     """First-order loop on the differential fourth power of the rotated symbols, one update per vector.
 
@@ -619,11 +705,18 @@ def fine_frequency(out, nsym, qam=False, preset=0.0, pilots=None, shift=FINE_SHI
     frequency = np.zeros(vectors + 1)
     frequency[0] = preset
     error = np.zeros(vectors)
-    for n in range(vectors):
-        total = inside[n] * np.exp(-8j * np.pi * frequency[n]) + across[n] * np.exp(-8j * np.pi * frequency[max(n - 1, 0)])
-        error[n] = np.angle(total) if total != 0 else 0.0
-        step = error[n - delay] / (8 * np.pi) * 2.0**-shift if n >= delay else 0.0
-        frequency[n + 1] = np.clip(frequency[n] + step, -FINE_LIMIT, FINE_LIMIT)
+
+    # The error of a vector reaches the frequency a loop delay later, so the frequencies of that
+    # many vectors follow from errors already known, and their errors are formed together
+    for begin in range(0, vectors, delay):
+        end = min(begin + delay, vectors)
+        for n in range(begin, end):
+            step = error[n - delay] / (8 * np.pi) * 2.0**-shift if n >= delay else 0.0
+            frequency[n + 1] = min(max(frequency[n] + step, -FINE_LIMIT), FINE_LIMIT)
+        numbers = np.arange(begin, end)
+        total = (product(inside[begin:end], np.exp(-8j * np.pi * frequency[begin:end]))
+                 + product(across[begin:end], np.exp(-8j * np.pi * frequency[np.maximum(numbers - 1, 0)])))
+        error[begin:end] = np.where(total != 0, np.angle(total), 0.0)
     frequency = frequency[:-1]
     start = np.concatenate([[0.0], np.cumsum(nsym * frequency)[:-1]])
     phase = (start[:, None] + np.arange(nsym)[None, :] * frequency[:, None]).reshape(-1)
