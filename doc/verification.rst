@@ -1294,16 +1294,121 @@ no top-level row starts before both are built. The top-level rows then start lon
 the cycles of their case (doubled where the model runs too), so that no long test is left to run
 alone at the end. The log of every row is in ``build/regress/``.
 
-Every model compiles through a compiler cache in ``build/ccache``. The bit-true models and the
-Verilator runtime, which every unit testbench and model check links, are therefore compiled once
-with coverage and once without. ``make mutants`` uses the same cache. The first mutant of each
-unit fills it, and the other mutants of that unit start after it. This helps the small units
-most. Verilator numbers the temporaries of its DFG pass across a whole module, so a mutant of
-tg_cpr or tg_cdc changes nearly every generated file, and its build gains little from the cache.
+Every row records its wall time and its CPU time, which is the user and system time of its make
+and of every child that make waited for. The regression prints the rows by CPU time with the
+totals and writes the same table to ``build/regress/times.list``. ``.ci/run`` records both times
+for each stage in ``build/ci_stages.list`` and prints them by CPU time when it ends, also after a
+failure. The build machine is shared and often runs at a load of 30 to 50 on 8 cores, so a wall
+time taken there says little about two idle cores. We estimate the time on two cores as the CPU
+time over two, plus any part that runs alone (the longest compile of a build, or a last row).
 
-In a top-level row that runs the model, the model takes most of the time. For ``freq_qpsk_0``
-at NS = 8 (the steps of ``make top-test NS=8 TEST=freq_qpsk_0 SEED=1``), the channel generator
-took 6 s of CPU and ``dv/py/refchain.py`` 53 s.
+Shared builds
+~~~~~~~~~~~~~
+
+The coverage build of the testbench (``build/top_ns8_cov``) is made once by the regression's own
+build row and used by every top-level row, by both bit-true rows and by the acceptance runs of the
+CI subset, which all pass the same ``COVERAGE=1``. Every model compiles through a compiler cache
+in ``build/ccache``. The bit-true models and the Verilator runtime, which every unit testbench
+and model check links, are therefore compiled once with coverage and once without. The unit
+testbench and the model check of one unit verilate the same design with the same options, so the
+second build takes the generated model from the cache and compiles only its own testbench. For
+tg_foe at NS = 8 the unit build took 14.5 s of CPU and the model check build after it 6.7 s
+(``make build-unit-foe NS=8`` then ``make build/mcheck_foe_ns8/Vtg_foe NS=8``, cache hits read
+from the cache's statistics log).
+
+``make mutants`` uses the same cache. The first mutant of each unit fills it, and the other
+mutants of that unit start after it. Verilator's DFG pass numbers its temporaries across the whole
+design, so with the pass on, a one-line mutant changes every generated file and none comes from
+the cache. ``dv/mutants/run.py`` therefore builds with ``-fno-dfg`` wherever two or more mutants
+share a unit test, and keeps the pass where a unit has a single mutant, because the first build
+without it compiles about a third longer. The runner prints the CPU time of every build and run
+and the cache's hit rate. For the two tg_srcmon mutants (``python3 dv/mutants/run.py --units
+srcmon --jobs 1`` at NS = 8) the builds took:
+
+================================ ================= =================
+Build of                         with the DFG pass without the pass
+================================ ================= =================
+first mutant (M18)               38.8 s CPU        51.6 s CPU
+second mutant (M21)              40.9 s CPU        18.7 s CPU
+cache hits of both builds        32 of 83          53 of 79
+================================ ================= =================
+
+Without the pass the second build missed the cache only in the two files that hold the mutated
+logic (``Vtg_srcmon___024root__0.cpp`` and its set-up part).
+
+Double-precision model
+~~~~~~~~~~~~~~~~~~~~~~
+
+In a top-level row that runs the model, the model used to take most of the time. The timing loop
+of ``dv/py/refchain.py`` runs once per vector, but the loop error of a vector moves the position
+only 27 vectors later. The model therefore lays out the positions of up to 27 vectors ahead,
+interpolates them and forms their clock tones and amplitude contrast in one pass, and then runs
+the detector, the equalizer and the loop vector by vector. A half-symbol step changes a position
+inside such a block, and the model then forms the block again from the vector whose position
+differs. The fine frequency loop forms the errors of one loop delay of vectors (26 at NS = 8) at a
+time in the same way. Its complex products are written as four real products, because NumPy's
+array loop for a complex product fuses a multiply and an add where the scalar product does not,
+and the last bit would change. The DC removal runs the recursion of ``scipy.signal.lfilter`` by
+itself, because importing ``scipy.signal`` took 2.5 s of CPU in every run.
+
+Every intermediate array (the equalizer output, the timing trace, the Y restarts, the carrier
+output and the fine frequency of each pass) and every value of ``model.json`` stayed the same to
+the last bit against the former code on the cases below, run on the same stimulus folder.
+
+===================================== ================= =================
+Case at NS = 8, seed 1                former model      present model
+===================================== ================= =================
+freq_qam16_0                          54.9 s CPU        18.7 s CPU
+step_adapt                            47.9 s CPU        15.3 s CPU
+edge_qpsk_pos_held                    84.4 s CPU        25.0 s CPU
+sweep case 1 (seed 101)               81.0 s CPU        24.0 s CPU
+acquisition seed 2                    142.1 s CPU       40.0 s CPU
+===================================== ================= =================
+
+The figures are the CPU time of one model run in the stimulus folder that
+``make top-test NS=8 TEST=<case> SEED=1`` writes (the sweep case and the acquisition seed from the acceptance table), and
+include the start-up of Python and its imports. In ``edge_qpsk_pos_held`` and the acquisition run
+the fine term moves into the loaded word, so the chain ran twice there. No two rows of the regression that run the model
+share a stimulus and settings (``edge_qpsk_pos_held`` and ``edge_qpsk_pos_run`` share the
+stimulus but differ in ``FOE_KAPPA``, which the model follows), so every such row still runs its
+own model.
+
+Time of CI
+~~~~~~~~~~
+
+``.ci/run`` on a clean clone pinned to two cores (``taskset -c 0,1``) took 102 minutes on the
+tree before the tg_mimo changes and the seven cold starts in fixed polarization states: lint
+5.5, elaboration 0.3, the regression with coverage 84 (the testbench build 16 of them),
+coverage 0.1, the proofs 0.5 and the mutants 11. The whole of ``.ci/run`` has not run on two
+cores since. The figures below were measured on the present tree on the shared machine at a load
+of 30 to 50, at NS = 8 with seed 1, and a CPU time taken at such a load runs somewhat above the
+same work on an idle machine.
+
+================================== ============ =========== ============ ==========================================================
+Step                               former CPU   present CPU present wall measured by
+================================== ============ =========== ============ ==========================================================
+testbench build with coverage      not measured 891 s       2,541 s      ``make top-build NS=8 COVERAGE=1 JOBS=2``
+top-level row ``top_freq_qam16_0`` 114.7 s      78.5 s      128.3 s      ``python3 dv/regress.py --only top_freq_qam16_0 --coverage``
+acceptance row ``accept_ci_sweep`` 447 s        219.5 s     298.2 s      ``python3 dv/regress.py --only accept_ci_sweep --coverage``
+bit-true model build               not measured 43.9 s      73.2 s       same run
+mutants, 25 rows built             not measured 1,012 s     800 s        ``python3 dv/mutants/run.py --jobs 2``
+================================== ============ =========== ============ ==========================================================
+
+The former figures of the two rows are the present ones plus the model time that the former model
+took on the same stimulus (36.2 s for ``freq_qam16_0``, 57.0 s for each of the four sweep cases
+by sweep case 1). The mutant run built 25 of the 30 rows, because the lines of M03, M04, M07,
+M15 and M19 have moved in the present RTL. Its cache already held the objects of the two
+tg_srcmon mutants from the comparison above, which saved about 60 s.
+
+The estimate for two cores adds, to the 102 minutes measured before, the CPU time over two of
+the seven new rows at the former cost (7 x 114.7 s, 6.7 minutes), and takes off the model time
+saved over two. 41 top-level rows and 8 acceptance runs run the model. The rows save 42.7 s
+each (the mean of ``freq_qam16_0``, ``step_adapt`` and ``edge_qpsk_pos_held``) and the
+acceptance runs 57 s each, except the two acquisition runs at 102 s (``acquire_02``), which
+makes 2,290 s of CPU or 19.1 minutes on two cores. The mutants come to about 1,200 s of CPU
+with the five moved rows at the cost of their units' builds, or 10 minutes against the former
+11. That gives about 109 minutes before and about 89 minutes now, without the cost of the longer
+tg_mimo test, which was not measured apart.
 
 Signal quality per stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
