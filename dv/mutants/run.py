@@ -28,11 +28,8 @@ BUILD_ENV = dict(os.environ)
 BUILD_ENV.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
 BUILD_ENV.setdefault("CCACHE_BASEDIR", ROOT)
 
-# Verilator's DFG pass numbers its temporaries across the design, so a one-line mutant renames
-# them in nearly every generated file and no file of the build comes from the cache. Without the
-# pass only the files that hold the mutated logic change. The first build of a unit compiles
-# about a third longer that way, so the pass is turned off only where mutants share a unit build.
-SHARED_BUILD_VFLAGS = os.environ.get("MUTANT_SHARED_VFLAGS", "-fno-dfg")
+# Options for Verilator in every mutant build, to compare build options on the mutants' own builds
+MAKE_WORDS = [f"EXTRA_VFLAGS={os.environ['MUTANT_VFLAGS']}"] if os.environ.get("MUTANT_VFLAGS") else []
 
 
 def run_timed(command, log_path, timeout=None):
@@ -57,9 +54,8 @@ def run_timed(command, log_path, timeout=None):
     return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def run_one(row, timeout, shared):
+def run_one(row, timeout):
     ident, unit, path, number, _kind, old_text, new_text, test = row
-    words = [f"EXTRA_VFLAGS={SHARED_BUILD_VFLAGS}"] if shared and SHARED_BUILD_VFLAGS else []
     work = os.path.join(ROOT, "build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -74,11 +70,12 @@ def run_one(row, timeout, shared):
     with open(target, "w") as handle:
         handle.writelines(lines)
 
-    code, build_wall, build_cpu = run_timed(["make", "--no-print-directory", "-C", work, f"build-{test}", "NS=8"] + words,
+    make = ["make", "--no-print-directory", "-C", work]
+    code, build_wall, build_cpu = run_timed(make + [f"build-{test}", "NS=8"] + MAKE_WORDS,
                                             os.path.join(work, "build.log"))
     if code != 0:
         return ident, "does not build", (build_wall, build_cpu, 0.0, 0.0)
-    code, run_wall, run_cpu = run_timed(["make", "--no-print-directory", "-C", work, test, "NS=8", "SEED=1"] + words,
+    code, run_wall, run_cpu = run_timed(make + [test, "NS=8", "SEED=1"] + MAKE_WORDS,
                                         os.path.join(work, "run.log"), timeout)
     times = (build_wall, build_cpu, run_wall, run_cpu)
     if code is None:
@@ -127,9 +124,8 @@ def main():
     cache_before = cache_counts()
     started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        shared = {row[7] for row in rests}
-        results = list(pool.map(lambda row: run_one(row, args.timeout, row[7] in shared), firsts))
-        results += list(pool.map(lambda row: run_one(row, args.timeout, True), rests))
+        results = list(pool.map(lambda row: run_one(row, args.timeout), firsts))
+        results += list(pool.map(lambda row: run_one(row, args.timeout), rests))
     results.sort()
 
     killed = survived = 0
