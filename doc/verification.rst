@@ -1317,24 +1317,28 @@ tg_foe at NS = 8 the unit build took 14.5 s of CPU and the model check build aft
 from the cache's statistics log).
 
 ``make mutants`` uses the same cache. The first mutant of each unit fills it, and the other
-mutants of that unit start after it. Verilator's DFG pass numbers its temporaries across the whole
-design, so with the pass on, a one-line mutant changes every generated file and none comes from
-the cache. ``dv/mutants/run.py`` therefore builds with ``-fno-dfg`` wherever two or more mutants
-share a unit test, and keeps the pass where a unit has a single mutant, because the first build
-without it compiles about a third longer. The runner prints the CPU time of every build and run
-and the cache's hit rate. For the two tg_srcmon mutants (``python3 dv/mutants/run.py --units
-srcmon --jobs 1`` at NS = 8) the builds took:
+mutants of that unit start after it. The runner prints the CPU time of every build and run and
+the cache's hit rate, and ``MUTANT_VFLAGS`` passes options to every mutant build. We measured
+whether Verilator's DFG pass keeps the later mutants of a unit from the cache, since the pass
+numbers its temporaries across the design. It does in some cases. For the second tg_srcmon
+mutant every generated file missed the cache with the pass and only the two files with the
+mutated logic missed without it. For tg_cdc and tg_cpr the later mutants came from the cache with
+the pass as well, except M25, which changes a generate condition and with it every file of
+tg_cpr. A build without the pass compiles 45% longer, so the pass is kept.
 
-================================ ================= =================
-Build of                         with the DFG pass without the pass
-================================ ================= =================
-first mutant (M18)               38.8 s CPU        51.6 s CPU
-second mutant (M21)              40.9 s CPU        18.7 s CPU
-cache hits of both builds        32 of 83          53 of 79
-================================ ================= =================
+==================================================== ================= =================
+Build at NS = 8                                      with the DFG pass without the pass
+==================================================== ================= =================
+tg_cdc unit testbench, cache off, both at once       152 s CPU         221 s CPU
+tg_srcmon mutants M18, then M21                      38.8 s, 40.9 s    51.6 s, 18.7 s
+tg_cdc mutants M08, M11, M24 after M01               23.5 to 24.6 s    21.0 to 23.2 s
+tg_cpr mutants M16, M26, M28, M31 after M13          25.1 to 35.1 s    22.5 to 32.5 s
+==================================================== ================= =================
 
-Without the pass the second build missed the cache only in the two files that hold the mutated
-logic (``Vtg_srcmon___024root__0.cpp`` and its set-up part).
+The first row is ``make build-unit-cdc NS=8 JOBS=1`` in two copies of the tree with
+``CCACHE_DISABLE=1``, once with ``EXTRA_VFLAGS=-fno-dfg``. The others come from runs of
+``python3 dv/mutants/run.py`` with and without ``-fno-dfg`` in the mutant builds, at different
+loads of the machine.
 
 Double-precision model
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1356,19 +1360,23 @@ output and the fine frequency of each pass) and every value of ``model.json`` st
 the last bit against the former code on the cases below, run on the same stimulus folder.
 
 ===================================== ================= =================
-Case at NS = 8, seed 1                former model      present model
+Case at NS = 8                        former model      present model
 ===================================== ================= =================
-freq_qam16_0                          54.9 s CPU        18.7 s CPU
-step_adapt                            47.9 s CPU        15.3 s CPU
-edge_qpsk_pos_held                    84.4 s CPU        25.0 s CPU
-sweep case 1 (seed 101)               81.0 s CPU        24.0 s CPU
+``freq_qam16_0``, seed 1              54.9 s CPU        20.1 s CPU
+``operating_pos``, seed 1             48.7 s CPU        14.5 s CPU
+``step_adapt``, seed 1                47.9 s CPU        14.5 s CPU
+``header_bubble``, seed 1             42.8 s CPU        12.5 s CPU
+``edge_qpsk_pos_held``, seed 1        84.4 s CPU        25.0 s CPU
+``qam16_state_45``, seed 1            94.6 s CPU        34.1 s CPU
+sweep case 1, seed 101                81.0 s CPU        23.5 s CPU
 acquisition seed 2                    142.1 s CPU       40.0 s CPU
 ===================================== ================= =================
 
 The figures are the CPU time of one model run in the stimulus folder that
-``make top-test NS=8 TEST=<case> SEED=1`` writes (the sweep case and the acquisition seed from the acceptance table), and
-include the start-up of Python and its imports. In ``edge_qpsk_pos_held`` and the acquisition run
-the fine term moves into the loaded word, so the chain ran twice there. No two rows of the regression that run the model
+``make top-test NS=8 TEST=<case> SEED=1`` writes (for the last two, the stimulus of their row
+of the acceptance table), and include the start-up of Python and its imports. In
+``edge_qpsk_pos_held``, ``qam16_state_45`` and the acquisition run the fine term moves into the
+loaded word, so the chain ran twice. No two rows of the regression that run the model
 share a stimulus and settings (``edge_qpsk_pos_held`` and ``edge_qpsk_pos_run`` share the
 stimulus but differ in ``FOE_KAPPA``, which the model follows), so every such row still runs its
 own model.
@@ -1391,24 +1399,25 @@ testbench build with coverage      not measured 891 s       2,541 s      ``make 
 top-level row ``top_freq_qam16_0`` 114.7 s      78.5 s      128.3 s      ``python3 dv/regress.py --only top_freq_qam16_0 --coverage``
 acceptance row ``accept_ci_sweep`` 447 s        219.5 s     298.2 s      ``python3 dv/regress.py --only accept_ci_sweep --coverage``
 bit-true model build               not measured 43.9 s      73.2 s       same run
-mutants, 25 rows built             not measured 1,012 s     800 s        ``python3 dv/mutants/run.py --jobs 2``
+mutants, 25 rows built             not measured 1,259 s     790 s        ``python3 dv/mutants/run.py --jobs 2``
 ================================== ============ =========== ============ ==========================================================
 
 The former figures of the two rows are the present ones plus the model time that the former model
 took on the same stimulus (36.2 s for ``freq_qam16_0``, 57.0 s for each of the four sweep cases
-by sweep case 1). The mutant run built 25 of the 30 rows, because the lines of M03, M04, M07,
-M15 and M19 have moved in the present RTL. Its cache already held the objects of the two
-tg_srcmon mutants from the comparison above, which saved about 60 s.
+by sweep case 1, both from the first comparison run). The mutant run started from an empty cache,
+as in CI, where the regression fills the cache only with coverage objects. It built 25 of the
+30 rows, because the lines of M03, M04, M07, M15 and M19 have moved in the present RTL and those
+rows report that their line is gone.
 
 The estimate for two cores adds, to the 102 minutes measured before, the CPU time over two of
 the seven new rows at the former cost (7 x 114.7 s, 6.7 minutes), and takes off the model time
-saved over two. 41 top-level rows and 8 acceptance runs run the model. The rows save 42.7 s
-each (the mean of ``freq_qam16_0``, ``step_adapt`` and ``edge_qpsk_pos_held``) and the
-acceptance runs 57 s each, except the two acquisition runs at 102 s (``acquire_02``), which
-makes 2,290 s of CPU or 19.1 minutes on two cores. The mutants come to about 1,200 s of CPU
-with the five moved rows at the cost of their units' builds, or 10 minutes against the former
-11. That gives about 109 minutes before and about 89 minutes now, without the cost of the longer
-tg_mimo test, which was not measured apart.
+saved over two. 41 top-level rows and 8 acceptance runs run the model. The rows save 42.1 s
+each (the mean of the six top-level cases above) and the acceptance runs 57.5 s each, except the
+two acquisition runs at 102.1 s, which makes 2,275 s of CPU or 19.0 minutes on two cores. The
+mutants build as before, and their 1,259 s of CPU for 25 rows (10.5 minutes over two cores) agree
+with the 11 minutes measured for 30. That gives about 109 minutes before and about 90 minutes now,
+at the budget and without the cost of the longer tg_mimo test, which was not measured apart.
+Lint, elaboration, coverage and the proofs were not run again.
 
 Signal quality per stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
