@@ -748,10 +748,11 @@ sampled ``theta`` symbols late, the expected clock tone per slot is
    z(theta) = 2 sum over n of (p(theta - n)^2 - p(theta + 1/2 - n)^2)
             + 2j sum over n of p(theta - 1/2 - n) (p(theta - n) - p(theta - 1 - n))
 
-with the pulse ``p`` and QPSK symbols of power 2. The principal states are orthogonal, so the
-clock-tone matrix at the midpoint is ``D L (e1 e1^H z(-DGD/2) + e2 e2^H z(DGD/2)) L^H D`` over 16,
-where ``L`` is the PDL matrix and ``D`` the per-polarization scaling to an RMS of 512. ``Q`` is four
-times its determinant, which gives
+with the pulse ``p`` and QPSK symbols of power 2. The two principal states carry independent
+data, so the clock-tone matrix at the midpoint is ``D L (e1 e1^H z(-DGD/2) + e2 e2^H z(DGD/2)) L^H D``
+over 16, where ``L`` is the PDL matrix and ``D`` the per-polarization scaling to an RMS of 512.
+``Q`` is four times its determinant. The states are orthogonal, and with the PDL axis at 45 degrees
+both polarizations get the same scaling, which gives
 
 .. code-block:: text
 
