@@ -851,9 +851,8 @@ both polarizations get the same scaling, which gives
 
    |Q| = (2 * 512^2 |z(DGD/2)| / (16 (1 - beta/4)))^2 * 4g / (1 + g)^2
 
-for a roll-off ``beta`` and a PDL power ratio ``g``, whatever the principal states. With a
-roll-off of 0.1 that is 1.13 x 10^7 without PDL and 7.25 x 10^6 at 6 dB, and it changes by less
-than 0.3% between 0 and 0.5 symbol of DGD. An estimate from 400,000 symbols at four of the points
+for a roll-off ``beta`` and a PDL power ratio ``g``, whatever the principal states (the values are
+given under The determinant). An estimate from 400,000 symbols at four of the points
 agrees within 1% (``gen.py --check-q 400000``). The smoothed in-phase part that the test measures
 comes out about 6% below ``|Q|``, because of the loop's jitter, and the data of one record scatter it
 by about 5% (one sigma over 8,000 vectors), so the band of 25% holds more than three sigma. On
