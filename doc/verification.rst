@@ -933,6 +933,26 @@ of the clean channel. The eight tests were run again on the tg_tr of commit 107a
 82f420f), which moves the half-symbol step behind the NCO update, with the same results, except
 that pol_rotation_050 then showed five zero LLRs. Each failure is listed in the known issues with
 its test.
+
+With the determinant detector in the design (tg_tr of commit 396f41e, with the best-count hunt of
+tg_frm), the tests that had failed on zero LLRs and the loss-of-signal tests gave the following
+(``make top-test NS=8 TEST=<test> SEED=1``, NS = 8, not product figures). No unflagged bit was
+wrong or zero in any of them.
+
+==================== ====== =========================================================================
+Test                 Result Seen
+==================== ====== =========================================================================
+pol_cold_67          pass   TRACK at 12,690, 622,188 bits
+pol_cold_circular    pass   TRACK at 20,249 after one HOLDOVER in SOURCE, 532,980 bits
+pol_rotation_045     pass   no sequencer move, 818,748 bits
+pol_rotation_050     pass   no sequencer move, 818,748 bits
+pol_los_warm         pass   TRACK 6,950 cycles after the signal returned, no cold start
+los_warm             pass   TRACK 2,632 cycles after the signal returned, no cold start
+los_cold             pass   the warm TIMING leaves to COLD after 129 cycles, TRACK 9,136 cycles after
+                            the signal returned, 329,232 bits
+los_dgd              pass   TRACK 2,594 cycles after the signal returned
+==================== ====== =========================================================================
+
 Format, frequency and impairment tests
 --------------------------------------
 
