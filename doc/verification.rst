@@ -934,22 +934,25 @@ that pol_rotation_050 then showed five zero LLRs. Each failure is listed in the 
 its test.
 
 With the determinant detector in the design (tg_tr of commit 396f41e, with the best-count hunt of
-tg_frm), the tests that had failed on zero LLRs and the loss-of-signal tests gave the following
-(``make top-test NS=8 TEST=<test> SEED=1``, NS = 8, not product figures). No unflagged bit was
-wrong or zero in any of them.
+tg_frm and the balanced training seeds of commit c70ec47), the tests that had failed on zero LLRs
+and the loss-of-signal tests gave the following (``make top-test NS=8 TEST=<test> SEED=1``,
+NS = 8, not product figures). No unflagged bit was wrong or zero in any of them, and
+pol_cold_circular sent no beat.
 
 ==================== ====== =========================================================================
 Test                 Result Seen
 ==================== ====== =========================================================================
-pol_cold_67          pass   TRACK at 12,690, 622,188 bits
-pol_cold_circular    pass   TRACK at 20,249 after one HOLDOVER in SOURCE, 532,980 bits
-pol_rotation_045     pass   no sequencer move, 818,748 bits
-pol_rotation_050     pass   no sequencer move, 818,748 bits
-pol_los_warm         pass   TRACK 6,950 cycles after the signal returned, no cold start
-los_warm             pass   TRACK 2,632 cycles after the signal returned, no cold start
-los_cold             pass   the warm TIMING leaves to COLD after 129 cycles, TRACK 9,136 cycles after
-                            the signal returned, 329,232 bits
-los_dgd              pass   TRACK 2,594 cycles after the signal returned
+pol_cold_67          pass   TRACK at 13,010, 618,408 bits
+pol_cold_circular    fail   timing locks 287 cycles into TIMING and holds, but EQUALIZE times out
+                            after 32,768 cycles, and the conjugated attempt is still in EQUALIZE at
+                            the end (it passed with the former training seeds, TRACK at 20,249)
+pol_rotation_045     pass   no sequencer move, 817,236 bits
+pol_rotation_050     pass   no sequencer move, 817,236 bits
+pol_los_warm         pass   TRACK 2,588 cycles after the signal returned, no cold start
+los_warm             pass   TRACK 2,638 cycles after the signal returned, no cold start
+los_cold             pass   the warm TIMING leaves to COLD after 129 cycles, TRACK 12,406 cycles
+                            after the signal returned, 289,164 bits
+los_dgd              pass   TRACK 2,604 cycles after the signal returned
 ==================== ====== =========================================================================
 
 Format, frequency and impairment tests
