@@ -198,11 +198,21 @@ As an example with ``NSYM = 4``: if the previous vector ended with ``phi = 8000`
 differences are ``-16100 -> 284``, ``100``, ``8100``, ``8000`` and the unwrapped phases are 40284,
 40384, 48484 and 56484.
 
-After reset or ``seq_restart`` both the previous ``phi`` and ``psi`` are zero. They stay zero
-until the pipeline holds real data again. The first input vector that is unwrapped from this
-zero state is the vector that reaches the first unwrap stage on the 33rd valid input vector
-after reset, or after ``seq_restart`` falls. That is input vector ``12 - V - L`` counted from 0
-at the same point (6 at ``NS = 8``, 5 at ``NS = 128``).
+After reset or ``seq_restart`` both the previous ``phi`` and ``psi`` are zero, and they stay
+zero until the unwrap starts. Input vectors are counted from 0 at the first valid vector after
+reset, or after ``seq_restart`` falls. The data registers of tg_mimo and tg_foe are not reset,
+so the first vectors that tg_foe hands over after a reset carry whatever those registers held,
+and after a restart they carry symbols from before it. We allow for ``F = 16`` such vectors
+(input vectors 0 to 15), and no estimate that the unit uses reaches into them. The unwrap
+starts on input vector ``F + V + 3`` (23 at ``NS = 8``, 20 at ``NS = 128``), whose window
+begins at vector ``F + 3``, and the first lock decision counted is that of centre vector
+``F + V`` (see Lock). The output vectors before the unwrap start are flagged suspect, and
+their values are left open.
+
+In hardware a count of valid input vectors runs from 0 to ``C = F + 2V + L + 23`` (49 at
+``NS = 8``, 47 at ``NS = 128``) and then holds. The estimate that reaches the first unwrap stage
+together with input vector ``C`` is the first one unwrapped from the zero state, and the lock
+counter moves from input vector ``C`` on.
 
 Derotation
 ----------
@@ -240,7 +250,7 @@ A vector is good when both polarizations are.
 
 ``cpr_lock`` sets after 8 consecutive good vectors and clears after 8 consecutive vectors that are
 not good. It and its counter are cleared by reset and by ``seq_restart``, and they do not move
-during the first 32 valid vectors afterwards.
+during the first ``C`` valid vectors afterwards (49 at ``NS = 8``, 47 at ``NS = 128``).
 
 Latency and timing
 ------------------
@@ -307,6 +317,9 @@ Test                Check
                     double-precision search with the same test phases and window on the same
                     stream
 ``bubbles``         the ``ref`` stream with 30% bubbles gives identical outputs
+``fill``            the ``ref``, ``restart`` and ``qam17`` streams with ``F = 16`` vectors of
+                    full-scale noise after reset, or after the restart, give the same
+                    outputs from the unwrap start on and the same flags
 ``lock``            ``W = 0`` with zero and nonzero vectors: runs of 7 good vectors never
                     lock, lock spans of exactly 8 and 24 vectors for 8 good then 8 bad and
                     for 8 good, two runs of 7 bad, then 8 bad
@@ -314,7 +327,8 @@ Test                Check
 =================== =====================================================================
 
 The bound checker asserts the unwrap step bound on every vector, the valid delay, the freeze on
-bubbles, flagging while unlocked and that ``seq_restart`` clears the lock. For the bounds stated
+bubbles, flagging while unlocked, that ``seq_restart`` clears the lock and that no vector
+before input vector ``F + V`` is unwrapped from the zero state. For the bounds stated
 above it asserts, in every window, that each window sum equals the plain sum of its ``2W + 1``
 terms and that this sum fits the window width, so the wrap of the running sums never shows
 (this holds the distance sums at or below 961). It also asserts that every test rotation stays

@@ -21,6 +21,12 @@ module tg_cpr_checker #(
 
   localparam NSYM = NS / 2;
   localparam int STEP_LIMIT = 8192;
+  localparam int FILL = 16;
+  localparam int LOOK = (15 + NSYM - 1) / NSYM;
+  localparam int LEVELS = $clog2(NSYM);
+  localparam int PREFIX = (LEVELS + 1) / 2;
+  // valid vectors seen when the unwrap output holds input vector FILL + LOOK at the earliest
+  localparam int START_SEEN = FILL + LOOK + (20 + LOOK + LEVELS) + PREFIX + 2;
 
   // True when no adjacent lanes, nor the first lane and the previous vector's last, differ by
   // more than an eighth of a turn
@@ -72,6 +78,21 @@ module tg_cpr_checker #(
   ) |-> steps_ok(
       unwrapped_y, $past(unwrapped_y[(NSYM-1)*16+:16])
   ));
+
+  // unwrap start past the leftovers of the upstream pipelines
+  int seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || seq_restart) begin
+      seen <= 0;
+    end else if (in_valid && seen < START_SEEN) begin
+      seen <= seen + 1;
+    end
+  end
+
+  a_unwrap_start :
+  assert property (@(posedge clk) disable iff (!rst_n) unwrapped_valid_x || unwrapped_valid_y |->
+                   seen >= START_SEEN);
 
   c_locked :
   cover property (@(posedge clk) !cpr_lock ##1 cpr_lock);

@@ -31,7 +31,8 @@ module tg_cpr #(
   localparam PREFIX_STAGES = ($clog2(NSYM) + 1) / 2;
   localparam ESTIMATE_STAGES = 22 + LOOK + $clog2(NSYM) + PREFIX_STAGES;
   localparam OUT_STAGES = ESTIMATE_STAGES + 3;
-  localparam WARMUP = 32;
+  localparam FILL = 16;
+  localparam WARMUP = FILL + 2 * LOOK + $clog2(NSYM) + 23;
   localparam COUNT_W = 6;
   localparam LOCK_RUN = 8;
   localparam RUN_W = 4;
@@ -58,7 +59,9 @@ module tg_cpr #(
       .gclk   (ctrl_clk)
   );
 
-  // warm-up count after reset or restart
+  // The data registers of tg_mimo and tg_foe are not reset, so the first FILL vectors after a
+  // reset or restart can be leftovers. The count runs until the first lock decision and the
+  // first unwrapped estimate both have their whole window past them.
   reg  [COUNT_W-1:0] warmup_reg;
   wire               warm = (warmup_reg == WARMUP[COUNT_W-1:0]);
 

@@ -116,7 +116,9 @@ module tg_cpr_unwrap #(
       base_reg            <= {PH_W{1'b0}};
       unwrapped_valid_reg <= 1'b0;
     end else if (in_valid) begin
-      base_reg <= tag_reg[STAGES] ? base_reg + prefix[(NSYM-1)*PH_W+:PH_W] : {PH_W{1'b0}};
+      if (tag_reg[STAGES]) begin
+        base_reg <= base_reg + prefix[(NSYM-1)*PH_W+:PH_W];
+      end
       unwrapped_valid_reg <= tag_reg[STAGES];
     end
   end

@@ -11,6 +11,7 @@ RS = 34.13e9
 LINEWIDTH = 500e3
 QPSK_LEVEL = 512
 WMAX = 15
+FILL = 16
 
 ATAN_STEPS = [round(2**20 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(12)]
 SINE = np.array([round(8191 * math.sin(2 * math.pi * i / 4096)) for i in range(1025)], dtype=np.int64)
@@ -192,6 +193,8 @@ def main():
     nsym = args.ns // 2
     look = -(-WMAX // nsym)
     levels = (nsym - 1).bit_length()
+    # warm-up count less the estimate's latency ahead of the unwrap
+    unwrap_start = (FILL + 2 * look + levels + 23) - (20 + look + levels)
     rng = np.random.default_rng(args.seed)
     vectors = 1500 if args.ns <= 16 else 200
 
@@ -210,15 +213,15 @@ def main():
         for off in (off_x, off_y):
             a, b, bits = make_channel(rng, vectors * nsym, snr, off, freq, qam=mode == 1)
             phi = search(a, b, window) if mode == 1 else estimate(a, b, window)
-            first = 12 - look - levels if restart is None else restart + 12 - look - levels
+            first = unwrap_start if restart is None else restart + unwrap_start
             psi = unwrap(phi, first * nsym)
             exp_re, exp_im = derotate(a, b, psi)
             pols.append((a, b, exp_re, exp_im, bits))
             # 16QAM also gets the symbol errors of a double-precision search on the same stream
-            settle = (12 - look - levels + 48) * nsym
+            settle = (unwrap_start + 48) * nsym
             end = (vectors - look - 1) * nsym
             reference.append(symbol_errors(search_double(a, b, window), bits, settle, end) if mode == 1 else -1)
-        start = 12 - look - levels if restart is None else restart + 12 - look - levels
+        start = unwrap_start if restart is None else restart + unwrap_start
         # the reference cannot see past the end of the stream
         write_case(os.path.join(args.out, f"cpr_{name}.txt"), nsym, vectors - look - 1, pols,
                    start, window)

@@ -182,17 +182,28 @@ int latency() {
 }
 
 // Runs one case and returns the outputs, indexed by input vector
+// Vectors from fill_from to fill_from + fill - 1 are replaced by full-scale noise, as the
+// leftovers that tg_mimo and tg_foe can hand over after a reset or restart.
 std::vector<Output> run_case(const Case& c, double bubble_rate,
-                             uint32_t seed, int flush) {
+                             uint32_t seed, int flush, int fill_from = -1, int fill = 0) {
   Bench bench;
   bench.reset(c.window, c.thresh, c.mode);
   std::mt19937 rng(seed);
   std::uniform_real_distribution<double> uni(0.0, 1.0);
+  std::uniform_int_distribution<int> junk(-2048, 2047);
   for (int n = 0; n < c.vectors + flush; ++n) {
     if (n == c.restart) bench.restart();
     while (uni(rng) < bubble_rate) bench.idle();
     int src = n < c.vectors ? n : c.vectors - 1;
-    bench.push(c.in[0][src], c.in[1][src], false);
+    if (n >= fill_from && n < fill_from + fill) {
+      std::vector<Symbol> x(g_nsym), y(g_nsym);
+      for (auto* v : {&x, &y}) {
+        for (auto& s : *v) s = {junk(rng), junk(rng)};
+      }
+      bench.push(x, y, false);
+    } else {
+      bench.push(c.in[0][src], c.in[1][src], false);
+    }
   }
   bench.idle();
   std::vector<Output> by_input;
@@ -326,6 +337,31 @@ void test_bubbles() {
   test_case("ref", 0.3);
 }
 
+void test_fill(const std::string& name) {
+  Case c;
+  if (!load_case(name, c)) {
+    report(name + "/fill", false, "missing stimulus");
+    return;
+  }
+  const int fill = 16;
+  int from = c.restart < 0 ? 0 : c.restart;
+  auto plain = run_case(c, 0.0, 7, latency() + 2);
+  auto filled = run_case(c, 0.0, 7, latency() + 2, from, fill);
+  int checked = 0;
+  int mismatches = compare_exact(c, filled, checked);
+  report(name + "/fill exact", mismatches == 0 && checked > 0,
+         std::to_string(checked) + " symbols, " + std::to_string(mismatches) + " mismatches after " +
+             std::to_string(fill) + " noise vectors from vector " + std::to_string(from));
+
+  int diffs = 0;
+  size_t count = std::min(plain.size(), filled.size());
+  for (size_t n = c.start; n < count; ++n) {
+    diffs += plain[n].suspect != filled[n].suspect || plain[n].lock != filled[n].lock;
+  }
+  report(name + "/fill flags", diffs == 0 && count > size_t(c.start),
+         std::to_string(count - c.start) + " vectors, " + std::to_string(diffs) + " differences");
+}
+
 void test_lock_runs() {
   // With W = 0 a vector is good exactly when its lane-0 symbols are nonzero, so the run lengths
   // below are exact. Runs of 7 good never lock, 8 good lock, and 8 bad release.
@@ -408,6 +444,11 @@ int main(int argc, char** argv) {
   if (test == "all" || test == "qam") test_case("qam", 0.0);
   if (test == "all" || test == "qam17") test_case("qam17", 0.0);
   if (test == "all" || test == "bubbles") test_bubbles();
+  if (test == "all" || test == "fill") {
+    test_fill("ref");
+    test_fill("restart");
+    test_fill("qam17");
+  }
   if (test == "all" || test == "noise") {
     test_noise_unlocked(0);
     test_noise_unlocked(1);
