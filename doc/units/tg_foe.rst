@@ -618,6 +618,9 @@ restart below they only advance on a valid vector. The coarse estimator, its hol
 ``disagree`` run on ``clk``. ``rst_n`` clears ``phi0``, ``W``, ``F_f``, ``E``, ``A``, the lock
 and load flags, the vector count and the coarse state, and starts the estimator hold. Datapath
 registers are not reset, and the 32-vector count keeps their initial contents out of the loop.
+The first four output vectors after reset therefore carry the rotator's initial contents, and
+after a restart the four vectors it held from before. tg_cpr ignores these together with
+tg_mimo's own (tg_cpr, Unwrap).
 
 ``seq_restart`` (tg_seq's ``tr_restart``, high in IDLE and COLD) clears ``W`` in every cycle in
 which it is high, valid or not, and holds the estimator hold at its start. A cold start flips
