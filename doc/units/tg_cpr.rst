@@ -202,8 +202,12 @@ After reset or ``seq_restart`` both the previous ``phi`` and ``psi`` are zero, a
 zero until the unwrap starts. Input vectors are counted from 0 at the first valid vector after
 reset, or after ``seq_restart`` falls. The data registers of tg_mimo and tg_foe are not reset,
 so the first vectors that tg_foe hands over after a reset carry whatever those registers held,
-and after a restart they carry symbols from before it. We allow for ``F = 16`` such vectors
-(input vectors 0 to 15), and no estimate that the unit uses reaches into them. The unwrap
+and after a restart they carry symbols from before it. In the chain these are 9 vectors, 5 from
+tg_mimo's FIR and 4 from tg_foe's rotator, because tg_tr's re-packer hands over real data from
+its first vector. That count was read from the symbol dump of
+``make bittrue-top NS=8 SEED=1 TEST=freq_qam16_0``, and by the two units' latencies it is the same
+at ``NS = 128``. We allow for ``F = 16`` such vectors (input vectors 0 to 15), and no estimate
+that the unit uses reaches into them. The unwrap
 starts on input vector ``F + V + 3`` (23 at ``NS = 8``, 20 at ``NS = 128``), whose window
 begins at vector ``F + 3``, and the first lock decision counted is that of centre vector
 ``F + V`` (see Lock). The output vectors before the unwrap start are flagged suspect, and
