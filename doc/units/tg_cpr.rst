@@ -207,11 +207,10 @@ tg_mimo's FIR and 4 from tg_foe's rotator, because tg_tr's re-packer hands over 
 its first vector. That count was read from the symbol dump of
 ``make bittrue-top NS=8 SEED=1 TEST=freq_qam16_0``, and by the two units' latencies it is the same
 at ``NS = 128``. We allow for ``F = 16`` such vectors (input vectors 0 to 15), and no estimate
-that the unit uses reaches into them. The unwrap
-starts on input vector ``F + V + 3`` (23 at ``NS = 8``, 20 at ``NS = 128``), whose window
-begins at vector ``F + 3``, and the first lock decision counted is that of centre vector
-``F + V`` (see Lock). The output vectors before the unwrap start are flagged suspect, and
-their values are left open.
+that the unit uses reaches into them. The unwrap starts on input vector ``F + V + 3`` (23 at
+``NS = 8``, 20 at ``NS = 128``), whose window begins at vector ``F + 3``, and the first lock
+decision counted is that of centre vector ``F + V`` (see Lock). The output vectors before the
+unwrap start are flagged suspect, and their values are left open.
 
 In hardware a count of valid input vectors runs from 0 to ``C = F + 2V + L + 23`` (49 at
 ``NS = 8``, 47 at ``NS = 128``) and then holds. The estimate that reaches the first unwrap stage
