@@ -8,6 +8,9 @@ namespace tgm {
 
 namespace {
 
+// Input vectors after a reset or restart that may still be leftovers of tg_mimo and tg_foe
+constexpr long kFill = 16;
+
 int ceil_log2(int v) {
   int r = 0;
   while ((1 << r) < v) ++r;
@@ -188,9 +191,10 @@ CprOutput CprModel::step(const CprInput& in) {
   long c = n - look_ahead_;
   if (c >= 0) estimates_[c] = estimate(c);
 
-  // Lock counter
+  // Lock counter, still from input vector C after the fill of tg_mimo and tg_foe
+  long warm_up = kFill + 2 * look_ahead_ + levels_ + 23;
   long decided = n - look_ahead_ - levels_ - 23;
-  bool frozen = in.restart || n < restart_point_ + 32;
+  bool frozen = in.restart || n < restart_point_ + warm_up;
   if (!frozen && decided >= 0 && estimates_.count(decided)) {
     bool good = estimates_[decided].good;
     if (good == lock_) {
@@ -204,7 +208,7 @@ CprOutput CprModel::step(const CprInput& in) {
   // Output vector n - D
   long leaving = n - delay_;
   out.vector = leaving;
-  long first = restart_point_ + 12 - look_ahead_ - levels_;
+  long first = restart_point_ + kFill + look_ahead_ + 3;
   if (!restarting_ && leaving >= first && estimates_.count(leaving)) {
     if (unwrapped_to_ < first) {
       prev_phi_[0] = prev_phi_[1] = 0;
