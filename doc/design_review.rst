@@ -372,16 +372,16 @@ Where no test covers a case yet, the table says so.
    * - R27
      - In every DP-16QAM accuracy run the design and the bit-true model part in 51 to 94 symbols,
        the first time in one level-bit LLR (b1 or b3) one step apart, for example 0xa759 against
-       0xa769.
+       0xa769. After a cold restart tg_foe hands tg_cpr 9 vectors of leftovers (5 from tg_mimo's
+       FIR, 4 from tg_foe's rotator), and tg_cpr's unwrap started inside them, so the design and
+       the model started a quadrant or a half turn apart. tg_frm removes the turn, but half-up
+       rounding ties and sign decisions at 0 are not symmetric under a turn.
      - medium
-     - Open. tg_demap and tg_cpr follow their specifications. After a cold restart tg_foe hands
-       tg_cpr about 10 vectors of pipeline leftovers (zeros in the model), and tg_cpr's unwrap
-       starts inside them, so the design and the model start a quadrant or a half turn apart.
-       tg_frm removes the turn, but half-up rounding ties in the derotation and sign decisions at
-       0 are not symmetric under a turn, so a level-bit LLR moves by one step at a tie and a few
-       suspect flags differ. The unwrap must start on defined data.
-     - acceptance runs ``q_qam16_*`` at NS = 8; ``make bittrue-top NS=8 SEED=1
-       TEST=freq_qam16_0`` (118 of 270,468 symbols differ, the test itself passes)
+     - tg_cpr allows for 16 leftover vectors after a reset or restart. The unwrap starts on input
+       vector ``F + V + 3`` and the lock counter moves from ``C = F + 2V + L + 23`` on, and the
+       unwrap base keeps its reset value until the start, which also kills mutant M16.
+     - tg_cpr testbench ``fill``; ``make bittrue-top NS=8 SEED=1 TEST=freq_qam16_0`` (0 of
+       270,468 symbols differ, 118 before)
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6

@@ -91,18 +91,18 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 65 of 78 pass; the 13 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 64 of 78 pass; the 14 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
 | regression coverage at NS = 8 | 99.1% of line points (2,432 of 2,453) and 97.5% of branch points (1,104 of 1,132) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 12,112, 328,860 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,139, 292 counted errors in 552,252 bits (5.3e-4, 285 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
-| whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
+| whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
 | acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (14,255 and 15,645 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,656 cycles after the signal returns | `make accept-ci` |
 | Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, before the tg_mimo changes: DP-QPSK -0.17 to +0.41 dB at -5, -2.5, 0, +2.5 and +5 GHz, with no TRACK at -5 GHz; DP-16QAM -0.19 to -0.53 dB, 3 of 5 outside 0.5 dB or short of unflagged blocks. With the tg_mimo changes, on a trial build, the nine runs that reach TRACK meet the figure (16QAM -0.05 to +0.12 dB); not run on the present RTL | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | before the tg_mimo changes: 15 of 16 seeds reach TRACK 11,677 to 17,845 cycles after ENABLE, seed 7 none in 100,000 cycles, and seed 4 sends X one symbol late until REHUNT; 25 of 40 sweep cases run, no source loss, 22 separated, cases 14 and 28 no TRACK, case 22 loses timing lock in TRACK. With the tg_mimo changes, on a trial build, seed 4 passes and seed 7 and cases 14, 22 and 28 still fail (design review R24 to R26) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
-| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 1 waived with a reason, 1 surviving (listed below) | `make mutants` |
+| deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr, tg_frm and
@@ -195,12 +195,13 @@ regression reads, each with its reason. The main causes behind them are these.
   misses by 229 ps at NS = 8 by the estimate on `cfg_fine_shift`, which its layout meets.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
-  the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
+  the detector. With it the cold starts at 45 and 67.5 degrees, the
   rotation and DGD sweeps while tracking and the warm restart at 0.45T pass (`top_pol_cold_*`,
   `top_pol_rotation_*`, `top_pol_dgd_sweep`, `top_pol_los_warm`, `top_los_dgd`, `top_los_cold`),
   and so does `top_freq_qpsk_m5000`. tg_frm's hunt takes the best-matching alignment, so the
   header landing in any output lane is aligned (design review D8, R25). With 6 dB of PDL at 45
-  degrees timing locks but tg_mimo does not (`top_pol_cold_45_pdl6`).
+  degrees, and in the circular state with the balanced training seeds, timing locks but tg_mimo
+  does not lock within its first-lock window (`top_pol_cold_45_pdl6`, `top_pol_cold_circular`).
 - tg_mimo's per-tap steps sit near their slowest level in tracking, so a fast DGD change is
   followed slowly (design review M3).
 - A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
@@ -221,7 +222,7 @@ regression reads, each with its reason. The main causes behind them are these.
 - A persistent coefficient parity fault logs an event per CD block and fills the event FIFO
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
-  contents undefined (tg_cpr's unwrap start, tg_ingress's deskew history).
+  contents undefined (tg_ingress's deskew history).
 - tg_cdc is laid out at NS = 8 with every net routed and positive slack at both corners, but
   its equivalence check had no verdict after 22 minutes and was stopped, so that layout is not
   signed off. tg_mimo (781,519 cells at NS = 8) has not been laid out; by the tg_cpr and tg_cdc
@@ -235,6 +236,3 @@ regression reads, each with its reason. The main causes behind them are these.
   about 100 minutes with a lint twice as long. The regression is 84 minutes of it, spent in
   simulation with coverage counters and in the double-precision model (53 s of CPU per
   top-level row that runs it, about 40 rows).
-- Deliberate test bug M16 survives: the reset value of the unwrap base in tg_cpr reaches only the
-  first output vector after a reset or restart, which is flagged suspect and whose value the
-  specification leaves open.
