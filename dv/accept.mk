@@ -60,7 +60,9 @@ $(ACCEPT_DIR)/%/prepared: $(ACCEPT_TABLE) $(wildcard dv/tests/cases/accept_*.jso
 		$(call accept_step,model,prepare.steps) $(ACCEPT_PYTHON) $(CURDIR)/dv/py/refchain.py . && touch prepared; \
 	} > prepare.log 2>&1; true
 
+# The old result goes first, so that a judge that stops early leaves no result rather than a stale one
 $(ACCEPT_DIR)/%.result: $(ACCEPT_DIR)/%/prepared $(ACCEPT_BIN) $(ACCEPT_BITTRUE)
+	@rm -f $@ $@.tmp
 	@cd $(ACCEPT_DIR)/$* && rm -f beats.bin accept.txt bittrue.txt && \
 		{ cat prepare.steps > steps.txt 2>/dev/null || true > steps.txt; } && { \
 		$(call accept_step,design,steps.txt) timeout $(ACCEPT_TIMEOUT) $(abspath $(ACCEPT_BIN)) +verilator+rand+reset+2 \
