@@ -2307,3 +2307,144 @@ within 8,192 adapting vectors gives, and every EQUALIZE state still times out. `
 near 5,500 as before. ``acquire_04`` reached TRACK at a different cycle with every superframe
 matched. tg_frm is the same in both trees, so the framing ambiguity remains and only did not occur
 in that run. ``sweep_22`` loses timing lock at the same cycle as before.
+
+The acquisition, sweep and accuracy sets were run again at NS = 8 on a tree that holds the
+determinant timing detector of tg_tr with the tg_seq changes that go with it, the best-count
+header hunt of tg_frm, the bit-true models of both, and the tg_mimo changes above (CMA steps its
+gradient lane, and the first lock after a taps reset must come within 8,192 adapting vectors).
+The testbench and the bit-true model were built from that tree. Every run is the rule that
+``make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=<target> ACCEPT_ARGS=+trace=256 accept-summary``
+makes for it, three at a time, with the failures of the earlier runs first, then the sweep cases
+never run before, then the rest. The summaries come from the same judge, in which a run that was
+not made counts as failed. On the loaded shared machine the model step took 1.3 to 26 minutes a
+run, and 52 of the 66 runs of the three sets were made in the time given: all 16 acquisition
+seeds, all 10 accuracy runs and 26 of the 40 sweep cases (1 to 8, 14, 22 and 25 to 40). Sweep
+cases 9 to 13, 15 to 21, 23 and 24 were not made, and the phase-step and loss-of-signal sets were
+not run on this tree. These are NS = 8 figures with the bounds scaled in symbols, and they do not
+stand for the product.
+
+The TRACK column counts cycles from ``CTRL.ENABLE``, against a bound of 960,000. The unflagged bits
+wrong are those of the complete superframes that end after TRACK, and they are noise errors at
+the channel's SNR (the model reads a BER of about 1.2e-4 on the acquisition seeds).
+
+================== ====================================================================== ======
+Make target        Figure at NS = 8                                                       Result
+================== ====================================================================== ======
+``accept-acquire`` 15 of 16 seeds reach TRACK, 11,809 to 15,521 cycles after              FAIL
+                   ``CTRL.ENABLE``, and pass every other check. Seed 7 reaches no TRACK
+                   in 100,000 cycles
+``accept-sweep``   no source loss in the 26 cases made. 24 are separated, cases 14 and    FAIL
+                   28 reach no TRACK, and case 35 is separated but fails its bit-true
+                   check. The 14 cases not made count as failed
+``accept-q``       figure met in 10 of 10 runs (DP-QPSK -0.11 to +0.02 dB, DP-16QAM       FAIL
+                   -0.20 to +0.07 dB, each over the unflagged blocks it needs). The
+                   other checks pass in 4 of 10, and the bit-true comparison fails in
+                   the five DP-16QAM runs and in ``q_qpsk_p0``
+================== ====================================================================== ======
+
+==== ============ =========== ============== ==================== ==================== ====== =============================
+Seed Offset (GHz) Clock (ppm) TRACK (cycles) Unflagged bits wrong Bit-true differences Result Cause
+==== ============ =========== ============== ==================== ==================== ====== =============================
+1    +2.30        +77.4       13,809         1 of 23,400          0                    pass
+2    +4.42        -176.1      15,521         5 of 23,436          0                    pass
+3    +1.91        +169.0      12,885         3 of 23,412          0                    pass
+4    -0.24        -64.6       12,585         2 of 23,436          0                    pass
+5    +1.02        +92.3       13,155         1 of 23,388          0                    pass
+6    -3.88        -156.5      14,087         4 of 23,436          0                    pass
+7    +1.37        -183.1      none           ..                   no symbol            fail   EQUALIZE timeouts (equalizer)
+8    -4.52        -72.3       12,757         3 of 23,436          0                    pass
+9    -2.89        +110.5      13,095         4 of 23,436          0                    pass
+10   +2.97        -131.3      13,911         5 of 23,412          0                    pass
+11   -3.60        -52.0       12,659         2 of 23,412          0                    pass
+12   +0.30        +16.9       11,809         2 of 23,436          0                    pass
+13   -1.20        -27.3       12,461         2 of 23,436          0                    pass
+14   -1.39        -90.2       11,961         5 of 23,436          0                    pass
+15   +1.21        -92.3       13,563         5 of 23,412          0                    pass
+16   -0.81        +5.0        12,461         2 of 23,388          0                    pass
+==== ============ =========== ============== ==================== ==================== ====== =============================
+
+==== ============== ======== ======== ============== ========= ==================== ==================== ====== =============================
+Case Rotation (deg) PDL (dB) DGD (ps) TRACK (cycles) Outcome   Unflagged bits wrong Bit-true differences Result Cause
+==== ============== ======== ======== ============== ========= ==================== ==================== ====== =============================
+1    53             2        60       12,277         separated 0 of 47,628          0                    pass
+2    49             2        80       16,583         separated 0 of 47,628          0                    pass
+3    36             2        20       13,597         separated 0 of 47,628          0                    pass
+4    54             3        70       14,221         separated 0 of 47,628          0                    pass
+5    44             3        60       49,797         separated 0 of 47,628          0                    pass
+6    50             3        10       12,741         separated 0 of 47,628          0                    pass
+7    50             2        50       15,017         separated 0 of 47,628          0                    pass
+8    38             2        70       12,901         separated 0 of 47,628          0                    pass
+14   45             2        20       none           no-track  ..                   no symbol            fail   EQUALIZE timeouts (equalizer)
+22   40             3        70       15,257         separated 0 of 47,628          0                    pass
+25   41             3        10       13,407         separated 0 of 47,628          0                    pass
+26   48             2        50       13,341         separated 0 of 47,628          0                    pass
+27   54             2        40       13,757         separated 0 of 47,628          0                    pass
+28   46             2        80       none           no-track  ..                   no symbol            fail   EQUALIZE timeouts (equalizer)
+29   55             3        40       12,629         separated 0 of 47,628          0                    pass
+30   40             2        10       14,861         separated 0 of 47,628          0                    pass
+31   42             2        10       17,815         separated 0 of 47,628          0                    pass
+32   54             2        50       13,147         separated 0 of 47,628          0                    pass
+33   47             3        40       18,149         separated 0 of 47,628          0                    pass
+34   39             2        60       12,491         separated 0 of 47,628          0                    pass
+35   41             2        50       13,417         separated 0 of 47,628          18,274               fail   bit-true (tg_mimo)
+36   47             2        30       13,247         separated 0 of 47,628          0                    pass
+37   50             2        10       13,335         separated 0 of 47,628          0                    pass
+38   40             3        30       12,407         separated 0 of 47,628          0                    pass
+39   37             3        60       12,913         separated 0 of 47,628          0                    pass
+40   41             2        40       13,301         separated 0 of 47,628          0                    pass
+==== ============== ======== ======== ============== ========= ==================== ==================== ====== =============================
+
+============= ======== ======== ======== ============== ================ ====== ==================== ====== ===========================
+Run           Design Q Model Q  Figure   TRACK (cycles) Unflagged blocks Needed Bit-true differences Result Cause
+============= ======== ======== ======== ============== ================ ====== ==================== ====== ===========================
+q_qam16_m5000 8.94 dB  8.96 dB  -0.01 dB 13,425         43,285 of 43,722 43,194 51                   fail   LLR step first (R27)
+q_qam16_m2500 8.84 dB  9.04 dB  -0.20 dB 14,775         43,284 of 43,722 43,264 66                   fail   LLR step first (R27)
+q_qam16_p0    8.49 dB  8.43 dB  +0.07 dB 14,193         42,942 of 43,722 42,728 183                  fail   LLR step first (R27)
+q_qam16_p2500 8.99 dB  9.03 dB  -0.04 dB 13,297         43,297 of 43,722 43,187 49                   fail   LLR step first (R27)
+q_qam16_p5000 8.93 dB  9.03 dB  -0.10 dB 13,361         43,312 of 43,722 43,197 45                   fail   tuser first (framing flags)
+q_qpsk_m5000  11.23 dB 11.32 dB -0.09 dB 12,081         43,697 of 43,722 43,674 0                    pass
+q_qpsk_m2500  11.14 dB 11.26 dB -0.11 dB 12,401         43,706 of 43,722 43,699 0                    pass
+q_qpsk_p0     10.77 dB 10.78 dB -0.01 dB 11,889         43,660 of 43,722 43,636 12                   fail   tuser first (framing flags)
+q_qpsk_p2500  11.32 dB 11.33 dB -0.02 dB 12,145         43,712 of 43,722 43,699 0                    pass
+q_qpsk_p5000  11.39 dB 11.38 dB +0.02 dB 12,145         43,712 of 43,722 43,692 0                    pass
+============= ======== ======== ======== ============== ================ ====== ==================== ====== ===========================
+
+The failures have three causes, each read from the sequencer path, the loop trace, the delivered
+beats and the bit-true comparison.
+
+Equalizer
+   ``acquire_07``, ``sweep_14`` and ``sweep_28`` hold timing lock through three EQUALIZE states
+   of 32,768 cycles each, apart from one HOLDOVER of 656 cycles early in the first state of
+   ``acquire_07``. Every state ends in its timeout and a cold start that resets the taps,
+   and the bit-true model takes the same sequencer path to within 8 cycles. In the loop trace the
+   tg_mimo metric first falls below the lock threshold of 3,072 about 29,700 cycles into the first
+   state of ``acquire_07`` (and never in its later states), and 28,400, 22,800 and 14,100 cycles
+   into the three states of ``sweep_28``, where it settles near 500. Each of these is far past the
+   window of 8,192 adapting vectors, so ``mimo_lock`` cannot rise. In ``sweep_14`` the metric
+   never falls below 5,150, the level of about 10% crosstalk. The double-precision model reports
+   its equalizer lock near cycle 31,400 in ``acquire_07`` and 13,900 in ``sweep_28``, and it does
+   not settle in ``sweep_14`` (BER 0.25). This is design review R24, and timing plays no part in
+   it. ``sweep_05`` shows the same window from the other side: its metric falls below 3,072 about
+   9,500 cycles into the first EQUALIZE state, just too late, so that state times out and TRACK
+   comes only on the second attempt, 49,797 cycles after ``CTRL.ENABLE``.
+
+tg_mimo against its model
+   ``sweep_35`` is separated with no wrong unflagged bit, but the design and the bit-true model
+   part as EQUALIZE ends (the model enters SOURCE at cycle 10,964, the design at 11,013), and
+   18,274 of 24,372 symbols then differ. A repeat of the run with ``+dump`` shows the tg_mimo
+   output differing first at cycle 9,013, about 510 cycles into EQUALIZE, by one LSB in one X lane
+   (model (266,-295), design (265,-295)). The sequencer paths agree up to then, so the RTL of
+   tg_mimo and its model part there.
+
+Flags and LLRs against the model
+   ``q_qpsk_p0`` and ``q_qam16_p5000`` meet their figure, but their first difference is a beat
+   that the model flags and the design delivers unflagged with the same LLRs. In ``q_qpsk_p0``
+   these are two beats near cycle 57,956 and they are the only difference, and the design's
+   symbols in them are right. The LLRs agree, so the flag path of tg_frm and its model are the
+   first place to look. In the other four 16QAM runs the first difference is one LLR of a level
+   bit one step apart, 5 in the design against 6 in the model (``q_qam16_m5000``: 0xe959 against
+   0xe969), as design review R27 describes.
+
+Against the runs above, ``acquire_04`` (framing) and ``sweep_22`` (timing lock lost in TRACK) now
+pass with every check, ``q_qpsk_m5000`` reaches TRACK 12,081 cycles after ``CTRL.ENABLE`` and
+meets its figure with no bit-true difference, and every DP-16QAM run meets the figure.
