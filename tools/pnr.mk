@@ -62,7 +62,8 @@ EQ_WALL ?= 1800
 empty :=
 space := $(empty) $(empty)
 comma := ,
-EQ_GOLDEN_X = $(if $(shell grep -sE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found),dont_care,free)
+# Read when the job is written, because the reference and its findings may only then exist
+EQ_GOLDEN_X = $$(grep -qsE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found && echo dont_care || echo free)
 EQ_LIB_LIST = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 
 eqcheck-unit:
