@@ -67,7 +67,14 @@ module tb_gate_clean #(
   wire              s_apb_pslverr;
   wire              irq;
 
+  // The RTL takes the bench's NS, and the flat netlist has no parameter
+`ifdef GATE_RTL
+  tg_top #(
+      .NS(NS)
+  ) u_dut (
+`else
   tg_top u_dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .s_adc_valid  (s_adc_valid),
