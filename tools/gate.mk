@@ -63,6 +63,27 @@ gate-clean: flow-home $(GATE_NETLIST) $(GATE_BRIDGE)
 		status=$$?; grep -v "warning" clean.log | tail -25; \
 		[ $$status -eq 0 ] && grep -q "PASS clean" clean.log
 
+# The clean bench on the RTL, which must pass before a failure of gate-clean can be put on the
+# netlist. The bench gives tg_top its NS under GATE_RTL, because -G reaches only the top module
+# and the RTL would otherwise build at its default of 128. tg_top starts from random two-state
+# values, as in the RTL tests. From x in four states the RTL never raises tg_cpr's lock on the
+# clean case, so that start cannot judge the bench.
+GATE_RTL_RUN := $(GATE_DIR)/clean_rtl_s$(SEED)
+GATE_RTL_START ?= --two-state=random:$(SEED) --two-state-module tg_top
+
+.PHONY: gate-clean-rtl
+
+gate-clean-rtl: $(GATE_BRIDGE)
+	@mkdir -p $(GATE_RTL_RUN)
+	sed 's#rtl/#$(CURDIR)/rtl/#' $(RTL_F) > $(GATE_RTL_RUN)/rtl.f
+	$(PYTHON) dv/py/channel.py --case dv/tests/cases/clean.json --ns $(GATE_NS) --seed $(SEED) --out $(GATE_RTL_RUN)
+	cd $(GATE_RTL_RUN) && timeout $(GATE_TIMEOUT) /usr/bin/time -f "rtl clean: %e s wall, %M KB" \
+		$(POPPY) sim --threads $(GATE_SIM_THREADS) $(GATE_RTL_START) --top tb_gate_clean -GNS=$(GATE_NS) \
+		+define+GATE_RTL -f rtl.f $(addprefix $(CURDIR)/,$(MACROS)) $(CURDIR)/dv/gate/tb_gate_clean.sv \
+		-sv_lib $(abspath $(basename $(GATE_BRIDGE))) +test=clean +stim=. +seed=$(SEED) > clean.log 2>&1; \
+		status=$$?; grep -v "warning" clean.log | tail -25; \
+		[ $$status -eq 0 ] && grep -q "PASS clean" clean.log
+
 # Both checks, each run even where the other fails
 gate-test: flow-home
 	@failed=""; \
