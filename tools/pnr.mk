@@ -56,9 +56,12 @@ pnr-report:
 	echo "violations in the router's report: $$(grep -c 'violation type' $(FLOW_DIR)/reports/asap7/$(DESIGN)_ns$(NS)/base/5_route_drc.rpt)"
 
 # Equivalence of the routed netlist to the RTL. The checker refuses inputs in its own folder,
-# so they sit one folder below it.
-EQ_DIR = $(UNIT_DIR)/eqcheck
+# so they sit one folder below it. EQ_NETLIST and EQ_DIR let the same check take the
+# synthesized netlist, and EQ_RSS caps the checker's memory in GB.
+EQ_DIR ?= $(UNIT_DIR)/eqcheck
+EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
 EQ_WALL ?= 1800
+EQ_RSS ?=
 empty :=
 space := $(empty) $(empty)
 comma := ,
@@ -73,7 +76,7 @@ eqcheck-unit:
 		$(if $(UNIT_NS),-G NS=$(NS)) -f $(RTL_F) -o $(UNIT_DIR)/synth/ref.v \
 		--findings $(UNIT_DIR)/synth/ref.found > $(EQ_DIR)/ref.log 2>&1
 	cp $(UNIT_DIR)/synth/ref.v $(UNIT_DIR)/synth/ref.v.boxes $(EQ_DIR)/in/
-	cp $(FLOW_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
 	cp -r $(UNIT_DIR)/synth/stages $(EQ_DIR)/in/stages
 	printf '%s\n' \
 		"input_paths:" \
@@ -90,7 +93,42 @@ eqcheck-unit:
 		"ignored_cells: ['TAPCELL_ASAP7_75t_R', 'FILLER_ASAP7_75t_R', 'FILLERxp5_ASAP7_75t_R', 'DECAPx1_ASAP7_75t_R', 'DECAPx2_ASAP7_75t_R', 'DECAPx4_ASAP7_75t_R', 'DECAPx6_ASAP7_75t_R', 'DECAPx10_ASAP7_75t_R']" \
 		"threads: $(IMPL_THREADS)" \
 		"budget_wall_s: $(EQ_WALL)" \
+		$(if $(EQ_RSS),"budget_rss_gb: $(EQ_RSS)") \
 		"report_json: report.json" \
 		"log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && /usr/bin/time -f "eqcheck wall %e s" $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	cd $(EQ_DIR) && /usr/bin/time -f "eqcheck wall %e s, peak %M KB" $(EQCHECK) --config job.yaml > run.log 2>&1; \
 		status=$$?; tail -5 run.log; echo "eqcheck exit $$status"; exit $$status
+
+# The check in two steps, for a unit whose routed netlist has no verdict against the RTL in one:
+# the routed netlist against the synthesized one register by register, then the synthesized
+# netlist against the RTL with the synthesis stages as hints, which end at that netlist.
+# The router renames no register, so the first step needs no hints.
+EQ_ROUTE_DIR = $(UNIT_DIR)/eqcheck_route
+
+.PHONY: eqcheck-route eqcheck-split
+
+eqcheck-route:
+	rm -rf $(EQ_ROUTE_DIR)
+	mkdir -p $(EQ_ROUTE_DIR)/in
+	cp $(UNIT_DIR)/synth/$(DESIGN).v $(EQ_ROUTE_DIR)/in/synth.v
+	cp $(FLOW_RESULTS)/6_final.v $(EQ_ROUTE_DIR)/in/net.v
+	printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/synth.v']" \
+		"  - ['in/net.v']" \
+		"verilog_design1_top: '$(DESIGN)'" \
+		"verilog_design2_top: '$(DESIGN)'" \
+		"liberty_files: [$(EQ_LIB_LIST)]" \
+		"registers: paired" \
+		"clock: ['clk']" \
+		"ignored_cells: ['TAPCELL_ASAP7_75t_R', 'FILLER_ASAP7_75t_R', 'FILLERxp5_ASAP7_75t_R', 'DECAPx1_ASAP7_75t_R', 'DECAPx2_ASAP7_75t_R', 'DECAPx4_ASAP7_75t_R', 'DECAPx6_ASAP7_75t_R', 'DECAPx10_ASAP7_75t_R']" \
+		"threads: $(IMPL_THREADS)" \
+		"budget_wall_s: $(EQ_WALL)" \
+		"report_json: report.json" \
+		"log_file: eqcheck.log" > $(EQ_ROUTE_DIR)/job.yaml
+	cd $(EQ_ROUTE_DIR) && /usr/bin/time -f "eqcheck wall %e s, peak %M KB" $(EQCHECK) --config job.yaml > run.log 2>&1; \
+		status=$$?; tail -5 run.log; echo "eqcheck exit $$status"; exit $$status
+
+eqcheck-split: eqcheck-route
+	$(MAKE) --no-print-directory eqcheck-unit DESIGN=$(DESIGN) NS=$(NS) \
+		EQ_DIR=$(UNIT_DIR)/eqcheck_synth EQ_NETLIST=$(UNIT_DIR)/synth/$(DESIGN).v
