@@ -2317,9 +2317,9 @@ The testbench and the bit-true model were built from that tree. Every run is the
 makes for it, three at a time, with the failures of the earlier runs first, then the sweep cases
 never run before, then the rest. The summaries come from the same judge, in which a run that was
 not made counts as failed. On the loaded shared machine the model step took 1.3 to 26 minutes a
-run, and 52 of the 66 runs of the three sets were made in the time given: all 16 acquisition
-seeds, all 10 accuracy runs and 26 of the 40 sweep cases (1 to 8, 14, 22 and 25 to 40). Sweep
-cases 9 to 13, 15 to 21, 23 and 24 were not made, and the phase-step and loss-of-signal sets were
+run, and 55 of the 66 runs of the three sets were made in the time given: all 16 acquisition
+seeds, all 10 accuracy runs and 29 of the 40 sweep cases (1 to 11, 14, 22 and 25 to 40). Sweep
+cases 12, 13, 15 to 21, 23 and 24 were not made, and the phase-step and loss-of-signal sets were
 not run on this tree. These are NS = 8 figures with the bounds scaled in symbols, and they do not
 stand for the product.
 
@@ -2333,9 +2333,9 @@ Make target        Figure at NS = 8                                             
 ``accept-acquire`` 15 of 16 seeds reach TRACK, 11,809 to 15,521 cycles after              FAIL
                    ``CTRL.ENABLE``, and pass every other check. Seed 7 reaches no TRACK
                    in 100,000 cycles
-``accept-sweep``   no source loss in the 26 cases made. 24 are separated, cases 14 and    FAIL
-                   28 reach no TRACK, and case 35 is separated but fails its bit-true
-                   check. The 14 cases not made count as failed
+``accept-sweep``   no source loss in the 29 cases made. 26 are separated, cases 9, 14     FAIL
+                   and 28 reach no TRACK, and case 35 is separated but fails its
+                   bit-true check. The 11 cases not made count as failed
 ``accept-q``       figure met in 10 of 10 runs (DP-QPSK -0.11 to +0.02 dB, DP-16QAM       FAIL
                    -0.20 to +0.07 dB, each over the unflagged blocks it needs). The
                    other checks pass in 4 of 10, and the bit-true comparison fails in
@@ -2374,6 +2374,9 @@ Case Rotation (deg) PDL (dB) DGD (ps) TRACK (cycles) Outcome   Unflagged bits wr
 6    50             3        10       12,741         separated 0 of 47,628          0                    pass
 7    50             2        50       15,017         separated 0 of 47,628          0                    pass
 8    38             2        70       12,901         separated 0 of 47,628          0                    pass
+9    43             2        10       none           no-track  ..                   no symbol            fail   EQUALIZE timeouts (equalizer)
+10   51             2        20       13,049         separated 0 of 47,628          0                    pass
+11   37             2        50       12,727         separated 0 of 47,628          0                    pass
 14   45             2        20       none           no-track  ..                   no symbol            fail   EQUALIZE timeouts (equalizer)
 22   40             3        70       15,257         separated 0 of 47,628          0                    pass
 25   41             3        10       13,407         separated 0 of 47,628          0                    pass
@@ -2413,20 +2416,24 @@ The failures have three causes, each read from the sequencer path, the loop trac
 beats and the bit-true comparison.
 
 Equalizer
-   ``acquire_07``, ``sweep_14`` and ``sweep_28`` hold timing lock through three EQUALIZE states
-   of 32,768 cycles each, apart from one HOLDOVER of 656 cycles early in the first state of
-   ``acquire_07``. Every state ends in its timeout and a cold start that resets the taps,
+   ``acquire_07``, ``sweep_09``, ``sweep_14`` and ``sweep_28`` hold timing lock through three
+   EQUALIZE states of 32,768 cycles each, apart from one HOLDOVER of 656 cycles early in the first
+   state of ``acquire_07``. Every state ends in its timeout and a cold start that resets the taps,
    and the bit-true model takes the same sequencer path to within 8 cycles. In the loop trace the
    tg_mimo metric first falls below the lock threshold of 3,072 about 29,700 cycles into the first
    state of ``acquire_07`` (and never in its later states), and 28,400, 22,800 and 14,100 cycles
    into the three states of ``sweep_28``, where it settles near 500. Each of these is far past the
-   window of 8,192 adapting vectors, so ``mimo_lock`` cannot rise. In ``sweep_14`` the metric
-   never falls below 5,150, the level of about 10% crosstalk. The double-precision model reports
-   its equalizer lock near cycle 31,400 in ``acquire_07`` and 13,900 in ``sweep_28``, and it does
-   not settle in ``sweep_14`` (BER 0.25). This is design review R24, and timing plays no part in
-   it. ``sweep_05`` shows the same window from the other side: its metric falls below 3,072 about
-   9,500 cycles into the first EQUALIZE state, just too late, so that state times out and TRACK
-   comes only on the second attempt, 49,797 cycles after ``CTRL.ENABLE``.
+   window of 8,192 adapting vectors, so ``mimo_lock`` cannot rise. In ``sweep_14`` the metric never
+   falls below 5,150, the level of about 10% crosstalk. The double-precision model reports its
+   equalizer lock near cycle 31,400 in ``acquire_07`` and 13,900 in ``sweep_28``, and it does not
+   settle in ``sweep_14`` (BER 0.25). This is design review R24, and timing plays no part in it.
+   ``sweep_09`` fails the same way although its metric falls below 3,072 about 12,000 to 14,600
+   cycles into each state and settles near 440, while the double-precision model locks its
+   equalizer near cycle 10,000 with no error. The case was separated before the tg_mimo changes, so
+   the window now costs it the acquisition. ``sweep_05`` shows the same window from the other side:
+   its metric falls below 3,072 about 9,500 cycles into the first EQUALIZE state, just too late, so
+   that state times out and TRACK comes only on the second attempt, 49,797 cycles after
+   ``CTRL.ENABLE``.
 
 tg_mimo against its model
    ``sweep_35`` is separated with no wrong unflagged bit, but the design and the bit-true model
