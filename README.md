@@ -99,8 +99,8 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
 | acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (14,255 and 15,645 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,656 cycles after the signal returns | `make accept-ci` |
-| Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, before the tg_mimo changes: DP-QPSK -0.17 to +0.41 dB at -5, -2.5, 0, +2.5 and +5 GHz, with no TRACK at -5 GHz; DP-16QAM -0.19 to -0.53 dB, 3 of 5 outside 0.5 dB or short of unflagged blocks. With the tg_mimo changes, on a trial build, the nine runs that reach TRACK meet the figure (16QAM -0.05 to +0.12 dB); not run on the present RTL | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
-| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | before the tg_mimo changes: 15 of 16 seeds reach TRACK 11,677 to 17,845 cycles after ENABLE, seed 7 none in 100,000 cycles, and seed 4 sends X one symbol late until REHUNT; 25 of 40 sweep cases run, no source loss, 22 separated, cases 14 and 28 no TRACK, case 22 loses timing lock in TRACK. With the tg_mimo changes, on a trial build, seed 4 passes and seed 7 and cases 14, 22 and 28 still fail (design review R24 to R26) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
+| Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, on the determinant detector and the best-count hunt: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
+| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | on the determinant detector and the best-count hunt: 15 of 16 seeds reach TRACK 11,809 to 15,521 cycles after ENABLE, seed 7 none in 100,000 cycles; 29 of 40 sweep cases run, no source loss, 26 separated, cases 9, 14 and 28 no TRACK because tg_mimo converges after its first-lock window or not at all (design review R24), case 35 separated but apart from the bit-true model | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
