@@ -952,6 +952,11 @@ together, so that build was stopped.
      - 66 minutes of wall time and 76 minutes of CPU. Translation 599 s (520 s of CPU, 4.4 GB,
        480 MB of C++ in 377 files), then the compile, with at most 5.8 GB held by the six
        compilers together
+   * - ``make top-build NS=128 JOBS=3`` on the RTL with the determinant timing detector and the
+       best-count header hunt
+     - not finished. The kernel stopped the translation four times when the shared machine ran
+       out of memory, 5 to 15 minutes in, with the translator holding 6.82 to 6.92 GB (the
+       attempts are in the verification document)
    * - ``make full-rate``
      - passed, 8,192 cycles in 72 s, 114 cycles per second on 97% of one core
    * - ``make full-top``

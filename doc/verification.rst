@@ -1255,6 +1255,30 @@ timing loop had settled.
   This gives the period of about 17,400 cycles, and it is the expected cost of a wrong
   hypothesis.
 
+The RTL with the determinant timing detector of tg_tr, the best-count header hunt of tg_frm and
+the balanced training seeds has not run at NS = 128. Its testbench build (``make top-build
+NS=128 JOBS=3``, at most three compilers) was started four times on the shared build machine,
+each time with 8 GB or more free, and each time the kernel stopped the translation when the
+machine ran out of memory. The translator held 6.8 GB four minutes in and up to 6.92 GB after
+that, where the whole build of the earlier RTL peaked at 4.77 GB. The longest attempt had begun
+to write the C++ (433 files) when it was stopped, so no compiler ran.
+
+======= ========= ==================== =========== ==========================================
+Attempt Wall time CPU (user + system)  Peak memory Stopped in
+======= ========= ==================== =========== ==========================================
+1       5:10      224 s + 14 s         6.82 GB     translation
+2       11:13     605 s + 9 s          6.92 GB     translation
+3       15:09     711 s + 19 s         6.92 GB     writing the C++, 433 files out
+4       5:59      225 s + 13 s         6.82 GB     translation
+======= ========= ==================== =========== ==========================================
+
+The translator therefore needs about 7 GB for a quarter of an hour before the compilers start,
+and the build should be started only where that much stays free for the whole translation.
+``make full-top`` and ``make full-rate`` have not run on this RTL, and neither has a case at
+half-symbol DGD. ``pol_cold_45`` can run at NS = 128 as it stands. Its DGD is given in symbols,
+and the state timeouts that the testbench checks, its 66,000 cycles and the lock limit of
+60,000 cycles are counted in cycles, which hold 16 times as many symbols as at NS = 8.
+
 
 Running
 -------
