@@ -180,8 +180,11 @@ regression reads, each with its reason. The main causes behind them are these.
   tg_cdc and tg_mimo were merged and has not been run on the present RTL. Only 2 of the 77
   acceptance runs at NS = 128 have been made, both before the clean run passed, so no system
   target of the requirements is measured at the product size yet.
-- The full-size testbench build takes 61 to 65 minutes on the shared machine under load, over
-  its budget of 45. It has not been measured on a quiet machine.
+- The full-size testbench build took 61 to 65 minutes on the shared machine under load, over
+  its budget of 45, on the earlier RTL. On the present RTL its translation holds about 6.9 GB
+  for a quarter of an hour, and four attempts beside layout runs were stopped for want of
+  memory, so neither the determinant detector nor the best-count hunt has run at NS = 128. The
+  build needs about 9 GB free for its first 15 minutes.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
   design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
