@@ -67,12 +67,12 @@ CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` a
 `make elab`, `make test` (which builds every model with coverage counters), `make coverage`,
 `make formal` and `make mutants`. Builds go through a compiler cache in the build folder, the
 regression builds the bit-true model once beside the testbench, and `.ci/run` prints the wall time
-of each stage. A run on a clean clone pinned to two cores (`taskset -c 0,1`, every other process
-kept off those cores), on the tree before the tg_mimo changes and the seven fixed-state cold
-starts, passed in 102 minutes: lint 5.5, elaboration 0.3, the regression with
-coverage 84 (the top-level testbench build 16 of them), coverage 0.1, the proofs 0.5 and the
-mutants 11. That is over the 90-minute budget and inside the 120-minute limit (see the known
-issues). The commands of the team's synthesis, simulation, layout and
+of each stage and the regression of each row, with wall and CPU time, sorted by CPU time. A run
+on a clean clone pinned to two cores (`taskset -c 0,1`), on an earlier tree, passed in 102
+minutes. Since then the double-precision model gives the same results to the last bit in about a
+third of its CPU time, and the tree gained seven top-level tests. From the measured parts, the
+present tree is estimated at about 90 minutes on two cores, at the budget, but no whole pinned
+run has been made on it (see the verification document and the known issues). The commands of the team's synthesis, simulation, layout and
 equivalence tools are kept in [tools/](tools/README.rst).
 
 The register map and the software view are in `doc/interface.rst` and `sw/tg_regs.h`.
@@ -234,8 +234,9 @@ regression reads, each with its reason. The main causes behind them are these.
   The clean test now drives the netlist from the C++ testbench through DPI in the simulator
   (a Verilator build of the netlist needs about 15 GB), but that bench fails the `clean` case on
   the RTL itself (no frame lock), so it cannot judge a netlist yet.
-- CI pinned to two cores takes 102 minutes, over its budget of 90 and within the 120-minute
-  limit, after the compiler cache, the shared bit-true build and the split lint took it from
-  about 100 minutes with a lint twice as long. The regression is 84 minutes of it, spent in
-  simulation with coverage counters and in the double-precision model (53 s of CPU per
-  top-level row that runs it, about 40 rows).
+- CI on two cores is estimated at about 90 minutes on the present tree, at its budget with no
+  margin and inside the 120-minute limit. The estimate adds the measured costs of the new rows
+  and the faster double-precision model to the last whole pinned run (102 minutes); the shared
+  machine was too loaded for a whole pinned run. What remains is mostly simulation with
+  coverage counters (about 50 s of CPU per 60,000-cycle top-level row) and the 15-minute
+  coverage build of the testbench.
