@@ -63,17 +63,18 @@ The status of each feature is kept in the known-issues list below.
 | `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8 |
 | `make gate-test` | tg_top synthesized flat at NS = 8, its netlist taken from X through reset (control outputs known) and run on the `clean` test (outside CI) |
 
-CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs `make lint`,
-`make elab`, `make test` (which builds every model with coverage counters), `make coverage`,
-`make formal` and `make mutants`. Builds go through a compiler cache in the build folder, the
-regression builds the bit-true model once beside the testbench, and `.ci/run` prints the wall time
-of each stage and the regression of each row, with wall and CPU time, sorted by CPU time. A run
-on a clean clone pinned to two cores (`taskset -c 0,1`), on an earlier tree, passed in 102
-minutes. Since then the double-precision model gives the same results to the last bit in about a
-third of its CPU time, and the tree gained seven top-level tests. From the measured parts, the
-present tree is estimated at about 90 minutes on two cores, at the budget, but no whole pinned
-run has been made on it (see the verification document and the known issues). The commands of the team's synthesis, simulation, layout and
-equivalence tools are kept in [tools/](tools/README.rst).
+CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs
+`make lint`, `make elab`, `make test` (which builds every model with coverage counters),
+`make coverage`, `make formal` and `make mutants`. Builds go through a compiler cache in the
+build folder, and the regression builds the bit-true model once beside the testbench. `.ci/run`
+prints the wall and CPU time of each stage, and the regression those of each row, sorted by CPU
+time. A run on a clean clone pinned to two cores (`taskset -c 0,1`), on an earlier tree, passed
+in 102 minutes. Since then the double-precision model gives the same results to the last bit in
+about a third of its CPU time, and the tree gained seven top-level tests. From the measured
+parts the present tree is estimated at about 90 minutes on two cores, at the budget, but no
+whole pinned run has been made on it (see the verification document and the known issues). The
+commands of the team's synthesis, simulation, layout and equivalence tools are kept in
+[tools/](tools/README.rst).
 
 The register map and the software view are in `doc/interface.rst` and `sw/tg_regs.h`.
 
