@@ -333,7 +333,16 @@ Where no test covers a case yet, the table says so.
        on ``qam16_operating_pos``) while the metric falls to about 2,000. A lock that needs 3/4 of
        the nominal power stops the false lock but not the collapse, and a CMA error while
        acquiring acquired the +-200 ppm runs but lost ``freq_qam16_0`` and ``edge_qam16_pos_run``.
-       The double-precision model stalls on the same channels.
+       The double-precision model stalls on the same channels. Its cost surfaces show why: with
+       ring decisions the RDE cost is lowest at a gain of 0.38 with every point on the inner ring
+       (0.0103 against 0.0323 separated at 17 dB), so from a mixed start RDE slides there. An
+       acquisition that adapts with CMA against ``R2 + R2/4 + R2/16`` until the first lock, with
+       the geared fixed step on every tap and a retry from a turned center start at each closed
+       first-lock window (R24), made ``qam16_state_22``, ``_67``, ``qpsk_state_45``,
+       ``qam16_operating_pos`` and ``pol_cold_45_pdl6`` pass, and the models follow it. It is not
+       in the design, because with it the monitors of ``imp_deskew`` read 0.74 dB below the model
+       and those of ``qam16_swap_conj`` 0.53 dB above it, and the regression has not run on it
+       with its final models.
      - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
        ``qam16_state_*`` and ``qpsk_state_45``, which fail and are listed
    * - R23
@@ -352,7 +361,14 @@ Where no test covers a case yet, the table says so.
        (M2) then bars the lock, so EQUALIZE still times out and each COLD resets the taps.
      - high
      - None yet. The double-precision model itself needs about 42,000 cycles on seed 7 and does
-       not settle on case 14.
+       not settle on case 14. An even split of the sources is a saddle of the CMA cost (0.358 at
+       45 degrees against 0.103 separated for QPSK at 12 dB), where the mean gradient toward
+       separation vanishes and the per-tap sign test sees only noise. Retries from the center
+       spike turned by 22.5 degrees about the S2 and then the S3 axis, so that one start of the
+       three lies well off the saddle in any state, pass ``qpsk_state_45`` in the design and the
+       model, as part of the acquisition described in R22, which is not in the design. The
+       first-lock window (M2) also costs sweep case 5 one attempt and cases 9 and 28 the
+       acquisition.
      - acceptance runs ``acquire_07``, ``sweep_14`` and ``sweep_28`` (``make NS=8
        ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary``), which fail and are listed
    * - R25

@@ -136,8 +136,8 @@ the implementation document says which rows come from a layout run's synthesis s
 |---|---|---|---|
 | tg_ingress | 38,930 | 6,444 | +2 |
 | tg_cdc | 418,587 | 68,947 | +3 |
-| tg_tr | 144,866 | 27,050 | +25 |
-| tg_mimo | 781,519 | 96,677 | +7 |
+| tg_tr | 196,614 | 36,970 | -14 |
+| tg_mimo | 784,855 | 97,113 | -218 |
 | tg_srcmon | 67,852 | 9,731 | +2 |
 | tg_foe | 68,664 | 10,099 | -229 (layout meets) |
 | tg_cpr | 307,183 | 62,889 | +18 |
@@ -196,7 +196,13 @@ regression reads, each with its reason. The main causes behind them are these.
   and by 5 to 12 ps at slice borders, after two attempts. tg_tr misses by 8 ps in a Farrow
   product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
   clock. The pre-rotator has not been synthesized at full size since its last change, and tg_foe
-  misses by 229 ps at NS = 8 by the estimate on `cfg_fine_shift`, which its layout meets.
+  misses by 229 ps at NS = 8 by the estimate on `cfg_fine_shift`, which its layout meets. These
+  full-size figures predate the determinant detector and the latest tg_mimo changes.
+- Timing at NS = 8 by the synthesis estimate: the determinant detector grew tg_tr by 36% and
+  its Farrow product of stage 5, which it does not touch, now misses by 14 ps (a further Farrow
+  stage would add one vector of loop delay). tg_mimo misses by 218 ps since its 16-block updates,
+  MUCMA restart and centroid changes, on `mucma_corr` into the gradient weights, on the
+  saturation toggle of the taps and in the centroid's remainder. Neither has been fixed.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
   the detector. With it the cold starts at 45 and 67.5 degrees, the
