@@ -219,9 +219,13 @@ regression reads, each with its reason. The main causes behind them are these.
   threshold and `mimo_lock` rises on a mixed, low-gain output (`top_qam16_operating_*`,
   `top_qam16_pol_state`, and the fixed-state cold starts `top_qam16_state_*` and
   `top_qpsk_state_45`, design review R22). The double-precision model stalls on the same
-  channels. A lock that needs 3/4 of the nominal power, geared per-tap steps and a CMA error
-  while acquiring were tried; the last acquired the +-200 ppm runs but lost `freq_qam16_0`, so
-  none is in the design (the tg_mimo specification has the figures).
+  channels, because RDE's cost is lowest at a low gain on the inner ring and an even split of
+  the sources is a saddle of the CMA cost. A CMA acquisition until the first lock with retries
+  from turned center starts fixes five of these runs in the design and the model, and the
+  per-tap levels kept on the geared step until the gear falls fixes the marginal first locks it
+  left (`edge_qam16_*_run`, `freq_qam16_m5000`), but each moved one test's monitors more than
+  0.5 dB from the model (`imp_deskew`, `qam16_swap_conj`), so neither is in the design yet
+  (design review R22, R24; the work is in the history as a merge and its revert).
 - X's known symbols carried a DC line that the ingress DC removal took out at 0 Hz (3 dB on the
   clean 16QAM channel). The training seeds are now balanced at every NS from 8 to 128
   (`15'h02E3` for X, `15'h0FBB` for Y), so `ingress_framed_dc_ns8` and `top_qam16_clean` pass
