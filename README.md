@@ -220,12 +220,13 @@ regression reads, each with its reason. The main causes behind them are these.
   `top_qam16_pol_state`, and the fixed-state cold starts `top_qam16_state_*` and
   `top_qpsk_state_45`, design review R22). The double-precision model stalls on the same
   channels, because RDE's cost is lowest at a low gain on the inner ring and an even split of
-  the sources is a saddle of the CMA cost. A CMA acquisition until the first lock with retries
-  from turned center starts fixes five of these runs in the design and the model, and the
-  per-tap levels kept on the geared step until the gear falls fixes the marginal first locks it
-  left (`edge_qam16_*_run`, `freq_qam16_m5000`), but each moved one test's monitors more than
-  0.5 dB from the model (`imp_deskew`, `qam16_swap_conj`), so neither is in the design yet
-  (design review R22, R24; the work is in the history as a merge and its revert).
+  the sources is a saddle of the CMA cost. A CMA acquisition until the first lock, with retries
+  from turned center starts, makes five of these runs pass in the design and the model. With it
+  the monitors of `imp_deskew` and `qam16_swap_conj` part from the model by 0.74 and 0.53 dB,
+  and in some builds the first CMA lock was marginal (`edge_qam16_*_run`, `freq_qam16_m5000`),
+  which per-tap levels kept on the geared step until the gear falls fixed, leaving
+  `qam16_swap_conj` 0.6 dB above the model. So neither is in the design yet (design review R22,
+  R24; the work is in the history as a merge and its revert).
 - X's known symbols carried a DC line that the ingress DC removal took out at 0 Hz (3 dB on the
   clean 16QAM channel). The training seeds are now balanced at every NS from 8 to 128
   (`15'h02E3` for X, `15'h0FBB` for Y), so `ingress_framed_dc_ns8` and `top_qam16_clean` pass
