@@ -189,11 +189,10 @@ the frame would stay locked while lane 0 of every block holds a data symbol.
 The seeds of the framing specification keep these neighbors weak. At ``NS = 8`` an offset one
 symbol from either header scores at most 2 of 4 whatever the data, and offsets two or three
 symbols away score at most 3, with a probability of at most 1/16 per superframe and hypothesis.
-At ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``, the only offset up to one block
-from a header that can hit is the one that starts at pilot 1 of X, which matches the conjugated X
-header or the Y header with a probability of 1/64 per superframe. Such hits rarely repeat from
-one superframe to the next, so ``cfg_lock_hits`` of 2 or more makes a lock on them rare. At
-``NS = 128`` the first 16 differences of either header agree with no other alignment
+At ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``, the only other window that can
+hit is the one that starts at pilot 1 of X, which matches the conjugated X header or the Y header
+with a probability of 1/64 per superframe. ``cfg_lock_hits`` of 2 or more keeps these hits out of
+the lock. At ``NS = 128`` the first 16 differences of either header agree with no other alignment
 of the known sequences, or with the conjugate of either header, in more than 10 places. A
 neighboring offset that overlaps the header in part then needs the random symbols to make up the
 rest. Summed over the offsets up to 16 symbols from either header, both seeds and both
