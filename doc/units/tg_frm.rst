@@ -123,10 +123,9 @@ and one that tied with the header once (its random symbol happened to match) is 
 the header scores higher in a later superframe. The neighbor one symbol after a header in lane
 ``NSYM-1`` falls in the next vector, and there the header's own count ``B'`` voids it.
 
-For example, at ``NS = 8`` with ``cfg_hunt_thresh = 3`` and the X header in lane 2 of vector
-``t-1``, offset 2 scores 4, and offset 0, two symbols early, scores 3 in about one superframe of
-16, when the data symbols before the header happen to fit. Offset 2 wins, because it scores
-higher.
+For example, at ``NS = 8`` with ``cfg_hunt_thresh = 3`` and the X header in lane 1 of vector
+``t-1``, offset 1 scores 4 and offset 0, one symbol early, scores 3 or 4. Offset 1 wins unless
+both score 4, and the next superframe replaces offset 0 with offset 1 when they differ.
 
 The tables are cleared (every ``n`` set to 0) by reset, while ``seq_hunt_en`` is low and on frame
 loss. They are not updated while the frame is locked.
