@@ -230,10 +230,11 @@ been located further.
 The DC removal is the leaky integrator of the tg_ingress specification in double precision.
 Each lane's estimate follows the mean of every valid vector with a weight of 2^-10 (``ING_CFG``
 at reset, a time constant of about 1,024 vectors), and each vector is corrected with the estimate
-of the vectors before it. It would take out a DC line of the signal at 0 Hz together with the
-offsets, but the framing's seeds keep the known symbols of a superframe summing to +-1 +- j, a
-mean below 0.006 of the QPSK amplitude at NS = 8, so a channel without a frequency offset carries
-no line of any weight.
+of the vectors before it. At NS = 8 this matters because the known symbols of X have a mean of
+0.18 + 0.10j of the QPSK amplitude (the header opens with identical symbols and the 63 pilots are
+a quarter of the symbols), so a channel without a frequency offset carries a DC line, and the
+ingress removes it together with the part of the signal that lies in it. At NS = 128 the mean is
+0.017 of the amplitude.
 
 The word transfer moves any fine term beyond Rs/64 into the word until Rs/64 is left. When the
 model's own fine term, averaged after the first quarter, stays at Rs/64 or more, it runs the

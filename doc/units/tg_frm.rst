@@ -84,14 +84,14 @@ default of 56 at ``NS = 128`` asks for 14 of the 16 differences. After reset the
 symbols before the first vector as quadrant 0.
 
 Up to ``NS = 32`` the hunt length is the whole header and the last difference reaches the pilot
-of block 1. The pilot term matters at small sizes, where it is a quarter of the count at
-``NS = 8``.
+of block 1. The pilot term matters at small sizes: at ``NS = 8`` the X header is four equal
+symbols and pilot 1 is equal to them too, and without it the header would match one symbol late
+in every superframe.
 
 The triple ``(o, k, c)`` is a hit when ``S >= cfg_hunt_thresh``. For each ``(o, k)`` the hunter
 forms a two-bit conjugation mask ``M(o, k) = {hit(c=1), hit(c=0)}``. Conjugation is kept as a
-mask until the pair is checked, because a header can also match its own conjugate below the
-full count. For example, the X header at ``NS = 8`` differs from its conjugate in one of its four
-differences.
+mask until the pair is checked, because a header can be its own conjugate (again the X header at
+``NS = 8``).
 
 Hunt table
 ~~~~~~~~~~
@@ -174,28 +174,26 @@ are ready after step ``t+2`` and the best hit takes one step per level of a comp
 the lock, and it falls in the cycle after the step that decides the last miss. No decision is
 taken in the first ``D`` steps after reset.
 
-A neighbor of a header hits when its known symbols and the data next to the header together
-reach the threshold. Such a hit depends on the data, so it rarely repeats one superframe later,
-and the best-count rule keeps a neighbor out of the table whenever the header scores higher. The
-one exception is the neighbor one symbol before a header in lane 0, which lies in the slot before
-the header's own and is decided first, with no count of the header to compare. If its known
-symbols alone reached the threshold it would repeat in every superframe and could pair with the
-other polarization's header one slot later (``X1, Y0`` or ``X0, Y1``). The pair of the two real
-headers in the same slot is tried first, but when the headers are not in the same vector such a
-pair would lock one polarization one symbol early. Its header checks would then keep passing, so
-the frame would stay locked while lane 0 of every block holds a data symbol.
-
-The seeds of the framing specification keep these neighbors weak. At ``NS = 8`` an offset one
-symbol from either header scores at most 2 of 4 whatever the data, and offsets two or three
-symbols away score at most 3, with a probability of at most 1/16 per superframe and hypothesis.
-At ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``, the only other window that can
-hit is the one that starts at pilot 1 of X, which matches the conjugated X header or the Y header
-with a probability of 1/64 per superframe. ``cfg_lock_hits`` of 2 or more keeps these hits out of
-the lock. At ``NS = 128`` the first 16 differences of either header agree with no other alignment
-of the known sequences, or with the conjugate of either header, in more than 10 places. A
-neighboring offset that overlaps the header in part then needs the random symbols to make up the
-rest. Summed over the offsets up to 16 symbols from either header, both seeds and both
-conjugations, that happens at the default threshold on about 6 in 1,000,000 superframes.
+At ``NS = 8`` the X header is four equal symbols, followed by a pilot of the same quadrant, so a
+data symbol of that quadrant just before it also matches one symbol early, and one just after
+pilot 1 matches one symbol late (each with probability 1/4 per superframe). A lock on such a
+position is lost again after ``cfg_loss_misses`` superframes, and ``cfg_lock_hits`` of 3 or more
+makes it rare. This needs ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``. With
+one mismatch allowed, both neighbors of the X header match on every superframe and the Y
+header's neighbors on a quarter of them. The best-count rule of the hunt table keeps these
+neighbors out of the table, so a header locks at its own lane. The one exception is the neighbor
+one symbol before a header in lane 0, which lies in the slot before the header's own and is
+decided first, with no count of the header to compare. It repeats in every superframe and can
+pair with the other polarization's header one slot later (``X1, Y0`` or ``X0, Y1``). The pair
+of the two real headers in the same slot is tried first, so the frame still locks correctly when
+both headers are in lane 0 of the same vector. When they are not, a threshold below ``NSYM`` can
+lock one polarization one symbol early. Its header checks then keep passing, so the frame stays
+locked while lane 0 of every block holds a data symbol, most blocks are reported as slips and
+the rest leave unflagged in the wrong quadrant. At ``NS = 128`` the first 16 differences of either header
+match no other alignment of the known sequences, or the conjugate of the other header, in more
+than 12 places. A neighboring offset that overlaps the header in part then needs the random
+symbols to make up the rest, and at the default threshold that happens on about 3 in 100,000
+superframes. Such a hit does not repeat, so the table does not keep it.
 
 Alignment
 ---------

@@ -139,11 +139,11 @@ shift doubles the time constant (about 2^cfg_dc_shift vectors).
 The estimate cannot tell an ADC offset from a line of the signal itself at 0 Hz. Without a
 carrier offset, known symbols whose mean is not zero put such a line into the signal, and the DC
 removal takes it out together with the offsets, so every symbol of that polarization is then off
-by the mean. The framing therefore chooses seeds whose known symbols sum to +-1 +- j over a
-superframe. A seed of ``15'h0001``, for example, would give X a mean of 0.18 + 0.10j of the QPSK
-amplitude at NS = 8 and a line with 2.2% of the signal power. With the specified seeds
-``make unit-ingress NS=8 ARGS=+test=framed_dc`` measures -36.5 dB (X) and -35.7 dB (Y) of
-error. A laser linewidth spreads the line, and the estimate then removes only the part within its own
+by the mean. The framing must therefore keep the mean of its known symbols near zero. For
+example, at NS = 8 the known symbols of X have a mean of 0.18 + 0.10j of the QPSK amplitude over
+a superframe, and the line carries 2.2% of the signal power, while those of Y carry 0.03%
+(``make unit-ingress NS=8 ARGS=+test=framed_dc`` measures -16.6 dB and -32.3 dB of error). A
+laser linewidth spreads the line, and the estimate then removes only the part within its own
 bandwidth (about 80 kHz at a shift of 10).
 
 GSOP statistics
