@@ -23,7 +23,7 @@ Known symbols
 
 The header and the pilots come from a 15-bit Fibonacci LFSR with the polynomial
 ``x^15 + x^14 + 1``. The register ``s`` is loaded at the start of every superframe with the seed
-of its polarization, ``TG_LFSR_SEED_X = 15'h02E3`` for X and ``TG_LFSR_SEED_Y = 15'h0FBB`` for Y.
+of its polarization, ``TG_LFSR_SEED_X = 15'h0001`` for X and ``TG_LFSR_SEED_Y = 15'h7ACE`` for Y.
 Each step computes ``b = s[14] ^ s[13]``, shifts ``s = {s[13:0], b}`` and outputs ``b``. The
 sequence has the full period of 32,767 steps.
 
@@ -37,22 +37,11 @@ The first 16 output bits of each polarization are:
 ======== ======================================== =====================================
 Seed     Bits b0 b1 of symbols 0 to 7             Symbols 0 to 7 (sign of I, sign of Q)
 ======== ======================================== =====================================
-15'h02E3 00 00 11 10 01 00 10 10                  ++ ++ -- -+ +- ++ -+ -+
-15'h0FBB 00 10 00 01 10 01 10 10                  ++ -+ ++ +- -+ +- -+ -+
+15'h0001 00 00 00 00 00 00 01 10                  ++ ++ ++ ++ ++ ++ +- -+
+15'h7ACE 00 01 11 10 10 10 01 00                  ++ +- -- -+ -+ -+ +- ++
 ======== ======================================== =====================================
 
 At ``NS = 8`` these are the four header symbols and the pilots of blocks 1 to 4. At ``NS = 128``
-they are header symbols 0 to 7.
-
-The seeds are chosen so that the known symbols of a superframe carry almost no mean. The ingress
-DC removal cannot tell a line of the signal at 0 Hz from an ADC offset, so without a carrier
-offset it would take the mean of the known symbols out of every symbol of that polarization. A
-superframe holds ``NSYM + 63`` known symbols, an odd number, so each part of their sum is odd.
-A seed is balanced when both parts of the sum are +1 or -1 at ``NS = 8`` and at ``NS = 128``.
-In 16QAM the known symbols are the inner points with the same signs, so the rule covers both
-modes. The sums in units of the QPSK amplitude (or of ``a`` in 16QAM) are:
-
-========= ======== ========= ========= ========= ==========
 Seed      NS = 8   NS = 16   NS = 32   NS = 64   NS = 128
 ========= ======== ========= ========= ========= ==========
 15'h02E3  -1 + j   -3 + j    3 - 3j    3 - 3j    1 - j
@@ -66,6 +55,9 @@ the two above also keep the sum within 3 at the sizes in between. The first 16 h
 differences of either seed at ``NS = 128`` agree with no other alignment of the two known
 sequences, or with the conjugate of either header, in more than 10 places (see Header hunt in
 the tg_frm specification).
+=======
+they are header symbols 0 to 7. Note that the X sequence starts with thirteen zeros, so the X
+header opens with six identical symbols.
 
 Constellations
 --------------

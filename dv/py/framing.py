@@ -2,8 +2,8 @@
 import numpy as np
 
 BLOCKS = 64
-LFSR_SEED_X = 0x02E3
-LFSR_SEED_Y = 0x0FBB
+LFSR_SEED_X = 0x0001
+LFSR_SEED_Y = 0x7ACE
 
 QPSK = "qpsk"
 QAM16 = "16qam"

@@ -3,7 +3,7 @@
 // Known header and pilot symbols of one polarization as constants, {b1, b0} per symbol
 module tg_frm_lfsr #(
     parameter NS   = 128,
-    parameter SEED = 15'h02E3
+    parameter SEED = 15'h0001
 ) (
     output wire [  `TG_NSYM(NS)*2-1:0] header_bits,
     output wire [(`TG_BLOCKS-1)*2-1:0] pilot_bits

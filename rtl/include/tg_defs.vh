@@ -37,8 +37,8 @@
 // Framing
 `define TG_BLOCKS 64
 `define TG_LFSR_W 15
-`define TG_LFSR_SEED_X 15'h02E3
-`define TG_LFSR_SEED_Y 15'h0FBB
+`define TG_LFSR_SEED_X 15'h0001
+`define TG_LFSR_SEED_Y 15'h7ACE
 
 // Modulation
 `define TG_MODE_QPSK 1'b0

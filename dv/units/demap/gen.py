@@ -116,7 +116,7 @@ def known_bits(seed, nsym):
 
 def make_case(name, nsym, rng, mode, scale, win_log2, superframes, snr_db, extremes, outdir,
               bit_flips=0.0):
-    known = [known_bits(0x02E3, nsym), known_bits(0x0FBB, nsym)]
+    known = [known_bits(0x0001, nsym), known_bits(0x7ACE, nsym)]
     levels = [-3 * QA, -QA, QA, 3 * QA] if mode else [-A, A]
     sigma = (A if mode == 0 else math.sqrt(10) * QA) / math.sqrt(2) / (10 ** (snr_db / 20))
     lines = []

@@ -5,8 +5,8 @@ import os
 import random
 
 BLOCKS = 64
-SEED_X = 0x02E3
-SEED_Y = 0x0FBB
+SEED_X = 0x0001
+SEED_Y = 0x7ACE
 LEVEL = 512
 HUNT_LEN = 16
 
