@@ -42,20 +42,6 @@ Seed     Bits b0 b1 of symbols 0 to 7             Symbols 0 to 7 (sign of I, sig
 ======== ======================================== =====================================
 
 At ``NS = 8`` these are the four header symbols and the pilots of blocks 1 to 4. At ``NS = 128``
-Seed      NS = 8   NS = 16   NS = 32   NS = 64   NS = 128
-========= ======== ========= ========= ========= ==========
-15'h02E3  -1 + j   -3 + j    3 - 3j    3 - 3j    1 - j
-15'h0FBB  -1 - j   -3 - j    -1 - 3j   1 - j     1 - j
-========= ======== ========= ========= ========= ==========
-
-For example, a seed of ``15'h0001`` opens with thirteen zero bits, its known symbols sum to
-``47 + 25j`` at ``NS = 8`` (a mean of 0.18 + 0.10j over the 256 symbols of a superframe), and
-the DC removal would take 2.2% of the power of that polarization at 0 Hz. Of the balanced seeds,
-the two above also keep the sum within 3 at the sizes in between. The first 16 header
-differences of either seed at ``NS = 128`` agree with no other alignment of the two known
-sequences, or with the conjugate of either header, in more than 10 places (see Header hunt in
-the tg_frm specification).
-=======
 they are header symbols 0 to 7. Note that the X sequence starts with thirteen zeros, so the X
 header opens with six identical symbols.
 
