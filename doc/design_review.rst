@@ -274,12 +274,15 @@ Where no test covers a case yet, the table says so.
        to ``47 + 25j`` per superframe at NS = 8. At 0 Hz the ingress DC removal takes that line
        out of every X symbol (3 dB on the clean 16QAM channel).
      - medium
-     - The seeds are ``15'h02E3`` for X and ``15'h0FBB`` for Y, whose known symbols sum to +-1 in
-       each part at NS = 8 and 128 (within +-3 at NS = 16 to 64). With the determinant detector
-       ``timeout_timing`` no longer locks on its 5,000 ppm clock (it did with the summed
-       detector and the balanced X seed), and ``qam16_clean`` reads 26.0 dB against 23.4 dB.
-     - tg_ingress testbench ``framed_dc`` (X -36.5 dB, Y -35.7 dB); top-level tests
-       ``qam16_clean``, ``freq_qam16_0`` and ``timeout_timing``
+     - None in the design yet. The seeds ``15'h02E3`` for X and ``15'h0FBB`` for Y, whose known
+       symbols sum to +-1 in each part at NS = 8 and 128 (within +-3 at NS = 16 to 64), remove the
+       loss (``framed_dc`` X -36.5 dB, ``qam16_clean`` 26.0 dB against 23.4 dB), and with the
+       determinant detector ``timeout_timing`` no longer locks on its 5,000 ppm clock. With them
+       the 20 dB QPSK runs gain about 3 dB, and ``imp_deskew`` and ``cd_bank_swap`` then read
+       0.75 and 0.67 dB below the double-precision model (0.27 and 0.45 dB with the present
+       seeds), so ``imp_deskew`` fails. The cause of that gap is not known.
+     - tg_ingress testbench ``framed_dc``, which fails and is listed; top-level tests
+       ``qam16_clean``, ``imp_deskew``, ``cd_bank_swap`` and ``timeout_timing``
    * - R16
      - The framing specification put the 16QAM header and pilots at the QPSK level ``A``, on the
        middle ring at 45 degrees and so off the 16QAM grid, which pulls the blind phase search in
@@ -397,7 +400,7 @@ Where no test covers a case yet, the table says so.
        vector ``F + V + 3`` and the lock counter moves from ``C = F + 2V + L + 23`` on, and the
        unwrap base keeps its reset value until the start, which also kills mutant M16.
      - tg_cpr testbench ``fill``; ``make bittrue-top NS=8 SEED=1 TEST=freq_qam16_0`` (0 of
-       270,468 symbols differ, 118 before)
+       270,468 symbols differ with the balanced seeds of R15, 118 before)
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6

@@ -95,8 +95,8 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | top-level tests, NS = 8 | 64 of 78 pass; the 14 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
 | regression coverage at NS = 8 | 99.1% of line points (2,432 of 2,453) and 97.5% of branch points (1,104 of 1,132) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
-| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 12,112, 328,860 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
-| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,139, 292 counted errors in 552,252 bits (5.3e-4, 285 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
+| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
+| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
 | acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (14,255 and 15,645 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,656 cycles after the signal returns | `make accept-ci` |
@@ -227,10 +227,14 @@ regression reads, each with its reason. The main causes behind them are these.
   which per-tap levels kept on the geared step until the gear falls fixed, leaving
   `qam16_swap_conj` 0.6 dB above the model. So neither is in the design yet (design review R22,
   R24; the work is in the history as a merge and its revert).
-- X's known symbols carried a DC line that the ingress DC removal took out at 0 Hz (3 dB on the
-  clean 16QAM channel). The training seeds are now balanced at every NS from 8 to 128
-  (`15'h02E3` for X, `15'h0FBB` for Y), so `ingress_framed_dc_ns8` and `top_qam16_clean` pass
-  (design review R15).
+- X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz (3 dB on the
+  clean 16QAM channel, `ingress_framed_dc_ns8`). Seeds balanced at every NS from 8 to 128
+  (`15'h02E3` for X, `15'h0FBB` for Y) fix it, and with the determinant detector
+  `timeout_timing` no longer locks on them, but they raise the SNR of the 20 dB QPSK runs by
+  about 3 dB, and then `imp_deskew` and `cd_bank_swap` read 0.7 dB below the double-precision
+  model (0.3 and 0.45 dB with the present seeds), which fails `imp_deskew`. That gap is not yet
+  explained, so the seeds are not in the design (design review R15; the work is in the history
+  as commits and their reverts).
 - With `FOE_KAPPA` at 0 the coarse correction is off and timing cannot hold at 4.18 GHz
   (`top_edge_qpsk_*_held`), as the tg_foe specification predicts. The fine loop alone at
   +-0.98 Rs/8 with unit CD coefficients passes (`top_edge_qpsk_*_plain`).
