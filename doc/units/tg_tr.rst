@@ -842,18 +842,18 @@ sampled ``theta`` symbols late, the expected clock tone per slot is
    z(theta) = 2 sum over n of (p(theta - n)^2 - p(theta + 1/2 - n)^2)
             + 2j sum over n of p(theta - 1/2 - n) (p(theta - n) - p(theta - 1 - n))
 
-with the pulse ``p`` and QPSK symbols of power 2. The principal states are orthogonal, so the
-clock-tone matrix at the midpoint is ``D L (e1 e1^H z(-DGD/2) + e2 e2^H z(DGD/2)) L^H D`` over 16,
-where ``L`` is the PDL matrix and ``D`` the per-polarization scaling to an RMS of 512. ``Q`` is four
-times its determinant, which gives
+with the pulse ``p`` and QPSK symbols of power 2. The two principal states carry independent
+data, so the clock-tone matrix at the midpoint is ``D L (e1 e1^H z(-DGD/2) + e2 e2^H z(DGD/2)) L^H D``
+over 16, where ``L`` is the PDL matrix and ``D`` the per-polarization scaling to an RMS of 512.
+``Q`` is four times its determinant. The states are orthogonal, and with the PDL axis at 45 degrees
+both polarizations get the same scaling, which gives
 
 .. code-block:: text
 
    |Q| = (2 * 512^2 |z(DGD/2)| / (16 (1 - beta/4)))^2 * 4g / (1 + g)^2
 
-for a roll-off ``beta`` and a PDL power ratio ``g``, whatever the principal states. With a
-roll-off of 0.1 that is 1.13 x 10^7 without PDL and 7.25 x 10^6 at 6 dB, and it changes by less
-than 0.3% between 0 and 0.5 symbol of DGD. An estimate from 400,000 symbols at four of the points
+for a roll-off ``beta`` and a PDL power ratio ``g``, whatever the principal states (the values are
+given under The determinant). An estimate from 400,000 symbols at four of the points
 agrees within 1% (``gen.py --check-q 400000``). The smoothed in-phase part that the test measures
 comes out about 6% below ``|Q|``, because of the loop's jitter, and the data of one record scatter it
 by about 5% (one sigma over 8,000 vectors), so the band of 25% holds more than three sigma. On
