@@ -94,17 +94,21 @@ tg_tr                   the determinant detector: the four clock tones per vecto
                         is locked; the lock on the coherence of ``Q`` held by the amplitude
                         contrast, with its runs; and the half-symbol test and step while the
                         equalizer is not locked, with the smoothers negated after a step
-tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the spike of
-                        4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
-                        rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
-                        gradients on NSYM/4 lanes per vector (the lane stepping with the block
-                        in CMA and RDE), ``P`` blocks per update (16 at NS = 8, 8 at NS = 16
-                        and 4 from NS = 32), the per-tap step levels with their sign rule,
-                        clamp and bounds, the loop delay of 19 vectors from the last block of
-                        an update (17 with the fixed step), the acquisition gear of the fixed
-                        step with its floor and its fall of one octave per 2,048 vectors of
-                        lock, the tap centroid every 16 vectors, and the lock metric with its
-                        hysteresis and the window of 8,192 vectors for the first lock
+tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the three
+                        centre starts (the spike of 4044/4096 and the two starts turned by
+                        22.5 degrees), CMA against ``mimo_cfg_cma_r2`` and RDE against the
+                        three rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius
+                        thresholds, gradients on NSYM/4 lanes per vector (the lane stepping
+                        with the block in CMA and RDE), ``P`` blocks per update (16 at NS = 8,
+                        8 at NS = 16 and 4 from NS = 32), the acquisition until the first lock
+                        (CMA against ``Ra`` in 16QAM, the geared step for every tap and the
+                        ring error in the lock metric), the per-tap step levels from the first
+                        lock on with their sign rule, clamp and bounds, the loop delay of 19
+                        vectors from the last block of an update (17 with the fixed step), the
+                        acquisition gear with its floor and its fall of one octave per 2,048
+                        vectors of lock, the tap centroid every 16 vectors, the lock metric
+                        with its hysteresis, and the window of 8,192 vectors for the first
+                        lock with the retry from the next start at its end
 tg_srcmon               the source-loss test on windows of 2^8 vectors (``|c(d)|^2`` above half
                         of ``Px Py`` at any lag, four windows in a row) and the Y reload of
                         equation (43), which also stands for tg_mimo's reload at the start of
@@ -144,8 +148,10 @@ The model does not share the following:
   TRACK reloads the Y filters from adapted X taps, and the model has no such case.
 * The lock metric and the gear move per block, without the pipeline delay of the design's
   metric. The model's reload after a source loss falls between two updates, so no update loses
-  its Y half to it. The gear acts on the fixed step only, so with the register defaults, which
-  enable the per-tap steps, it changes nothing in the design or the model. With
+  its Y half to it. The acquired flag that chooses the 16QAM error is read once per update
+  instead of at block ``u + 8``, so around the first lock the model can take ``Ra`` for up to
+  ``P + 8`` blocks more or fewer than the design. With no hold, every retry falls exactly 8,192
+  blocks after the restart of the taps. With
   ``--mimo-step SHIFT MIN MAX`` the model runs other step settings, such as the clamped run of
   ``step_adapt``.
 * The frame is found by correlating with the known header and pilots over the record, and a
