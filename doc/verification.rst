@@ -301,7 +301,10 @@ mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, t
                        through the whole gear, with lock releases, commands and
                        centering shifts under lock, and a lock threshold that opens
                        past the first-lock window, with and without a taps reset
-                       and held vectors, and CMA and RDE swapped in traffic
+                       and held vectors, CMA and RDE swapped in traffic, and 16QAM
+                       and QPSK acquisitions at an even split whose lock opens
+                       only after retries from the two turned starts, with held
+                       vectors and a taps reset in the QPSK run
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
