@@ -1142,8 +1142,9 @@ take the reading given here:
 * ``CNT_PILOT_ERR`` counts only pilots with a component at exactly zero. Every block is rotated
   by its own pilot's quadrant before tg_demap compares the pilot, so a pilot decided wrongly in
   noise shows up as suspect blocks and slips instead.
-* 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
-  together, and no setting runs CMA first and RDE later.
+* 16QAM acquires with CMA against ``Ra`` until the first lock after a restart of the taps and
+  runs RDE from then on, as the tg_mimo specification says. ``MODE`` switches tg_mimo, tg_foe,
+  tg_cpr and tg_demap together, and no register setting changes that order.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
   held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum. The whole
   offset then stays ahead of the matched filter, where the tg_foe specification says tg_tr loses
