@@ -1289,6 +1289,16 @@ the clean channel, where its hard-decision BER must stay at or below 1e-5, and o
 0 hard errors in 352,296 bits and 40 in 528,804 with the determinant timing loop (84 in 528,432
 with the former summed Gardner loop).
 
+``python3 dv/py/mimo_trace.py <run folder>`` runs the model's timing loop and equalizer alone and
+prints, every 2,048 blocks, the share of the first source in each output's power (from the
+channel's Jones matrix and the taps, over the band up to Rs/2), the output powers, the CMA or RDE
+errors, the lock metric, the lock, the centre start and the gear. It keeps the equalizer input in
+the run folder, and ``--replay`` runs the equalizer again on it in about a minute. On
+``qpsk_state_45`` at NS = 8 with seed 1 the model shows a first lock at block 9,508, 1,316 blocks
+after its retry to start 1. Before the model took the acquisition of the tg_mimo specification,
+the same trace held both outputs at a share of 0.500 for all 60,000 blocks, with the per-tap
+levels at 94 to 95 of the slowest 96, which is the saddle of the CMA cost at an even split.
+
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
 finishes each stage with the model's later stages and prints, per polarization, the monitor
