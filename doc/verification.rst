@@ -1299,6 +1299,26 @@ after its retry to start 1. Before the model took the acquisition of the tg_mimo
 the same trace held both outputs at a share of 0.500 for all 60,000 blocks, with the per-tap
 levels at 94 to 95 of the slowest 96, which is the saddle of the CMA cost at an even split.
 
+On the fixed-state channels the model now acquires. The table gives its BER at NS = 8 with seed 1
+(``python3 dv/py/refchain.py`` on the run folder of ``make top-test NS=8 SEED=1 TEST=<test>``),
+before and after it took the acquisition of the tg_mimo specification. The 16QAM channel of
+``qam16_state_45`` turned to 0 degrees, which is not a test, is there for comparison.
+
+===================== ============== =============================== ========================
+Channel               Before         After                           First lock (model)
+===================== ============== =============================== ========================
+``qpsk_state_45``     0.52           1.06e-4 (Q 11.37 dB)            block 9,508, start 1
+``qam16_state_45``    0.51           1.10e-2 (Q 7.20 dB)             block 10,100, start 1
+``qam16_state_67``    0.31           1.24e-2 (Q 7.02 dB)             block 1,715, start 0
+16QAM at 0 degrees    ..             2.45e-3 (Q 8.99 dB)             block 1,171, start 0
+===================== ============== =============================== ========================
+
+The 16QAM runs in the rotated states lock with 2 to 4% of the other source left in each output
+(a share of 0.96 to 0.97 in the trace), and the per-tap levels, which start at the first lock near
+their slowest value, take some 50,000 vectors to remove it. That costs them 1.8 to 2 dB of Q
+against the state at 0 degrees, in the model as well as in the design, so these tests measure the
+design against a model that shares the loss.
+
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
 finishes each stage with the model's later stages and prints, per polarization, the monitor
