@@ -1315,9 +1315,11 @@ Channel               Before         After                           First lock 
 
 The 16QAM runs in the rotated states lock with 2 to 4% of the other source left in each output
 (a share of 0.96 to 0.97 in the trace), and the per-tap levels, which start at the first lock near
-their slowest value, take some 50,000 vectors to remove it. That costs them 1.8 to 2 dB of Q
-against the state at 0 degrees, in the model as well as in the design, so these tests measure the
-design against a model that shares the loss.
+their slowest value, take some 50,000 vectors to remove it. That costs the model 1.8 to 2 dB of Q
+against the state at 0 degrees. The design shares the loss. On ``qam16_state_45``
+(``make bittrue-top NS=8 SEED=1 TEST=qam16_state_45``) it gave a BER of 1.045e-2 against the
+model's 1.10e-2 and an SNR monitor of 15.39 dB against 15.30 dB, so that test measures the design
+against a model with the same weakness.
 
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
