@@ -88,8 +88,8 @@ The description below numbers valid input vectors ``i = 0, 1, 2, ...`` from the 
 restart is a reset, a cycle with ``seq_taps_reset`` high, a retry (see the acquisition below) or
 a centering shift. The first three are restarts of the taps. Vector 0 is the first valid vector
 after the restart (a vector that arrives while ``seq_taps_reset`` is high, or the vector of a
-retry, is not counted). For every vector the unit first computes with the taps as they stand and then
-updates its registers.
+retry, is not counted). For every vector the unit first computes with the taps as they stand
+and then updates its registers.
 
 Tap and data formats
 --------------------
@@ -224,9 +224,9 @@ The update is discarded when ``seq_hold`` is high at vector ``P j + P + 17``, an
 it when the Y filters are reloaded at that vector (``seq_y_restart`` or the start of MUCMA).
 
 The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset, in
-every cycle with ``seq_taps_reset`` high, with or without a valid vector, and by a retry. A centering shift
-leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands at that vector
-(the result of the lock decisions of the vectors before it)::
+every cycle with ``seq_taps_reset`` high, with or without a valid vector, and by a retry. A
+centering shift leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands
+at that vector (the result of the lock decisions of the vectors before it)::
 
    if mimo_lock is low:          g = 4, t = 0
    else if g != 0:               t = (t + 1) mod 2048, and g = g - 1 when t was 2047
@@ -282,9 +282,9 @@ the unit acquires (the acquired flag clear at the vector of the step update), ev
 takes ``L = 8 w`` with the geared exponent ``w`` of the fixed step at that vector, and neither the
 levels nor ``gbar`` change, so the levels stay unset. The first update after the acquired flag is
 set, or after a restart when it already is, starts every level at ``L = clamp(8 cfg_mu_shift,
-8 cfg_step_min, 8 cfg_step_max)`` with the settings of that vector. At input vector ``P j + P + 16`` of update
-``j``, unless ``seq_hold`` is high or the unit acquires, each component with block sum ``S`` is
-updated as::
+8 cfg_step_min, 8 cfg_step_max)`` with the settings of that vector. At input vector
+``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the unit acquires, each
+component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
    if gbar != 0 and (S < 0) != (gbar < 0):  L = min(8 cfg_step_max, L + 2)
@@ -540,7 +540,36 @@ but not the fall of the gain, and gearing the per-tap steps like the fixed step 
 fall to that of the inner ring (``qam16_pol_state``). These trials ran on trial builds with
 ``make top-test NS=8 SEED=1``.
 
-RESULTS_PLACEHOLDER
+The cold starts in fixed polarization states were run at NS = 8 with
+``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the
+EQUALIZE attempts and the start that locked, the design's BER and its SNR monitor. On the
+random-state channel of ``freq_qam16_0`` the same run gives the first beat at cycle 13,906, a
+BER of 4.85e-3 and 16.21 dB.
+
+========================== =========== ======================== ========== ==========
+Case                       First beat  Lock                     BER        SNR monitor
+========================== =========== ======================== ========== ==========
+``qam16_state_22``         16,533      start 0                  3.54e-3    16.45 dB
+``qam16_state_40``         54,778      none in the first        1.53e-2    14.73 dB
+                                       EQUALIZE, start 0 of
+                                       a later cold attempt
+``qam16_state_45``         24,220      start 1                  1.05e-2    15.39 dB
+``qam16_state_circular``   32,740      start 2                  1.12e-2    15.52 dB
+``qam16_state_elliptic``   19,287      start 0                  1.45e-2    15.09 dB
+``qam16_operating_pos``    19,924      start 0                  1.49e-2    15.10 dB
+``qam16_operating_neg``    18,137      start 0                  1.32e-2    15.23 dB
+``qam16_pol_state``        12,945      start 0                  0 errors   24.53 dB
+``qpsk_state_45``          21,722      start 1                  9.75e-5    12.10 dB
+========================== =========== ======================== ========== ==========
+
+Every case reaches frame lock, but the 16QAM cases other than the linear state at 22.5 degrees
+read 0.7 to 1.5 dB below ``freq_qam16_0`` and slip more often (79 to 251 slips against 48),
+and ``qam16_state_45``, ``qam16_state_elliptic`` and both operating cases let one or two
+unflagged blocks leave a quadrant off. In the elliptic case (``ARGS=+trace=1024``) the equalizer locks
+from the spike at about cycle 11,000 and ``M`` then settles at 2,100 to 2,300, against 1,850 to
+2,000 on ``freq_qam16_0``, so the equalizer leaves part of that loss after the lock. At 40
+degrees ``M`` stayed between 4,100 and 5,900 from all three starts of the first EQUALIZE, so
+that state still depends on a later cold attempt.
 
 Implementation
 --------------
