@@ -281,8 +281,11 @@ A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels a
 the unit acquires (the acquired flag clear at the vector of the step update), every component
 takes ``L = 8 w`` with the geared exponent ``w`` of the fixed step at that vector, and neither the
 levels nor ``gbar`` change, so the levels stay unset. The first update after the acquired flag is
-set, or after a restart when it already is, starts every level at ``L = clamp(8 cfg_mu_shift,
-8 cfg_step_min, 8 cfg_step_max)`` with the settings of that vector. At input vector
+set, or after a restart when it already is, starts every level at ``L = clamp(8 w,
+8 cfg_step_min, 8 cfg_step_max)`` with the geared exponent ``w`` and the settings of that vector.
+Right after the first lock the gear is still 4, so the levels start at the acquisition step
+(``L = 64`` at NS = 8 with the register defaults), and with the gear at 0 they start at
+``8 cfg_mu_shift``. At input vector
 ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the unit acquires, each
 component with block sum ``S`` is updated as::
 
@@ -529,6 +532,17 @@ well off the saddle. A linear state at 45 degrees, for example, becomes ``|M11|^
 0.15 from start 1. The retries cost at most two windows of 8,192 vectors inside the EQUALIZE
 timeout of tg_seq, and the favourable states, which lock from the spike, are not affected.
 
+The levels start at the acquisition step after the lock and not at ``8 cfg_step_max``. With the
+slowest start, CMA brought the metric of ``edge_qam16_pos_run`` and ``edge_qam16_neg_run`` just
+below the threshold within about 1,000 cycles of EQUALIZE, and after the lock the almost frozen
+taps let ``M`` rise by 100 to 140 every 128 cycles (``ARGS=+trace=128``), so the lock was released
+in SOURCE and tg_seq went cold. Started at the acquisition step, ``edge_qam16_pos_run`` holds its
+first lock and gives the first beat at cycle 13,970, but its SNR monitor reads 16.27 dB against
+the model's 16.81 dB and it misses its BER margin (5,346 errors against 4,081 allowed).
+``edge_qam16_neg_run`` and ``freq_qam16_m5000`` still lose their first lock in SOURCE. The first
+passes with the first beat at cycle 49,140 from a later cold attempt, and the second reaches no
+frame lock.
+
 The per-tap levels wait for the lock because CMA on 16QAM has a large gradient noise of its own.
 An earlier trial acquired RDE with a CMA error against ``t2`` and let the per-tap levels adapt
 from the start. It acquired ``qam16_operating_pos`` and ``qam16_operating_neg`` but gave no frame
@@ -541,35 +555,38 @@ fall to that of the inner ring (``qam16_pol_state``). These trials ran on trial 
 ``make top-test NS=8 SEED=1``.
 
 The cold starts in fixed polarization states were run at NS = 8 with
-``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the
-EQUALIZE attempts and the start that locked, the design's BER and its SNR monitor. On the
-random-state channel of ``freq_qam16_0`` the same run gives the first beat at cycle 13,906, a
-BER of 4.85e-3 and 16.21 dB.
+``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the start
+that locked, the design's BER and its SNR monitor. On the random-state channel of
+``freq_qam16_0`` the same run gives the first beat at cycle 13,778, a BER of 4.66e-3 and
+16.29 dB.
 
 ========================== =========== ======================== ========== ==========
 Case                       First beat  Lock                     BER        SNR monitor
 ========================== =========== ======================== ========== ==========
-``qam16_state_22``         16,533      start 0                  3.54e-3    16.45 dB
-``qam16_state_40``         54,778      none in the first        1.53e-2    14.73 dB
-                                       EQUALIZE, start 0 of
-                                       a later cold attempt
-``qam16_state_45``         24,220      start 1                  1.05e-2    15.39 dB
-``qam16_state_circular``   32,740      start 2                  1.12e-2    15.52 dB
-``qam16_state_elliptic``   19,287      start 0                  1.45e-2    15.09 dB
-``qam16_operating_pos``    19,924      start 0                  1.49e-2    15.10 dB
-``qam16_operating_neg``    18,137      start 0                  1.32e-2    15.23 dB
-``qam16_pol_state``        12,945      start 0                  0 errors   24.53 dB
-``qpsk_state_45``          21,722      start 1                  9.75e-5    12.10 dB
+``qam16_state_22``         15,636      start 0                  3.92e-3    16.36 dB
+``qam16_state_40``         54,778      start 0 of a later cold  1.27e-2    14.92 dB
+                                       attempt
+``qam16_state_45``         24,220      start 1                  9.36e-3    15.54 dB
+``qam16_state_67``         50,678      start 0 of a later cold  4.59e-3    16.26 dB
+                                       attempt
+``qam16_state_circular``   32,676      start 2                  1.01e-2    15.48 dB
+``qam16_state_elliptic``   18,519      start 0                  1.04e-2    15.41 dB
+``qam16_operating_pos``    19,475      start 0                  1.33e-2    15.16 dB
+``qam16_operating_neg``    18,009      start 0                  1.26e-2    15.33 dB
+``qam16_pol_state``        12,945      start 0                  0 errors   24.52 dB
+``qpsk_state_45``          21,722      start 1                  1.06e-4    12.10 dB
 ========================== =========== ======================== ========== ==========
 
-Every case reaches frame lock, but the 16QAM cases other than the linear state at 22.5 degrees
-read 0.7 to 1.5 dB below ``freq_qam16_0`` and slip more often (79 to 251 slips against 48),
-and ``qam16_state_45``, ``qam16_state_elliptic`` and both operating cases let one or two
-unflagged blocks leave a quadrant off. In the elliptic case (``ARGS=+trace=1024``) the equalizer locks
-from the spike at about cycle 11,000 and ``M`` then settles at 2,100 to 2,300, against 1,850 to
-2,000 on ``freq_qam16_0``, so the equalizer leaves part of that loss after the lock. At 40
-degrees ``M`` stayed between 4,100 and 5,900 from all three starts of the first EQUALIZE, so
-that state still depends on a later cold attempt.
+Every case reaches frame lock. The 16QAM runs at 40 and 45 degrees, circular, elliptic and the
+two operating cases read 0.8 to 1.4 dB below ``freq_qam16_0``, those that lock in the first
+EQUALIZE slip more often (74 to 235 slips against 35), and ``qam16_state_45``,
+``qam16_state_circular`` and both operating cases let one or two unflagged blocks leave a
+quadrant off. The equalizer leaves part of that loss. On the elliptic
+state (``ARGS=+trace=1024``, with the levels started at ``8 cfg_mu_shift``) ``M`` settled at
+2,100 to 2,300 after the lock, against 1,850 to 2,000 on ``freq_qam16_0``. At 40 and 67.5
+degrees no start of the first EQUALIZE brought ``M`` below the threshold (at 40 degrees it
+stayed between 4,100 and 5,900 with ``ARGS=+trace=512``), and the lock came from the spike in a
+later cold attempt. We have not found why.
 
 Implementation
 --------------

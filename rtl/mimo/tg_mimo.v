@@ -85,7 +85,6 @@ module tg_mimo #(
 
   // Configuration taken with the vector, like the commands
   reg                   mode_q;
-  reg  [           4:0] mu_shift_q;
   reg  [          15:0] cma_r2_q;
   reg  [          47:0] rde_r2_q;
   reg  [           4:0] step_min_q;
@@ -106,7 +105,6 @@ module tg_mimo #(
       out_valid_reg   <= 1'b0;
       sat_toggle_q    <= {SAT_GROUPS{1'b0}};
       mode_q          <= 1'b0;
-      mu_shift_q      <= 5'd0;
       cma_r2_q        <= 16'd0;
       rde_r2_q        <= 48'd0;
       step_min_q      <= 5'd0;
@@ -125,7 +123,6 @@ module tg_mimo #(
       out_valid_reg   <= valid_q;
       sat_toggle_q    <= sat_toggle;
       mode_q          <= cfg_mode;
-      mu_shift_q      <= cfg_mu_shift;
       cma_r2_q        <= cfg_cma_r2;
       rde_r2_q        <= cfg_rde_r2;
       step_min_q      <= cfg_step_min;
@@ -286,11 +283,11 @@ module tg_mimo #(
   localparam GEAR_FALL_LOG2 = 11;
   localparam integer GEAR_FLOOR_I = 8 + $clog2(NSYM / 4);
   localparam [5:0] GEAR_FLOOR = GEAR_FLOOR_I[5:0];
-  reg  [               2:0] gear_reg;
-  reg  [               2:0] gear_next;
-  reg  [GEAR_FALL_LOG2-1:0] gear_count_reg;
-  reg  [GEAR_FALL_LOG2-1:0] gear_count_next;
-  reg  [               4:0] geared_shift_q;
+  reg [               2:0] gear_reg;
+  reg [               2:0] gear_next;
+  reg [GEAR_FALL_LOG2-1:0] gear_count_reg;
+  reg [GEAR_FALL_LOG2-1:0] gear_count_next;
+  reg [               4:0] geared_shift_q;
 
   function [4:0] geared;
     input [4:0] shift;
@@ -372,19 +369,18 @@ module tg_mimo #(
   wire [NCOEF*32-1:0] delta_step;
 
   tg_mimo_step u_step (
-      .ctrl_clk    (ctrl_clk),
-      .data_clk    (data_clk),
-      .rst_n       (rst_n),
-      .restart     (restart),
-      .update      (step_update),
+      .ctrl_clk       (ctrl_clk),
+      .data_clk       (data_clk),
+      .rst_n          (rst_n),
+      .restart        (restart),
+      .update         (step_update),
       .acquire_restart(taps_restart),
-      .acquire_done (valid_q && lock_reg),
-      .acquire_shift(geared_shift_q),
-      .cfg_mu_shift(mu_shift_q),
-      .cfg_step_min(step_min_q),
-      .cfg_step_max(step_max_q),
-      .block_sum   (block_sum),
-      .delta       (delta_step)
+      .acquire_done   (valid_q && lock_reg),
+      .acquire_shift  (geared_shift_q),
+      .cfg_step_min   (step_min_q),
+      .cfg_step_max   (step_max_q),
+      .block_sum      (block_sum),
+      .delta          (delta_step)
   );
 
   // MUCMA starts from the restart rule: the first valid vector with seq_mucma_en high after a valid

@@ -240,22 +240,22 @@ module tg_mimo_grad #(
   endgenerate
 
   // Stages 2 and 3: modulus and error
-  reg        [LANES*2*PW-1:0] modulus_reg;
-  reg        [LANES*2*PW-1:0] modulus_next;
-  reg        [LANES*2*DW-1:0] error_reg;
-  reg        [LANES*2*DW-1:0] error_next;
-  reg        [LANES*2*DW-1:0] metric_error_reg;
-  reg        [LANES*2*DW-1:0] metric_error_next;
-  wire       [          15:0] ring1 = cfg_rde_r2[15:0];
-  wire       [          15:0] ring2 = cfg_rde_r2[31:16];
-  wire       [          15:0] ring3 = cfg_rde_r2[47:32];
-  wire       [          16:0] ring_mid1 = ({1'b0, ring1} + {1'b0, ring2}) >> 1;
-  wire       [          16:0] ring_mid2 = ({1'b0, ring2} + {1'b0, ring3}) >> 1;
+  reg [LANES*2*PW-1:0] modulus_reg;
+  reg [LANES*2*PW-1:0] modulus_next;
+  reg [LANES*2*DW-1:0] error_reg;
+  reg [LANES*2*DW-1:0] error_next;
+  reg [LANES*2*DW-1:0] metric_error_reg;
+  reg [LANES*2*DW-1:0] metric_error_next;
+  wire [15:0] ring1 = cfg_rde_r2[15:0];
+  wire [15:0] ring2 = cfg_rde_r2[31:16];
+  wire [15:0] ring3 = cfg_rde_r2[47:32];
+  wire [16:0] ring_mid1 = ({1'b0, ring1} + {1'b0, ring2}) >> 1;
+  wire [16:0] ring_mid2 = ({1'b0, ring2} + {1'b0, ring3}) >> 1;
   // 16QAM acquires with CMA against 21/16 of the middle ring, close to E|s|^4 / E|s|^2 = 1.32
-  wire       [          16:0] acquire_r2 = {1'b0, ring2} + {3'd0, ring2[15:2]} + {5'd0, ring2[15:4]};
-  reg        [        PW-1:0] modulus;
-  reg signed [        AW-1:0] error_full;
-  reg signed [        AW-1:0] error_acquire;
+  wire [16:0] acquire_r2 = {1'b0, ring2} + {3'd0, ring2[15:2]} + {5'd0, ring2[15:4]};
+  reg [PW-1:0] modulus;
+  reg signed [AW-1:0] error_full;
+  reg signed [AW-1:0] error_acquire;
 
   // All errors are formed beside the ring compares, so only a mux follows the adders
   function signed [AW-1:0] ring_error;

@@ -15,7 +15,6 @@ module tg_mimo_step (
     input  wire                       acquire_restart,
     input  wire                       acquire_done,
     input  wire [                4:0] acquire_shift,
-    input  wire [                4:0] cfg_mu_shift,
     input  wire [                4:0] cfg_step_min,
     input  wire [                4:0] cfg_step_max,
     input  wire [4*`TG_NTAP*2*32-1:0] block_sum,
@@ -49,10 +48,13 @@ module tg_mimo_step (
     end
   endfunction
 
+  // The levels start from the geared exponent, so after the first lock they begin at the
+  // acquisition step and not at the slowest one, which would freeze taps that CMA has only just
+  // brought below the lock threshold while the timing loop still moves
   wire [LW-1:0] level_min = {cfg_step_min, 3'd0};
   wire [LW-1:0] level_max = {cfg_step_max, 3'd0};
-  wire [LW-1:0] level_start = ({cfg_mu_shift, 3'd0} < level_min) ? level_min :
-      ({cfg_mu_shift, 3'd0} > level_max) ? level_max : {cfg_mu_shift, 3'd0};
+  wire [LW-1:0] level_start = ({acquire_shift, 3'd0} < level_min) ? level_min :
+      ({acquire_shift, 3'd0} > level_max) ? level_max : {acquire_shift, 3'd0};
 
   reg [LW-1:0] level_reg[0:NCOEF-1];
 
