@@ -14,6 +14,9 @@ int ceil_log2(int v) {
   return r;
 }
 
+// Input vectors after reset or restart that may be upstream leftovers (F)
+constexpr long kLeftovers = 16;
+
 // Search rotations, round(64 cos) and round(64 sin) of the test phases
 constexpr int kSearchCos[32] = {45, 47, 49, 51, 53, 55, 56, 58, 59, 60, 61, 62, 63, 63, 64, 64,
                                 64, 64, 64, 63, 63, 62, 61, 60, 59, 58, 56, 55, 53, 51, 49, 47};
@@ -190,7 +193,7 @@ CprOutput CprModel::step(const CprInput& in) {
 
   // Lock counter
   long decided = n - look_ahead_ - levels_ - 23;
-  bool frozen = in.restart || n < restart_point_ + 32;
+  bool frozen = in.restart || n < restart_point_ + kLeftovers + 2 * look_ahead_ + levels_ + 23;
   if (!frozen && decided >= 0 && estimates_.count(decided)) {
     bool good = estimates_[decided].good;
     if (good == lock_) {
@@ -204,7 +207,7 @@ CprOutput CprModel::step(const CprInput& in) {
   // Output vector n - D
   long leaving = n - delay_;
   out.vector = leaving;
-  long first = restart_point_ + 12 - look_ahead_ - levels_;
+  long first = restart_point_ + kLeftovers + look_ahead_ + 3;
   if (!restarting_ && leaving >= first && estimates_.count(leaving)) {
     if (unwrapped_to_ < first) {
       prev_phi_[0] = prev_phi_[1] = 0;
