@@ -60,8 +60,8 @@ void MimoModel::reset_taps(int start) {
     acc_[f][kCenterTap] = MimoTap{kStartTaps[start][f][0] << kFraction, kStartTaps[start][f][1] << kFraction};
 }
 
-void MimoModel::reset_levels(const MimoConfig& config) {
-  int level = std::max(8 * config.step_min, std::min(8 * config.step_max, 8 * config.mu_shift));
+void MimoModel::reset_levels(const MimoConfig& config, int shift) {
+  int level = std::max(8 * config.step_min, std::min(8 * config.step_max, 8 * shift));
   for (auto& filter : level_)
     for (auto& t : filter) t = {level, level};
   for (auto& filter : smoothed_)
@@ -345,8 +345,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
       auto& r = rounded_[j];
       auto& sum = sums_[j];
       const int shift = step_exponent(cfg.mu_shift);
-      // Levels stay unset while the unit acquires and start at the first update after that
-      if (per_tap && !acquiring && !levels_ready_) reset_levels(cfg);
+      // Levels stay unset while the unit acquires and start from the geared step after that
+      if (per_tap && !acquiring && !levels_ready_) reset_levels(cfg, shift);
       for (int f = 0; f < 4; ++f) {
         for (int k = 0; k < kTaps; ++k) {
           if (!per_tap) {

@@ -122,7 +122,7 @@ class MimoModel {
 
   void reset_taps(int start = 0);
   void restart();
-  void reset_levels(const MimoConfig& config);
+  void reset_levels(const MimoConfig& config, int shift);
   Block compute_block(long absolute, long relative, const MimoInput& before, const MimoInput& now,
                       const MimoInput& after) const;
   void compute_errors(Block& b, const MimoConfig& config, bool acquiring) const;

@@ -461,10 +461,9 @@ def acquisition_error(power):
 class StepLevels:
     """Per-tap step levels in eighths of an octave, one per real tap component, and their smoothed gradients."""
 
-    def __init__(self, shift, low, high):
+    def __init__(self, low, high):
         self.low = 8 * low
         self.high = 8 * high
-        self.start = int(np.clip(8 * shift, self.low, self.high))
         self.level = None
         self.smoothed = None
 
@@ -472,11 +471,12 @@ class StepLevels:
         self.level = None
         self.smoothed = None
 
-    def update(self, total):
-        """Returns the factor of each component for this update, then moves the levels for the next one."""
+    def update(self, total, shift):
+        """Returns the factor of each component for this update, then moves the levels for the next one.
+        Unset levels start from the geared fixed-step exponent of this update."""
         parts = np.stack([total.real, total.imag], axis=-1)
         if self.level is None:
-            self.level = np.full(parts.shape, self.start)
+            self.level = np.full(parts.shape, int(np.clip(8 * shift, self.low, self.high)))
             self.smoothed = np.zeros(parts.shape)
         factor = 2.0 ** (-self.level / 8)
         factor = factor[..., 0] + 1j * factor[..., 1]
@@ -524,7 +524,7 @@ class Mimo:
         self.period = update_blocks(nsym)
         self.delay = self.period + (19 if self.per_tap else 17)
         self.floor = 8 + int(np.log2(nsym // 4))
-        self.levels = StepLevels(shift, low, high) if self.per_tap else None
+        self.levels = StepLevels(low, high) if self.per_tap else None
         self.samples = np.zeros((2, capacity), dtype=complex)
         self.filled = 0
         self.out = np.zeros((2, capacity // 2), dtype=complex)
@@ -620,7 +620,7 @@ class Mimo:
         gear = self.gear_before.pop(rounding)
         acquired = self.acquired_before.pop(rounding)
         if self.per_tap and acquired:
-            change = scaled(total, self.levels.update(total))
+            change = scaled(total, self.levels.update(total, self.exponent(gear)))
         else:
             change = total * 2.0 ** -self.exponent(gear)
             if self.per_tap:
