@@ -2460,6 +2460,13 @@ Coarse frequency
    specification. The chain leaves those first vectors undefined, and the quadrant of the whole run
    follows from them.
 
+   The tg_cpr specification now lets the first 16 input vectors after reset or a restart go by
+   before any estimate reaches them (Unwrap), and the bit-true model follows it. With that tg_cpr
+   and the tg_mimo of the geared level start, ``make bittrue-top NS=8 SEED=1`` gives the design's
+   beats in every symbol on ``freq_qam16_0`` (273,870 symbols), ``clean`` (164,550),
+   ``escalation`` (236,472) and ``qpsk_state_45`` (226,998), and tg_mimo, tg_foe and tg_cpr agree
+   in every vector compared. The other tests above were not run again on that tree.
+
 The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit 2070736
 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come within 8,192
 adapting vectors") into ae04e85. That tree was built on its own (``BUILD=bld``) and given the same
