@@ -56,8 +56,8 @@ module tg_frm_table #(
   wire [5:0] slot_ahead = slot + LEVELS[5:0];
   wire [LANE_W-1:0] ahead_offset = entry_offset_reg[slot_ahead];
   wire ahead_seed = entry_seed_reg[slot_ahead];
-  wire [LANE_W+1:0] ahead_leaf = {ahead_offset, ahead_seed, 1'b0};
-  wire [2*COUNT_BITS-1:0] ahead_counts = counts[ahead_leaf*COUNT_BITS+:2*COUNT_BITS];
+  wire [LANE_W:0] ahead_pair = {ahead_offset, ahead_seed};
+  wire [2*COUNT_BITS-1:0] ahead_counts = counts[ahead_pair*(2*COUNT_BITS)+:2*COUNT_BITS];
   reg [2*COUNT_BITS-1:0] own_counts_reg[0:LEVELS-1];
   integer stage;
 
