@@ -2465,8 +2465,7 @@ Coarse frequency
    and the tg_mimo of the geared level start, ``make bittrue-top NS=8 SEED=1`` gives the design's
    beats in every symbol on ``freq_qam16_0`` (273,870 symbols), ``clean`` (164,550),
    ``escalation`` (236,472) and ``qpsk_state_45`` (226,998), and tg_mimo, tg_foe and tg_cpr agree
-   in every vector compared. The other tests above were not run again on that tree, and none of
-   these runs was repeated after the per-tap levels came to wait for the settled flag of tg_mimo.
+   in every vector compared. The other tests above were not run again on that tree.
 
 The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit 2070736
 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come within 8,192
