@@ -96,9 +96,10 @@ Synthesis of the units
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
 except tg_seq and tg_csr, whose figures are from the earlier
 ``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
-changed little since. tg_srcmon, tg_demap, tg_cpr, tg_frm, tg_ingress, tg_tr and tg_cdc are from
-the synthesis step of their latest ``make pnr`` runs, and tg_foe from ``make synth-unit`` on its
-latest RTL. The slack is
+changed little since. tg_srcmon, tg_demap, tg_cpr, tg_frm, tg_ingress, tg_tr, tg_cdc and tg_mimo
+are from the synthesis step of their latest ``make pnr`` runs, and tg_foe from ``make synth-unit``
+on its latest RTL. tg_frm (the best-count hunt), tg_tr (the determinant detector) and tg_mimo
+are of commit 7981f20. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -122,16 +123,17 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - lane step of the cross twiddle (``u_pol_x.u_cross_twiddle.g_lane[2].g_cross.u_lane.cyc_reg[1]``,
        32 loads) to a product register of tg_cdc_cmul (``u_mul.rr_high_reg[19]``)
    * - tg_tr
-     - 144,866
-     - 27,050
-     - +25
-     - detector energy ``u_gardner.energy17_reg`` to the coherence mean
-       (``u_energy_coherence.mean_reg``)
+     - 195,406
+     - 36,842
+     - -144
+     - a smoothed term of the determinant detector ``u_determinant.smooth_prev_reg`` to its
+       upper product half ``u_determinant.high20_reg`` (see "Failing paths")
    * - tg_mimo
-     - 781,519
-     - 96,677
-     - +7
-     - FIR adder tree, stage 1 to stage 2
+     - 784,855
+     - 97,113
+     - -218
+     - ``mucma_corr[163]`` (input) to the gradient product ``u_grad.weight_prod_reg[263]``
+       (see "Failing paths")
    * - tg_srcmon
      - 67,852
      - 9,731
@@ -149,10 +151,11 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - a registered copy of the window size through the shifter to a 21-bit window difference
        (``u_bps_x.g_test[31].u_window.window_reg`` to ``u_vv_y.u_window_re.sums_reg``)
    * - tg_frm
-     - 11,105
-     - 2,359
-     - +9
-     - ``in_valid`` to the lock counter ``u_lock.miss_y_reg``
+     - 13,324
+     - 2,943
+     - +199
+     - the Y offset ``u_lock.offset_y_reg`` to a count of the X hunt table
+       (``u_lock.u_table_x.entry_count_reg``)
    * - tg_demap
      - 32,907
      - 7,084
@@ -522,9 +525,10 @@ Each line comes from ``make pnr DESIGN=<unit> NS=8``. Slacks are in ps, after ro
 extracted parasitics. Open nets are signal nets of two or more pins without a wire. The wall time
 is that of layout and of the equivalence check, on a shared machine with four threads each. The
 rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
-two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr, tg_frm,
-tg_ingress and tg_tr come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``)
-under a load of 25 to 40. tg_csr's row is its run with the 5 ps hold margin.
+two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr and tg_ingress
+come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load
+of 25 to 40. tg_frm's row is from the RTL of commit 7981f20 (the best-count hunt), with two
+threads under a load of 30 to 40. tg_csr's row is its run with the 5 ps hold margin.
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -548,14 +552,14 @@ under a load of 25 to 40. tg_csr's row is its run with the 5 ps hold margin.
      - equivalent
      - 61 s and 2 s
    * - tg_frm
-     - 0 of 15,802
+     - 0 of 19,177
      - 0
-     - +528.6
-     - +69.4
-     - +979.0
-     - +5.2
+     - +566.6
+     - +66.3
+     - +974.2
+     - +4.2
      - equivalent
-     - 144 s and 9 s
+     - 1,301 s and 53 s
    * - tg_csr
      - 0 of 21,995
      - 0
@@ -626,7 +630,9 @@ shared 8-core machine. Its synthesis step gave the 439,920 cells above, and the 
 542,482 cells besides fill, tap and decap cells, in 72,865 um2 at 57% utilization. The layout took
 7,111 s of wall time at a peak of 6.5 GB (detailed routing). Its per-corner report and its
 equivalence check were started by hand after the layout, side by side, because the make run had
-been stopped during the layout to give the check a longer budget (``EQ_WALL=4000``).
+been stopped during the layout to give the check a longer budget (``EQ_WALL=4000``). The RTL of
+tg_cdc has not changed since, and the reference written from the RTL of commit 7981f20 is the
+same as that of the layout run, so the checks below take that routed netlist.
 
 .. list-table:: tg_cdc at NS = 8
    :header-rows: 1
@@ -644,7 +650,7 @@ been stopped during the layout to give the check a longer budget (``EQ_WALL=4000
      - +40.2
      - +765.6
      - +5.8
-     - not finished when this was written
+     - see below
 
 The latest path at the slow corner runs from the input ``coef_addr[0]`` to the coefficient read
 register ``u_coef.coef_rd_data[19]``. The stages took these times.
@@ -682,6 +688,38 @@ register ``u_coef.coef_rd_data[19]``. The stages took these times.
      - 6.5 GB
      - 0 violations
 
+The check of the routed netlist against the RTL in one step
+(``make eqcheck-unit DESIGN=tg_cdc NS=8 EQ_WALL=4000 IMPL_THREADS=3``) ran out of its wall
+budget with no verdict: 4,001 s of wall time, 975 s of CPU on three threads at a load of 33 to
+40, and a peak of 9.7 GB. It wrote no step into its certificate folder, where the earlier run, on
+a machine less loaded, had written its first step after 19 minutes and 5,749 steps when it was
+stopped at 23 minutes. So on the loaded machine the check did not get past its set-up, which has
+much to map. The reference holds 79,901 register bits and the routed netlist 69,583. The
+synthesis ladder lists 69,584 registers as kept, 5,437 as merged with an equal register, 3,980 as
+constants, 616 as unread and 288 as twins. The ladder ends at the synthesized
+netlist, while the routed one adds 68,963 hold buffers and resizes cells, so its last step has
+no hint. The router also removed one register whose output nothing reads
+(``u_pol_x.u_inverse_twiddle.g_lane[2].g_cross.u_lane.u_mul.rr_low_reg[0]``).
+
+The check is therefore split at the synthesized netlist (``make eqcheck-split DESIGN=tg_cdc
+NS=8``). Its first step proves the routed netlist equal to the synthesized one register by
+register, which needs no hints because the router renames no register. Its second step proves
+the synthesized netlist equal to the RTL, with a ladder that ends exactly at that netlist.
+
+.. list-table:: tg_cdc at NS = 8, the split equivalence check
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time, CPU, peak memory
+   * - routed netlist against synthesized netlist (``make eqcheck-route``)
+     - equivalent, register by register (69,584 and 69,583 registers, the one without a reader
+       is a compare point of the synthesized netlist alone)
+     - 109 s, 67 s, 1.6 GB (and 157 s in the make run)
+   * - synthesized netlist against RTL (``eqcheck-unit`` with ``EQ_NETLIST``)
+     - running when this was written
+     -
+
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
 whose D input depends only on unit inputs (``in_x_data`` and the enable ``in_accept``, which is
@@ -690,12 +728,11 @@ It stayed there for 18 passes, while repair reported rows packed too tightly for
 that it wanted, and was met in the three passes after that. The 5 ps margin was enough for
 tg_cdc, so the configuration gives it no margin of its own.
 
-tg_mimo was not started. Its unit synthesis at NS = 8 gave 781,519 cells before the change of
-commit a23ad61, 2.5 times tg_cpr and 1.8 times tg_cdc. tg_cpr took 24 minutes of layout and 15 of
-equivalence check at a load of 25 to 40, and tg_cdc took 119 minutes of layout at a load of 30 to
-40. At that pace tg_mimo needs about three and a half hours of layout and an hour or more of
-equivalence check, with a peak near 12 GB in detailed routing if memory grows with the cells as
-from tg_cdc (6.5 GB), so it could not finish in the time that was left, and it was not started.
+tg_mimo was laid out by ``make pnr DESIGN=tg_mimo NS=8`` with four threads on the RTL of commit
+7981f20, at a load of 17 to 40. Its synthesis step gave 784,855 cells, 97,113 of them registers,
+and misses the clock by 218 ps by the estimate (see "Failing paths"). The layout was still
+running when this was written. Its floorplan and global placement took 45 minutes at a peak of
+6.6 GB (global placement), and resizing and detailed placement 20 minutes at 4.8 GB.
 
 Failing paths
 -------------
@@ -719,6 +756,16 @@ stated) and the logic in between.
        Layout meets the unit with 18.4 ps to spare at the slow corner, so only the estimate
        misses. Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by
        one cycle, which the specification and model of tg_foe would have to follow.
+   * - tg_mimo
+     - ``mucma_corr[163]`` (input) to ``u_grad.weight_prod_reg[263]``
+     - -218
+     - the 16 x 9 MUCMA weight product of a correlation input and ``cfg_mucma_gamma``, which
+       starts at the unit input after its 500 ps input delay. The estimate's own path list
+       also misses from ``step_enable_q`` to ``u_taps.sat_toggle_reg[9]`` (-175 ps) and in
+       the centroid division (``u_centroid.moment_group_reg`` to ``remainder_reg``, -150 ps).
+       The same unit met the estimate by 7 ps before commit a23ad61. Registering
+       ``mucma_corr`` ahead of the product delays the weights by one cycle, which the
+       specification and model of tg_mimo would have to follow
 
 The path from ``seq_ted_select`` into the detector difference of tg_tr (-30 ps) did not miss in
 the synthesis that followed the lock detector's energy contrast and the new division by 6 of the
@@ -875,9 +922,11 @@ below.
 
 ``make gate-synth`` was started again on the RTL of commit ba47a2d, with two threads, to run
 both checks on today's RTL. At a load of 30 to 40 it got about a fifth of a core, and it was
-stopped after 73 minutes of wall time and 15 minutes of CPU, at 5.6 GB, still in synthesis. So
-neither ``make gate-reset`` nor ``make gate-clean`` has run on a netlist with the tg_demap and
-tg_cpr changes, and the clean test in the form below has not run on any netlist.
+stopped after 73 minutes of wall time and 15 minutes of CPU, at 5.6 GB, still in synthesis. It
+was not run on the RTL of commit 7981f20 either, because the tg_mimo layout and the tg_cdc
+equivalence check held most of the memory that these runs may share. So neither
+``make gate-reset`` nor ``make gate-clean`` has run on a netlist with the tg_demap and tg_cpr
+changes, and the clean test in the form below has not run on any netlist.
 
 ``m_axis_tlast`` and ``m_axis_tuser`` came from the read register of the output FIFO's RAM
 (``tg_demap_fifo``), which holds no value until the first beat is read. tg_demap now drives both
@@ -893,16 +942,40 @@ a DPI library together with a stand-in for the translated class (``dv/gate/shim/
 and runs on a thread of its own. Each ``eval()`` of the testbench hands its inputs to
 ``tb_gate_clean``, which applies them, lets the clock change half a step later and returns the
 outputs after another half step. The data inputs never change in the step that raises the
-clock, so no register samples a changing input. Before a netlist of today's RTL was ready, the
-bench was run by hand on the RTL in the same simulator. The ``smoke`` case passed. The ``clean``
-case from x in four states failed: 40,170 cycles in 470 s (85 cycles a second, 4.3 GB) with no
-frame lock and no beat, and with no control output unknown after reset. The RTL's data registers
-have no reset and start at x there, unlike the random two-state start of the RTL tests. A second
-run with tg_top in two states from random values (the simulator's trial mode) failed the same
-way, 40,170 cycles in 731 s at 4.7 GB. The clean case is one of the CI tests of the translated
-testbench (``make top-test NS=8 TEST=clean SEED=1``), which was not run on this RTL here. The
-fault most likely lies in the DPI bench or in how the simulator runs it, and it was not found.
-Until it is, a failure of ``make gate-clean`` says nothing of the netlist.
+clock, so no register samples a changing input.
+
+``make gate-clean-rtl`` runs the same bench on the RTL, so that a failure of ``gate-clean`` can
+be put on the netlist. The bench failed ``clean`` on the RTL at first because the simulator's
+``-G`` sets parameters of the top module only. tg_top was therefore built at its default
+``NS = 128`` and fed the ``NS = 8`` stimulus, and it stayed in the timing state. The benches now
+give tg_top their own ``NS`` when ``GATE_RTL`` is defined, which only the RTL run does, because
+the flat netlist has no parameter. With that change the RTL passes ``clean`` through the bench.
+
+.. list-table:: The clean bench on the RTL at NS = 8, seed 1 (``make gate-clean-rtl``)
+   :header-rows: 1
+
+   * - Start of the registers
+     - Result
+     - Wall time, peak
+   * - random two-state values in tg_top (the default, as in the RTL tests)
+     - passes. First beat at cycle 11,920, 27,614 beats, 438 complete superframes, 331,128
+       payload bits with no error, no suspect beat after lock
+     - 414 s, 0.8 GB
+   * - every register at 0 (``GATE_RTL_START=--x-initial 0``)
+     - passes with the same figures
+     - 429 s, 0.7 GB
+   * - x in four states (``GATE_RTL_START=``)
+     - fails. No frame lock in 40,000 cycles. The sequencer goes round TIMING, SOURCE, FINE
+       and EQUALIZE and never reaches PHASE
+     - 363 s, 0.7 GB
+
+The translated testbench (``make top-test NS=8 TEST=clean SEED=1``) gave the same first beat,
+beat count and bit count on this RTL in the regression. From x in four states, the input data of
+tg_cpr are known from cycle 8,500 on, but the lane-0 window sums of both polarizations
+(``u_vv_x`` and ``u_vv_y``, the magnitude and the incoherent sum) stay x through cycle 14,000.
+The lock decision is then x, the RTL's ``if`` takes the ``else`` branch, and the lock flips every
+run length. Which register of ``tg_cpr_vv`` keeps the x was not traced. The netlist run starts
+every cell register from a random value, so this does not reach ``gate-clean``.
 
 An earlier probe of the tg_cpr netlist from x showed ``cpr_lock`` unknown. The cause is not a
 register without reset but the running-sum base of ``tg_cpr_window``. The base is reset, but it
@@ -1203,8 +1276,8 @@ figures of every unit after these changes are those of Synthesis of the units ab
 What was not run
 ----------------
 
-Layout was run on every unit but tg_mimo (781,519 cells), which was not started (see Layout of
-the units). tg_cpr (307,183 cells) took
+Layout was run on every unit. The tg_mimo layout (784,855 cells) had not finished when this was
+written (see Layout of the units). tg_cpr (307,183 cells) took
 24 minutes of layout and 15 of equivalence check at a load of 25 to 40. Layout time followed the
 load of the shared machine more than the size: tg_srcmon (63,313 cells) took 20 minutes while the
 machine was busy, and tg_ingress (38,930) under 6 minutes at a load of about 30. The tg_cpr row
@@ -1224,9 +1297,9 @@ four threads, and tg_cdc 5 minutes of CPU in the synthesis step of its latest la
 at NS = 8 was synthesized flat in 32 minutes on the RTL of commit 9747749, and a later run on
 today's RTL was stopped unfinished (see Simulation of the netlist).
 
-The equivalence checks of tg_csr, tg_demap, tg_frm, tg_ingress and tg_tr let an x in the
+The equivalence checks of tg_cdc, tg_csr, tg_demap, tg_frm, tg_ingress and tg_tr let an x in the
 reference take any value. The tg_csr x came from a read past the end of ``counts``, which is now bounded, and its
 check has not been run again since. The tg_demap reference holds x in the ``fraction`` of its log2 units
-(``u_mon``). The references of tg_frm, tg_ingress and tg_tr hold an x constant, which the
+(``u_mon``). The references of tg_cdc, tg_frm, tg_ingress and tg_tr hold an x constant, which the
 synthesis notes do not place.
 
