@@ -23,8 +23,9 @@ export HOLD_SLACK_MARGIN = 5
 
 # tg_cpr lost 11 ps of hold between global and detailed routing and ended 5.8 ps short at the fast
 # corner with 5 ps. Its repair after clock tree synthesis stops at the buffer limit with either
-# margin, and the repair after global routing meets 15 ps within its own limit.
-ifeq ($(DESIGN),tg_cpr)
+# margin, and the repair after global routing meets 15 ps within its own limit. tg_tr on the
+# determinant detector lost 5.8 ps the same way and ended 0.2 ps short.
+ifneq ($(filter tg_cpr tg_tr,$(DESIGN)),)
 export HOLD_SLACK_MARGIN = 15
 endif
 
