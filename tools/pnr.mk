@@ -9,7 +9,7 @@ UNIT_DIR = $(IMPL)/$(DESIGN)_ns$(NS)
 UNIT_NS = $(if $(shell grep -ls 'parameter NS' rtl/*/$(DESIGN).v),$(NS))
 UNIT_TOPS := $(addprefix tg_,$(UNITS))
 
-.PHONY: synth-unit synth-units pnr pnr-flow pnr-report eqcheck-unit
+.PHONY: synth-unit synth-units pnr pnr-flow pnr-from-cts pnr-report eqcheck-unit
 
 # Unit synthesis at the slow corner
 synth-unit: flow-home
@@ -46,6 +46,16 @@ pnr-flow: flow-home
 	cd $(FLOW_DIR) && /usr/bin/time -f "flow wall %e s, peak %M KB" $(MAKE) $(FLOW_ARGS) > flow.log 2>&1 \
 		|| (tail -30 flow.log; exit 1)
 	tail -1 $(FLOW_DIR)/flow.log
+
+# Layout again from clock tree synthesis on the placement of the last run, for a setting that
+# acts only from there, such as the hold margin. The flow's make would redo every stage unless
+# it is told to keep the netlist that it copied.
+pnr-from-cts: flow-home
+	cd $(FLOW_DIR) && $(MAKE) $(FLOW_ARGS) clean_cts > clean_cts.log 2>&1
+	cd $(FLOW_DIR) && /usr/bin/time -f "flow wall %e s, peak %M KB" $(MAKE) $(FLOW_ARGS) \
+		-o $(FLOW_RESULTS)/1_2_yosys.v -o $(FLOW_RESULTS)/1_2_yosys.sdc > flow_cts.log 2>&1 \
+		|| (tail -30 flow_cts.log; exit 1)
+	tail -1 $(FLOW_DIR)/flow_cts.log
 
 # Open nets, router violations, and setup and hold at both corners
 pnr-report:
