@@ -527,8 +527,21 @@ is that of layout and of the equivalence check, on a shared machine with four th
 rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
 two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr and tg_ingress
 come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load
-of 25 to 40. tg_frm's row is from the RTL of commit 7981f20 (the best-count hunt), with two
-threads under a load of 30 to 40. tg_csr's row is its run with the 5 ps hold margin.
+of 25 to 40. The rows of tg_frm (the best-count hunt) and tg_tr (the determinant detector) are
+from the RTL of commit 7981f20, with two threads under a load of 17 to 40. tg_csr's row is its run
+with the 5 ps hold margin.
+
+tg_tr on the determinant detector misses hold at the fast corner by 0.2 ps, from a Farrow output
+(``g_slot[1].u_farrow.g_real[0].g_point[0].y11_reg[2]``) through two buffers to a tone register
+(``u_tones.now12_reg[1][0][2]``). Its repair after clock tree synthesis stopped at the buffer
+limit with 42,916 hold buffers, the repair after global routing met the 5 ps margin with 6,897
+more, and detailed routing took 5.8 ps from that, as it took 11 ps from tg_cpr. The configuration
+now gives tg_tr the 15 ps margin of tg_cpr. The equivalence check of the 5 ps layout was stopped
+after 1,050 s, with no verdict, to keep the memory of the runs in bounds while the tg_mimo layout
+held 10.7 GB. The run with 15 ps, from clock tree synthesis on the same placement
+(``make pnr-from-cts pnr-report DESIGN=tg_tr NS=8``), had not finished when this was written, and
+its equivalence check (``make eqcheck-unit DESIGN=tg_tr NS=8``) is still to be run. The earlier tg_tr on the summed detector (RTL of commit 9747749,
+144,866 cells) met every corner with 5 ps (setup +117.1 and +792.8 ps, hold +51.0 and +3.8 ps).
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -615,14 +628,14 @@ threads under a load of 30 to 40. tg_csr's row is its run with the 5 ps hold mar
      - equivalent
      - 1,413 s and 897 s
    * - tg_tr
-     - 0 of 221,865
+     - 0 of 298,098
      - 0
-     - +117.1
-     - +51.0
-     - +792.8
-     - +3.8
-     - equivalent
-     - 845 s and 510 s
+     - +54.4
+     - +45.8
+     - +751.1
+     - **-0.2**
+     - stopped unfinished
+     - 5,646 s and 1,050 s
 
 tg_cdc was laid out by ``make pnr DESIGN=tg_cdc NS=8`` with three threads on the RTL of commit
 ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of 30 to 40 on the
@@ -716,9 +729,16 @@ the synthesized netlist equal to the RTL, with a ladder that ends exactly at tha
      - equivalent, register by register (69,584 and 69,583 registers, the one without a reader
        is a compare point of the synthesized netlist alone)
      - 109 s, 67 s, 1.6 GB (and 157 s in the make run)
-   * - synthesized netlist against RTL (``eqcheck-unit`` with ``EQ_NETLIST``)
-     - running when this was written
-     -
+   * - synthesized netlist against RTL (``eqcheck-unit`` with ``EQ_NETLIST``, ``EQ_WALL=4000``)
+     - no verdict, the wall budget ran out
+     - 4,001 s, 997 s on three threads, 4.8 GB
+
+The second step needs half the memory of the check in one step, and its certificate folder held
+nine files when the budget ran out, against two. But it got the same 1,000 s of CPU in 4,000 s of
+wall time, at a load of 17 to 27. So the routed tg_cdc netlist is proved equal to the synthesized one, and the
+synthesized netlist is still not proved equal to the RTL. The next attempt should give the second
+step the checker's default budget of 7,200 s on a machine with its threads free
+(``make eqcheck-split DESIGN=tg_cdc NS=8 EQ_WALL=7200``).
 
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
@@ -756,6 +776,12 @@ stated) and the logic in between.
        Layout meets the unit with 18.4 ps to spare at the slow corner, so only the estimate
        misses. Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by
        one cycle, which the specification and model of tg_foe would have to follow.
+   * - tg_tr
+     - ``u_determinant.smooth_prev_reg[0][10]`` to ``u_determinant.high20_reg[3][22]``
+     - -144
+     - the upper partial product of the split multiply, a tone times the upper bits of a
+       smoothed tone. Layout meets setup at the slow corner with 54.4 ps to spare, so only
+       the estimate misses
    * - tg_mimo
      - ``mucma_corr[163]`` (input) to ``u_grad.weight_prod_reg[263]``
      - -218
