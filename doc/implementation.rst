@@ -533,15 +533,16 @@ with the 5 ps hold margin.
 
 tg_tr on the determinant detector misses hold at the fast corner by 0.2 ps, from a Farrow output
 (``g_slot[1].u_farrow.g_real[0].g_point[0].y11_reg[2]``) through two buffers to a tone register
-(``u_tones.now12_reg[1][0][2]``). Its repair after clock tree synthesis stopped at the buffer
-limit with 42,916 hold buffers, the repair after global routing met the 5 ps margin with 6,897
-more, and detailed routing took 5.8 ps from that, as it took 11 ps from tg_cpr. The configuration
-now gives tg_tr the 15 ps margin of tg_cpr. The equivalence check of the 5 ps layout was stopped
-after 1,050 s, with no verdict, to keep the memory of the runs in bounds while the tg_mimo layout
-held 10.7 GB. The run with 15 ps, from clock tree synthesis on the same placement
-(``make pnr-from-cts pnr-report DESIGN=tg_tr NS=8``), had not finished when this was written, and
-its equivalence check (``make eqcheck-unit DESIGN=tg_tr NS=8``) is still to be run. The earlier tg_tr on the summed detector (RTL of commit 9747749,
-144,866 cells) met every corner with 5 ps (setup +117.1 and +792.8 ps, hold +51.0 and +3.8 ps).
+(``u_tones.now12_reg[1][0][2]``). Its repair after clock tree synthesis stopped at the buffer limit
+with 42,916 hold buffers, the repair after global routing met the 5 ps margin with 6,897 more, and
+detailed routing took 5.8 ps from that, as it took 11 ps from tg_cpr. The configuration now gives
+tg_tr the 15 ps margin of tg_cpr. The equivalence check of the 5 ps layout was stopped after 1,050
+s, with no verdict, to keep the memory of the runs in bounds while the tg_mimo layout held 10.7 GB.
+The run with 15 ps, from clock tree synthesis on the same placement (``make pnr-from-cts pnr-report
+DESIGN=tg_tr NS=8``), had not finished when this was written, and its equivalence check (``make
+eqcheck-unit DESIGN=tg_tr NS=8``) is still to be run. The earlier tg_tr on the summed detector (RTL
+of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +792.8 ps, hold
++51.0 and +3.8 ps).
 
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
@@ -701,17 +702,16 @@ register ``u_coef.coef_rd_data[19]``. The stages took these times.
      - 6.5 GB
      - 0 violations
 
-The check of the routed netlist against the RTL in one step
-(``make eqcheck-unit DESIGN=tg_cdc NS=8 EQ_WALL=4000 IMPL_THREADS=3``) ran out of its wall
-budget with no verdict: 4,001 s of wall time, 975 s of CPU on three threads at a load of 33 to
-40, and a peak of 9.7 GB. It wrote no step into its certificate folder, where the earlier run, on
-a machine less loaded, had written its first step after 19 minutes and 5,749 steps when it was
-stopped at 23 minutes. So on the loaded machine the check did not get past its set-up, which has
-much to map. The reference holds 79,901 register bits and the routed netlist 69,583. The
-synthesis ladder lists 69,584 registers as kept, 5,437 as merged with an equal register, 3,980 as
-constants, 616 as unread and 288 as twins. The ladder ends at the synthesized
-netlist, while the routed one adds 68,963 hold buffers and resizes cells, so its last step has
-no hint. The router also removed one register whose output nothing reads
+The check of the routed netlist against the RTL in one step (``make eqcheck-unit DESIGN=tg_cdc NS=8
+EQ_WALL=4000 IMPL_THREADS=3``) ran out of its wall budget with no verdict: 4,001 s of wall time,
+975 s of CPU on three threads at a load of 33 to 40, and a peak of 9.7 GB. It wrote no step into
+its certificate folder, where the earlier run, on a machine less loaded, had written its first step
+after 19 minutes and 5,749 steps when it was stopped at 23 minutes. So on the loaded machine the
+check did not get past its set-up, which has much to map. The reference holds 79,901 register bits
+and the routed netlist 69,583. The synthesis ladder lists 69,584 registers as kept, 5,437 as merged
+with an equal register, 3,980 as constants, 616 as unread and 288 as twins. The ladder ends at the
+synthesized netlist, while the routed one adds 68,963 hold buffers and resizes cells, so its last
+step has no hint. The router also removed one register whose output nothing reads
 (``u_pol_x.u_inverse_twiddle.g_lane[2].g_cross.u_lane.u_mul.rr_low_reg[0]``).
 
 The check is therefore split at the synthesized netlist (``make eqcheck-split DESIGN=tg_cdc
@@ -735,10 +735,10 @@ the synthesized netlist equal to the RTL, with a ladder that ends exactly at tha
 
 The second step needs half the memory of the check in one step, and its certificate folder held
 nine files when the budget ran out, against two. But it got the same 1,000 s of CPU in 4,000 s of
-wall time, at a load of 17 to 27. So the routed tg_cdc netlist is proved equal to the synthesized one, and the
-synthesized netlist is still not proved equal to the RTL. The next attempt should give the second
-step the checker's default budget of 7,200 s on a machine with its threads free
-(``make eqcheck-split DESIGN=tg_cdc NS=8 EQ_WALL=7200``).
+wall time, at a load of 17 to 27. So the routed tg_cdc netlist is proved equal to the synthesized
+one, and the synthesized netlist is still not proved equal to the RTL. The next attempt should give
+the second step the checker's default budget of 7,200 s on a machine with its threads free (``make
+eqcheck-split DESIGN=tg_cdc NS=8 EQ_WALL=7200``).
 
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
@@ -970,12 +970,12 @@ and runs on a thread of its own. Each ``eval()`` of the testbench hands its inpu
 outputs after another half step. The data inputs never change in the step that raises the
 clock, so no register samples a changing input.
 
-``make gate-clean-rtl`` runs the same bench on the RTL, so that a failure of ``gate-clean`` can
-be put on the netlist. The bench failed ``clean`` on the RTL at first because the simulator's
-``-G`` sets parameters of the top module only. tg_top was therefore built at its default
-``NS = 128`` and fed the ``NS = 8`` stimulus, and it stayed in the timing state. The benches now
-give tg_top their own ``NS`` when ``GATE_RTL`` is defined, which only the RTL run does, because
-the flat netlist has no parameter. With that change the RTL passes ``clean`` through the bench.
+``make gate-clean-rtl`` runs the same bench on the RTL, so that a failure of ``gate-clean`` can be
+put on the netlist. The bench failed ``clean`` on the RTL at first because the simulator's ``-G``
+sets parameters of the top module only. tg_top was therefore built at its default ``NS = 128`` and
+fed the ``NS = 8`` stimulus, and it stayed in SETTLE. The benches now give tg_top their own ``NS``
+when ``GATE_RTL`` is defined, which only the RTL run does, because the flat netlist has no
+parameter. With that change the RTL passes ``clean`` through the bench.
 
 .. list-table:: The clean bench on the RTL at NS = 8, seed 1 (``make gate-clean-rtl``)
    :header-rows: 1
@@ -1324,8 +1324,8 @@ at NS = 8 was synthesized flat in 32 minutes on the RTL of commit 9747749, and a
 today's RTL was stopped unfinished (see Simulation of the netlist).
 
 The equivalence checks of tg_cdc, tg_csr, tg_demap, tg_frm, tg_ingress and tg_tr let an x in the
-reference take any value. The tg_csr x came from a read past the end of ``counts``, which is now bounded, and its
-check has not been run again since. The tg_demap reference holds x in the ``fraction`` of its log2 units
-(``u_mon``). The references of tg_cdc, tg_frm, tg_ingress and tg_tr hold an x constant, which the
-synthesis notes do not place.
+reference take any value. The tg_csr x came from a read past the end of ``counts``, which is now
+bounded, and its check has not been run again since. The tg_demap reference holds x in the
+``fraction`` of its log2 units (``u_mon``). The references of tg_cdc, tg_frm, tg_ingress and tg_tr
+hold an x constant, which the synthesis notes do not place.
 
