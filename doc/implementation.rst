@@ -46,6 +46,11 @@ Command                                          What it does
 ``make pnr DESIGN=tg_csr NS=8``                  synthesis, then placement and routing, then the
                                                  per-corner report and the equivalence check of
                                                  the routed netlist against the RTL
+``make eqcheck-split DESIGN=tg_cdc NS=8``        the equivalence check in two steps, the routed
+                                                 netlist against the synthesized one and the
+                                                 synthesized netlist against the RTL
+``make pnr-from-cts DESIGN=tg_tr NS=8``          the layout again from clock tree synthesis on
+                                                 the placement of the last run
 ``make synth``                                   tg_top at ``SYNTH_NS`` (128 unless given), one
                                                  stage per unit, then the table of all of them
 ``make synth-block DESIGN=tg_cdc``               one stage of ``make synth`` alone
