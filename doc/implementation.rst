@@ -991,7 +991,7 @@ parameter. With that change the RTL passes ``clean`` through the bench.
    * - random two-state values in tg_top (the default, as in the RTL tests)
      - passes. First beat at cycle 11,920, 27,614 beats, 438 complete superframes, 331,128
        payload bits with no error, no suspect beat after lock
-     - 414 s, 0.8 GB
+     - 414 s at a load of about 35, 17 s at a load of about 8, 0.8 GB
    * - every register at 0 (``GATE_RTL_START=--x-initial 0``)
      - passes with the same figures
      - 429 s, 0.7 GB
