@@ -141,34 +141,41 @@ the implementation document says which rows come from a layout run's synthesis s
 | tg_srcmon | 67,852 | 9,731 | +2 |
 | tg_foe | 68,664 | 10,099 | -229 (layout meets) |
 | tg_cpr | 307,183 | 62,889 | +18 |
-| tg_frm | 11,105 | 2,359 | +9 |
+| tg_frm | 13,324 | 2,943 | +199 |
 | tg_demap | 32,907 | 7,084 | +14 |
 | tg_seq | 595 | 72 | +235 |
 | tg_csr | 14,570 | 3,844 | +1 |
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
-router violation, and the routed netlist is proved equal to the RTL in every run but tg_cdc's.
+router violation, and the routed netlist is proved equal to the RTL in every run but those of
+tg_cdc and tg_tr.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
 | tg_seq | +484.6 | +57.1 | +740.5 | +18.8 |
-| tg_frm | +528.6 | +69.4 | +979.0 | +5.2 |
+| tg_frm | +566.6 | +66.3 | +974.2 | +4.2 |
 | tg_csr | +282.0 | +67.5 | +561.1 | +4.0 |
 | tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
 | tg_ingress | +75.2 | +63.0 | +737.9 | +3.6 |
 | tg_foe | +18.4 | +58.9 | +623.8 | +2.4 |
 | tg_srcmon | +70.8 | +59.1 | +807.9 | +4.8 |
 | tg_cpr | +73.5 | +41.9 | +773.2 | +1.1 |
-| tg_tr | +117.1 | +51.0 | +792.8 | +3.8 |
+| tg_tr (misses hold, equivalence not run, see below) | +54.4 | +45.8 | +751.1 | -0.2 |
 | tg_cdc (equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
 tg_cpr (431,881 cells after layout) needed a hold margin of 15 ps, because routing took about
-11 ps from the 5 ps margin of the first attempt. The tg_frm and tg_ingress layouts are from the RTL
-before the latest changes to those units (the three-symbol quadrant rule, the settle flag), and
-the tg_cpr layout from the RTL before its window base began to wait for data of the current
-reset. tg_cdc (542,482 cells after layout, 68,963 of them hold buffers) routed, but its
-equivalence check was stopped without a verdict, so it is the one row not proved equal. tg_mimo
-has not been laid out.
+11 ps from the 5 ps margin of the first attempt. tg_frm is laid out with the best-count hunt
+and tg_tr with the determinant detector, before its smoothed tones were registered a vector
+ahead. tg_tr misses hold at the fast corner by 0.2 ps, because routing took 5.8 ps of its 5 ps
+margin; it is being laid out again with 15 ps, and its equivalence check was stopped for want
+of memory. The tg_ingress layout is from the RTL before the settle flag, and the tg_cpr layout
+from the RTL before its window base waited for data of the current reset and before its unwrap
+start moved past the leftovers. tg_cdc (542,482 cells after layout, 68,963 of them hold
+buffers) routed, and the equivalence check in two steps proves its routed netlist equal to the
+synthesized one register by register, but the synthesized netlist against the RTL had no
+verdict in 4,000 s on the loaded machine, so it is not signed off. The tg_mimo layout (784,855
+cells) was still running at the time of writing, past clock tree synthesis with setup met, and
+is not in the table.
 
 ## Known issues
 
@@ -243,13 +250,15 @@ regression reads, each with its reason. The main causes behind them are these.
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
 - tg_cdc is laid out at NS = 8 with every net routed and positive slack at both corners, but
-  its equivalence check had no verdict after 22 minutes and was stopped, so that layout is not
-  signed off. tg_mimo (781,519 cells at NS = 8) has not been laid out; by the tg_cpr and tg_cdc
-  runs it needs about 3.5 hours of layout and 12 GB. The netlist tests (`make gate-test`) have
+  its synthesized netlist has no equivalence verdict against the RTL, so that layout is not
+  signed off. tg_tr misses hold at the fast corner by 0.2 ps, and the tg_mimo layout (over 3
+  hours and 11 GB) had not finished. The netlist tests (`make gate-test`) have
   not run on the present RTL, because the flat synthesis did not finish on the loaded machine.
-  The clean test now drives the netlist from the C++ testbench through DPI in the simulator
-  (a Verilator build of the netlist needs about 15 GB), but that bench fails the `clean` case on
-  the RTL itself (no frame lock), so it cannot judge a netlist yet.
+  The clean test drives the netlist from the C++ testbench through DPI in the simulator (a
+  Verilator build of the netlist needs about 15 GB). Run on the RTL (`make gate-clean-rtl`) it
+  now passes from a random two-state start, with the same beats as the Verilator test; it had
+  failed because tg_top was built at NS = 128. From four-state X the RTL does not lock, because
+  tg_cpr_vv's window sums stay unknown. The netlist itself has not been simulated.
 - CI on two cores is estimated at about 90 minutes on the present tree, at its budget with no
   margin and inside the 120-minute limit. The estimate adds the measured costs of the new rows
   and the faster double-precision model to the last whole pinned run (102 minutes); the shared
