@@ -92,7 +92,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 64 of 78 pass; the 14 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 65 of 78 pass; the 13 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
 | regression coverage at NS = 8 | 99.1% of line points (2,432 of 2,453) and 97.5% of branch points (1,104 of 1,132) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
@@ -212,13 +212,14 @@ regression reads, each with its reason. The main causes behind them are these.
   saturation toggle of the taps and in the centroid's remainder. Neither has been fixed.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
-  the detector. With it the cold starts at 45 and 67.5 degrees, the
+  the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
   rotation and DGD sweeps while tracking and the warm restart at 0.45T pass (`top_pol_cold_*`,
   `top_pol_rotation_*`, `top_pol_dgd_sweep`, `top_pol_los_warm`, `top_los_dgd`, `top_los_cold`),
   and so does `top_freq_qpsk_m5000`. tg_frm's hunt takes the best-matching alignment, so the
   header landing in any output lane is aligned (design review D8, R25). With 6 dB of PDL at 45
-  degrees, and in the circular state with the balanced training seeds, timing locks but tg_mimo
-  does not lock within its first-lock window (`top_pol_cold_45_pdl6`, `top_pol_cold_circular`).
+  degrees timing locks, but tg_mimo's metric settles above its lock threshold
+  (`top_pol_cold_45_pdl6`). With the balanced seeds of R15 the circular cold start also waits
+  for tg_mimo past its first-lock window.
 - tg_mimo's per-tap steps sit near their slowest level in tracking, so a fast DGD change is
   followed slowly (design review M3).
 - A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
