@@ -94,7 +94,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
 | top-level tests, NS = 8 | 65 of 78 pass; the 13 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
-| regression coverage at NS = 8 | 99.1% of line points (2,432 of 2,453) and 97.5% of branch points (1,104 of 1,132) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
+| regression coverage at NS = 8 | 99.1% of line points (2,433 of 2,454) and 97.5% of branch points (1,108 of 1,136) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
