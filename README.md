@@ -99,7 +99,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
-| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (14,255 and 15,645 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,656 cycles after the signal returns | `make accept-ci` |
+| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (13,809 and 15,521 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,790 cycles after the signal returns | `make accept-ci` |
 | Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, on the determinant detector and the best-count hunt: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | on the determinant detector and the best-count hunt: 15 of 16 seeds reach TRACK 11,809 to 15,521 cycles after ENABLE, seed 7 none in 100,000 cycles; 29 of 40 sweep cases run, no source loss, 26 separated, cases 9, 14 and 28 no TRACK because tg_mimo converges after its first-lock window or not at all (design review R24), case 35 separated but apart from the bit-true model | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
