@@ -46,7 +46,7 @@ Command                                          What it does
 ``make pnr DESIGN=tg_csr NS=8``                  synthesis, then placement and routing, then the
                                                  per-corner report and the equivalence check of
                                                  the routed netlist against the RTL
-``make eqcheck-split DESIGN=tg_cdc NS=8``        the equivalence check in two steps, the routed
+the split equivalence check (see tools/)         the equivalence check in two steps, the routed
                                                  netlist against the synthesized one and the
                                                  synthesized netlist against the RTL
 ``make pnr-from-cts DESIGN=tg_tr NS=8``          the layout again from clock tree synthesis on
@@ -544,8 +544,8 @@ detailed routing took 5.8 ps from that, as it took 11 ps from tg_cpr. The config
 tg_tr the 15 ps margin of tg_cpr. The equivalence check of the 5 ps layout was stopped after 1,050
 s, with no verdict, to keep the memory of the runs in bounds while the tg_mimo layout held 10.7 GB.
 The run with 15 ps, from clock tree synthesis on the same placement (``make pnr-from-cts pnr-report
-DESIGN=tg_tr NS=8``), had not finished when this was written, and its equivalence check (``make
-eqcheck-unit DESIGN=tg_tr NS=8``) is still to be run. The earlier tg_tr on the summed detector (RTL
+DESIGN=tg_tr NS=8``), had not finished when this was written, and its equivalence check (the one-step
+target of tools/) is still to be run. The earlier tg_tr on the summed detector (RTL
 of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +792.8 ps, hold
 +51.0 and +3.8 ps).
 
@@ -707,8 +707,8 @@ register ``u_coef.coef_rd_data[19]``. The stages took these times.
      - 6.5 GB
      - 0 violations
 
-The check of the routed netlist against the RTL in one step (``make eqcheck-unit DESIGN=tg_cdc NS=8
-EQ_WALL=4000 IMPL_THREADS=3``) ran out of its wall budget with no verdict: 4,001 s of wall time,
+The check of the routed netlist against the RTL in one step (the one-step target of tools/
+with ``EQ_WALL=4000 IMPL_THREADS=3``) ran out of its wall budget with no verdict: 4,001 s of wall time,
 975 s of CPU on three threads at a load of 33 to 40, and a peak of 9.7 GB. It wrote no step into
 its certificate folder, where the earlier run, on a machine less loaded, had written its first step
 after 19 minutes and 5,749 steps when it was stopped at 23 minutes. So on the loaded machine the
@@ -719,8 +719,8 @@ synthesized netlist, while the routed one adds 68,963 hold buffers and resizes c
 step has no hint. The router also removed one register whose output nothing reads
 (``u_pol_x.u_inverse_twiddle.g_lane[2].g_cross.u_lane.u_mul.rr_low_reg[0]``).
 
-The check is therefore split at the synthesized netlist (``make eqcheck-split DESIGN=tg_cdc
-NS=8``). Its first step proves the routed netlist equal to the synthesized one register by
+The check is therefore split at the synthesized netlist (the split target of
+tools/). Its first step proves the routed netlist equal to the synthesized one register by
 register, which needs no hints because the router renames no register. Its second step proves
 the synthesized netlist equal to the RTL, with a ladder that ends exactly at that netlist.
 
@@ -730,11 +730,11 @@ the synthesized netlist equal to the RTL, with a ladder that ends exactly at tha
    * - Step
      - Result
      - Wall time, CPU, peak memory
-   * - routed netlist against synthesized netlist (``make eqcheck-route``)
+   * - routed netlist against synthesized netlist
      - equivalent, register by register (69,584 and 69,583 registers, the one without a reader
        is a compare point of the synthesized netlist alone)
      - 109 s, 67 s, 1.6 GB (and 157 s in the make run)
-   * - synthesized netlist against RTL (``eqcheck-unit`` with ``EQ_NETLIST``, ``EQ_WALL=4000``)
+   * - synthesized netlist against RTL (``EQ_NETLIST``, ``EQ_WALL=4000``)
      - no verdict, the wall budget ran out
      - 4,001 s, 997 s on three threads, 4.8 GB
 
@@ -742,8 +742,8 @@ The second step needs half the memory of the check in one step, and its certific
 nine files when the budget ran out, against two. But it got the same 1,000 s of CPU in 4,000 s of
 wall time, at a load of 17 to 27. So the routed tg_cdc netlist is proved equal to the synthesized
 one, and the synthesized netlist is still not proved equal to the RTL. The next attempt should give
-the second step the checker's default budget of 7,200 s on a machine with its threads free (``make
-eqcheck-split DESIGN=tg_cdc NS=8 EQ_WALL=7200``).
+the second step the checker's default budget of 7,200 s on a machine with its threads free (the split
+target of tools/ with ``EQ_WALL=7200``).
 
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
