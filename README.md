@@ -72,7 +72,9 @@ time. A run on a clean clone pinned to two cores (`taskset -c 0,1`), on an earli
 in 102 minutes. Since then the double-precision model gives the same results to the last bit in
 about a third of its CPU time, and the tree gained seven top-level tests. From the measured
 parts the present tree is estimated at about 90 minutes on two cores, at the budget, but no
-whole pinned run has been made on it (see the verification document and the known issues). The
+whole pinned run has been made on it (see the verification document and the known issues). On
+eight cores a clean-clone run of the present tree took 34 minutes and 9,920 s of CPU, so two
+cores need at least 83 minutes. The
 commands of the team's synthesis, simulation, layout and equivalence tools are kept in
 [tools/](tools/README.rst).
 
