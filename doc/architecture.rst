@@ -128,4 +128,6 @@ Memories and clock gates
 Most state is wide and shallow and sits in flops next to its logic. The output FIFO goes through
 ``tg_ram_1r1w``, which builds arrays of up to 4,096 bits from flops and tiles larger ones from the
 platform's 32x46 register file. ``tg_ram_sp`` does the same for single-port arrays with the 256x32
-RAM. Clock gates go through ``tg_clock_gate``. There is one clock domain and so no synchronizer.
+RAM. ``tg_ram_sp`` returns the word one cycle after a read, and ``rd_data`` holds while ``en``
+is low and through a write. Clock gates go through ``tg_clock_gate``. There is one clock domain
+and so no synchronizer.

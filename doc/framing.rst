@@ -64,8 +64,9 @@ points ``(s(b0) a, s(b1) a)``, so they are points of the constellation and the b
 of tg_cpr takes them like any data symbol. A known symbol off the grid pulls the test windows that
 hold it. With the known symbols at level ``A`` instead (on the middle ring at 45 degrees), the
 double-precision model of the clean 16QAM channel at ``NS = 8`` read 3.8 dB lower
-(``make top-test NS=8 TEST=qam16_clean``). The data bits are the
-user's, and the testbenches fill them from a PRBS.
+(``make top-test NS=8 TEST=qam16_clean``). The data bits are the user's, and the testbenches
+fill them from a PRBS. The payloads of X and Y must be independent, as the FEC's scrambled output
+is. Correlated payloads look like a source loss.
 
 For the quadrant arithmetic of the frame unit a QPSK point is also given a quadrant number that
 counts counterclockwise: ``q = {b1, b0 ^ b1}``, so ``++`` is 0, ``-+`` is 1, ``--`` is 2 and

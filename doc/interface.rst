@@ -105,7 +105,8 @@ and ``s_apb_pready`` and ``s_apb_pslverr`` are low, so no APB transfer completes
 in its access phase waits. A transfer whose setup phase is the first cycle with ``rst_n`` high
 completes with zero wait states and sees the reset values. A transfer whose setup phase fell
 while ``rst_n`` was low gets one wait state: it completes in the second cycle with ``rst_n`` high,
-and a read then returns the reset value.
+and a read then returns the reset value. A transfer in its access phase when ``rst_n`` falls
+waits and completes like one whose setup phase fell in reset.
 
 The soft datapath reset is the ``SOFT_RST`` bit of ``CTRL``. Software sets it and clears it with
 two register writes, and the datapath stays in reset for as long as the bit is set. The bit is
@@ -174,13 +175,16 @@ complete superframe is 63 beats and the 63rd has ``tlast`` high. ``tuser`` is hi
 holds any symbol processed while a lock of the chain was down or in error, and on every beat first
 presented in a cycle in which any lock is down (``STATUS.LOCK_DOWN``), the cycle in which the lock
 falls included. A beat that waits for ``tready`` keeps the ``tuser`` of its first cycle, so a lock
-that falls while it waits flags the next beat instead.
+that falls while it waits flags the next beat instead. ``tuser`` marks beats processed while a
+lock was down. An unflagged beat carries the decision errors of the link's pre-FEC error rate,
+which the Q-factor figures bound.
 
 No beat leaves before the sequencer reaches TRACK (frame lock). When a superframe is cut short
-(by an output FIFO overflow, a frame loss or ``SOFT_RST``), its remaining beats are dropped and
-counted, and the superframe is closed by one beat with ``tlast`` and ``tuser`` high and zero
-``tdata``, which must be discarded. A superframe of which no beat was sent is not closed. Every
-superframe the FEC sees therefore ends with ``tlast``. After ``SOFT_RST`` the closing beat is
+by an output FIFO overflow or a frame loss, its remaining beats are dropped and counted in
+``CNT_DROP``. Beats cut by ``SOFT_RST`` are dropped without a count. Either way the superframe is
+closed by one beat with ``tlast`` and ``tuser`` high and zero ``tdata``, which must be discarded.
+A superframe of which no beat was sent is not closed. Every superframe the FEC sees therefore
+ends with ``tlast``. After ``SOFT_RST`` the closing beat is
 presented after the held beat, once the bit is cleared.
 
 The stream follows AXI4-Stream: a beat transfers when ``tvalid`` and ``tready`` are both high,

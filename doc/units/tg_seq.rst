@@ -97,8 +97,8 @@ SOURCE is therefore its check time and not a failure. ``src_ok`` is watched from
 loss that tg_srcmon declares during SOURCE sends the link to Y_RESTART in the first cycle of
 COARSE, or of FINE after a first TRACK.
 
-``cfg_enable`` low sends every state to IDLE in the next cycle. In IDLE the restart commands are
-held and the conjugation hypothesis returns to 0.
+A change of ``cfg_enable`` acts in the next cycle: low sends every state to IDLE, high moves IDLE
+to COLD. In IDLE the restart commands are held and the conjugation hypothesis returns to 0.
 
 Commands
 --------
