@@ -90,7 +90,7 @@ Ports
    * - clip_samples
      - out
      - clog2(4 NS + 1)
-     - clipped samples of the vector on the output
+     - clipped samples of the vector on the output, 0 in a bubble
 
 Latency and timing
 ------------------
@@ -98,8 +98,9 @@ Latency and timing
 A vector presented on ``s_adc_*`` with ``s_adc_valid`` in cycle t leaves on ``out_*`` with
 ``out_valid`` in cycle t + 8. A bubble leaves as a bubble eight cycles later, so ``out_valid`` is
 ``s_adc_valid`` delayed by exactly eight cycles (and forced low during and for eight cycles after
-reset). ``clip_samples`` and ``out_suspect`` belong to the vector on the output in the same cycle,
-and ``clip_samples`` holds its value through bubbles. The pipeline stages are: input register,
+reset). ``clip_samples`` and ``out_suspect`` belong to the vector on the output in the same cycle.
+``clip_samples`` is 0 in a bubble, so a sum over every cycle counts each sample once, and
+``out_suspect`` holds its value through bubbles. The pipeline stages are: input register,
 deskew, lane sums, DC subtraction, matrix product (two stages), matrix sum and rounding,
 conjugation and swap.
 
@@ -277,8 +278,8 @@ Clip count
 ----------
 
 ``clip_samples`` is the number of input samples of the ADC vector (all four lanes, before
-deskew) equal to -128 or +127. It is reported with the vector that left the output and held over
-bubbles.
+deskew) equal to -128 or +127. It is reported with the vector that left the output and is 0 in
+a bubble.
 
 The count is a tree that sums groups of eight per register stage (three stages for the 512 flags
 at NS = 128, two at NS = 8) and is then delayed to the output, so no stage adds more than eight

@@ -246,12 +246,11 @@ IngressCycleOutput IngressCycleModel::cycle(bool valid, const AdcVector& in, con
     out.valid = true;
     out.vector = flight_.front().out;
     ingress_orient(out.vector.samples, config.conj, config.swap);
-    clip_ = out.vector.clip;
+    out.clip = out.vector.clip;
     settled_ = settled_ || out.vector.gsop_settled;
     flight_.pop_front();
   }
 
-  out.clip = clip_;
   out.los = los_;
   out.gsop_settled = settled_;
   ++cycle_;

@@ -122,7 +122,6 @@ class IngressCycleModel {
   long cycle_ = 0;
   std::deque<Entry> flight_;
   std::deque<Entry> los_flight_;
-  int clip_ = 0;
   bool los_ = false;
   bool settled_ = false;
 };

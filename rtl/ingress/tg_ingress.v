@@ -570,6 +570,8 @@ module tg_ingress #(
       if (valid6_reg) begin
         susp7_reg <= susp6_reg;
         clip7_reg <= clip6_count;
+      end else begin
+        clip7_reg <= {CLIP_W{1'b0}};
       end
     end
   end

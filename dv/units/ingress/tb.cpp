@@ -342,6 +342,7 @@ RunResult run_stream(Harness& h, Model& model, long nvec, double bubble_rate, ui
     long source_cycle = now - kLatency;
     bool expect_valid = source_cycle >= 0 && valid_history[source_cycle];
     if (bool(h.dut->out_valid) != expect_valid) result.latency_errors++;
+    if (!h.dut->out_valid && h.dut->clip_samples != 0) result.clip_mismatches++;
     if (h.dut->out_valid && head < queue.size()) {
       std::vector<int> out[4];
       h.read(out);
