@@ -214,6 +214,59 @@ def write_link_info(channel, valid, phase, ratio, frame, out_dir):
                 handle.write(f"{re_value} {im_value}\n")
 
 
+def substitute_codes(channel, codes, valid, out_dir):
+    """ADC codes replaced from a cycle on by a source without a symbol clock: a CW tone per
+    polarization or Gaussian noise, each lane with its own noise. A part without "cycles" runs
+    to the end of the record."""
+    ns = int(channel["ns"])
+    rng = np.random.default_rng(int(channel["seed"]) + 104729)
+    valid_before = np.concatenate([[0], np.cumsum(valid)])
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "substitute.txt"), "w") as handle:
+        for number, part in enumerate(channel["substitute"]):
+            start = int(part["at"])
+            end = len(valid) if part.get("cycles") is None else min(start + int(part["cycles"]), len(valid))
+            first = int(valid_before[start]) * ns
+            last = int(valid_before[end]) * ns
+            count = last - first
+            if part["source"] == "tone":
+                time = np.arange(first, last) / SAMPLE_RATE
+                fields = [float(part[pol + "_lsb"]) * np.exp(2j * np.pi * (float(part[pol + "_hz"]) * time + rng.uniform()))
+                          for pol in ("x", "y")]
+                lanes = [fields[0].real, fields[0].imag, fields[1].real, fields[1].imag]
+            else:
+                lanes = [np.zeros(count)] * 4
+            for code, value in zip(codes, lanes):
+                noisy = value + rng.normal(scale=float(part.get("noise_lsb", 0.0)), size=count)
+                code[first:last] = np.clip(np.round(noisy), -128, 127)
+            handle.write(f"at{number} {start}\nend{number} {end}\n")
+    return codes
+
+
+def place_clips(channel, record, valid, out_dir):
+    """Samples at the ADC limits (-128 or +127) in chosen vectors: the vector before the idle
+    cycle numbered "before_idle", or the vector of "cycle". The data of idle cycles is ignored
+    by the design, and limit values in it are moved one step inward so that only the placed
+    samples sit at a limit."""
+    ns = int(channel["ns"])
+    rng = np.random.default_rng(int(channel["seed"]) + 15485863)
+    idle = np.flatnonzero(valid == 0)
+    if not channel.get("clip_keep_idle", False):
+        data = record[idle, 1:]
+        data[data == 0x7F] = 0x7E
+        data[data == 0x80] = 0x81
+        record[idle, 1:] = data
+    with open(os.path.join(out_dir, "clips.txt"), "w") as handle:
+        handle.write(f"clips {len(channel['clips'])}\n")
+        for number, clip in enumerate(channel["clips"]):
+            row = int(idle[int(clip["before_idle"])]) - 1 if "before_idle" in clip else int(clip["cycle"])
+            count = int(clip["count"])
+            positions = rng.choice(4 * ns, size=count, replace=False)
+            record[row, 1 + positions] = rng.choice(np.array([0x7F, 0x80], dtype=np.uint8), size=count)
+            handle.write(f"row{number} {row}\ncount{number} {count}\n")
+    return record
+
+
 def load_case(path):
     with open(path) as handle:
         return json.load(handle)
@@ -305,6 +358,8 @@ def generate(channel, out_dir):
     else:
         rotation_in = rotation(float(channel["rotation_deg"]), float(channel["rotation_phase_deg"]))
         rotation_out = np.eye(2, dtype=complex)
+    if channel.get("rotation_after_deg") is not None:
+        rotation_out = rotation(float(channel["rotation_after_deg"]))
     dgd = float(channel["dgd_ps"]) * 1e-12
     delay = [np.exp(1j * np.pi * freq * dgd), np.exp(-1j * np.pi * freq * dgd)]
     loss = [1.0, 10 ** (-float(channel["pdl_db"]) / 20)]
@@ -336,6 +391,8 @@ def generate(channel, out_dir):
     scale = float(channel["loading_rms"]) / rms
     codes = [np.clip(np.round(lane * scale), -128, 127).astype(np.int8) for lane in lanes]
     codes = timeline.codes(codes, scale * np.sqrt(noise_var / 2))
+    if channel.get("substitute"):
+        codes = substitute_codes(channel, codes, valid, out_dir)
 
     # Stimulus: per cycle one valid byte, then XI, XQ, YI, YQ with sample 0 first
     record = np.zeros((cycles, 1 + 4 * ns), dtype=np.uint8)
@@ -346,6 +403,8 @@ def generate(channel, out_dir):
     idle_rows = np.flatnonzero(valid == 0)
     record[idle_rows, 1:] = rng.integers(0, 256, size=(len(idle_rows), 4 * ns), dtype=np.uint8)
     os.makedirs(out_dir, exist_ok=True)
+    if channel.get("clips"):
+        record = place_clips(channel, record, valid, out_dir)
     record.tofile(os.path.join(out_dir, "stimulus.bin"))
     timeline.write(os.path.join(out_dir, "events.txt"))
 
