@@ -5,6 +5,7 @@
 #include "tests_link.h"
 #include "tests_parity.h"
 #include "tests_recovery.h"
+#include "tests_signal.h"
 #include "tests_accept.h"
 #include "tests_timing.h"
 
@@ -357,7 +358,7 @@ int main(int argc, char** argv) {
     test_backpressure(bench, verdict, lock_limit, false);
   } else if (!run_recovery_test(test, bench, verdict, lock_limit) && !run_link_test(test, bench, verdict, lock_limit) &&
              !run_parity_test(test, bench, verdict, lock_limit) && !run_accept_test(test, bench, verdict, lock_limit) &&
-             !run_timing_test(test, bench, verdict, lock_limit)) {
+             !run_timing_test(test, bench, verdict, lock_limit) && !run_signal_test(test, bench, verdict, lock_limit)) {
     fprintf(stderr, "unknown test %s\n", test.c_str());
     return 2;
   }

@@ -3,6 +3,7 @@
 # testbench test that runs it ("bench", the case name by default) and ask for the double-precision
 # model ("model").
 import json
+import math
 import os
 import random
 
@@ -104,6 +105,47 @@ CASES.update({
     "pol_los_warm": recovery(161000, {"type": "los", "at": 62000, "symbols": 341312}, bench="los_warm",
                              pmd={"angle_deg": 45.0, "dgd_symbols": 0.45}),
 })
+
+# Inputs without a symbol clock. The tone cases carry one CW carrier split between the
+# polarizations (40 and 30 LSB) from the start, with the ADC's rounding as the only noise or with
+# Gaussian noise of 1 LSB added. The noise case loses the signal at cycle 20,000 for 8,000 cycles,
+# and for 6,000 of them the lanes carry Gaussian noise at the signal's level, which ends the loss of
+# signal while no signal is present. The lanes then fall quiet again before the signal returns.
+def tone(ghz, noise_lsb=0.0):
+    return dict(QUIET, cycles=45000, bench="tr_no_clock",
+                substitute=[{"source": "tone", "at": 0, "x_hz": ghz * 1e9, "y_hz": ghz * 1e9, "x_lsb": 40.0,
+                             "y_lsb": 30.0, "noise_lsb": noise_lsb}])
+
+
+CASES.update({
+    "tr_tone_200": tone(0.2),
+    "tr_tone_700": tone(0.7),
+    "tr_tone_450": tone(0.45),
+    "tr_tone_1200": tone(1.2),
+    "tr_tone_700_noise": tone(0.7, 1.0),
+    "tr_noise_los": recovery(45000, {"type": "los", "symbols": 32000}, bench="tr_noise_los",
+                             substitute=[{"source": "noise", "at": EVENT_AT + 1000, "cycles": 6000, "noise_lsb": 40.0}]),
+})
+
+# Warm restart at 0.45T of DGD with the principal states at 45 degrees to the transmitted
+# polarizations and a static rotation after the DGD. The loss of signal lasts 5,333 cycles at
+# NS = 8 (21,332 symbols) and starts after the acquisition limit. The fiber's axes carry the DGD
+# here, so a rotation of 45 degrees plus the angle places the principal states at 45 degrees in
+# the receiver's basis before the angle is applied (the "pmd" case).
+HALF_DGD_ROTATIONS = {"m037": -0.37, "0": 0.0, "p037": 0.37, "pmd_m037": math.radians(45.0) - 0.37}
+for label, radians in HALF_DGD_ROTATIONS.items():
+    CASES[f"los_warm_dgd_{label}"] = recovery(
+        104000, {"type": "los", "at": 62000, "symbols": 21332}, bench="los_warm_dgd", rotation="angle",
+        rotation_deg=45.0, dgd_ps=0.9 * HALF_SYMBOL_DGD_PS, rotation_after_deg=math.degrees(radians))
+
+# ADC samples at the limits in chosen vectors, at a loading that clips nothing else: before the
+# idle cycles numbered 0, 1, 3 and 6 and in vectors that a valid vector follows
+CASES["clip_count"] = dict(QUIET, cycles=8192, loading_rms=20.0, bench="clip_count",
+                           clips=[{"before_idle": 0, "count": 3}, {"before_idle": 1, "count": 5},
+                                  {"cycle": 2600, "count": 6}, {"before_idle": 3, "count": 7},
+                                  {"cycle": 4500, "count": 4}, {"before_idle": 6, "count": 4}])
+# The same with limit values left in the ignored data of the idle cycles
+CASES["clip_count_idle"] = dict(CASES["clip_count"], clip_keep_idle=True)
 
 # Link tests at NS = 8: formats, frequency range and impairments
 RS_HZ = 64 * 533.333333e6
