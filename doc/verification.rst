@@ -956,6 +956,73 @@ los_cold             pass   the warm TIMING leaves to COLD after 129 cycles, TRA
 los_dgd              pass   TRACK 2,604 cycles after the signal returned
 ==================== ====== =========================================================================
 
+Inputs without a symbol clock, warm restart at half-symbol DGD, clip count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests use three keys of the channel generator. ``substitute`` replaces the ADC codes from a
+cycle on by a CW tone per polarization or by Gaussian noise, ``clips`` places samples at -128 or
++127 in chosen vectors (limit values in the ignored idle-cycle data are moved one step inward
+unless ``clip_keep_idle`` is set), and ``rotation_after_deg`` turns the field after the fiber's
+DGD. ``tr_no_clock`` requires that ``TR_LOCK`` is never set, that the sequencer never passes
+TIMING and that one TIMING visit lasts its whole timeout. ``tr_noise_los`` requires no timing lock
+before the signal returns, a LOS_HOLD that ends on the noise, every timing lock at least 256
+vectors after the LOS_HOLD before it (a few vectors are allowed for the log stamp and the
+registers on the way), no cold start and TRACK within 10,000 cycles of the return.
+``los_warm_dgd`` requires LOS_HOLD and then TIMING, no COLD, no HOLDOVER and no timing lock lost
+after LOS_HOLD, and TRACK within 10,000 cycles of the return and held. ``clip_count`` requires
+``CNT_CLIP`` to step by the number of limit samples placed in each vector and to equal their sum,
+and checks that the stimulus holds no other limit sample in a valid vector.
+
+===================== ========================================================== ===============
+Test                  Channel                                                    Bench
+===================== ========================================================== ===============
+tr_tone_<f>           one CW carrier at f (0.2, 0.45, 0.7 or 1.2 GHz) on both    ``tr_no_clock``
+                      polarizations, 40 and 30 LSB, the ADC's rounding as the
+                      only noise, 45,000 cycles
+tr_tone_700_noise     as tr_tone_700 with 1 LSB of Gaussian noise                ``tr_no_clock``
+tr_noise_los          loss of signal from cycle 20,000 for 32,000 symbols, with  ``tr_noise_los``
+                      Gaussian noise of 40 LSB from 21,000 to 27,000
+los_warm_dgd_<r>      0.45T of DGD with the transmitted polarizations at 45      ``los_warm_dgd``
+                      degrees to its axes, rotation r after it (-0.37, 0 or
+                      +0.37 rad, or 45 degrees - 0.37 rad for pmd_m037), loss
+                      of signal from cycle 62,000 for 21,332 symbols (5,333
+                      cycles)
+clip_count            loading of 20 LSB, 3, 5, 7 and 4 limit samples before      ``clip_count``
+                      idle cycles 0, 1, 3 and 6, 6 and 4 at cycles 2,600 and
+                      4,500
+clip_count_idle       as clip_count with the limit values of the idle-cycle      ``clip_count``
+                      data kept
+===================== ========================================================== ===============
+
+Results at NS = 8 (``make top-test NS=8 TEST=<test> SEED=<seed>``, seed 1 unless given), on the
+RTL of the present tree. They are not product figures.
+
+========================== ====== ====================================================================
+Test                       Result Seen
+========================== ====== ====================================================================
+tr_tone_200                fail   ``TR_LOCK`` at cycle 19,047, 10,831 cycles into the first TIMING,
+                                  then EQUALIZE, SOURCE, HOLDOVER and a cold start
+tr_tone_450                pass   no timing lock in three TIMING visits
+tr_tone_700                fail   ``TR_LOCK`` at cycle 26,123, 1,458 cycles into the second TIMING,
+                                  three rises
+tr_tone_1200               pass   no timing lock in three TIMING visits
+tr_tone_700_noise          pass   no timing lock in three TIMING visits
+tr_noise_los               fail   no lock on the noise, but ``TR_LOCK`` 185 vectors after the second
+                                  LOS_HOLD, which was entered with the lock already down
+tr_noise_los (seeds 2, 3)  pass   ``TR_LOCK`` 415 and 323 vectors after LOS_HOLD, TRACK 2,643 cycles
+                                  after the return (seed 2)
+los_warm_dgd_m037          pass   TRACK 2,609 cycles after the return
+los_warm_dgd_0             fail   EQUALIZE of 18,800 cycles, PHASE fallbacks, a cold start, TRACK
+                                  21,280 cycles after the return
+los_warm_dgd_p037          fail   EQUALIZE of 28,462 cycles, TRACK 31,011 cycles after the return,
+                                  18 unflagged bits wrong after it
+los_warm_dgd_pmd_m037      fail   EQUALIZE of 14,642 cycles, TRACK 17,134 cycles after the return
+clip_count                 fail   ``CNT_CLIP`` steps by 6, 10, 14 and 8 before idle cycles and by 6
+                                  and 4 elsewhere, 48 for 29 samples
+clip_count_idle            fail   as clip_count, the two limit values of the idle-cycle data not
+                                  counted
+========================== ====== ====================================================================
+
 Format, frequency and impairment tests
 --------------------------------------
 
