@@ -982,6 +982,9 @@ tr_tone_<f>           one CW carrier at f (0.2, 0.45, 0.7 or 1.2 GHz) on both   
 tr_tone_700_noise     as tr_tone_700 with 1 LSB of Gaussian noise                ``tr_no_clock``
 tr_noise_los          loss of signal from cycle 20,000 for 32,000 symbols, with  ``tr_noise_los``
                       Gaussian noise of 40 LSB from 21,000 to 27,000
+tr_tone_los           loss of signal from cycle 20,000 for 64,000 symbols, with  ``tr_noise_los``
+                      the carrier of tr_tone_200 from 21,000 to 35,000
+tr_tone_los_noise     as tr_tone_los with the carrier of tr_tone_700_noise       ``tr_noise_los``
 los_warm_dgd_<r>      0.45T of DGD with the transmitted polarizations at 45      ``los_warm_dgd``
                       degrees to its axes, rotation r after it (-0.37, 0 or
                       +0.37 rad, or 45 degrees - 0.37 rad for pmd_m037), loss
@@ -1011,6 +1014,10 @@ tr_noise_los               fail   no lock on the noise, but ``TR_LOCK`` 185 vect
                                   LOS_HOLD, which was entered with the lock already down
 tr_noise_los (seeds 2, 3)  pass   ``TR_LOCK`` 415 and 323 vectors after LOS_HOLD, TRACK 2,643 cycles
                                   after the return (seed 2)
+tr_tone_los                fail   ``TR_LOCK`` on the carrier 259 vectors after LOS_HOLD, then
+                                  EQUALIZE, HOLDOVER and a cold start before the signal returns
+tr_tone_los_noise          fail   as tr_tone_los (257 vectors), and after the return the warm TIMING
+                                  times out to COLD, so no TRACK in the run
 los_warm_dgd_m037          pass   TRACK 2,609 cycles after the return
 los_warm_dgd_0             fail   EQUALIZE of 18,800 cycles, PHASE fallbacks, a cold start, TRACK
                                   21,280 cycles after the return

@@ -111,6 +111,8 @@ CASES.update({
 # Gaussian noise of 1 LSB added. The noise case loses the signal at cycle 20,000 for 8,000 cycles,
 # and for 6,000 of them the lanes carry Gaussian noise at the signal's level, which ends the loss of
 # signal while no signal is present. The lanes then fall quiet again before the signal returns.
+# The tone-after-loss cases do the same with a CW carrier for 14,000 cycles, less than the TIMING
+# timeout, and the signal returns at cycle 36,000.
 def tone(ghz, noise_lsb=0.0):
     return dict(QUIET, cycles=45000, bench="tr_no_clock",
                 substitute=[{"source": "tone", "at": 0, "x_hz": ghz * 1e9, "y_hz": ghz * 1e9, "x_lsb": 40.0,
@@ -125,6 +127,10 @@ CASES.update({
     "tr_tone_700_noise": tone(0.7, 1.0),
     "tr_noise_los": recovery(45000, {"type": "los", "symbols": 32000}, bench="tr_noise_los",
                              substitute=[{"source": "noise", "at": EVENT_AT + 1000, "cycles": 6000, "noise_lsb": 40.0}]),
+    "tr_tone_los": recovery(55000, {"type": "los", "symbols": 64000}, bench="tr_noise_los",
+                            substitute=[dict(tone(0.2)["substitute"][0], at=EVENT_AT + 1000, cycles=14000)]),
+    "tr_tone_los_noise": recovery(55000, {"type": "los", "symbols": 64000}, bench="tr_noise_los",
+                                  substitute=[dict(tone(0.7, 1.0)["substitute"][0], at=EVENT_AT + 1000, cycles=14000)]),
 })
 
 # Warm restart at 0.45T of DGD with the principal states at 45 degrees to the transmitted
