@@ -983,8 +983,9 @@ tr_tone_700_noise     as tr_tone_700 with 1 LSB of Gaussian noise               
 tr_noise_los          loss of signal from cycle 20,000 for 32,000 symbols, with  ``tr_noise_los``
                       Gaussian noise of 40 LSB from 21,000 to 27,000
 tr_tone_los           loss of signal from cycle 20,000 for 64,000 symbols, with  ``tr_noise_los``
-                      the carrier of tr_tone_200 from 21,000 to 35,000
-tr_tone_los_noise     as tr_tone_los with the carrier of tr_tone_700_noise       ``tr_noise_los``
+                      the carrier of tr_tone_200 from 21,000 to 35,000 at the
+                      signal's 40 LSB RMS per lane
+tr_tone_los_noise     as tr_tone_los at 0.7 GHz with 1 LSB of Gaussian noise     ``tr_noise_los``
 los_warm_dgd_<r>      0.45T of DGD with the transmitted polarizations at 45      ``los_warm_dgd``
                       degrees to its axes, rotation r after it (-0.37, 0 or
                       +0.37 rad, or 45 degrees - 0.37 rad for pmd_m037), loss
@@ -1015,7 +1016,8 @@ tr_noise_los               fail   no lock on the noise, but ``TR_LOCK`` 185 vect
 tr_noise_los (seeds 2, 3)  pass   ``TR_LOCK`` 415 and 323 vectors after LOS_HOLD, TRACK 2,643 cycles
                                   after the return (seed 2)
 tr_tone_los                fail   ``TR_LOCK`` on the carrier 259 vectors after LOS_HOLD, then
-                                  EQUALIZE, HOLDOVER and a cold start before the signal returns
+                                  EQUALIZE, SOURCE, HOLDOVER and a cold start before the signal
+                                  returns, and ``TR_LOCK`` 92 vectors after the second LOS_HOLD
 tr_tone_los_noise          fail   as tr_tone_los (257 vectors), and after the return the warm TIMING
                                   times out to COLD, so no TRACK in the run
 los_warm_dgd_m037          pass   TRACK 2,609 cycles after the return

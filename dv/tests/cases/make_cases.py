@@ -112,7 +112,10 @@ CASES.update({
 # and for 6,000 of them the lanes carry Gaussian noise at the signal's level, which ends the loss of
 # signal while no signal is present. The lanes then fall quiet again before the signal returns.
 # The tone-after-loss cases do the same with a CW carrier for 14,000 cycles, less than the TIMING
-# timeout, and the signal returns at cycle 36,000.
+# timeout, and the signal returns at cycle 36,000. Their carrier has the signal's 40 LSB RMS per
+# lane, because GSOP takes its gains from it and keeps them for up to two windows after the
+# signal returns.
+CARRIER_LSB = 40.0 * math.sqrt(2.0)
 def tone(ghz, noise_lsb=0.0):
     return dict(QUIET, cycles=45000, bench="tr_no_clock",
                 substitute=[{"source": "tone", "at": 0, "x_hz": ghz * 1e9, "y_hz": ghz * 1e9, "x_lsb": 40.0,
@@ -128,9 +131,11 @@ CASES.update({
     "tr_noise_los": recovery(45000, {"type": "los", "symbols": 32000}, bench="tr_noise_los",
                              substitute=[{"source": "noise", "at": EVENT_AT + 1000, "cycles": 6000, "noise_lsb": 40.0}]),
     "tr_tone_los": recovery(55000, {"type": "los", "symbols": 64000}, bench="tr_noise_los",
-                            substitute=[dict(tone(0.2)["substitute"][0], at=EVENT_AT + 1000, cycles=14000)]),
+                            substitute=[dict(tone(0.2)["substitute"][0], at=EVENT_AT + 1000, cycles=14000,
+                                             x_lsb=CARRIER_LSB, y_lsb=CARRIER_LSB)]),
     "tr_tone_los_noise": recovery(55000, {"type": "los", "symbols": 64000}, bench="tr_noise_los",
-                                  substitute=[dict(tone(0.7, 1.0)["substitute"][0], at=EVENT_AT + 1000, cycles=14000)]),
+                                  substitute=[dict(tone(0.7, 1.0)["substitute"][0], at=EVENT_AT + 1000, cycles=14000,
+                                                   x_lsb=CARRIER_LSB, y_lsb=CARRIER_LSB)]),
 })
 
 # Warm restart at 0.45T of DGD with the principal states at 45 degrees to the transmitted
