@@ -1026,9 +1026,9 @@ los_warm_dgd_0             fail   EQUALIZE of 18,800 cycles, PHASE fallbacks, a 
 los_warm_dgd_p037          fail   EQUALIZE of 28,462 cycles, TRACK 31,011 cycles after the return,
                                   18 unflagged bits wrong after it
 los_warm_dgd_pmd_m037      fail   EQUALIZE of 14,642 cycles, TRACK 17,134 cycles after the return
-clip_count                 fail   ``CNT_CLIP`` steps by 6, 10, 14 and 8 before idle cycles and by 6
-                                  and 4 elsewhere, 48 for 29 samples
-clip_count_idle            fail   as clip_count, the two limit values of the idle-cycle data not
+clip_count                 pass   ``CNT_CLIP`` steps by 3, 5, 7 and 4 before idle cycles and by 6
+                                  and 4 elsewhere, 29 for 29 samples
+clip_count_idle            pass   as clip_count, the two limit values of the idle-cycle data not
                                   counted
 ========================== ====== ====================================================================
 
