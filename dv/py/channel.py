@@ -214,6 +214,19 @@ def write_link_info(channel, valid, phase, ratio, frame, out_dir):
                 handle.write(f"{re_value} {im_value}\n")
 
 
+def force_payload(channel, frame, pol, bits, bps):
+    """Payload bits of one data symbol per superframe set to the value of payload_force, for
+    example the last X data symbol of block 63."""
+    force = channel.get("payload_force")
+    if not force or force["pol"] != pol:
+        return bits
+    symbol = int(force["symbol"]) % frame.data_per_block
+    index = (int(force["block"]) - 1) * frame.data_per_block + symbol
+    rows = bits.reshape(-1, frame.data_per_superframe, bps).copy()
+    rows[:, index, :] = [(int(force["bits"]) >> bit) & 1 for bit in range(bps)]
+    return rows.reshape(-1)
+
+
 def load_case(path):
     with open(path) as handle:
         return json.load(handle)
@@ -273,7 +286,7 @@ def generate(channel, out_dir):
     symbols = {}
     payload = {}
     for pol in ("x", "y"):
-        bits = prbs23(int(rng.integers(1, 1 << 23)), payload_count)
+        bits = force_payload(channel, frame, pol, prbs23(int(rng.integers(1, 1 << 23)), payload_count), bps)
         payload[pol] = bits.reshape(superframe_count, frame.data_per_superframe, bps)
         if channel["mode_switch"]:
             stream = switched_stream(channel, frame, pol, bits, superframe_first, superframe_count)

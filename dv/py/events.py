@@ -77,6 +77,15 @@ class Timeline:
             extra[first:first + length] = float(event["ppm"]) * 1e-6
             positions = positions + np.cumsum(extra)
             event.update(sample=first, slip_samples=float(np.sum(extra)))
+        return self.jumps(positions)
+
+    # The transmitted stream advances by a number of symbols between two ADC samples, as at a
+    # protection switch. Only the symbol content jumps, the sampling phase and the carrier run on.
+    def jumps(self, positions):
+        for event in self.of_type("symbol_jump"):
+            first = self.sample_at(event["at"])
+            positions[first:] += 2 * int(event["symbols"])
+            event.update(sample=first)
         return positions
 
     # Sampled field before the local oscillator: frequency, polarization and DGD events

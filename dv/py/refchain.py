@@ -839,6 +839,8 @@ def recover(out, frame, channel, folder, settle):
     header_errors = 0
     header_bits = 0
     pilot_errors = 0
+    neighbour_errors = 0
+    neighbour_bits = 0
     known_levels = {"header": [], "pilots": []}
     for index in range(superframes):
         for pol, name in enumerate(("x", "y")):
@@ -860,6 +862,12 @@ def recover(out, frame, channel, folder, settle):
                                       [quadrant(sf[frame.length + frame.nsym] * np.conj(frame.known[name]["pilots"][0]))]])
             before, own, after, next_after = offsets[:-3], offsets[1:-2], offsets[2:-1], offsets[3:]
             flagged[index] |= ~((own == after) & ((before == own) | (next_after == own)))
+
+            # Pilots decided in the quadrant that the known symbols on either side agree on
+            agreed = before == after
+            turned = pilots[agreed] * np.exp(-1j * np.pi / 2 * before[agreed])
+            neighbour_errors += int(np.sum(sign_bits(turned) != sign_bits(frame.known[name]["pilots"][agreed])))
+            neighbour_bits += 2 * int(np.sum(agreed))
             data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
             data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
             monitor.add(data.reshape(-1))
@@ -908,6 +916,8 @@ def recover(out, frame, channel, folder, settle):
         "header_bits": int(header_bits),
         "header_bit_errors": int(header_errors),
         "pilot_bit_errors": pilot_errors,
+        "pilot_errors_by_neighbours": neighbour_errors,
+        "pilot_bits_by_neighbours": neighbour_bits,
         "header_q_db": level_q_db(np.concatenate(known_levels["header"])),
         "pilot_q_db": level_q_db(np.concatenate(known_levels["pilots"])),
         **monitor.result(),
@@ -1154,7 +1164,8 @@ def main():
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
         for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
-                    "header_bit_errors", "pilot_bit_errors", "header_q_db", "pilot_q_db",
+                    "header_bit_errors", "pilot_bit_errors", "pilot_errors_by_neighbours", "pilot_bits_by_neighbours",
+                    "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
             handle.write(f"{key} {result[key]}\n")
     print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}, {result['hard_bit_errors']} hard errors "
