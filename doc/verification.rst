@@ -662,6 +662,8 @@ Event                     Model
                           values over a number of symbols
 ``los``                   ADC codes replaced by the receiver noise alone (the channel's AWGN at
                           the same ADC scale)
+``symbol_jump``           the transmitted stream advanced by a number of symbols between two ADC
+                          samples, with the sampling phase and the carrier continuous
 ========================= ==================================================================
 
 The testbench looks at the block only through its ports and registers. It alternates reads of
@@ -825,6 +827,84 @@ CI. They are listed as comments in the regression list and run with ``make top-t
 
 Not covered yet: the acceptance set of 200 quarter-turn steps and its 95% target, NS = 128 runs
 of these cases and 16QAM.
+
+Framing tests
+-------------
+
+These tests move the transmitted symbol stream under a locked frame, or send a payload that
+mimics the X header, and hold tg_frm to its rule that no unflagged data block may be decided a
+quadrant or a symbol off. They run at NS = 8 in DP-QPSK on a clean 22 dB channel, except
+frame_pilot_errors, with the ``Link`` helpers of the recovery tests.
+
+=================== ============================================= ==========================================
+Test                Stimulus                                      Checked
+=================== ============================================= ==========================================
+frame_jump_5,       the stream advances by 5, 66 or 131 symbols   path REHUNT TRACK within the relock bound,
+frame_jump_66,      (``symbol_jump``) at cycle 20,000             ``FRAME_LOSS`` and ``FRAME_LOCK`` set, no
+frame_jump_131                                                    cold start or timeout, every unflagged
+                                                                  beat of the run right and placed
+frame_clock_step    ADC clock -5,000 ppm for 8,000 symbols from   TRACK again at the end, every unflagged
+                    cycle 20,000 (seed 4)                         beat of the run right and placed
+frame_early_x       the last X data symbol of block 63 sent as    TRACK within the relock bound after every
+                    bits 00 in every superframe, 14 jumps of 1    jump, X aligned and never one symbol early
+                    to 18 symbols (none a multiple of 4), 1,500   in each of the 15 acquisitions, every
+                    cycles apart from cycle 18,000, TRACK time    unflagged beat right and placed
+                    512 cycles (seeds 1 and 2)
+frame_pilot_errors  10 dB, 30,000 cycles, double-precision model  ``CNT_PILOT_ERR`` against the model's
+                                                                  pilot errors and against the header count
+=================== ============================================= ==========================================
+
+The scoreboard matches whole superframes, and after a gap it takes the best transmitted
+superframe of a full search. A superframe whose beats are nearly all flagged then holds so few
+checked bits that some transmitted superframe matches it by chance, and an unflagged beat of the
+wrong data in it goes uncounted. These tests therefore also place every unflagged beat by time:
+the nearest superframe without a flagged beat fixes the transmitted superframe of its cycle, and
+the beat must carry its block of that superframe, moved on by the time between them, or of one on
+either side. On the clean channel a placed beat must be right in every bit.
+
+The relock bound adds four parts: the chain from the ADC to tg_frm (about 106 cycles at NS = 8
+from the unit specifications, taken as 128), ``cfg_loss_misses + 1`` superframes for the loss,
+``2 (cfg_lock_hits + 1)`` superframes for the hunt, and twice the hunt delay of 7 vectors and 16
+cycles of ``STATUS`` sampling. The hunt is allowed twice its count because at NS = 8 a random
+symbol beside the X header matches on one superframe in four and can restart the count (tg_frm
+specification, Lock). With superframes of 65 cycles and the reset values that is 1,003 cycles.
+frame_early_x shortens the TRACK time to 8 units so that the fallback counts clear between the
+jumps and no frame loss escalates to a cold start.
+
+A pilot is a QPSK symbol at the data level, so frame_pilot_errors takes its expected count from
+the model, which decides every pilot in the quadrant that the known symbols on either side agree
+on (``pilot_errors_by_neighbours`` of ``pilot_bits_by_neighbours``). ``CNT_PILOT_ERR`` must lie
+between the lower 1e-4 tail of a binomial count at the model's rate and the count the link tests
+allow at a Q-factor 0.5 dB below the model's. The header count gives a second figure without the
+model. A header block is turned by its own symbol 0, so each of its other ``NSYM - 1`` symbols
+carries its own errors and one more bit whenever symbol 0 is wrong, which puts the header rate
+per bit at about ``2 (NSYM - 1) / NSYM`` times the pilot rate (1.5 at NS = 8, and the model reads
+1.8 on this channel). Given the sum of both counts the pilot count is binomial whatever the error
+rate, and it must not fall in the lower 1e-4 tail with the header rate taken as twice that
+factor.
+
+Results on the present RTL at NS = 8 (``make top-test NS=8 TEST=<test> SEED=<seed>``). Every
+test fails and is listed as a known issue.
+
+=================== ============================================================================
+Test                Seen
+=================== ============================================================================
+frame_jump_5        REHUNT 311 and TRACK 503 cycles after the jump, 2 unflagged beats of no sent
+                    block (cycles 20,116 and 20,288), 4 bit errors counted by the scoreboard
+frame_jump_66       3 unflagged beats of no sent block, 1 superframe unaligned
+frame_jump_131      4 unflagged beats of no sent block, 1 bit error, 2 superframes unaligned
+frame_clock_step    2 unflagged beats of no sent block (cycles 20,316 and 20,322, 3 and 5 of
+                    12 bits wrong) before the cold start
+frame_early_x       X one symbol early in 10 of 15 acquisitions on either seed, 1,728 and 1,736
+                    unflagged beats of no sent block
+frame_pilot_errors  ``CNT_PILOT_ERR`` 2 of 55,692 bits against 104 to 284 from the model (rate
+                    2.64e-3), and against at least 10 of the 20 pilot and header errors
+                    (``CNT_HEADER_ERR`` 18 of 3,536 bits), over 221 superframes
+=================== ============================================================================
+
+With the same checks on seed 1, jumps of 2, 130 and 254 symbols left no unflagged beat of wrong
+data. The clock step left none on seeds 1 and 2 (and at +5,000 and -3,000 ppm on seed 1). On seed
+3 two unflagged beats, just before the first lock fell, carried zero LLRs but no slipped data.
 
 Timing at any polarization state
 --------------------------------
@@ -1039,6 +1119,8 @@ llr_scale          ``DEMAP_CFG.LLR_SCALE`` for the model's erasures (128 in ever
 pmd                first-order PMD on the sampled field: the fast principal state by its angle
                    and ellipticity in degrees (``angle_deg``, ``ellipticity_deg``), the DGD in
                    symbols (``dgd_symbols``) and the PDL of the slow state (``pdl_db``)
+payload_force      the payload bits of one data symbol position set in every superframe, given
+                   by polarization, block, data symbol (-1 is the last) and bits
 ================== ==========================================================================
 
 The ``pmd`` element works in the receiver's basis, unlike the static rotation ahead of ``dgd_ps``.

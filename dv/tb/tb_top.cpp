@@ -2,6 +2,7 @@
 #include <chrono>
 
 #include "bench.h"
+#include "tests_framing.h"
 #include "tests_link.h"
 #include "tests_parity.h"
 #include "tests_recovery.h"
@@ -357,7 +358,8 @@ int main(int argc, char** argv) {
     test_backpressure(bench, verdict, lock_limit, false);
   } else if (!run_recovery_test(test, bench, verdict, lock_limit) && !run_link_test(test, bench, verdict, lock_limit) &&
              !run_parity_test(test, bench, verdict, lock_limit) && !run_accept_test(test, bench, verdict, lock_limit) &&
-             !run_timing_test(test, bench, verdict, lock_limit)) {
+             !run_timing_test(test, bench, verdict, lock_limit) &&
+             !run_framing_test(test, bench, verdict, lock_limit)) {
     fprintf(stderr, "unknown test %s\n", test.c_str());
     return 2;
   }

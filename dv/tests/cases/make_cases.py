@@ -79,6 +79,25 @@ CASES.update({
     "timeouts": dict(QUIET, cycles=100000, freq_offset_hz=1.5e9),
 })
 
+# Framing under a moved symbol stream, on a clean 22 dB channel. The jumps of frame_early_x
+# step the lanes of the headers through every offset, each followed by a new acquisition, and its
+# payload gives the last X data symbol of block 63 the quadrant of the X header.
+FRAMING = {"snr_db": 22.0}
+EARLY_X_JUMPS = [{"type": "symbol_jump", "at": 18000 + 1500 * index, "symbols": symbols}
+                 for index, symbols in enumerate([1, 2, 3, 5, 6, 7, 9, 10, 11, 13, 14, 15, 17, 18])]
+
+CASES.update({
+    "frame_jump_5": recovery(30000, {"type": "symbol_jump", "symbols": 5}, bench="frame_jump", **FRAMING),
+    "frame_jump_66": recovery(30000, {"type": "symbol_jump", "symbols": 66}, bench="frame_jump", **FRAMING),
+    "frame_jump_131": recovery(30000, {"type": "symbol_jump", "symbols": 131}, bench="frame_jump", **FRAMING),
+    "frame_clock_step": recovery(50000, {"type": "clock_step", "ppm": -5000.0, "symbols": 8000},
+                                 bench="frame_clock_step", **FRAMING),
+    "frame_early_x": dict(FRAMING, cycles=41000, events=EARLY_X_JUMPS, bench="frame_early_x",
+                          payload_force={"pol": "x", "block": 63, "symbol": -1, "bits": 0}),
+    "frame_pilot_errors": dict(QUIET, snr_db=10.0, cycles=30000, bench="frame_pilot_errors", model=True,
+                               llr_scale=128),
+})
+
 # Timing at any polarization state. The fast principal state is given by its angle and ellipticity
 # in the receiver's basis and the DGD in symbols. The tracking cases acquire at 22.5 degrees and a
 # quarter symbol, reach their DGD by tracking and then turn the state across 67.5 degrees. The
