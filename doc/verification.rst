@@ -897,8 +897,8 @@ frame_clock_step    2 unflagged beats of no sent block (cycles 20,316 and 20,322
                     12 bits wrong) before the cold start
 frame_early_x       X one symbol early in 10 of 15 acquisitions on either seed, 1,728 and 1,736
                     unflagged beats of no sent block
-frame_pilot_errors  ``CNT_PILOT_ERR`` 2 of 55,692 bits against 104 to 284 from the model (rate
-                    2.64e-3), and against at least 10 of the 20 pilot and header errors
+frame_pilot_errors  ``CNT_PILOT_ERR`` 2 of 55,692 bits against 103 to 283 from the model (rate
+                    2.62e-3), and against at least 10 of the 20 pilot and header errors
                     (``CNT_HEADER_ERR`` 18 of 3,536 bits), over 221 superframes
 =================== ============================================================================
 

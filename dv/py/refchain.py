@@ -839,8 +839,6 @@ def recover(out, frame, channel, folder, settle):
     header_errors = 0
     header_bits = 0
     pilot_errors = 0
-    neighbour_errors = 0
-    neighbour_bits = 0
     known_levels = {"header": [], "pilots": []}
     for index in range(superframes):
         for pol, name in enumerate(("x", "y")):
@@ -862,12 +860,6 @@ def recover(out, frame, channel, folder, settle):
                                       [quadrant(sf[frame.length + frame.nsym] * np.conj(frame.known[name]["pilots"][0]))]])
             before, own, after, next_after = offsets[:-3], offsets[1:-2], offsets[2:-1], offsets[3:]
             flagged[index] |= ~((own == after) & ((before == own) | (next_after == own)))
-
-            # Pilots decided in the quadrant that the known symbols on either side agree on
-            agreed = before == after
-            turned = pilots[agreed] * np.exp(-1j * np.pi / 2 * before[agreed])
-            neighbour_errors += int(np.sum(sign_bits(turned) != sign_bits(frame.known[name]["pilots"][agreed])))
-            neighbour_bits += 2 * int(np.sum(agreed))
             data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
             data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
             monitor.add(data.reshape(-1))
@@ -916,12 +908,34 @@ def recover(out, frame, channel, folder, settle):
         "header_bits": int(header_bits),
         "header_bit_errors": int(header_errors),
         "pilot_bit_errors": pilot_errors,
-        "pilot_errors_by_neighbours": neighbour_errors,
-        "pilot_bits_by_neighbours": neighbour_bits,
         "header_q_db": level_q_db(np.concatenate(known_levels["header"])),
         "pilot_q_db": level_q_db(np.concatenate(known_levels["pilots"])),
         **monitor.result(),
     }, np.concatenate(constellation)
+
+
+def pilot_errors_by_neighbours(out, frame, settle):
+    """Pilot bits decided in the quadrant that the known symbols on either side of each pilot agree
+    on (the header's symbol 0 before pilot 1, the next header's symbol 0 after pilot 63). A pilot
+    whose neighbours disagree is not counted."""
+    _, start, swap, conj = hunt(out[:, settle:], frame)
+    signals = [out[swap], out[1 - swap]]
+    if conj:
+        signals = [np.conj(value) for value in signals]
+    errors = 0
+    bits = 0
+    for pol, name in enumerate(("x", "y")):
+        base = align(signals[pol], name, frame, start + settle)
+        known = np.concatenate([frame.known[name]["header"][:1], frame.known[name]["pilots"], frame.known[name]["header"][:1]])
+        while base + frame.length + 1 <= len(signals[pol]):
+            lane0 = signals[pol][base + np.arange(framing.BLOCKS + 1) * frame.nsym]
+            offsets = quadrant(lane0 * np.conj(known))
+            agreed = offsets[:-2] == offsets[2:]
+            pilots = lane0[1:-1][agreed] * np.exp(-1j * np.pi / 2 * offsets[:-2][agreed])
+            errors += int(np.sum(sign_bits(pilots) != sign_bits(frame.known[name]["pilots"][agreed])))
+            bits += 2 * int(np.sum(agreed))
+            base = align(signals[pol], name, frame, base + frame.length, reach=2)
+    return {"pilot_errors_by_neighbours": errors, "pilot_bits_by_neighbours": bits}
 
 
 def folded(received, known):
@@ -1143,6 +1157,7 @@ def run(folder, skip_fraction=0.25, steps=None):
         "timing_period_end": float(trace[-1]),
         **coarse,
         "fine_end_hz": float(frequency[-1] * SYMBOL_RATE),
+        **pilot_errors_by_neighbours(out, frame, settle),
         "settle_symbols": settle,
         "snr_db": channel["snr_db"],
         "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
