@@ -914,6 +914,30 @@ def recover(out, frame, channel, folder, settle):
     }, np.concatenate(constellation)
 
 
+def pilot_errors_by_neighbours(out, frame, settle):
+    """Pilot bits decided in the quadrant that the known symbols on either side of each pilot agree
+    on (the header's symbol 0 before pilot 1, the next header's symbol 0 after pilot 63). A pilot
+    whose neighbours disagree is not counted."""
+    _, start, swap, conj = hunt(out[:, settle:], frame)
+    signals = [out[swap], out[1 - swap]]
+    if conj:
+        signals = [np.conj(value) for value in signals]
+    errors = 0
+    bits = 0
+    for pol, name in enumerate(("x", "y")):
+        base = align(signals[pol], name, frame, start + settle)
+        known = np.concatenate([frame.known[name]["header"][:1], frame.known[name]["pilots"], frame.known[name]["header"][:1]])
+        while base + frame.length + 1 <= len(signals[pol]):
+            lane0 = signals[pol][base + np.arange(framing.BLOCKS + 1) * frame.nsym]
+            offsets = quadrant(lane0 * np.conj(known))
+            agreed = offsets[:-2] == offsets[2:]
+            pilots = lane0[1:-1][agreed] * np.exp(-1j * np.pi / 2 * offsets[:-2][agreed])
+            errors += int(np.sum(sign_bits(pilots) != sign_bits(frame.known[name]["pilots"][agreed])))
+            bits += 2 * int(np.sum(agreed))
+            base = align(signals[pol], name, frame, base + frame.length, reach=2)
+    return {"pilot_errors_by_neighbours": errors, "pilot_bits_by_neighbours": bits}
+
+
 def folded(received, known):
     """Components of known QPSK symbols turned positive by the signs of the symbols sent."""
     return np.concatenate([received.real * np.sign(known.real), received.imag * np.sign(known.imag)])
@@ -1133,6 +1157,7 @@ def run(folder, skip_fraction=0.25, steps=None):
         "timing_period_end": float(trace[-1]),
         **coarse,
         "fine_end_hz": float(frequency[-1] * SYMBOL_RATE),
+        **pilot_errors_by_neighbours(out, frame, settle),
         "settle_symbols": settle,
         "snr_db": channel["snr_db"],
         "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
@@ -1154,7 +1179,8 @@ def main():
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
         for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
-                    "header_bit_errors", "pilot_bit_errors", "header_q_db", "pilot_q_db",
+                    "header_bit_errors", "pilot_bit_errors", "pilot_errors_by_neighbours", "pilot_bits_by_neighbours",
+                    "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
             handle.write(f"{key} {result[key]}\n")
     print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}, {result['hard_bit_errors']} hard errors "
