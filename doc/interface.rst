@@ -879,7 +879,8 @@ port in cycle ``t`` is counted on the edge that ends cycle ``t+1``.
    * - 0x20C
      - 3
      - ``CNT_PILOT_ERR``
-     - pilot bit errors (``demap_pilot_bit_errors`` summed)
+     - pilot bit errors, each pilot against the quadrant its two neighbors agree on
+       (``demap_pilot_bit_errors`` summed)
    * - 0x210
      - 4
      - ``CNT_HEADER_ERR``

@@ -1000,18 +1000,15 @@ up to the smallest k for which a binomial count exceeds k with a probability of 
   NSYM - 1 symbols, one bit each. The bound is the 1 - 5e-5 quantile of the bits
   (4 NSYM per superframe) plus NSYM - 1 times the 1 - 5e-5 quantile of the symbols 0 (two per
   superframe at 2p).
-* A pilot turned by its own quadrant decides wrong only where one of its components is exactly
-  zero, because the quadrant number and the sign decision both count zero as positive, and each
-  zero component costs one bit at most. A component with the folded mean at the level ``A = 512`` and the deviation
-  ``A / Q`` is zero with probability ``Q exp(-Q^2 / 2) / (A sqrt(2 pi))``, which is the p of a pilot
-  bit (252 per superframe). In double precision that probability is zero, and the model's own
-  count is zero.
+* A pilot bit is wrong with probability p (252 pilot bits per superframe). tg_frm gives tg_demap
+  each pilot against the quadrant its two neighbors agree on, and the model counts the same way.
+  The bound is the 1 - 1e-4 quantile of the pilot bits.
 
 For example, the model gives ``freq_qpsk_m2500`` a header Q-factor of 11.8 dB, so p is 1.1e-4
 after the margin, and the 708 superframes of the measurement allow 20 header bit errors, against
 4 seen (``make top-test NS=8 TEST=freq_qpsk_m2500``). A rate taken from the model's own count
-would rest on one or two errors in 11,200 bits. Its pilot Q-factor of 11.7 dB gives a zero
-component a probability of 3.8e-6, which allows 5 pilot bit errors in 178,416 bits.
+would rest on one or two errors in 11,200 bits. Its pilot Q-factor of 11.7 dB gives p = 1.4e-4
+after the margin, which allows 46 pilot bit errors in 178,416 bits.
 
 The clean tests need every payload bit right, no suspect beat after the first, frame lock held
 from the first beat to the end (``FRM_LOCK`` at every reading, ``STICKY.FRAME_LOSS`` clear) and
@@ -1159,9 +1156,6 @@ The tests follow the specification where it speaks. These points are left open, 
 take the reading given here:
 
 * No monitor has an accuracy figure against the channel. We use 0.5 dB for SNR, Q-factor and EVM.
-* ``CNT_PILOT_ERR`` counts only pilots with a component at exactly zero. Every block is rotated
-  by its own pilot's quadrant before tg_demap compares the pilot, so a pilot decided wrongly in
-  noise shows up as suspect blocks and slips instead.
 * 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
   together, and no setting runs CMA first and RDE later.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The

@@ -80,7 +80,9 @@ Bit errors
 
 The pilots and the header are QPSK in both modes and are decided on signs, ``b0 = (I < 0)`` and
 ``b1 = (Q < 0)``. For a data block ``pilot_bit_errors`` is the number of lane-0 bits of X and Y
-that differ from ``in_x_ref`` and ``in_y_ref`` (0 to 4). For a header block ``header_bit_errors``
+that differ from ``in_x_ref`` and ``in_y_ref`` (0 to 4). tg_frm gives lane 0 of a data block
+the pilot as its neighbors expect it after the block's rotation (tg_frm specification, Output),
+so the count follows the pilots' bit error rate. For a header block ``header_bit_errors``
 counts all lanes of both polarizations, saturating at 255. Each count is presented for exactly one
 cycle, the cycle after the block's ``in_valid``, and both outputs are zero in every other cycle, so
 a counter can add them every cycle.

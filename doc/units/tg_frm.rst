@@ -8,7 +8,9 @@ with differential hard decisions, which neither the carrier phase nor the quadra
 Each polarization is hunted on its own, with its own lane offset, because the two equalizer
 outputs can leave a whole symbol apart (a one-symbol DGD along the X/Y axes keeps both main taps
 at the center). Once both headers are found one superframe apart often enough, the frame is
-locked and every pilot corrects the quadrant of the data around it.
+locked and every pilot corrects the quadrant of the data around it. The pilots also show when the
+alignment is gone (the sent stream jumped, or the clock slipped symbols), long before the next
+header checks do, and then every block is flagged and the frame is lost.
 
 The framing itself is described in :doc:`/framing`. This page uses
 its quadrant numbering ``q = {b1, b0 ^ b1}`` and ``NSYM = NS/2``.
@@ -45,7 +47,9 @@ pilot_lane_y       out   log2(NSYM)      input lane that holds the Y block start
 ================== ===== =============== ==================================================
 
 ``out_x_ref`` holds every lane of a header block and lane 0 of a data block. Its other lanes are
-zero. The X output always carries the polarization that matched the X seed, so ``out_x_ref``
+zero. Lane 0 of a data block is the pilot as it should look after the block's rotation, which
+differs from the known pilot where the neighbors find the pilot itself a quadrant off (see
+Output). The X output always carries the polarization that matched the X seed, so ``out_x_ref``
 comes from the X sequence whatever the swap.
 
 Stepping
@@ -88,7 +92,20 @@ of block 1. The pilot term matters at small sizes: at ``NS = 8`` the X header is
 symbols and pilot 1 is equal to them too, and without it the header would match one symbol late
 in every superframe.
 
-The triple ``(o, k, c)`` is a hit when ``S >= cfg_hunt_thresh``. For each ``(o, k)`` the hunter
+The hunt also checks the pilot before the header, pilot 63 of the previous superframe, which
+lies at the same lane one vector earlier. With ``g_k = (q(header symbol 0) - q(pilot 63)) mod 4``
+for seed ``k``, the pilot term is
+
+.. code-block:: text
+
+   V(t, o, k, c) = [ (q(r[(t-1)*NSYM + o]) - q(r[(t-2)*NSYM + o])) mod 4 == (c ? -g_k : g_k) mod 4 ]
+
+The triple ``(o, k, c)`` is a hit when ``S >= cfg_hunt_thresh`` and ``V = 1``. The pilot term
+tells the header from its neighbors where the differences alone repeat. At ``NS = 8`` the X
+header and pilot 1 are five equal symbols, so a data symbol of the same quadrant just before the
+header, or just after pilot 1, extends the run, and both neighbors then match all four
+differences. The data symbols one vector before such a neighbor are random, so its pilot term
+holds on one superframe in four, while the header's own holds in every one. For each ``(o, k)`` the hunter
 forms a two-bit conjugation mask ``M(o, k) = {hit(c=1), hit(c=0)}``. Conjugation is kept as a
 mask until the pair is checked, because a header can be its own conjugate (again the X header at
 ``NS = 8``).
@@ -124,8 +141,9 @@ the header scores higher in a later superframe. The neighbor one symbol after a 
 ``NSYM-1`` falls in the next vector, and there the header's own count ``B'`` voids it.
 
 For example, at ``NS = 8`` with ``cfg_hunt_thresh = 3`` and the X header in lane 1 of vector
-``t-1``, offset 1 scores 4 and offset 0, one symbol early, scores 3 or 4. Offset 1 wins unless
-both score 4, and the next superframe replaces offset 0 with offset 1 when they differ.
+``t-1``, offset 1 scores 4 and offset 0, one symbol early, scores 3 or 4 and is a hit only when
+its pilot term happens to hold. Offset 1 wins unless both score 4, and the next superframe
+replaces offset 0 with offset 1 when they differ.
 
 The tables are cleared (every ``n`` set to 0) by reset, while ``seq_hunt_en`` is low and on frame
 loss. They are not updated while the frame is locked.
@@ -161,10 +179,11 @@ conjugated differences match ``-h_k`` (``conj = 1``)
 ========== ==================================================================
 
 In lock each input polarization ``P`` checks its own header at slot ``s_a - e_P``: the check is a
-hit when ``S(t, o_P, k_P, conj) >= cfg_hunt_thresh``, with ``k_x = swap`` and ``k_y = 1 - swap``.
+hit when ``(o_P, k_P, conj)`` is a hit of vector ``t``, with ``k_x = swap`` and ``k_y = 1 - swap``.
 A miss adds one to the miss counter of ``P`` and a hit clears it. When either counter reaches
 ``max(cfg_loss_misses, 1)`` the frame is lost: ``frm_lock`` falls, the counters and the tables are
-cleared and the hunt starts again. ``seq_hunt_en`` low clears the lock state, ``frm_hypothesis``
+cleared and the hunt starts again. The frame is lost in the same way at any step at which the
+alignment check (Quadrant correction and slips) finds the alignment gone. ``seq_hunt_en`` low clears the lock state, ``frm_hypothesis``
 and the pilot lanes included, and keeps the tables empty.
 
 The hunt runs as a pipeline, so the decision of vector ``t`` is taken at step ``t+D`` with
@@ -175,21 +194,25 @@ the lock, and it falls in the cycle after the step that decides the last miss. N
 taken in the first ``D`` steps after reset.
 
 At ``NS = 8`` the X header is four equal symbols, followed by a pilot of the same quadrant, so a
-data symbol of that quadrant just before it also matches one symbol early, and one just after
-pilot 1 matches one symbol late (each with probability 1/4 per superframe). A lock on such a
-position is lost again after ``cfg_loss_misses`` superframes, and ``cfg_lock_hits`` of 3 or more
-makes it rare. This needs ``cfg_hunt_thresh = NSYM``, the register default at ``NS = 8``. With
-one mismatch allowed, both neighbors of the X header match on every superframe and the Y
-header's neighbors on a quarter of them. The best-count rule of the hunt table keeps these
-neighbors out of the table, so a header locks at its own lane. The one exception is the neighbor
-one symbol before a header in lane 0, which lies in the slot before the header's own and is
-decided first, with no count of the header to compare. It repeats in every superframe and can
-pair with the other polarization's header one slot later (``X1, Y0`` or ``X0, Y1``). The pair
-of the two real headers in the same slot is tried first, so the frame still locks correctly when
-both headers are in lane 0 of the same vector. When they are not, a threshold below ``NSYM`` can
-lock one polarization one symbol early. Its header checks then keep passing, so the frame stays
-locked while lane 0 of every block holds a data symbol, most blocks are reported as slips and
-the rest leave unflagged in the wrong quadrant. At ``NS = 128`` the first 16 differences of either header
+data symbol of that quadrant just before it also matches the differences one symbol early, and
+one just after pilot 1 matches them one symbol late. The pilot term keeps these neighbors out of
+most superframes. A payload whose last X data symbol of block 63 has the header's quadrant in
+every superframe makes the early neighbor match the differences every time, and its pilot term
+still holds on only one superframe in four, so with ``cfg_lock_hits = 3`` it takes a table entry
+on one acquisition in 64 or so. The header itself keeps its entry once it has it. Should the
+frame lock on a neighbor, the pilots of its blocks are data symbols, the alignment check flags
+every block and drops the lock within a few blocks, and the hunt starts again.
+
+With one mismatch allowed, both neighbors of the X header match the differences on every
+superframe and the Y header's neighbors on a quarter of them. The best-count rule of the hunt
+table keeps these neighbors out of the table, so a header locks at its own lane. The one
+exception is the neighbor one symbol before a header in lane 0, which lies in the slot before the
+header's own and is decided first, with no count of the header to compare. When its pilot term
+holds, it can pair with the other polarization's header one slot later (``X1, Y0`` or ``X0, Y1``).
+The pair of the two real headers in the same slot is tried first, so the frame still locks
+correctly when both headers are in lane 0 of the same vector. When they are not, a threshold
+below ``NSYM`` can lock one polarization one symbol early, and the alignment check then drops
+the lock as above. At ``NS = 128`` the first 16 differences of either header
 match no other alignment of the known sequences, or the conjugate of the other header, in more
 than 12 places. A neighboring offset that overlaps the header in part then needs the random
 symbols to make up the rest, and at the default threshold that happens on about 3 in 100,000
@@ -234,25 +257,58 @@ A single pilot is not enough evidence for the quadrant of the data behind it. A 
 at the inner points (``±a``) is moved into the next quadrant by noise alone about once in 650
 pilots at 17 dB SNR, and two neighboring pilots that agree on a wrong quadrant would turn correct
 data by a quarter without a flag. So a data block leaves unflagged only when three pilots in a
-row agree on its quadrant: its own, the one that closes it and one more on either side. The
-known lane-0 symbols of all blocks form one sequence per polarization, the header's symbol 0
-included, so the first data block looks back at the header and the last one looks ahead through
-the header into pilot 1 of the next superframe.
+row agree on its quadrant: its own, the one that closes it and one more on either side.
 
-For data block ``j`` (1 to 63) each output polarization takes four offsets in block order:
-``a = u_(j-1)``, ``b = u_j``, ``c = u_(j+1)`` and ``d = u_(j+2)``. Across a superframe boundary
-``u_64`` is the offset of the next header's symbol 0 and ``u_65`` that of the next pilot 1, and
-``u_0`` is that of this superframe's header symbol 0. Per polarization
+Nor is a pilot evidence that the frame is still aligned. When the sent stream jumps by a number
+of symbols that is not a multiple of the superframe (a protection switch, or a clock step that
+slips symbols), lane 0 of every later block holds a data symbol or the wrong pilot, and its
+offset is random. Three random offsets agree often enough (one block in nine) that the rule
+above would let such blocks through. A block whose own pilot still precedes the jump is the
+hardest case, because its offset is right and only the pilots after it are random. So each block
+also waits for the offsets of the four blocks after it, which must change at most once (a slip
+changes them once), and the pairs of neighboring offsets over the last eight blocks must mostly
+agree.
+
+The known lane-0 symbols of all blocks form one sequence per polarization, the header's symbol 0
+included, so the first data block looks back at the header and the last ones look ahead through
+the header into the pilots of the next superframe.
+
+For data block ``j`` (1 to 63) each output polarization takes six offsets in block order, ``a``
+to ``f`` for ``u_(j-1)`` to ``u_(j+4)``. Across a superframe boundary ``u_64`` is the offset of
+the next header's symbol 0 and ``u_65`` to ``u_67`` those of the next pilots 1 to 3, and ``u_0``
+is that of this superframe's header symbol 0. Per polarization
 
 .. code-block:: text
 
-   clean = (b == c) && (a == b || d == b)
+   n     = (c != d) + (d != e) + (e != f)
+   clean = (b == c) && (a == b || d == b) && n <= 1
+   moved = n > 0
    slip  = (a == b) && (b != c) && (c == d)
 
 The block leaves rotated by ``b``. It is flagged (``out_suspect``) when either polarization is not
-clean, and ``slip`` pulses when either polarization has a slip. A slip therefore needs the old
+clean, when both polarizations have moved, or when the alignment check below does not trust the
+frame. ``slip`` pulses when either polarization has a slip. A slip therefore needs the old
 quadrant on two pilots and the new one on the next two. A header block (``j = 0``) leaves rotated
 by ``u_0`` and is never flagged or counted by this rule, since it holds no data.
+
+Alignment check
+~~~~~~~~~~~~~~~
+
+Each polarization keeps the last eight pairs of neighboring offsets, from ``(u_(j-4), u_(j-3))``
+to ``(u_(j+3), u_(j+4))`` for the leaving block ``j``. A pair agrees when its offsets are equal
+and differs when they are not. A pair counts only when both of its blocks were aligned under the
+present lock, so the pairs restart empty (neither agreeing nor differing) with every lock. The
+frame is trusted for block ``j`` when at least 6 of the 8 pairs agree in both polarizations. At
+any step in lock at which at least 6 of the 8 pairs differ in either polarization, the frame is
+lost, as on a header miss. The check runs with the step that releases block ``j``, so the blocks
+already aligned are not sent and the last blocks sent are flagged.
+
+A frame that was aligned has about one pair in 300 differing at 17 dB in 16QAM (two for each
+wrong pilot). A misaligned one has three pairs in four differing, so it is found on average
+three blocks after the jump and within about 26 blocks. After a lock the data blocks are flagged until six pairs agree, which costs the first data block
+at most, when the header is the first block aligned under the lock.
+
+These are the usual cases, with the offsets ``u`` of one polarization around block ``k``:
 
 These are the usual cases, with the offsets ``u`` of one polarization around block ``k``:
 
@@ -262,17 +318,27 @@ Event                               Offsets from ``u_(k-1)``           Outcome
 quarter-turn step inside block k    ``0 0 1 1 1``                      block k flagged, one slip,
                                                                        block k+1 clean and rotated
                                                                        by 1
-pilot k wrong                       ``0 1 0 0 0``                      blocks k-1 and k flagged,
+pilot k wrong                       ``0 1 0 0 0``                      blocks k-3 to k flagged,
                                                                        no slip
-pilots k and k+1 wrong alike        ``0 1 1 0 0``                      blocks k-1, k and k+1
-                                                                       flagged, two slips
+pilots k and k+1 wrong alike        ``0 1 1 0 0``                      blocks k-2 to k+1 flagged,
+                                                                       two slips
 step inside a header                header ``0``, pilot 1 ``1``        nothing flagged, no slip
 step inside block 63                ``u_63 = 0``, ``u_64 = 1``, ``1``  block 63 flagged, one slip
+stream jump inside block k          ``0 0`` then random                block k and every later block
+                                                                       flagged, frame lost
 =================================== ================================== =============================
 
 A quarter-turn step is thus corrected on the next block, within 128 symbols at ``NS = 128``,
 and only the block that holds it is flagged. The last data block of a superframe is closed by
 the next header's symbol 0, which is a known QPSK symbol.
+
+After a jump, block ``k`` and the blocks that leave before the lock falls are flagged unless the
+random offsets happen to pass every test. For block ``k`` with its own pilot before the jump,
+each polarization passes when ``c = b`` and ``c`` to ``f`` change at most once (10 of the 256
+random patterns), and both pass without both having moved with probability
+``(10^2 - 9^2) / 4^8 = 2.9e-4``. The later blocks add about as much again, so about 6e-4 of the
+jumps leave one unflagged block with wrong data. The figure holds at every ``NS``, and also for a
+jump by a multiple of ``NSYM``, whose lane 0 holds the pilots of other blocks.
 
 The in-band suspect of an aligned block is the OR of ``in_suspect`` of vectors ``t``, ``t-1`` and
 ``t-2``, which covers every vector that either polarization drew from. ``out_suspect`` is that flag
@@ -290,14 +356,23 @@ quarter turn off either way with probability ``e`` each. At 17 dB, ``sigma = 0.3
 =========================================== ======================= =====================
 Figure (per polarization)                   Formula                 16QAM, 17 dB
 =========================================== ======================= =====================
-flagged blocks from lone wrong pilots       ``4 e`` per block       3.1e-3
+flagged blocks from lone wrong pilots       ``8 e`` per block       6.2e-3
 false slips (two wrong pilots in a row)     ``4 e^2`` per block     2.4e-6, or 3.0e-4 per
                                                                     superframe for both
                                                                     polarizations
 unflagged block a quadrant off              ``4 e^3`` per block     1.8e-9, or 2.3e-7 per
                                                                     superframe for both
                                                                     polarizations
+blocks flagged by the alignment check       ``36 (2 e)^2`` per      8.5e-5
+(two wrong pilots among nine)               block, at most
+false frame loss (three wrong pilots among  ``84 (2 e)^3`` per      3.1e-7, or 3.9e-5 per
+nine)                                       block, at most          superframe for both
+                                                                    polarizations
 =========================================== ======================= =====================
+
+The flags of the two polarizations both moving add less than ``(8 e)^2`` per block. In DP-QPSK
+at 12 dB, where ``e`` is below 4e-5, a false frame loss comes on fewer than 6e-9 of the
+superframes.
 
 For comparison, a rule that trusts the two pilots around a block alone leaves ``2 e^2`` of the
 blocks (1.5e-4 per superframe) unflagged a quadrant off, and counts every wrong pilot as two
@@ -308,7 +383,8 @@ pilots are four symbols apart, so one phase excursion of tg_cpr can turn two of 
 design runs about 0.6 dB below the reference chain in these channels. We replayed the rule on
 tg_cpr's output of the five 17 dB 16QAM channels at 0, ±2.5 and ±5 GHz (``make top-test NS=8
 SEED=1 TEST=freq_qam16_<offset> ARGS=+dump``, then ``python3 dv/units/frm/slips_top.py`` on the
-run folder, from cycle 16,000). It counts a slip as false when the majority quadrant of the
+run folder, from cycle 16,000). The replay applies the three-pilot part of the rule, and the rest
+of the rule only adds flags. It counts a slip as false when the majority quadrant of the
 five known symbols on either side of it is the same. The design's own slip counter (``CNT_SLIP``,
 from one superframe after lock) read 20, 17, 37, 25 and 6 in the same runs.
 
@@ -336,14 +412,14 @@ count, ``3 sqrt(n)``, plus three. No unflagged data block may be decided a quadr
 Output
 ------
 
-Block ``j`` aligned at step ``t`` is held at steps ``t+1`` and ``t+2`` and leaves in the cycle
-after step ``t+3``, once the blocks aligned at ``t+1`` and ``t+2`` have given ``c`` and ``d``. Output
+Block ``j`` aligned at step ``t`` is held at steps ``t+1`` to ``t+4`` and leaves in the cycle
+after step ``t+5``, once the blocks aligned at ``t+1`` to ``t+4`` have given ``c`` to ``f``. Output
 starts with a header block (``out_header = 1``) aligned at least one step after lock, so the first
-block leaves between 4 and 67 steps after ``frm_lock`` rises. After that every
+block leaves between 6 and 69 steps after ``frm_lock`` rises. After that every
 block leaves in order: 64 per superframe, the 63 data blocks each carrying ``NSYM-1`` data
 symbols in lanes 1 to ``NSYM-1``, and ``out_last`` on block 63. Nothing leaves while the frame
-is not locked. A block leaves only if it and the two blocks aligned after it were aligned under
-lock, so output stops with the first block aligned after loss and the two held blocks are not
+is not locked. A block leaves only if it and the four blocks aligned after it were aligned under
+lock, so output stops with the first block aligned after loss and the four held blocks are not
 sent either.
 
 ================== ==============================================
@@ -351,9 +427,19 @@ Output             Value for block ``j``
 ================== ==============================================
 out_header         ``j == 0``
 out_last           ``j == 63``
-out_x_ref lane 0   ``{b1, b0}`` of header symbol 0 or pilot ``j``
+out_x_ref lane 0   ``{b1, b0}`` of header symbol 0, or of pilot ``j`` turned by ``a - b``
+                   quarters when ``a == c``
 out_x_ref others   header symbol ``i`` for ``j == 0``, else 0
 ================== ==============================================
+
+A data block's lane 0 leaves turned by its own offset ``b``, so it always shows the known pilot.
+Where the neighbors agree (``a == c``), the pilot should have shown their offset instead, and the
+reference is the known pilot turned by ``a - b`` quarters (by ``r * j^(a-b)``). tg_demap compares
+lane 0 with the reference, so a pilot decided a quadrant off counts one bit error and one decided
+opposite counts two, at the pilots' own error rate. Where the neighbors differ (a slip, or one of
+them wrong) the reference is the known pilot and no error is counted. For example, with offsets
+``0 1 0`` the pilot leaves turned by 1, where it shows its known quadrant, and its reference is
+the known pilot turned back by one quarter, one bit away from it.
 
 
 Latency
@@ -363,8 +449,8 @@ Latency
 Path                                                Steps
 =================================================== =========================
 vector ``t`` to its hunt decision                   ``3 + log2(4 NSYM)``
-vector ``t`` (newest of block ``t``) to the output  3 (out in the cycle after step ``t+3``)
-``frm_lock`` to the first output block              4 to 67
+vector ``t`` (newest of block ``t``) to the output  5 (out in the cycle after step ``t+5``)
+``frm_lock`` to the first output block              6 to 69
 first vector after reset to the first hunt decision  ``3 + log2(4 NSYM)``
 =================================================== =========================
 
@@ -380,7 +466,8 @@ tg_frm_lfsr             known header and pilot symbols of one seed (constants)
 tg_frm_hunt             differential counts and hit masks of one polarization
 tg_frm_table            hunt table of one polarization
 tg_frm_lock             pair check, lock state and loss counting
-tg_frm_pilot            two hold stages, quadrant offsets, rotation, flags and slips
+tg_frm_pilot            four hold stages, quadrant offsets, alignment check, rotation,
+                        flags, slips and pilot references
 ======================= ==============================================================
 
 The hunter decodes every position of its two-vector window once into a one-hot quadrant, which
@@ -390,6 +477,8 @@ whose partial sums are registered and added with the scaling and the threshold c
 next stage. Per polarization and vector the hunt takes ``4 NSYM L`` selected bits into
 ``4 NSYM`` counts (4,096 bits in 256 counts at ``NS = 128``), so it grows linearly with ``NS``.
 The full-length hunt it replaces took ``4 NSYM^2`` two-bit compares (16,384 at ``NS = 128``).
+The pilot term takes the quadrants of two older vectors, one two-bit difference per lane and a
+compare per triple, registered with the partial counts.
 
 The tables are flops (64 x 13 bits per polarization at ``NS = 128``). Each table reads the entry
 of the next slot into registers one step ahead and keeps the updated entry of the slot it
@@ -416,6 +505,10 @@ with the tree. No decision writes that slot in between.
 Every variable index stays inside its vector. The known lane-0 symbol of block ``j`` is read
 from a 64-entry table (the header symbol, then the 63 pilots) with the 6-bit block index.
 
+The four hold stages cost ``4 x 2 NSYM x 24`` flops (6,144 at ``NS = 128``). The alignment check
+keeps seven agree and seven differ bits per polarization and counts eight of each with a small
+adder tree in the step that releases a block.
+
 Verification
 ------------
 
@@ -437,13 +530,19 @@ loss_misses           three corrupted headers, loss after two consecutive misses
 step_ordinary         quarter-turn step inside a data block
 step_last_block       step in the last data block before a header
 step_header           step inside the header
-pilot_lone            one wrong pilot and one wrong header symbol 0, flagged with no slip
+pilot_lone            one wrong pilot and one wrong header symbol 0, flagged with no slip, and the
+                      two pilot bit errors that lane 0 and its reference show
 pilot_pair            two wrong known symbols in a row, inside a superframe and across a header
 bubbles               random bubbles with noise, bubble independence
 bubble_on_header      bubbles right at the header vectors
 suspect_hunt_off      in-band suspect flags and a short drop of ``seq_hunt_en``
 best_lane_1..         header in lanes 1 to ``NSYM-1`` at ``cfg_hunt_thresh = NSYM-1``, lock lane
                       and alignment
+jump_*                the sent stream jumps ahead by 1, ``NSYM-1``, ``NSYM``, ``NSYM+2`` and
+                      ``5 NSYM+1`` symbols in lock: no unflagged block with wrong data, loss
+                      and a new lock on the new alignment
+echo_x                the last X data symbol before every header has the X header's quadrant
+                      (``cfg_hunt_thresh = NSYM``, lock hits 3): X locks at its own lane
 ===================== ===========================================================================
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on
@@ -451,7 +550,7 @@ the last one, no output on a bubble, slips only on flagged data blocks and a sta
 while locked. ``tg_frm_hunt_checker`` asserts that no partial count of the hunt exceeds ``L/2``,
 so no count exceeds ``L``, and that the best pair of the tree is the one a plain search over the
 delayed counts finds, void rule included. The cases pass at ``NS = 8`` on seed 1 and at
-``NS = 16`` on seed 2. The cases before ``best_lane`` also passed at both sizes on seeds 1 to 6
+``NS = 16`` on seed 2, and the model check (``make mcheck-frm``) passes at both sizes. The cases before ``best_lane`` also passed at both sizes on seeds 1 to 6
 before the best-count rule. Before
 the three-symbol quadrant rule they also passed on seed 1 at ``NS = 64``, the smallest size at
 which the hunt covers only part of the header, and at ``NS = 128`` (six sampled offsets at both),

@@ -247,6 +247,8 @@ int main(int argc, char** argv) {
 
   Scenario wrong = make("wrong_known");
   wrong.wrong_known = 24;
+  // One known symbol in about 18 is turned, and the hunt needs three of them right per header
+  wrong.config.lock_hits = 2;
   wrong.channel.lane_offset = static_cast<int>(rng() % (nsym - 1));
   wrong.bubble_gap = 5;
   run(bench, args, wrong, args.seed * 101 + 10, score);

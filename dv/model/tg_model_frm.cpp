@@ -33,6 +33,8 @@ FrmModel::FrmModel(int ns, const FrmConfig& config) : nsym_(ns / 2), hunt_delay_
     for (int m = 0; m < nsym_; ++m)
       known[m] = quadrant_of_bits(reference_.header_bit(k, m, 0), reference_.header_bit(k, m, 1));
     known[nsym_] = quadrant_of_bits(reference_.pilot_bit(k, 1, 0), reference_.pilot_bit(k, 1, 1));
+    int before = quadrant_of_bits(reference_.pilot_bit(k, kBlocks - 1, 0), reference_.pilot_bit(k, kBlocks - 1, 1));
+    before_step_[k] = (known[0] - before) & 3;
     header_diff_[k].assign(nsym_ + 1, 0);
     for (int m = 1; m <= nsym_; ++m) header_diff_[k][m] = (known[m] - known[m - 1]) & 3;
   }
@@ -70,10 +72,14 @@ FrmModel::Hits FrmModel::hunt(int pol) const {
         if (d == header_diff_[k][m]) ++count[0];
         if (d == ((-header_diff_[k][m]) & 3)) ++count[1];
       }
+      // The pilot before the header, at the same lane one vector earlier
+      long first = base + o;
+      int step = (quadrant_of(symbol(first, pol)) - quadrant_of(symbol(first - nsym_, pol))) & 3;
       for (int c = 0; c < 2; ++c) {
         int scaled = count[c] * scale;
         hits.score[o][k][c] = scaled;
         if (scaled < config_.hunt_thresh) continue;
+        if (step != (c ? (-before_step_[k]) & 3 : before_step_[k])) continue;
         hits.mask[o][k] |= 1 << c;
         if (scaled > hits.best) {
           hits.best = scaled;
@@ -93,7 +99,13 @@ void FrmModel::clear_pol(int pol) {
   p.misses = 0;
 }
 
-void FrmModel::decide(long t) {
+void FrmModel::lose() {
+  lock_.locked = false;
+  clear_pol(0);
+  clear_pol(1);
+}
+
+void FrmModel::decide(long t, bool misaligned) {
   const std::array<Hits, 2>& m = hits_.front();
   const std::array<Hits, 2>& before_hits = hits_before_;
   int slot = static_cast<int>(t % kBlocks);
@@ -102,7 +114,7 @@ void FrmModel::decide(long t) {
 
   // In lock, each polarization checks its own header
   if (lock_.locked) {
-    bool lost = false;
+    bool lost = misaligned;
     for (int pol = 0; pol < 2; ++pol) {
       if (slot != ((lock_.s_a - lock_.delay[pol]) & (kBlocks - 1))) continue;
       int k = pol == 0 ? (lock_.swap ? 1 : 0) : (lock_.swap ? 0 : 1);
@@ -110,11 +122,7 @@ void FrmModel::decide(long t) {
       if (hit) pol_[pol].misses = 0;
       else if (++pol_[pol].misses >= loss_misses) lost = true;
     }
-    if (lost) {
-      lock_.locked = false;
-      clear_pol(0);
-      clear_pol(1);
-    }
+    if (lost) lose();
     return;
   }
 
@@ -212,31 +220,68 @@ FrmOutput FrmModel::step(const FrmInput& in) {
   // Align with the lock left by the previous step
   Aligned aligned = align(u);
 
-  // Release the block aligned three steps ago once the two after it give c and d
-  const Aligned& held = release_reg_;
-  const Aligned& next = hold_reg_;
-  const Aligned& after = align_reg_;
-  if (held.valid && next.valid && after.valid) {
+  // Release the block aligned five steps ago once the four after it give their offsets
+  const Aligned& held = pipe_[kHold - 1];
+  bool all_valid = true;
+  for (const Aligned& a : pipe_) all_valid = all_valid && a.valid;
+  if (all_valid) {
     if (!streaming_ && held.block == 0) streaming_ = true;
   } else {
     streaming_ = false;
   }
+
+  // Alignment check over the last kWindow pairs of neighboring offsets, the newest pair the two
+  // newest blocks, counted only while both were aligned under lock
+  const Aligned& newest = pipe_[0];
+  bool pair_valid = newest.valid && pipe_[1].valid;
+  bool trusted = true;
+  bool misaligned = false;
+  for (int p = 0; p < 2; ++p) {
+    bool same = pipe_[1].u[p] == newest.u[p];
+    int agree = pair_valid && same;
+    int differ = pair_valid && !same;
+    for (bool b : agree_[p]) agree += b;
+    for (bool b : differ_[p]) differ += b;
+    trusted = trusted && agree >= 6;
+    misaligned = misaligned || (newest.valid && differ >= 6);
+    if (newest.valid) {
+      agree_[p].push_front(pair_valid && same);
+      differ_[p].push_front(pair_valid && !same);
+      if (agree_[p].size() > kWindow - 1) agree_[p].pop_back();
+      if (differ_[p].size() > kWindow - 1) differ_[p].pop_back();
+    } else {
+      agree_[p].clear();
+      differ_[p].clear();
+    }
+  }
+
   if (streaming_) {
     out.valid = true;
     out.block = held.block;
     out.header = held.block == 0;
     out.last = held.block == kBlocks - 1;
 
-    // Three known symbols in a row must agree on a data block's quadrant, and a slip needs the
-    // old quadrant on two and the new one on the next two
-    bool clean = true;
+    // A data block is clean when its own offset b agrees with the next one and with one more on
+    // either side, the offsets after it change at most once, not both polarizations change, and
+    // the alignment check trusts the frame. A slip needs the old quadrant on two known symbols
+    // and the new one on the next two.
+    bool clean = trusted;
     bool slip = false;
-    if (held.block != 0) {
-      for (int p = 0; p < 2; ++p) {
-        int a = before_reg_.u[p], b = held.u[p], c = next.u[p], d = after.u[p];
-        clean = clean && b == c && (a == b || d == b);
-        slip = slip || (a == b && b != c && c == d);
-      }
+    bool moved_both = true;
+    int pilot_turns[2] = {0, 0};
+    for (int p = 0; p < 2; ++p) {
+      int a = before_u_[p], b = held.u[p], c = pipe_[3].u[p], d = pipe_[2].u[p], e = pipe_[1].u[p],
+          f = pipe_[0].u[p];
+      int changes = (c != d) + (d != e) + (e != f);
+      clean = clean && b == c && (a == b || d == b) && changes <= 1;
+      moved_both = moved_both && changes > 0;
+      slip = slip || (a == b && b != c && c == d);
+      if (a == c) pilot_turns[p] = (a - b) & 3;
+    }
+    clean = clean && !moved_both;
+    if (held.block == 0) {
+      clean = true;
+      slip = false;
     }
     out.slip = slip;
     out.suspect = held.suspect || !clean;
@@ -254,14 +299,19 @@ FrmOutput FrmModel::step(const FrmInput& in) {
         out.y_ref[i] = reference_.header_ref(1, i);
       }
     } else {
-      out.x_ref[0] = reference_.pilot_ref(0, held.block);
-      out.y_ref[0] = reference_.pilot_ref(1, held.block);
+      // The pilot as the block's rotation shows it where its neighbors agree on the quadrant
+      for (int p = 0; p < 2; ++p) {
+        int q = (quadrant_of_bits(reference_.pilot_bit(p, held.block, 0), reference_.pilot_bit(p, held.block, 1)) +
+                 pilot_turns[p]) & 3;
+        int b1 = q >> 1;
+        int b0 = (q ^ b1) & 1;
+        (p ? out.y_ref : out.x_ref)[0] = (b1 << 1) | b0;
+      }
     }
   }
-  before_reg_ = release_reg_;
-  release_reg_ = hold_reg_;
-  hold_reg_ = align_reg_;
-  align_reg_ = aligned;
+  before_u_ = {held.u[0], held.u[1]};
+  for (int k = kHold - 1; k > 0; --k) pipe_[k] = pipe_[k - 1];
+  pipe_[0] = aligned;
 
   // Hunt decision of vector u-D
   const size_t delay = static_cast<size_t>(hunt_delay_);
@@ -271,7 +321,9 @@ FrmOutput FrmModel::step(const FrmInput& in) {
     clear_pol(0);
     clear_pol(1);
   } else if (hits_.size() == delay) {
-    decide(u - hunt_delay_);
+    decide(u - hunt_delay_, misaligned);
+  } else if (lock_.locked && misaligned) {
+    lose();
   }
   if (hits_.size() == delay) {
     hits_before_ = hits_.front();

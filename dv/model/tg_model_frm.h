@@ -113,6 +113,7 @@ class FrmModel {
   FrmConfig config_;
   FrameReference reference_;
   std::array<std::vector<int>, 2> header_diff_;
+  std::array<int, 2> before_step_{};
   long step_ = 0;
 
   std::deque<FrmInput> history_;
@@ -122,16 +123,22 @@ class FrmModel {
   LockState lock_;
   bool locked_ = false;
   int hypothesis_ = 0;
-  Aligned align_reg_;
-  Aligned hold_reg_;
-  Aligned release_reg_;
-  Aligned before_reg_;
+  // Aligned blocks held for their known symbols, the newest first, and the offsets of the block
+  // before the oldest
+  static constexpr int kHold = 5;
+  static constexpr int kWindow = 8;
+  std::array<Aligned, kHold> pipe_{};
+  std::array<int, 2> before_u_{};
+  // Agreement and difference of the last kWindow - 1 pairs of neighboring offsets, newest first
+  std::array<std::deque<bool>, 2> agree_{};
+  std::array<std::deque<bool>, 2> differ_{};
   bool streaming_ = false;
 
   const Sample& symbol(long n, int pol) const;
   Hits hunt(int pol) const;
   void clear_pol(int pol);
-  void decide(long t);
+  void decide(long t, bool misaligned);
+  void lose();
   Aligned align(long u) const;
 };
 

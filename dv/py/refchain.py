@@ -840,26 +840,57 @@ def recover(out, frame, channel, folder, settle):
     header_bits = 0
     pilot_errors = 0
     known_levels = {"header": [], "pilots": []}
+    # Offsets of the four known symbols before each superframe's first data block, None before
+    # the first superframe, where tg_frm's alignment check has no history yet
+    history = [None, None]
     for index in range(superframes):
+        ahead = []
         for pol, name in enumerate(("x", "y")):
             # Follow a timing slip of a symbol or two, as a frame re-hunt would
             starts[pol] = align(signals[pol], name, frame, starts[pol] + (frame.length if index else 0), reach=2)
             base = starts[pol]
-            if base + frame.length + frame.nsym + 1 > len(signals[pol]):
+            if base + frame.length + 3 * frame.nsym + 1 > len(signals[pol]):
                 break
-            sf = signals[pol][base:base + frame.length + frame.nsym + 1]
+            sf = signals[pol][base:base + frame.length + 3 * frame.nsym + 1]
             pilots = sf[frame.pilot_index]
             turns = quadrant(pilots * np.conj(frame.known[name]["pilots"]))
             closing = np.append(turns[1:], quadrant(sf[frame.length] * np.conj(frame.known[name]["header"][0])))
             suspect_blocks += int(np.sum(turns != closing))
 
-            # tg_frm's rule: three known symbols in a row agree on a data block's quadrant, the
-            # header's symbol 0 before it and the next header's symbol 0 and pilot 1 after it
+            # Offsets of the known lane-0 symbols u_0 to u_67: the header's symbol 0, the pilots, and
+            # the next header's symbol 0 and pilots 1 to 3
             header = frame.known[name]["header"][0]
-            offsets = np.concatenate([[quadrant(sf[0] * np.conj(header))], turns, closing[-1:],
-                                      [quadrant(sf[frame.length + frame.nsym] * np.conj(frame.known[name]["pilots"][0]))]])
-            before, own, after, next_after = offsets[:-3], offsets[1:-2], offsets[2:-1], offsets[3:]
-            flagged[index] |= ~((own == after) & ((before == own) | (next_after == own)))
+            later = [quadrant(sf[frame.length + k * frame.nsym] * np.conj(frame.known[name]["pilots"][k - 1]))
+                     for k in (1, 2, 3)]
+            offsets = np.concatenate([[quadrant(sf[0] * np.conj(header))], turns, closing[-1:], later])
+            ahead.append(offsets)
+        if len(ahead) < 2:
+            break
+
+        # tg_frm's rule for data block j (1 to 63) with a to f the offsets u_(j-1) to u_(j+4): b
+        # agrees with c and with a or d, c to f change at most once, not both polarizations change
+        # in c to f, and at least 6 of the 8 pairs of neighbors from u_(j-4) to u_(j+4) agree
+        moved = np.ones(framing.BLOCKS - 1, dtype=bool)
+        for pol in range(2):
+            u = ahead[pol]
+            a, b, c, d, e, f = (u[k:k + framing.BLOCKS - 1] for k in range(6))
+            changes = (c != d).astype(int) + (d != e) + (e != f)
+            flagged[index] |= ~((b == c) & ((a == b) | (d == b)) & (changes <= 1))
+            moved &= changes > 0
+            earlier = history[pol] if history[pol] is not None else np.full(4, -1)
+            chain = np.concatenate([earlier, u])
+            agree = (chain[1:] == chain[:-1]) & (chain[:-1] >= 0)
+            window = np.array([agree[j:j + 8].sum() for j in range(1, framing.BLOCKS)])
+            flagged[index] |= window < 6
+            history[pol] = u[60:64]
+        flagged[index] |= moved
+
+        for pol, name in enumerate(("x", "y")):
+            base = starts[pol]
+            sf = signals[pol][base:base + frame.length + 3 * frame.nsym + 1]
+            pilots = sf[frame.pilot_index]
+            u = ahead[pol]
+            turns = u[1:framing.BLOCKS]
             data = sf[frame.data_index].reshape(framing.BLOCKS - 1, -1)
             data = data * np.exp(-1j * np.pi / 2 * turns)[:, None]
             monitor.add(data.reshape(-1))
@@ -871,7 +902,10 @@ def recover(out, frame, channel, folder, settle):
                                                  frame.known[name]["header"]))
             rotated_pilots = pilots * np.exp(-1j * np.pi / 2 * turns)
             known_levels["pilots"].append(folded(rotated_pilots, frame.known[name]["pilots"]))
-            pilot_errors += int(np.sum(sign_bits(rotated_pilots) != sign_bits(frame.known[name]["pilots"])))
+            # A pilot's errors are counted against the offset its two neighbors agree on
+            neighbors = np.where(u[:-5] == u[2:-3], u[:-5], turns)
+            corrected_pilots = pilots * np.exp(-1j * np.pi / 2 * neighbors)
+            pilot_errors += int(np.sum(sign_bits(corrected_pilots) != sign_bits(frame.known[name]["pilots"])))
             data = data.reshape(-1) * scale
             constellation.append(data)
             bits = framing.symbol_demap(mode, data)

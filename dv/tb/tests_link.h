@@ -52,7 +52,6 @@ inline double binomial_quantile(double n, double p, double tail) {
 }
 
 constexpr double kCountTail = 1e-4;
-constexpr double kLevelLsb = 512;
 
 inline double gaussian_tail(double q_db) { return 0.5 * std::erfc(std::pow(10.0, q_db / 20) / std::sqrt(2.0)); }
 
@@ -64,12 +63,10 @@ inline double header_errors_allowed(double q_db, double superframes, double nsym
          (nsym - 1) * binomial_quantile(superframes * 2, 2 * p, kCountTail / 2);
 }
 
-// A pilot turned by its own quadrant decides wrong only where a component is exactly zero, because
-// the quadrant and the decision both count zero as positive
+// A pilot is compared with the quadrant its two neighbors agree on, so each of its bits is wrong
+// with the probability of a data bit at the pilot's level
 inline double pilot_errors_allowed(double q_db, double bits) {
-  double q = std::pow(10.0, q_db / 20);
-  double p = std::exp(-0.5 * q * q) / std::sqrt(2 * M_PI) * q / kLevelLsb;
-  return binomial_quantile(bits, p, kCountTail);
+  return binomial_quantile(bits, gaussian_tail(q_db), kCountTail);
 }
 
 struct LinkState {

@@ -108,6 +108,7 @@ module tg_frm #(
   wire extra_x;
   wire extra_y;
   wire [5:0] ref_slot;
+  wire misaligned;
 
   tg_frm_lock #(
       .NS(NS)
@@ -129,6 +130,7 @@ module tg_frm #(
       .counts_y       (counts_y),
       .cfg_lock_hits  (cfg_lock_hits),
       .cfg_loss_misses(cfg_loss_misses),
+      .misaligned     (misaligned),
       .locked         (locked),
       .swap           (swap),
       .conj           (conj),
@@ -257,7 +259,8 @@ module tg_frm #(
       .out_y_data (out_y_data),
       .out_x_ref  (out_x_ref),
       .out_y_ref  (out_y_ref),
-      .slip       (slip)
+      .slip       (slip),
+      .misaligned (misaligned)
   );
 
   assign frm_lock       = locked;

@@ -32,7 +32,7 @@ module tg_frm_hunt #(
 
   wire [NSYM*2-1:0] header_x;
   wire [NSYM*2-1:0] header_y;
-  // Only the pilot of block 1 takes part in the hunt
+  // Only the pilots of blocks 1 and 63 take part in the hunt
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`TG_BLOCKS*2-3:0] pilots_x;
   wire [`TG_BLOCKS*2-3:0] pilots_y;
@@ -83,6 +83,19 @@ module tg_frm_hunt #(
     end
   end
 
+  // The pilot before the header, one vector earlier at the same lane, must differ from header
+  // symbol 0 by the known step too. It tells a header from its neighbors where the known
+  // differences alone repeat.
+  wire [1:0] last_bits_x = pilots_x[`TG_BLOCKS*2-3-:2];
+  wire [1:0] last_bits_y = pilots_y[`TG_BLOCKS*2-3-:2];
+  wire [1:0] before_x = {last_bits_x[1], last_bits_x[0] ^ last_bits_x[1]};
+  wire [1:0] before_y = {last_bits_y[1], last_bits_y[0] ^ last_bits_y[1]};
+  wire [1:0] first_x = {header_x[1], header_x[0] ^ header_x[1]};
+  wire [1:0] first_y = {header_y[1], header_y[0] ^ header_y[1]};
+  wire [1:0] step_x = first_x - before_x;
+  wire [1:0] step_y = first_y - before_y;
+  wire [7:0] step_target = {2'd0 - step_y, step_y, 2'd0 - step_x, step_x};
+
   // Differential quadrants of the newest vector
   reg [NSYM*2-1:0] quad_now;
   reg [NSYM*2-1:0] diff_now;
@@ -98,6 +111,9 @@ module tg_frm_hunt #(
   reg [1:0] quad_last_reg;
   reg [NSYM*2-1:0] diff_cur_reg;
   reg [NSYM*2-1:0] diff_prev_reg;
+  reg [NSYM*2-1:0] quad_cur_reg;
+  reg [NSYM*2-1:0] quad_prev_reg;
+  reg [NSYM*2-1:0] quad_prev2_reg;
 
   always @* begin
     diff_now[1:0] = quad_now[1:0] - quad_last_reg;
@@ -109,13 +125,19 @@ module tg_frm_hunt #(
   // Symbols before the first vector count as quadrant 0
   always @(posedge clk) begin
     if (!rst_n) begin
-      quad_last_reg <= 2'd0;
-      diff_cur_reg  <= {NSYM * 2{1'b0}};
-      diff_prev_reg <= {NSYM * 2{1'b0}};
+      quad_last_reg  <= 2'd0;
+      diff_cur_reg   <= {NSYM * 2{1'b0}};
+      diff_prev_reg  <= {NSYM * 2{1'b0}};
+      quad_cur_reg   <= {NSYM * 2{1'b0}};
+      quad_prev_reg  <= {NSYM * 2{1'b0}};
+      quad_prev2_reg <= {NSYM * 2{1'b0}};
     end else if (step) begin
-      quad_last_reg <= quad_now[NSYM*2-1-:2];
-      diff_cur_reg  <= diff_now;
-      diff_prev_reg <= diff_cur_reg;
+      quad_last_reg  <= quad_now[NSYM*2-1-:2];
+      diff_cur_reg   <= diff_now;
+      diff_prev_reg  <= diff_cur_reg;
+      quad_cur_reg   <= quad_now;
+      quad_prev_reg  <= quad_cur_reg;
+      quad_prev2_reg <= quad_prev_reg;
     end
   end
 
@@ -136,6 +158,9 @@ module tg_frm_hunt #(
   reg [NSYM*HYPS*COUNT_W-1:0] part_b;
   reg [NSYM*HYPS*COUNT_W-1:0] part_a_reg;
   reg [NSYM*HYPS*COUNT_W-1:0] part_b_reg;
+  reg [NSYM*HYPS-1:0] pilot_match;
+  reg [NSYM*HYPS-1:0] pilot_match_reg;
+  reg [1:0] lane_step;
   reg [COUNT_W-1:0] count_a;
   reg [COUNT_W-1:0] count_b;
   reg [3:0] is_at;
@@ -159,6 +184,10 @@ module tg_frm_hunt #(
         part_a[(offset*HYPS+h)*COUNT_W+:COUNT_W] = count_a;
         part_b[(offset*HYPS+h)*COUNT_W+:COUNT_W] = count_b;
       end
+      lane_step = quad_prev_reg[2*offset+:2] - quad_prev2_reg[2*offset+:2];
+      for (h = 0; h < HYPS; h = h + 1) begin
+        pilot_match[offset*HYPS+h] = (lane_step == step_target[2*h+:2]);
+      end
     end
   end
 
@@ -166,13 +195,16 @@ module tg_frm_hunt #(
     if (!rst_n) begin
       part_a_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
       part_b_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
+      pilot_match_reg <= {NSYM * HYPS{1'b0}};
     end else if (step) begin
       part_a_reg <= part_a;
       part_b_reg <= part_b;
+      pilot_match_reg <= pilot_match;
     end
   end
 
-  // Threshold compare on the count scaled to NSYM, hit bit (offset*4 + seed*2 + conj)
+  // Threshold compare on the count scaled to NSYM and the pilot before, hit bit
+  // (offset*4 + seed*2 + conj)
   reg [NSYM*4-1:0] hits_reg;
   reg [NSYM*4-1:0] hits_next;
   reg [NSYM*HYPS*COUNT_W-1:0] count_reg;
@@ -186,7 +218,7 @@ module tg_frm_hunt #(
           {{(TOTAL_W - COUNT_W) {1'b0}}, part_b_reg[index*COUNT_W+:COUNT_W]};
       count_next[index*COUNT_W+:COUNT_W] = total[COUNT_W-1:0];
       total = total << SCALE_LOG2;
-      hits_next[index] = ({8'd0, total} >= {{TOTAL_W{1'b0}}, cfg_hunt_thresh});
+      hits_next[index] = ({8'd0, total} >= {{TOTAL_W{1'b0}}, cfg_hunt_thresh}) && pilot_match_reg[index];
     end
   end
 

@@ -26,6 +26,7 @@ module tg_frm_lock #(
     input  wire [`TG_NSYM(NS)*4*COUNT_BITS-1:0] counts_y,
     input  wire [               3:0] cfg_lock_hits,
     input  wire [               3:0] cfg_loss_misses,
+    input  wire                      misaligned,
     output wire                      locked,
     output wire                      swap,
     output wire                      conj,
@@ -185,8 +186,9 @@ module tg_frm_lock #(
   wire [3:0] miss_x_next = miss_x_reg + 4'd1;
   wire [3:0] miss_y_next = miss_y_reg + 4'd1;
 
+  // The pilots can show a lost alignment long before the header checks do
   assign loss_now = (miss_x && (miss_x_next >= loss_misses)) ||
-      (miss_y && (miss_y_next >= loss_misses));
+      (miss_y && (miss_y_next >= loss_misses)) || (step && locked_reg && misaligned);
 
   always @(posedge clk) begin
     if (!rst_n || !seq_hunt_en) begin

@@ -1,10 +1,10 @@
 `include "tg_defs.vh"
 
-// Quadrant correction on aligned blocks. Each block is held for two steps, so the known lane-0
-// symbols of the block before it, its own and the two after it are all at hand. A data block
-// leaves rotated by its own offset and is clean only when the closing symbol and one more
-// neighbor share that offset. A slip is counted when the offset changes and the change holds on
-// two symbols either side of it.
+// Quadrant correction on aligned blocks. Each block is held for four steps, so the known lane-0
+// symbols of the block before it, its own and the four after it are all at hand. A data block
+// leaves rotated by its own offset and is clean only when its neighbors agree with that offset
+// and the offsets after it change at most once. The pairs of neighboring offsets over the last
+// eight blocks show whether the frame is still aligned, and most of them differing drops the lock.
 module tg_frm_pilot #(
     parameter NS = 128
 ) (
@@ -24,7 +24,8 @@ module tg_frm_pilot #(
     output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y_data,
     output wire [     `TG_NSYM(NS)*2-1:0] out_x_ref,
     output wire [     `TG_NSYM(NS)*2-1:0] out_y_ref,
-    output wire                           slip
+    output wire                           slip,
+    output wire                           misaligned
 );
 
   localparam NSYM = `TG_NSYM(NS);
@@ -107,80 +108,142 @@ module tg_frm_pilot #(
   wire [1:0] al_turns_x = quadrant(al_x_data[`TG_CW-1:0]) - known_quadrant(al_ref_x);
   wire [1:0] al_turns_y = quadrant(al_y_data[`TG_CW-1:0]) - known_quadrant(al_ref_y);
 
-  // Held blocks: the next one and the one that leaves
-  reg [DATA_W-1:0] next_x_reg;
-  reg [DATA_W-1:0] next_y_reg;
-  reg [1:0] next_turns_x_reg;
-  reg [1:0] next_turns_y_reg;
-  reg [1:0] next_ref_x_reg;
-  reg [1:0] next_ref_y_reg;
-  reg next_suspect_reg;
-  reg next_locked_reg;
-  reg [5:0] next_index_reg;
+  // Held blocks. Stage 0 is the block aligned one step before the arriving one and stage
+  // HOLD-1 the one that leaves, so the offsets of the four blocks after it are at hand.
+  localparam HOLD = 4;
+  localparam WINDOW = 8;
 
-  reg [DATA_W-1:0] hold_x_reg;
-  reg [DATA_W-1:0] hold_y_reg;
-  reg [1:0] hold_turns_x_reg;
-  reg [1:0] hold_turns_y_reg;
-  reg [1:0] hold_ref_x_reg;
-  reg [1:0] hold_ref_y_reg;
-  reg hold_suspect_reg;
-  reg hold_locked_reg;
-  reg [5:0] hold_index_reg;
+  reg [DATA_W-1:0] stage_x_reg[0:HOLD-1];
+  reg [DATA_W-1:0] stage_y_reg[0:HOLD-1];
+  reg [1:0] stage_turns_x_reg[0:HOLD-1];
+  reg [1:0] stage_turns_y_reg[0:HOLD-1];
+  reg [1:0] stage_ref_x_reg[0:HOLD-1];
+  reg [1:0] stage_ref_y_reg[0:HOLD-1];
+  reg [HOLD-1:0] stage_suspect_reg;
+  reg [HOLD-1:0] stage_locked_reg;
+  reg [5:0] stage_index_reg[0:HOLD-1];
 
   reg [1:0] last_turns_x_reg;
   reg [1:0] last_turns_y_reg;
   reg started_reg;
+  integer stage;
 
-  // Quadrant evidence of the held block, per polarization
-  wire clean_x = (hold_turns_x_reg == next_turns_x_reg) &&
-      ((last_turns_x_reg == hold_turns_x_reg) || (al_turns_x == hold_turns_x_reg));
-  wire clean_y = (hold_turns_y_reg == next_turns_y_reg) &&
-      ((last_turns_y_reg == hold_turns_y_reg) || (al_turns_y == hold_turns_y_reg));
-  wire change_x = (last_turns_x_reg == hold_turns_x_reg) && (hold_turns_x_reg != next_turns_x_reg) &&
-      (next_turns_x_reg == al_turns_x);
-  wire change_y = (last_turns_y_reg == hold_turns_y_reg) && (hold_turns_y_reg != next_turns_y_reg) &&
-      (next_turns_y_reg == al_turns_y);
+  // Offsets around the leaving block b: a before it, c to f after it
+  wire [1:0] a_x = last_turns_x_reg;
+  wire [1:0] b_x = stage_turns_x_reg[3];
+  wire [1:0] c_x = stage_turns_x_reg[2];
+  wire [1:0] d_x = stage_turns_x_reg[1];
+  wire [1:0] e_x = stage_turns_x_reg[0];
+  wire [1:0] f_x = al_turns_x;
+  wire [1:0] a_y = last_turns_y_reg;
+  wire [1:0] b_y = stage_turns_y_reg[3];
+  wire [1:0] c_y = stage_turns_y_reg[2];
+  wire [1:0] d_y = stage_turns_y_reg[1];
+  wire [1:0] e_y = stage_turns_y_reg[0];
+  wire [1:0] f_y = al_turns_y;
 
-  wire hold_header = (hold_index_reg == 6'd0);
-  wire flag_now = !hold_header && !(clean_x && clean_y);
+  // Changes among the four offsets after the block
+  wire [2:0] ahead_x = {c_x != d_x, d_x != e_x, e_x != f_x};
+  wire [2:0] ahead_y = {c_y != d_y, d_y != e_y, e_y != f_y};
+  wire calm_x = (ahead_x & (ahead_x - 3'd1)) == 3'd0;
+  wire calm_y = (ahead_y & (ahead_y - 3'd1)) == 3'd0;
+  wire moved_x = ahead_x != 3'd0;
+  wire moved_y = ahead_y != 3'd0;
+
+  // Quadrant evidence of the leaving block, per polarization
+  wire clean_x = (b_x == c_x) && ((a_x == b_x) || (d_x == b_x)) && calm_x;
+  wire clean_y = (b_y == c_y) && ((a_y == b_y) || (d_y == b_y)) && calm_y;
+  wire change_x = (a_x == b_x) && (b_x != c_x) && (c_x == d_x);
+  wire change_y = (a_y == b_y) && (b_y != c_y) && (c_y == d_y);
+
+  // Alignment check on the last WINDOW pairs of neighboring offsets, the newest pair (e, f).
+  // A pair counts only when both blocks were aligned under the present lock, so a new lock
+  // starts with no agreement.
+  wire pair_valid = al_locked && stage_locked_reg[0];
+  reg [WINDOW-2:0] agree_x_reg;
+  reg [WINDOW-2:0] agree_y_reg;
+  reg [WINDOW-2:0] differ_x_reg;
+  reg [WINDOW-2:0] differ_y_reg;
+  wire [WINDOW-1:0] agree_x = {agree_x_reg, pair_valid && (e_x == f_x)};
+  wire [WINDOW-1:0] agree_y = {agree_y_reg, pair_valid && (e_y == f_y)};
+  wire [WINDOW-1:0] differ_x = {differ_x_reg, pair_valid && (e_x != f_x)};
+  wire [WINDOW-1:0] differ_y = {differ_y_reg, pair_valid && (e_y != f_y)};
+
+  function [3:0] ones;
+    input [WINDOW-1:0] bits;
+    integer i;
+    begin
+      ones = 4'd0;
+      for (i = 0; i < WINDOW; i = i + 1) begin
+        ones = ones + {3'd0, bits[i]};
+      end
+    end
+  endfunction
+
+  wire trusted = (ones(agree_x) >= 4'd6) && (ones(agree_y) >= 4'd6);
+  assign misaligned = al_locked && ((ones(differ_x) >= 4'd6) || (ones(differ_y) >= 4'd6));
+
+  always @(posedge clk) begin
+    if (!rst_n || !al_locked) begin
+      agree_x_reg  <= {(WINDOW - 1) {1'b0}};
+      agree_y_reg  <= {(WINDOW - 1) {1'b0}};
+      differ_x_reg <= {(WINDOW - 1) {1'b0}};
+      differ_y_reg <= {(WINDOW - 1) {1'b0}};
+    end else if (step) begin
+      agree_x_reg  <= agree_x[WINDOW-2:0];
+      agree_y_reg  <= agree_y[WINDOW-2:0];
+      differ_x_reg <= differ_x[WINDOW-2:0];
+      differ_y_reg <= differ_y[WINDOW-2:0];
+    end
+  end
+
+  wire hold_header = (stage_index_reg[3] == 6'd0);
+  wire flag_now = !hold_header && !(clean_x && clean_y && !(moved_x && moved_y) && trusted);
   wire slip_now = !hold_header && (change_x || change_y);
-  wire send = hold_locked_reg && next_locked_reg && al_locked && (started_reg || hold_header);
+  wire send = (&stage_locked_reg) && al_locked && (started_reg || hold_header);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_locked_reg <= 1'b0;
-      hold_locked_reg <= 1'b0;
-      started_reg     <= 1'b0;
+      stage_locked_reg <= {HOLD{1'b0}};
+      started_reg      <= 1'b0;
     end else if (step) begin
-      next_locked_reg <= al_locked;
-      hold_locked_reg <= next_locked_reg;
-      started_reg     <= send;
+      stage_locked_reg <= {stage_locked_reg[HOLD-2:0], al_locked};
+      started_reg      <= send;
     end
   end
 
   always @(posedge clk) begin
     if (step) begin
-      next_x_reg       <= al_x_data;
-      next_y_reg       <= al_y_data;
-      next_turns_x_reg <= al_turns_x;
-      next_turns_y_reg <= al_turns_y;
-      next_ref_x_reg   <= al_ref_x;
-      next_ref_y_reg   <= al_ref_y;
-      next_suspect_reg <= al_suspect;
-      next_index_reg   <= al_index;
-      hold_x_reg       <= next_x_reg;
-      hold_y_reg       <= next_y_reg;
-      hold_turns_x_reg <= next_turns_x_reg;
-      hold_turns_y_reg <= next_turns_y_reg;
-      hold_ref_x_reg   <= next_ref_x_reg;
-      hold_ref_y_reg   <= next_ref_y_reg;
-      hold_suspect_reg <= next_suspect_reg;
-      hold_index_reg   <= next_index_reg;
-      last_turns_x_reg <= hold_turns_x_reg;
-      last_turns_y_reg <= hold_turns_y_reg;
+      stage_x_reg[0]       <= al_x_data;
+      stage_y_reg[0]       <= al_y_data;
+      stage_turns_x_reg[0] <= al_turns_x;
+      stage_turns_y_reg[0] <= al_turns_y;
+      stage_ref_x_reg[0]   <= al_ref_x;
+      stage_ref_y_reg[0]   <= al_ref_y;
+      stage_index_reg[0]   <= al_index;
+      for (stage = 1; stage < HOLD; stage = stage + 1) begin
+        stage_x_reg[stage]       <= stage_x_reg[stage-1];
+        stage_y_reg[stage]       <= stage_y_reg[stage-1];
+        stage_turns_x_reg[stage] <= stage_turns_x_reg[stage-1];
+        stage_turns_y_reg[stage] <= stage_turns_y_reg[stage-1];
+        stage_ref_x_reg[stage]   <= stage_ref_x_reg[stage-1];
+        stage_ref_y_reg[stage]   <= stage_ref_y_reg[stage-1];
+        stage_index_reg[stage]   <= stage_index_reg[stage-1];
+      end
+      stage_suspect_reg <= {stage_suspect_reg[HOLD-2:0], al_suspect};
+      last_turns_x_reg  <= b_x;
+      last_turns_y_reg  <= b_y;
     end
   end
+
+  // Pilot reference for the error count. Where the neighbors a and c agree, the pilot is
+  // expected a - b quarter turns from its known symbol after the block's rotation by b.
+  wire [1:0] expect_turns_x = (a_x == c_x) ? a_x - b_x : 2'd0;
+  wire [1:0] expect_turns_y = (a_y == c_y) ? a_y - b_y : 2'd0;
+  wire [1:0] pilot_quadrant_x = known_quadrant(stage_ref_x_reg[3]) + expect_turns_x;
+  wire [1:0] pilot_quadrant_y = known_quadrant(stage_ref_y_reg[3]) + expect_turns_y;
+  wire [1:0] pilot_bits_x = {pilot_quadrant_x[1], pilot_quadrant_x[1] ^ pilot_quadrant_x[0]};
+  wire [1:0] pilot_bits_y = {pilot_quadrant_y[1], pilot_quadrant_y[1] ^ pilot_quadrant_y[0]};
 
   // Rotation and output
   reg [DATA_W-1:0] rotated_x;
@@ -189,13 +252,13 @@ module tg_frm_pilot #(
 
   always @* begin
     for (lane = 0; lane < NSYM; lane = lane + 1) begin
-      rotated_x[lane*`TG_CW+:`TG_CW] = rotate(hold_x_reg[lane*`TG_CW+:`TG_CW], hold_turns_x_reg);
-      rotated_y[lane*`TG_CW+:`TG_CW] = rotate(hold_y_reg[lane*`TG_CW+:`TG_CW], hold_turns_y_reg);
+      rotated_x[lane*`TG_CW+:`TG_CW] = rotate(stage_x_reg[3][lane*`TG_CW+:`TG_CW], b_x);
+      rotated_y[lane*`TG_CW+:`TG_CW] = rotate(stage_y_reg[3][lane*`TG_CW+:`TG_CW], b_y);
     end
   end
 
-  wire [NSYM*2-1:0] ref_x = hold_header ? header_x : {{(NSYM * 2 - 2) {1'b0}}, hold_ref_x_reg};
-  wire [NSYM*2-1:0] ref_y = hold_header ? header_y : {{(NSYM * 2 - 2) {1'b0}}, hold_ref_y_reg};
+  wire [NSYM*2-1:0] ref_x = hold_header ? header_x : {{(NSYM * 2 - 2) {1'b0}}, pilot_bits_x};
+  wire [NSYM*2-1:0] ref_y = hold_header ? header_y : {{(NSYM * 2 - 2) {1'b0}}, pilot_bits_y};
 
   reg out_valid_reg;
   reg slip_reg;
@@ -219,9 +282,9 @@ module tg_frm_pilot #(
 
   always @(posedge clk) begin
     if (step) begin
-      out_suspect_reg <= hold_suspect_reg || flag_now;
+      out_suspect_reg <= stage_suspect_reg[3] || flag_now;
       out_header_reg  <= hold_header;
-      out_last_reg    <= (hold_index_reg == 6'd63);
+      out_last_reg    <= (stage_index_reg[3] == 6'd63);
       out_x_reg       <= rotated_x;
       out_y_reg       <= rotated_y;
       out_x_ref_reg   <= ref_x;

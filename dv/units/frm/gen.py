@@ -66,7 +66,7 @@ class Transmitter:
         self.rng = rng
         self.known = {0: known_bits(SEED_X, nsym), 1: known_bits(SEED_Y, nsym)}
 
-    def superframe(self, seed_index, header_ok=True):
+    def superframe(self, seed_index, header_ok=True, echo=False):
         header, pilots = self.known[seed_index]
         out = []
         for k in range(self.nsym):
@@ -78,6 +78,9 @@ class Transmitter:
             out.append(qpsk(*pilots[j - 1]))
             for _ in range(self.nsym - 1):
                 out.append(qpsk(self.rng.getrandbits(1), self.rng.getrandbits(1)))
+        # last data symbol equal to the next header's symbol 0
+        if echo:
+            out[-1] = qpsk(*header[0])
         return out
 
 
@@ -92,13 +95,17 @@ class Model:
         self.loss_misses = max(loss_misses, 1)
         self.known = {0: known_bits(SEED_X, nsym), 1: known_bits(SEED_Y, nsym)}
         self.targets = {}
+        self.before_targets = {}
         for k in (0, 1):
             hq = [known_quad(b) for b in self.known[k][0]] + [known_quad(self.known[k][1][0])]
             hd = [0] + [(hq[m] - hq[m - 1]) % 4 for m in range(1, nsym + 1)]
+            before = (hq[0] - known_quad(self.known[k][1][62])) % 4
             for c in (0, 1):
                 self.targets[(k, c)] = [(-v) % 4 if c else v for v in hd]
+                self.before_targets[(k, c)] = (-before) % 4 if c else before
         self.qlast = {0: 0, 1: 0}
         self.diffs = {0: [], 1: []}
+        self.quads = {0: [[0] * nsym, [0] * nsym], 1: [[0] * nsym, [0] * nsym]}
         self.pending = []
         self.tables = {p: self.empty_table() for p in (0, 1)}
         self.offs = [0, 0]
@@ -110,10 +117,11 @@ class Model:
         self.ref_slot = 0
         self.vectors = []
         self.suspects = []
-        self.al = None
-        self.hold = None
-        self.next = None
+        # aligned blocks, newest first, and the offsets of the block before the oldest
+        self.pipe = [None] * 5
         self.last_turns = (0, 0)
+        self.agree = {0: [], 1: []}
+        self.differ = {0: [], 1: []}
         self.started = False
         self.step_index = 0
         self.hunt_delay = 3 + (4 * nsym).bit_length() - 1
@@ -126,9 +134,11 @@ class Model:
     def empty_table():
         return [dict(o=0, k=0, cm=0, n=0) for _ in range(BLOCKS)]
 
-    def hits(self, pol, window=None):
+    def hits(self, pol, window=None, steps=None):
         if window is None:
             window = self.diffs[pol][-2] + self.diffs[pol][-1]
+        if steps is None:
+            steps = [0] * self.nsym
         masks = {}
         scores = {}
         best = None
@@ -139,7 +149,8 @@ class Model:
                     target = self.targets[(k, c)]
                     count = sum(1 for m in range(1, self.hunt_len + 1) if window[o + m] == target[m])
                     scaled = count * (self.nsym // self.hunt_len)
-                    if scaled >= self.thresh:
+                    # the pilot before the header, one vector earlier at the same lane
+                    if scaled >= self.thresh and steps[o] == self.before_targets[(k, c)]:
                         mask |= 1 << c
                         if best is None or scaled > best[0]:
                             best = (scaled, (o, k))
@@ -182,7 +193,12 @@ class Model:
         return (ex['n'] >= self.lock_hits and ey['n'] >= self.lock_hits and ex['k'] != ey['k']
                 and (ex['cm'] & ey['cm']) != 0)
 
-    def decide(self, slot, masks, hunt_en):
+    def lose(self):
+        self.locked = False
+        self.misses = {0: 0, 1: 0}
+        self.clear()
+
+    def decide(self, slot, masks, hunt_en, misaligned=False):
         if not hunt_en:
             self.clear()
             self.locked = False
@@ -193,9 +209,11 @@ class Model:
             self.misses = {0: 0, 1: 0}
             return
         if masks is None:
+            if self.locked and misaligned:
+                self.lose()
             return
         if self.locked:
-            loss = False
+            loss = misaligned
             for p in (0, 1):
                 if slot == (self.ref_slot - self.extra[p]) % 64:
                     seed = self.swap if p == 0 else 1 - self.swap
@@ -206,9 +224,7 @@ class Model:
                         if self.misses[p] >= self.loss_misses:
                             loss = True
             if loss:
-                self.locked = False
-                self.misses = {0: 0, 1: 0}
-                self.clear()
+                self.lose()
             return
         cur = [self.table_next(p, slot, masks[p]) for p in (0, 1)]
         prev = [self.tables[p][(slot - 1) % 64] for p in (0, 1)]
@@ -257,39 +273,57 @@ class Model:
         al_new = dict(x=aligned[0], y=aligned[1], locked=self.locked,
                       suspect=suspect or any(sus_hist), index=(n - self.ref_slot) % 64)
         self.suspects.append(suspect)
-        # pilot stage: al is the newest aligned block, nxt the one before it and hold the one
-        # that leaves, with last_turns the offsets of the block before hold
+        # pilot stage: pipe[0] is the newest aligned block and pipe[4] the one that leaves, with
+        # last_turns the offsets of the block before it
         out = None
-        al, nxt, hold = self.al, self.next, self.hold
-        if al is not None and nxt is not None and hold is not None:
-            d = self.turns(al)
-            c = self.turns(nxt)
-            b = self.turns(hold)
+        pipe = self.pipe
+        misaligned = False
+        if all(blk is not None for blk in pipe):
+            u = [self.turns(blk) for blk in pipe]
+            f, e, d, c, b = u
             a = self.last_turns
+            hold = pipe[4]
             header = hold['index'] == 0
-            clean = all(b[p] == c[p] and (a[p] == b[p] or d[p] == b[p]) for p in (0, 1))
+            newest = pipe[0]['locked']
+            pair_valid = newest and pipe[1]['locked']
+            trusted = True
+            for p in (0, 1):
+                same = e[p] == f[p]
+                agree = [pair_valid and same] + self.agree[p]
+                differ = [pair_valid and not same] + self.differ[p]
+                trusted = trusted and sum(agree) >= 6
+                misaligned = misaligned or (newest and sum(differ) >= 6)
+                if newest:
+                    self.agree[p] = agree[:7]
+                    self.differ[p] = differ[:7]
+                else:
+                    self.agree[p] = []
+                    self.differ[p] = []
+            changes = [(c[p] != d[p]) + (d[p] != e[p]) + (e[p] != f[p]) for p in (0, 1)]
+            clean = all(b[p] == c[p] and (a[p] == b[p] or d[p] == b[p]) and changes[p] <= 1 for p in (0, 1))
+            clean = clean and trusted and not (changes[0] and changes[1])
             change = any(a[p] == b[p] and b[p] != c[p] and c[p] == d[p] for p in (0, 1))
             flag = (not header) and not clean
             slip = (not header) and change
-            send = hold['locked'] and nxt['locked'] and al['locked'] and (self.started or header)
+            send = all(blk['locked'] for blk in pipe) and (self.started or header)
             self.started = send
             if send:
+                turns = [(a[p] - b[p]) % 4 if a[p] == c[p] else 0 for p in (0, 1)]
                 out = dict(x=[rotate(s, b[0]) for s in hold['x']],
                            y=[rotate(s, b[1]) for s in hold['y']],
                            suspect=hold['suspect'] or flag, header=header,
                            last=hold['index'] == 63, slip=slip, index=hold['index'],
-                           xref=self.refs(0, hold['index']), yref=self.refs(1, hold['index']))
-        if hold is not None:
-            self.last_turns = self.turns(hold)
-        self.hold = nxt
-        self.next = al
-        self.al = al_new
+                           xref=self.refs(0, hold['index'], turns[0]), yref=self.refs(1, hold['index'], turns[1]))
+        if pipe[4] is not None:
+            self.last_turns = self.turns(pipe[4])
+        self.pipe = [al_new] + pipe[:4]
         # hunt decision for vector n - hunt_delay
         for p in (0, 1):
             vec = vec_x if p == 0 else vec_y
             qs = [quad(s) for s in vec]
             d = [(qs[0] - self.qlast[p]) % 4] + [(qs[i] - qs[i - 1]) % 4 for i in range(1, self.nsym)]
             self.qlast[p] = qs[-1]
+            self.quads[p].append(qs)
             if not self.diffs[p]:
                 self.diffs[p].append([0] * self.nsym)
             self.diffs[p].append(d)
@@ -300,11 +334,13 @@ class Model:
             for p in (0, 1):
                 saved = self.diffs[p]
                 self.diffs[p] = saved[:t + 2]
-                masks.append(self.hits(p))
+                # quads[p][i + 2] is vector i
+                steps = [(self.quads[p][t + 1][o] - self.quads[p][t][o]) % 4 for o in range(self.nsym)]
+                masks.append(self.hits(p, steps=steps))
                 self.diffs[p] = saved
-            self.decide(t % 64, masks, hunt_en)
+            self.decide(t % 64, masks, hunt_en, misaligned)
         else:
-            self.decide(0, None, hunt_en)
+            self.decide(0, None, hunt_en, misaligned)
         self.step_index += 1
         hyp = (self.swap << 1) | self.conj
         lanes = self.offsets()
@@ -318,15 +354,17 @@ class Model:
             res.append((quad(blk[key][0]) - known_quad(ref)) % 4)
         return tuple(res)
 
-    def refs(self, p, index):
+    def refs(self, p, index, turns=0):
+        """Known bits {b1, b0} per lane, a data block's pilot turned as its neighbors expect it."""
         header, pilots = self.known[p]
         value = 0
         if index == 0:
             for i, (b0, b1) in enumerate(header):
                 value |= (b0 | (b1 << 1)) << (2 * i)
         else:
-            b0, b1 = pilots[index - 1]
-            value = b0 | (b1 << 1)
+            q = (known_quad(pilots[index - 1]) + turns) % 4
+            b1 = q >> 1
+            value = ((q ^ b1) & 1) | (b1 << 1)
         return value
 
 
@@ -376,15 +414,30 @@ def check_truth(nsym, sx, sy, prefix, superframes, outputs, opt):
         elif groups:
             groups[-1].append(o)
 
+    # A block may match the frame before a jump of the stream or the one after it
+    starts = [prefix] + [prefix - k for k in opt.get('jump', (0, 0))[1:]]
+
     def block_ok(o, f):
-        c = prefix + f * sf + o['index'] * nsym
-        if c + nsym > len(sx):
-            return False
-        return ([quad(v) for v in sx[c + 1:c + nsym]] == [quad(v) for v in o['x'][1:]] and
-                [quad(v) for v in sy[c + 1:c + nsym]] == [quad(v) for v in o['y'][1:]])
+        for start in starts:
+            c = start + f * sf + o['index'] * nsym
+            if c < 0 or c + nsym > len(sx):
+                continue
+            if ([quad(v) for v in sx[c + 1:c + nsym]] == [quad(v) for v in o['x'][1:]] and
+                    [quad(v) for v in sy[c + 1:c + nsym]] == [quad(v) for v in o['y'][1:]]):
+                return True
+        return False
 
     errors = 0
     data_blocks = 0
+    # Pilot bit errors as tg_demap counts them, from the output's lane 0 and reference
+    if 'pilot_errors' in opt:
+        seen = 0
+        for o in outputs:
+            if o['header']:
+                continue
+            for sym, ref in ((o['x'][0], o['xref']), (o['y'][0], o['yref'])):
+                seen += (int(sym[0] < 0) != (ref & 1)) + (int(sym[1] < 0) != ((ref >> 1) & 1))
+        errors += abs(seen - opt['pilot_errors'])
     for group in groups:
         clean = [o for o in group if not o['suspect']]
         best = max(range(superframes), key=lambda f: sum(1 for o in clean if block_ok(o, f)))
@@ -404,8 +457,13 @@ def build_case(name, nsym, rng, opt):
     sx = [qpsk(rng.getrandbits(1), rng.getrandbits(1)) for _ in range(prefix)]
     sy = [qpsk(rng.getrandbits(1), rng.getrandbits(1)) for _ in range(prefix)]
     for f in range(superframes):
-        sx += tx.superframe(0, f not in bad)
+        sx += tx.superframe(0, f not in bad, opt.get('echo_x', False))
         sy += tx.superframe(1, f not in bad)
+    # The sent stream jumps ahead by k symbols at a position, as a protection switch does
+    if 'jump' in opt:
+        position, k = opt['jump']
+        sx = sx[:position] + sx[position + k:] + sx[:k]
+        sy = sy[:position] + sy[position + k:] + sy[:k]
     # Known symbols sent a quarter turn off, as noise would decide them
     for pol, f, block, turns in opt.get('bad_known', []):
         stream = sx if pol == 0 else sy
@@ -494,7 +552,7 @@ def main():
     # Cases added later come last, so that the earlier ones keep their random streams: a lone
     # wrong pilot, a lone wrong header symbol 0, and two wrong known symbols in a row, inside a
     # superframe and across a header
-    cases.append(('pilot_lone', dict(prefix=5, superframes=9,
+    cases.append(('pilot_lone', dict(prefix=5, superframes=9, pilot_errors=2,
                                      bad_known=[(0, 5, 20, 1), (1, 5, 41, 3), (1, 6, 0, 1)])))
     cases.append(('pilot_pair', dict(prefix=6, superframes=9, false_slips=4,
                                      bad_known=[(0, 5, 30, 1), (0, 5, 31, 1), (1, 6, 63, 3), (1, 7, 0, 3)])))
@@ -503,6 +561,16 @@ def main():
     for o in range(1, nsym):
         cases.append(('best_lane_%d' % o, dict(prefix=o + nsym * rng.randrange(64), thresh=nsym - 1,
                                                lane=o, turns=(rng.randrange(4), rng.randrange(4)))))
+    # The sent stream jumps by k symbols in lock: every block after the jump must be flagged
+    # until the frame is found again, and the pilots must drop the lock
+    for k in (1, nsym - 1, nsym, nsym + 2, 5 * nsym + 1):
+        cases.append(('jump_%d' % k, dict(prefix=3, superframes=14, lock_hits=3, loss_misses=4,
+                                          false_slips=200,
+                                          jump=(6 * sf + 3 + rng.randrange(64 * nsym), k))))
+    # The last X data symbol before every header has the quadrant of the X header, which at
+    # NS = 8 repeats the header's differences one symbol early
+    cases.append(('echo_x', dict(prefix=2 + nsym * rng.randrange(64), superframes=10, lock_hits=3,
+                                 loss_misses=4, echo_x=True, lane=2)))
     os.makedirs(args.out, exist_ok=True)
     names = []
     for name, opt in cases:
