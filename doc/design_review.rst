@@ -401,6 +401,36 @@ Where no test covers a case yet, the table says so.
        unwrap base keeps its reset value until the start, which also kills mutant M16.
      - tg_cpr testbench ``fill``; ``make bittrue-top NS=8 SEED=1 TEST=freq_qam16_0`` (0 of
        270,468 symbols differ with the balanced seeds of R15, 118 before)
+   * - R28
+     - The sent stream jumps by k symbols in TRACK (k not a multiple of the superframe). tg_frm
+       kept its alignment until ``cfg_loss_misses`` header checks had missed, lane 0 of every
+       block held a data symbol, and the three-pilot rule passed about one block in nine with
+       wrong data and no flag. A clock step slips symbols the same way before timing lock falls.
+     - high
+     - Each block waits for the offsets of the four blocks after it, which must change at most
+       once and not in both polarizations, and at least 6 of the last 8 pairs of neighboring
+       offsets must agree. Six differing pairs drop the frame lock. About 6e-4 of the jumps still
+       leave one unflagged block (tg_frm specification, Quadrant correction and slips).
+     - tg_frm testbench ``jump_*``; model check ``mcheck-frm``; top-level slip and frame-loss
+       tests
+   * - R29
+     - At NS = 8 the X header and pilot 1 are five equal known symbols, so a payload whose last X
+       data symbol of block 63 has their quadrant makes the alignment one symbol early match in
+       every superframe, and the first hit in lane order took the lock with its header checks
+       passing.
+     - high
+     - A hit also needs the step from pilot 63 to header symbol 0 at the same lane, which such
+       a neighbor matches on one superframe in four. A lock on a neighbor is dropped by the
+       alignment check of R28.
+     - tg_frm testbench ``echo_x``
+   * - R30
+     - tg_frm rotated each block by its own pilot's offset, so the pilot lane that tg_demap
+       compared always showed the known pilot, and ``CNT_PILOT_ERR`` stayed near zero at 10 dB.
+     - medium
+     - A data block's lane-0 reference is the pilot as its neighbors expect it after the
+       block's rotation, so tg_demap counts the pilots' own errors.
+     - tg_frm testbench ``pilot_lone`` (two pilot bit errors); the pilot bound of the top-level
+       link tests
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6

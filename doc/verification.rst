@@ -325,12 +325,13 @@ the design was corrected. The tg_tr model follows the determinant detector of th
 and the tg_seq model has no detector hypothesis.
 
 The models of tg_frm, tg_foe and the register file follow the latest unit documents: tg_frm holds
-a block two steps and passes it unflagged only when three known symbols in a row agree on its
-quadrant, its hunt table takes the best-scoring alignment of a vector and decides
+a block four steps and passes it unflagged only when three known symbols in a row agree on its
+quadrant, the four after it change at most once and its alignment check trusts the frame, its
+hunt checks the pilot before the header, its hunt table takes the best-scoring alignment of a vector and decides
 ``3 + log2(4 NSYM)`` steps after the vector, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
 ``fine_lock``, and ``CD_INJECT`` inverts the stored parity of the next accepted coefficient
 write. mcheck-frm (39 checks) and mcheck-foe (24 checks) pass against the designs of those
-documents with seed 1 at NS = 8.
+documents with seed 1 at NS = 8, and mcheck-frm (47 checks) with seed 2 at NS = 16.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
