@@ -409,7 +409,8 @@ Where no test covers a case yet, the table says so.
      - high
      - Each block waits for the offsets of the four blocks after it, which must change at most
        once and not in both polarizations, and at least 6 of the last 8 pairs of neighboring
-       offsets must agree. Six differing pairs drop the frame lock. About 6e-4 of the jumps still
+       offsets must agree. Six differing pairs in both polarizations drop the frame lock (a source
+loss moves Y alone and stays tg_srcmon's). About 6e-4 of the jumps still
        leave one unflagged block (tg_frm specification, Quadrant correction and slips).
      - tg_frm testbench ``jump_*``; model check ``mcheck-frm``; top-level slip and frame-loss
        tests
@@ -420,8 +421,8 @@ Where no test covers a case yet, the table says so.
        passing.
      - high
      - A hit also needs the step from pilot 63 to header symbol 0 at the same lane, which such
-       a neighbor matches on one superframe in four. A lock on a neighbor is dropped by the
-       alignment check of R28.
+       a neighbor matches on one superframe in four. The blocks of a lock on a neighbor are
+       flagged by the alignment check of R28 until its header checks miss.
      - tg_frm testbench ``echo_x``
    * - R30
      - tg_frm rotated each block by its own pilot's offset, so the pilot lane that tg_demap

@@ -991,7 +991,8 @@ Header and pilot bit errors are random counts, and the model sees too few of the
 rate from its own count (it often sees none). Their bounds come instead from the Q-factor of the
 model's known symbols, the mean of their folded components over the deviation, which the model
 reports for the header (``header_q_db``, after the rotation by header symbol 0) and for the
-pilots (``pilot_q_db``, after the rotation by their own quadrant). As for the BER, that Q-factor is
+pilots (``pilot_q_db``, each turned by the quadrant its two neighbors agree on, as tg_frm gives
+it to tg_demap). As for the BER, that Q-factor is
 lowered by 0.5 dB and turned into a probability with the Gaussian tail,
 ``p = erfc(Q / sqrt(2)) / 2``. A count of n trials, each wrong with probability p, is then allowed
 up to the smallest k for which a binomial count exceeds k with a probability of at most 1e-4.
@@ -1008,8 +1009,7 @@ up to the smallest k for which a binomial count exceeds k with a probability of 
 For example, the model gives ``freq_qpsk_m2500`` a header Q-factor of 11.8 dB, so p is 1.1e-4
 after the margin, and the 708 superframes of the measurement allow 20 header bit errors, against
 4 seen (``make top-test NS=8 TEST=freq_qpsk_m2500``). A rate taken from the model's own count
-would rest on one or two errors in 11,200 bits. Its pilot Q-factor of 11.7 dB gives p = 1.4e-4
-after the margin, which allows 46 pilot bit errors in 178,416 bits.
+would rest on one or two errors in 11,200 bits.
 
 The clean tests need every payload bit right, no suspect beat after the first, frame lock held
 from the first beat to the end (``FRM_LOCK`` at every reading, ``STICKY.FRAME_LOSS`` clear) and

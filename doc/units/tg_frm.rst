@@ -200,8 +200,9 @@ most superframes. A payload whose last X data symbol of block 63 has the header'
 every superframe makes the early neighbor match the differences every time, and its pilot term
 still holds on only one superframe in four, so with ``cfg_lock_hits = 3`` it takes a table entry
 on one acquisition in 64 or so. The header itself keeps its entry once it has it. Should the
-frame lock on a neighbor, the pilots of its blocks are data symbols, the alignment check flags
-every block and drops the lock within a few blocks, and the hunt starts again.
+frame lock on a neighbor, the pilots of its blocks are data symbols and the alignment check flags
+every block. Its header checks then miss on three superframes in four, so the lock is lost after
+``cfg_loss_misses`` misses in a row, and the hunt starts again.
 
 With one mismatch allowed, both neighbors of the X header match the differences on every
 superframe and the Y header's neighbors on a quarter of them. The best-count rule of the hunt
@@ -211,8 +212,8 @@ header's own and is decided first, with no count of the header to compare. When 
 holds, it can pair with the other polarization's header one slot later (``X1, Y0`` or ``X0, Y1``).
 The pair of the two real headers in the same slot is tried first, so the frame still locks
 correctly when both headers are in lane 0 of the same vector. When they are not, a threshold
-below ``NSYM`` can lock one polarization one symbol early, and the alignment check then drops
-the lock as above. At ``NS = 128`` the first 16 differences of either header
+below ``NSYM`` can lock one polarization one symbol early, and its blocks are then flagged until
+the header checks drop the lock as above. At ``NS = 128`` the first 16 differences of either header
 match no other alignment of the known sequences, or the conjugate of the other header, in more
 than 12 places. A neighboring offset that overlaps the header in part then needs the random
 symbols to make up the rest, and at the default threshold that happens on about 3 in 100,000
@@ -299,13 +300,15 @@ to ``(u_(j+3), u_(j+4))`` for the leaving block ``j``. A pair agrees when its of
 and differs when they are not. A pair counts only when both of its blocks were aligned under the
 present lock, so the pairs restart empty (neither agreeing nor differing) with every lock. The
 frame is trusted for block ``j`` when at least 6 of the 8 pairs agree in both polarizations. At
-any step in lock at which at least 6 of the 8 pairs differ in either polarization, the frame is
-lost, as on a header miss. The check runs with the step that releases block ``j``, so the blocks
+any step in lock at which at least 6 of the 8 pairs differ in both polarizations, the frame is
+lost, as on a header miss. A jump of the stream or a slip of the clock moves both polarizations.
+A source loss moves Y alone, and its blocks are flagged while the frame stays locked, because
+tg_srcmon detects it and the sequencer restarts the Y filters only. The check runs with the step that releases block ``j``, so the blocks
 already aligned are not sent and the last blocks sent are flagged.
 
 A frame that was aligned has about one pair in 300 differing at 17 dB in 16QAM (two for each
-wrong pilot). A misaligned one has three pairs in four differing, so it is found on average
-three blocks after the jump and within about 26 blocks. After a lock the data blocks are flagged until six pairs agree, which costs the first data block
+wrong pilot). A misaligned one has three pairs in four differing, so a jump drops the lock on average seven
+blocks later and within two superframes, while the blocks in between are flagged. After a lock the data blocks are flagged until six pairs agree, which costs the first data block
 at most, when the header is the first block aligned under the lock.
 
 These are the usual cases, with the offsets ``u`` of one polarization around block ``k``:

@@ -231,11 +231,12 @@ FrmOutput FrmModel::step(const FrmInput& in) {
   }
 
   // Alignment check over the last kWindow pairs of neighboring offsets, the newest pair the two
-  // newest blocks, counted only while both were aligned under lock
+  // newest blocks, counted only while both were aligned under lock. The lock falls only when both
+  // polarizations have lost their alignment.
   const Aligned& newest = pipe_[0];
   bool pair_valid = newest.valid && pipe_[1].valid;
   bool trusted = true;
-  bool misaligned = false;
+  bool misaligned = newest.valid;
   for (int p = 0; p < 2; ++p) {
     bool same = pipe_[1].u[p] == newest.u[p];
     int agree = pair_valid && same;
@@ -243,7 +244,7 @@ FrmOutput FrmModel::step(const FrmInput& in) {
     for (bool b : agree_[p]) agree += b;
     for (bool b : differ_[p]) differ += b;
     trusted = trusted && agree >= 6;
-    misaligned = misaligned || (newest.valid && differ >= 6);
+    misaligned = misaligned && differ >= 6;
     if (newest.valid) {
       agree_[p].push_front(pair_valid && same);
       differ_[p].push_front(pair_valid && !same);

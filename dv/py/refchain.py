@@ -900,11 +900,10 @@ def recover(out, frame, channel, folder, settle):
             header_turn = quadrant(sf[0] * np.conj(frame.known[name]["header"][0]))
             known_levels["header"].append(folded(sf[:frame.nsym] * np.exp(-1j * np.pi / 2 * header_turn),
                                                  frame.known[name]["header"]))
-            rotated_pilots = pilots * np.exp(-1j * np.pi / 2 * turns)
-            known_levels["pilots"].append(folded(rotated_pilots, frame.known[name]["pilots"]))
-            # A pilot's errors are counted against the offset its two neighbors agree on
+            # Pilots are taken in the quadrant their two neighbors agree on, as tg_frm gives them
             neighbors = np.where(u[:-5] == u[2:-3], u[:-5], turns)
             corrected_pilots = pilots * np.exp(-1j * np.pi / 2 * neighbors)
+            known_levels["pilots"].append(folded(corrected_pilots, frame.known[name]["pilots"]))
             pilot_errors += int(np.sum(sign_bits(corrected_pilots) != sign_bits(frame.known[name]["pilots"])))
             data = data.reshape(-1) * scale
             constellation.append(data)

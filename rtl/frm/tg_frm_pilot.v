@@ -4,7 +4,8 @@
 // symbols of the block before it, its own and the four after it are all at hand. A data block
 // leaves rotated by its own offset and is clean only when its neighbors agree with that offset
 // and the offsets after it change at most once. The pairs of neighboring offsets over the last
-// eight blocks show whether the frame is still aligned, and most of them differing drops the lock.
+// eight blocks show whether the frame is still aligned, and most of them differing in both
+// polarizations drops the lock.
 module tg_frm_pilot #(
     parameter NS = 128
 ) (
@@ -181,7 +182,8 @@ module tg_frm_pilot #(
   endfunction
 
   wire trusted = (ones(agree_x) >= 4'd6) && (ones(agree_y) >= 4'd6);
-  assign misaligned = al_locked && ((ones(differ_x) >= 4'd6) || (ones(differ_y) >= 4'd6));
+  // A source loss moves one polarization alone and is tg_srcmon's to handle
+  assign misaligned = al_locked && (ones(differ_x) >= 4'd6) && (ones(differ_y) >= 4'd6);
 
   always @(posedge clk) begin
     if (!rst_n || !al_locked) begin

@@ -279,6 +279,7 @@ class Model:
         pipe = self.pipe
         misaligned = False
         if all(blk is not None for blk in pipe):
+            misaligned = pipe[0]['locked']
             u = [self.turns(blk) for blk in pipe]
             f, e, d, c, b = u
             a = self.last_turns
@@ -292,7 +293,7 @@ class Model:
                 agree = [pair_valid and same] + self.agree[p]
                 differ = [pair_valid and not same] + self.differ[p]
                 trusted = trusted and sum(agree) >= 6
-                misaligned = misaligned or (newest and sum(differ) >= 6)
+                misaligned = misaligned and sum(differ) >= 6
                 if newest:
                     self.agree[p] = agree[:7]
                     self.differ[p] = differ[:7]
