@@ -1002,9 +1002,12 @@ up to the smallest k for which a binomial count exceeds k with a probability of 
   NSYM - 1 symbols, one bit each. The bound is the 1 - 5e-5 quantile of the bits
   (4 NSYM per superframe) plus NSYM - 1 times the 1 - 5e-5 quantile of the symbols 0 (two per
   superframe at 2p).
-* A pilot bit is wrong with probability p (252 pilot bits per superframe). tg_frm gives tg_demap
-  each pilot against the quadrant its two neighbors agree on, and the model counts the same way.
-  The bound is the 1 - 1e-4 quantile of the pilot bits.
+* tg_frm gives tg_demap each pilot against the quadrant its two neighbors agree on, and the model
+  counts the same way. A pilot bit is decided on a sign at the distance of a data bit from its
+  threshold, so it is wrong with the larger of p and the same tail taken of the model's BER
+  Q-factor (``q_ber_db``, lowered by the margin too), because in impaired channels the level
+  Q-factor understates the tail (``imp_combined``: 25 pilot bit errors in the model where p gives
+  12). The bound is the 1 - 1e-4 quantile of the pilot bits (252 per superframe).
 
 For example, the model gives ``freq_qpsk_m2500`` a header Q-factor of 11.8 dB, so p is 1.1e-4
 after the margin, and the 708 superframes of the measurement allow 20 header bit errors, against

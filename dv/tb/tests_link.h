@@ -64,9 +64,11 @@ inline double header_errors_allowed(double q_db, double superframes, double nsym
 }
 
 // A pilot is compared with the quadrant its two neighbors agree on, so each of its bits is wrong
-// with the probability of a data bit at the pilot's level
-inline double pilot_errors_allowed(double q_db, double bits) {
-  return binomial_quantile(bits, gaussian_tail(q_db), kCountTail);
+// with the probability of a data bit at the same distance from its threshold. The pilots' level
+// Q-factor understates that tail in impaired channels, so the model's BER counts too.
+inline double pilot_errors_allowed(double level_q_db, double ber_q_db, double bits) {
+  double p = std::max(gaussian_tail(level_q_db), gaussian_tail(ber_q_db));
+  return binomial_quantile(bits, p, kCountTail);
 }
 
 struct LinkState {
@@ -217,10 +219,14 @@ inline void check_monitors(Bench& bench, Verdict& verdict, LinkState& state) {
            state.header_errors, allowed, state.model["header_q_db"], state.model["header_bit_errors"],
            state.model["header_bits"]);
   verdict.check(state.model.count("header_q_db") != 0 && state.header_errors <= allowed, text);
-  allowed = pilot_errors_allowed(pilot_q, superframes * kDataBlocks * 4);
-  snprintf(text, sizeof(text), "pilot bit errors %u within %.0f (model pilot Q %.2f dB, %.0f errors)", state.pilot_errors,
-           allowed, state.model["pilot_q_db"], state.model["pilot_bit_errors"]);
-  verdict.check(state.model.count("pilot_q_db") != 0 && state.pilot_errors <= allowed, text);
+  double ber_q = state.model["q_ber_db"] - kMonitorMarginDb;
+  allowed = pilot_errors_allowed(pilot_q, ber_q, superframes * kDataBlocks * 4);
+  snprintf(text, sizeof(text), "pilot bit errors %u within %.0f (model pilot Q %.2f dB, Q from BER %.2f dB, %.0f errors)",
+           state.pilot_errors, allowed, state.model["pilot_q_db"], state.model["q_ber_db"],
+           state.model["pilot_bit_errors"]);
+  verdict.check(state.model.count("pilot_q_db") != 0 && state.model.count("q_ber_db") != 0 &&
+                    state.pilot_errors <= allowed,
+                text);
 }
 
 inline void check_ber(Bench& bench, Verdict& verdict, LinkState& state) {
