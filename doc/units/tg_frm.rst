@@ -508,7 +508,7 @@ with the tree. No decision writes that slot in between.
 Every variable index stays inside its vector. The known lane-0 symbol of block ``j`` is read
 from a 64-entry table (the header symbol, then the 63 pilots) with the 6-bit block index.
 
-The four hold stages cost ``4 x 2 NSYM x 24`` flops (6,144 at ``NS = 128``). The alignment check
+The four hold stages cost ``4 x 2 NSYM x 24`` flops (12,288 at ``NS = 128``). The alignment check
 keeps seven agree and seven differ bits per polarization and counts eight of each with a small
 adder tree in the step that releases a block.
 
