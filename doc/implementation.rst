@@ -103,8 +103,8 @@ except tg_seq and tg_csr, whose figures are from the earlier
 ``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
 changed little since. tg_srcmon, tg_demap, tg_cpr, tg_frm, tg_ingress, tg_tr, tg_cdc and tg_mimo
 are from the synthesis step of their latest ``make pnr`` runs, and tg_foe from ``make synth-unit``
-on its latest RTL. tg_frm (the best-count hunt), tg_tr (the determinant detector) and tg_mimo
-are of commit 7981f20. The slack is
+on its latest RTL. tg_tr (the determinant detector) and tg_mimo are of commit 7981f20, and tg_frm
+of commit ae200df (the alignment check and the pilot term of the hunt). The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way.
 
@@ -156,11 +156,11 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - a registered copy of the window size through the shifter to a 21-bit window difference
        (``u_bps_x.g_test[31].u_window.window_reg`` to ``u_vv_y.u_window_re.sums_reg``)
    * - tg_frm
-     - 13,324
-     - 2,943
-     - +199
-     - the Y offset ``u_lock.offset_y_reg`` to a count of the X hunt table
-       (``u_lock.u_table_x.entry_count_reg``)
+     - 14,886
+     - 3,503
+     - +80
+     - the X offset ``u_lock.offset_x_reg`` to a count of the Y hunt table
+       (``u_lock.u_table_y.entry_count_reg``)
    * - tg_demap
      - 32,907
      - 7,084
@@ -319,12 +319,12 @@ the machine under a load of about 20 to 25.
      - 0:06
      - 0.1 GB
    * - tg_frm
-     - 259,610
-     - 24,267
-     - 32,634
-     - -57
-     - 2:56
-     - 0.7 GB
+     - 218,830
+     - 43,047
+     - 30,023
+     - +8
+     - 0:46
+     - 0.6 GB
    * - tg_demap
      - 280,201
      - 40,470
@@ -389,19 +389,20 @@ the machine under a load of about 20 to 25.
      - 0:04
      - 0.2 GB
    * - whole
-     - 29,120,392
-     - 4,354,510
-     - 4,255,981
+     - 29,079,612
+     - 4,373,290
+     - 4,253,370
      - -30
-     - 53:56
+     - 51:46
      - 6.0 GB
 
 The whole is the sum of the rows above, and its wall time is the sum of the stage times of
-separate runs. tg_seq, tg_csr, tg_frm and tg_ingress come from the first call of ``make synth``,
-and every other unit from its latest ``make synth-block DESIGN=<unit>`` run. tg_frm (-57 ps in
-the header hunt's compare) and tg_ingress (-8 ps from ``cfg_gsop_en`` into a GSOP product) were
-fixed after that call and synthesized again alone. tg_frm then met the clock by 10 ps with
-151,132 cells and tg_ingress by 30 ps, so the worst path of the whole is tg_cdc's, at -30 ps. The stages of tg_cdc and tg_mimo were run again alone
+separate runs. tg_seq, tg_csr and tg_ingress come from the first call of ``make synth``, and every
+other unit from its latest ``make synth-block DESIGN=<unit>`` run. tg_ingress (-8 ps from
+``cfg_gsop_en`` into a GSOP product) was fixed after that call and met the clock by 30 ps when
+synthesized again alone, so the worst path of the whole is tg_cdc's, at -30 ps. tg_frm's row is
+from the RTL of commit ae200df (the alignment check), with two threads. Its worst path runs from
+a lane offset through the lane rotator and the swap into the aligned block register. The stages of tg_cdc and tg_mimo were run again alone
 (``make synth-block DESIGN=tg_cdc`` and ``DESIGN=tg_mimo``, ``NS = 128``) after the slice borders
 described below were registered, with limits of 10.9 GB and 9.9 GB.
 
@@ -532,8 +533,9 @@ is that of layout and of the equivalence check, on a shared machine with four th
 rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
 two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr and tg_ingress
 come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load
-of 25 to 40. The rows of tg_frm (the best-count hunt) and tg_tr (the determinant detector) are
-from the RTL of commit 7981f20, with two threads under a load of 17 to 40. tg_csr's row is its run
+of 25 to 40. The row of tg_tr (the determinant detector) is from the RTL of commit 7981f20, with
+two threads under a load of 17 to 40, and that of tg_frm from the RTL of commit ae200df (the
+alignment check), with two threads. tg_csr's row is its run
 with the 5 ps hold margin.
 
 tg_tr on the determinant detector misses hold at the fast corner by 0.2 ps, from a Farrow output
@@ -571,14 +573,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - equivalent
      - 61 s and 2 s
    * - tg_frm
-     - 0 of 19,177
+     - 0 of 21,579
      - 0
-     - +566.6
-     - +66.3
-     - +974.2
-     - +4.2
+     - +573.7
+     - +60.4
+     - +987.3
+     - +2.7
      - equivalent
-     - 1,301 s and 53 s
+     - 165 s and 8 s
    * - tg_csr
      - 0 of 21,995
      - 0

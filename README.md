@@ -108,10 +108,10 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
 
-Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr, tg_frm and
+Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr and
 tg_ingress come from the one call of `make synth` that ran every stage (43 minutes), and every
-other unit from its latest run alone (`make synth-block DESIGN=<unit>`). tg_frm and tg_ingress
-were fixed after that call and met the clock alone, by 10 ps (151,132 cells) and 30 ps. The
+other unit from its latest run alone (`make synth-block DESIGN=<unit>`). tg_ingress was fixed
+after that call and met the clock alone by 30 ps. The
 whole is the sum of the rows, and its wall time the sum of the stage times. The pre-rotator has
 not been synthesized at full size since its lanes were shared with tg_foe's rotator.
 
@@ -119,7 +119,7 @@ not been synthesized at full size since its lanes were shared with tg_foe's rota
 |---|---|---|---|---|---|---|
 | tg_seq | 595 | 72 | 74 | +235 | 0:01 | 0.1 GB |
 | tg_csr | 15,050 | 3,936 | 2,168 | +2 | 0:06 | 0.1 GB |
-| tg_frm | 259,610 | 24,267 | 32,634 | -57 (+10 alone after its fix) | 2:56 | 0.7 GB |
+| tg_frm | 218,830 | 43,047 | 30,023 | +8 | 0:46 | 0.6 GB |
 | tg_demap | 280,201 | 40,470 | 43,341 | +41 | 1:17 | 0.6 GB |
 | tg_ingress | 474,052 | 69,626 | 68,024 | -8 (+30 alone after its fix) | 3:46 | 1.8 GB |
 | tg_srcmon | 708,133 | 84,479 | 103,255 | +17 | 6:29 | 2.2 GB |
@@ -129,7 +129,7 @@ not been synthesized at full size since its lanes were shared with tg_foe's rota
 | tg_mimo | 7,678,108 | 923,032 | 1,161,541 | +1 | 13:08 | 4.1 GB |
 | tg_cpr | 4,527,108 | 881,266 | 641,102 | -12 | 1:36 | 1.9 GB |
 | top-level logic | 18 | 1 | 1 | +11 | 0:04 | 0.2 GB |
-| whole | 29,120,392 | 4,354,510 | 4,255,981 | -30 | 53:56 | 6.0 GB |
+| whole | 29,079,612 | 4,373,290 | 4,253,370 | -30 | 51:46 | 6.0 GB |
 
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`;
 the implementation document says which rows come from a layout run's synthesis step).
@@ -143,7 +143,7 @@ the implementation document says which rows come from a layout run's synthesis s
 | tg_srcmon | 67,852 | 9,731 | +2 |
 | tg_foe | 68,664 | 10,099 | -229 (layout meets) |
 | tg_cpr | 307,183 | 62,889 | +18 |
-| tg_frm | 13,324 | 2,943 | +199 |
+| tg_frm | 14,886 | 3,503 | +80 |
 | tg_demap | 32,907 | 7,084 | +14 |
 | tg_seq | 595 | 72 | +235 |
 | tg_csr | 14,570 | 3,844 | +1 |
@@ -155,7 +155,7 @@ tg_cdc and tg_tr.
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
 | tg_seq | +484.6 | +57.1 | +740.5 | +18.8 |
-| tg_frm | +566.6 | +66.3 | +974.2 | +4.2 |
+| tg_frm | +573.7 | +60.4 | +987.3 | +2.7 |
 | tg_csr | +282.0 | +67.5 | +561.1 | +4.0 |
 | tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
 | tg_ingress | +75.2 | +63.0 | +737.9 | +3.6 |
@@ -166,8 +166,8 @@ tg_cdc and tg_tr.
 | tg_cdc (equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
 tg_cpr (431,881 cells after layout) needed a hold margin of 15 ps, because routing took about
-11 ps from the 5 ps margin of the first attempt. tg_frm is laid out with the best-count hunt
-and tg_tr with the determinant detector, before its smoothed tones were registered a vector
+11 ps from the 5 ps margin of the first attempt. tg_frm is laid out with the alignment check
+and the pilot term of its hunt, and tg_tr with the determinant detector, before its smoothed tones were registered a vector
 ahead. tg_tr misses hold at the fast corner by 0.2 ps, because routing took 5.8 ps of its 5 ps
 margin; it is being laid out again with 15 ps, and its equivalence check was stopped for want
 of memory. The tg_ingress layout is from the RTL before the settle flag, and the tg_cpr layout
