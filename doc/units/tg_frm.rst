@@ -374,8 +374,8 @@ nine)                                       block, at most          superframe f
 =========================================== ======================= =====================
 
 The flags of the two polarizations both moving add less than ``(8 e)^2`` per block. In DP-QPSK
-at 12 dB, where ``e`` is below 4e-5, a false frame loss comes on fewer than 6e-9 of the
-superframes.
+at 12 dB, where ``e`` is below 4e-5, lone wrong pilots flag fewer than 3.2e-4 of the blocks and a
+false frame loss comes on fewer than 6e-9 of the superframes.
 
 For comparison, a rule that trusts the two pilots around a block alone leaves ``2 e^2`` of the
 blocks (1.5e-4 per superframe) unflagged a quadrant off, and counts every wrong pilot as two
