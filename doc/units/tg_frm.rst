@@ -368,14 +368,13 @@ unflagged block a quadrant off              ``4 e^3`` per block     1.8e-9, or 2
                                                                     polarizations
 blocks flagged by the alignment check       ``36 (2 e)^2`` per      8.5e-5
 (two wrong pilots among nine)               block, at most
-false frame loss (three wrong pilots among  ``84 (2 e)^3`` per      3.1e-7, or 3.9e-5 per
-nine)                                       block, at most          superframe for both
-                                                                    polarizations
+false frame loss (three wrong pilots among  ``(84 (2 e)^3)^2``      1e-13 per block, or
+nine in each polarization)                  per block, at most      6e-12 per superframe
 =========================================== ======================= =====================
 
 The flags of the two polarizations both moving add less than ``(8 e)^2`` per block. In DP-QPSK
 at 12 dB, where ``e`` is below 4e-5, lone wrong pilots flag fewer than 3.2e-4 of the blocks and a
-false frame loss comes on fewer than 6e-9 of the superframes.
+false frame loss comes on fewer than 1e-18 of the superframes.
 
 For comparison, a rule that trusts the two pilots around a block alone leaves ``2 e^2`` of the
 blocks (1.5e-4 per superframe) unflagged a quadrant off, and counts every wrong pilot as two
