@@ -105,8 +105,9 @@ tells the header from its neighbors where the differences alone repeat. At ``NS 
 header and pilot 1 are five equal symbols, so a data symbol of the same quadrant just before the
 header, or just after pilot 1, extends the run, and both neighbors then match all four
 differences. The data symbols one vector before such a neighbor are random, so its pilot term
-holds on one superframe in four, while the header's own holds in every one. For each ``(o, k)`` the hunter
-forms a two-bit conjugation mask ``M(o, k) = {hit(c=1), hit(c=0)}``. Conjugation is kept as a
+holds on one superframe in four, while the header's own holds in every one.
+
+For each ``(o, k)`` the hunter forms a two-bit conjugation mask ``M(o, k) = {hit(c=1), hit(c=0)}``. Conjugation is kept as a
 mask until the pair is checked, because a header can be its own conjugate (again the X header at
 ``NS = 8``).
 
@@ -183,8 +184,9 @@ hit when ``(o_P, k_P, conj)`` is a hit of vector ``t``, with ``k_x = swap`` and 
 A miss adds one to the miss counter of ``P`` and a hit clears it. When either counter reaches
 ``max(cfg_loss_misses, 1)`` the frame is lost: ``frm_lock`` falls, the counters and the tables are
 cleared and the hunt starts again. The frame is lost in the same way at any step at which the
-alignment check (Quadrant correction and slips) finds the alignment gone. ``seq_hunt_en`` low clears the lock state, ``frm_hypothesis``
-and the pilot lanes included, and keeps the tables empty.
+alignment check (Quadrant correction and slips) finds the alignment gone. ``seq_hunt_en`` low
+clears the lock state, ``frm_hypothesis`` and the pilot lanes included, and keeps the tables
+empty.
 
 The hunt runs as a pipeline, so the decision of vector ``t`` is taken at step ``t+D`` with
 ``D = 3 + log2(4 NSYM)`` (7 at ``NS = 8``, 8 at ``NS = 16``, 11 at ``NS = 128``). The counts
@@ -301,17 +303,17 @@ and differs when they are not. A pair counts only when both of its blocks were a
 present lock, so the pairs restart empty (neither agreeing nor differing) with every lock. The
 frame is trusted for block ``j`` when at least 6 of the 8 pairs agree in both polarizations. At
 any step in lock at which at least 6 of the 8 pairs differ in both polarizations, the frame is
-lost, as on a header miss. A jump of the stream or a slip of the clock moves both polarizations.
-A source loss moves Y alone, and its blocks are flagged while the frame stays locked, because
-tg_srcmon detects it and the sequencer restarts the Y filters only. The check runs with the step that releases block ``j``, so the blocks
-already aligned are not sent and the last blocks sent are flagged.
+lost, as on a header miss. The check runs with the step that releases block ``j``, so the blocks
+already aligned are not sent and the last blocks sent are flagged. A jump of the stream or a slip
+of the clock moves both polarizations. A source loss moves Y alone, and its blocks are flagged
+while the frame stays locked, because tg_srcmon detects it and the sequencer restarts the Y
+filters only.
 
 A frame that was aligned has about one pair in 300 differing at 17 dB in 16QAM (two for each
-wrong pilot). A misaligned one has three pairs in four differing, so a jump drops the lock on average seven
-blocks later and within two superframes, while the blocks in between are flagged. After a lock the data blocks are flagged until six pairs agree, which costs the first data block
+wrong pilot). A misaligned one has three pairs in four differing, so a jump drops the lock on
+average seven blocks later and within two superframes, while the blocks in between are flagged.
+After a lock the data blocks are flagged until six pairs agree, which costs the first data block
 at most, when the header is the first block aligned under the lock.
-
-These are the usual cases, with the offsets ``u`` of one polarization around block ``k``:
 
 These are the usual cases, with the offsets ``u`` of one polarization around block ``k``:
 
@@ -552,8 +554,8 @@ the last one, no output on a bubble, slips only on flagged data blocks and a sta
 while locked. ``tg_frm_hunt_checker`` asserts that no partial count of the hunt exceeds ``L/2``,
 so no count exceeds ``L``, and that the best pair of the tree is the one a plain search over the
 delayed counts finds, void rule included. The cases pass at ``NS = 8`` on seed 1 and at
-``NS = 16`` on seed 2, and the model check (``make mcheck-frm``) passes at both sizes. The cases before ``best_lane`` also passed at both sizes on seeds 1 to 6
-before the best-count rule. Before
+``NS = 16`` on seed 2, and the model check (``make mcheck-frm``) passes at both sizes. The cases
+before ``best_lane`` also passed at both sizes on seeds 1 to 6 before the best-count rule. Before
 the three-symbol quadrant rule they also passed on seed 1 at ``NS = 64``, the smallest size at
 which the hunt covers only part of the header, and at ``NS = 128`` (six sampled offsets at both),
 and those two sizes have not been run since. A run at ``NS = 128`` builds a full-size unit, so it
