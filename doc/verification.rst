@@ -325,12 +325,13 @@ the design was corrected. The tg_tr model follows the determinant detector of th
 and the tg_seq model has no detector hypothesis.
 
 The models of tg_frm, tg_foe and the register file follow the latest unit documents: tg_frm holds
-a block two steps and passes it unflagged only when three known symbols in a row agree on its
-quadrant, its hunt table takes the best-scoring alignment of a vector and decides
+a block four steps and passes it unflagged only when three known symbols in a row agree on its
+quadrant, the four after it change at most once and its alignment check trusts the frame, its
+hunt checks the pilot before the header, its hunt table takes the best-scoring alignment of a vector and decides
 ``3 + log2(4 NSYM)`` steps after the vector, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
 ``fine_lock``, and ``CD_INJECT`` inverts the stored parity of the next accepted coefficient
 write. mcheck-frm (39 checks) and mcheck-foe (24 checks) pass against the designs of those
-documents with seed 1 at NS = 8.
+documents with seed 1 at NS = 8, and mcheck-frm (47 checks) with seed 2 at NS = 16.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
 estimator hold clears the coarse estimator as a low ``seq_coarse_run`` does, but not the load
@@ -1146,7 +1147,8 @@ Header and pilot bit errors are random counts, and the model sees too few of the
 rate from its own count (it often sees none). Their bounds come instead from the Q-factor of the
 model's known symbols, the mean of their folded components over the deviation, which the model
 reports for the header (``header_q_db``, after the rotation by header symbol 0) and for the
-pilots (``pilot_q_db``, after the rotation by their own quadrant). As for the BER, that Q-factor is
+pilots (``pilot_q_db``, each turned by the quadrant its two neighbors agree on, as tg_frm gives
+it to tg_demap). As for the BER, that Q-factor is
 lowered by 0.5 dB and turned into a probability with the Gaussian tail,
 ``p = erfc(Q / sqrt(2)) / 2``. A count of n trials, each wrong with probability p, is then allowed
 up to the smallest k for which a binomial count exceeds k with a probability of at most 1e-4.
@@ -1156,18 +1158,17 @@ up to the smallest k for which a binomial count exceeds k with a probability of 
   NSYM - 1 symbols, one bit each. The bound is the 1 - 5e-5 quantile of the bits
   (4 NSYM per superframe) plus NSYM - 1 times the 1 - 5e-5 quantile of the symbols 0 (two per
   superframe at 2p).
-* A pilot turned by its own quadrant decides wrong only where one of its components is exactly
-  zero, because the quadrant number and the sign decision both count zero as positive, and each
-  zero component costs one bit at most. A component with the folded mean at the level ``A = 512`` and the deviation
-  ``A / Q`` is zero with probability ``Q exp(-Q^2 / 2) / (A sqrt(2 pi))``, which is the p of a pilot
-  bit (252 per superframe). In double precision that probability is zero, and the model's own
-  count is zero.
+* tg_frm gives tg_demap each pilot against the quadrant its two neighbors agree on, and the model
+  counts the same way. A pilot bit is decided on a sign at the distance of a data bit from its
+  threshold, so it is wrong with the larger of p and the same tail taken of the model's BER
+  Q-factor (``q_ber_db``, lowered by the margin too), because in impaired channels the level
+  Q-factor understates the tail (``imp_combined``: 25 pilot bit errors in the model where p gives
+  12). The bound is the 1 - 1e-4 quantile of the pilot bits (252 per superframe).
 
 For example, the model gives ``freq_qpsk_m2500`` a header Q-factor of 11.8 dB, so p is 1.1e-4
 after the margin, and the 708 superframes of the measurement allow 20 header bit errors, against
 4 seen (``make top-test NS=8 TEST=freq_qpsk_m2500``). A rate taken from the model's own count
-would rest on one or two errors in 11,200 bits. Its pilot Q-factor of 11.7 dB gives a zero
-component a probability of 3.8e-6, which allows 5 pilot bit errors in 178,416 bits.
+would rest on one or two errors in 11,200 bits.
 
 The clean tests need every payload bit right, no suspect beat after the first, frame lock held
 from the first beat to the end (``FRM_LOCK`` at every reading, ``STICKY.FRAME_LOSS`` clear) and
@@ -1317,9 +1318,6 @@ The tests follow the specification where it speaks. These points are left open, 
 take the reading given here:
 
 * No monitor has an accuracy figure against the channel. We use 0.5 dB for SNR, Q-factor and EVM.
-* ``CNT_PILOT_ERR`` counts only pilots with a component at exactly zero. Every block is rotated
-  by its own pilot's quadrant before tg_demap compares the pilot, so a pilot decided wrongly in
-  noise shows up as suspect blocks and slips instead.
 * 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
   together, and no setting runs CMA first and RDE later.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
