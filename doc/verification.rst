@@ -884,23 +884,22 @@ per bit at about ``2 (NSYM - 1) / NSYM`` times the pilot rate (1.5 at NS = 8, an
 rate, and it must not fall in the lower 1e-4 tail with the header rate taken as twice that
 factor.
 
-Results on the present RTL at NS = 8 (``make top-test NS=8 TEST=<test> SEED=<seed>``). Every
-test fails and is listed as a known issue.
+Results at NS = 8 (``make top-test NS=8 TEST=<test> SEED=<seed>``). Every test passes. Before
+tg_frm checked the alignment on its pilots, each of them failed: the jumps left 2 to 4 unflagged
+beats of no sent block, the clock step 2, the early X lock was taken in 10 of 15 acquisitions, and
+``CNT_PILOT_ERR`` read 2.
 
 =================== ============================================================================
 Test                Seen
 =================== ============================================================================
-frame_jump_5        REHUNT 311 and TRACK 503 cycles after the jump, 2 unflagged beats of no sent
-                    block (cycles 20,116 and 20,288), 4 bit errors counted by the scoreboard
-frame_jump_66       3 unflagged beats of no sent block, 1 superframe unaligned
-frame_jump_131      4 unflagged beats of no sent block, 1 bit error, 2 superframes unaligned
-frame_clock_step    2 unflagged beats of no sent block (cycles 20,316 and 20,322, 3 and 5 of
-                    12 bits wrong) before the cold start
-frame_early_x       X one symbol early in 10 of 15 acquisitions on either seed, 1,728 and 1,736
-                    unflagged beats of no sent block
-frame_pilot_errors  ``CNT_PILOT_ERR`` 2 of 55,692 bits against 103 to 283 from the model (rate
-                    2.62e-3), and against at least 10 of the 20 pilot and header errors
-                    (``CNT_HEADER_ERR`` 18 of 3,536 bits), over 221 superframes
+frame_jump_5        TRACK 315 cycles after the jump, no unflagged beat of no sent block
+frame_jump_66       TRACK 295 cycles after the jump, no unflagged beat of no sent block
+frame_jump_131      TRACK 283 cycles after the jump, no unflagged beat of no sent block
+frame_clock_step    cold start after the step, no unflagged beat of no sent block (seed 4)
+frame_early_x       X at its own header in 15 of 15 acquisitions on either seed, no unflagged
+                    beat of no sent block
+frame_pilot_errors  ``CNT_PILOT_ERR`` 129 of 55,692 bits (2.32e-3) against 103 to 283 from the
+                    model, ``CNT_HEADER_ERR`` 18 of 3,536 bits, over 221 superframes
 =================== ============================================================================
 
 With the same checks on seed 1, jumps of 2, 130 and 254 symbols left no unflagged beat of wrong
