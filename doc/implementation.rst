@@ -87,9 +87,13 @@ The first tg_csr layout failed hold by 0.9 ps at the fast corner once the routed
 extracted (``read_data_reg[24]`` back to itself), so repair is asked for a few picoseconds of hold
 slack rather than 0. How much is explained under "Hold after layout" below.
 
-``syn/pnr/corners.tcl`` runs on the finished layout. It counts signal nets without wires and
-reports the worst setup and hold slack at each corner from the extracted parasitics. The router's
-violation count is its last iteration's total. The equivalence checker then proves the routed
+``syn/pnr/corners.tcl`` runs on the finished layout. It counts signal nets without wires, reads
+the router's violation report and reports the worst setup and hold slack at each corner from the
+extracted parasitics. It prints every figure and then fails if a net is open, if the router left
+a violation, if any slack is negative, or if a figure is missing or cannot be read (no signal net,
+no violation report or one in an unknown form, a corner without a timed path). ``make pnr`` also
+fails if the router's count of its last iteration is missing or not 0. A failed check stops the
+run before the equivalence check. The equivalence checker then proves the routed
 netlist (fill, decap and tap cells left out) equal to the RTL. The reference is written by the
 same synthesis run that wrote the netlist, so an edit to the RTL during layout cannot show up as a
 difference, and the run's inner stages serve as hints. Where the reference holds an x (an

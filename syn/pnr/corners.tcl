@@ -1,4 +1,12 @@
-# Routing completeness and slack at every corner of a finished unit
+# Routing completeness, router violations and slack at every corner of a finished unit. Every
+# figure is printed, and the script then exits with an error if any of them fails or is missing.
+
+set failures {}
+
+proc fail {message} {
+  global failures
+  lappend failures $message
+}
 
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
@@ -31,11 +39,56 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "signal nets $signal_nets, without wires $open_nets"
+if {$signal_nets == 0} {
+  fail "no signal net found"
+}
+if {$open_nets > 0} {
+  fail "$open_nets open nets"
+}
 
+# The router writes one entry per violation and leaves the file empty when there is none. A file
+# with text but no entry is a format we cannot read, and fails.
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {![file exists $drc_report]} {
+  fail "no router violation report $drc_report"
+} else {
+  set channel [open $drc_report]
+  set text [read $channel]
+  close $channel
+  set violations [regexp -all -line {^\s*violation type} $text]
+  puts "router violations $violations"
+  if {$violations > 0} {
+    fail "$violations router violations"
+  } elseif {[string trim $text] ne ""} {
+    fail "router violation report not understood"
+  }
+}
+
+# Worst slack of each corner. A corner without a timed path returns an infinite slack, which
+# is no result.
 foreach corner $::env(CORNERS) {
-  set setup [worst_slack -max -corner $corner]
-  set hold [worst_slack -min -corner $corner]
-  puts [format "corner %s setup %.1f ps hold %.1f ps" $corner $setup $hold]
+  set figures {}
+  foreach check {setup hold} {
+    set slack [worst_slack -[expr {$check eq "setup" ? "max" : "min"}] -corner $corner]
+    if {![string is double -strict $slack] || abs($slack) > 1e6} {
+      fail "no $check slack at corner $corner ($slack)"
+      lappend figures "$check none"
+    } else {
+      if {$slack < 0} {
+        fail "$check slack [format %.1f $slack] ps at corner $corner"
+      }
+      lappend figures [format "%s %.1f ps" $check $slack]
+    }
+  }
+  puts "corner $corner [join $figures { }]"
 }
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
 report_checks -path_delay min -group_path_count 1 -digits 1
+
+if {[llength $failures] > 0} {
+  foreach message $failures {
+    puts "layout check failed: $message"
+  }
+  exit 1
+}
+puts "layout check passed"
