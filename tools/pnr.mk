@@ -57,13 +57,20 @@ pnr-from-cts: flow-home
 		|| (tail -30 flow_cts.log; exit 1)
 	tail -1 $(FLOW_DIR)/flow_cts.log
 
-# Open nets, router violations, and setup and hold at both corners
+# Open nets, router violations, and setup and hold at both corners. corners.tcl exits with an
+# error on any of them. The router's own count of its last iteration (DRT-0199) must be found and
+# be 0 as well.
+ROUTE_LOG = $(FLOW_DIR)/logs/asap7/$(DESIGN)_ns$(NS)/base/5_2_route.log
+
 pnr-report:
 	cd $(FLOW_DIR) && $(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
-		RUN_LOG_NAME_STEM=corners > corners.log 2>&1 || (tail -30 corners.log; exit 1)
-	grep "^signal nets\|^corner" $(FLOW_DIR)/corners.log
-	grep -h "Total number of violations\|DRT-0199" $(FLOW_DIR)/logs/asap7/$(DESIGN)_ns$(NS)/base/5_2_route.log | tail -1
-	echo "violations in the router's report: $$(grep -c 'violation type' $(FLOW_DIR)/reports/asap7/$(DESIGN)_ns$(NS)/base/5_route_drc.rpt)"
+		RUN_LOG_NAME_STEM=corners > corners.log 2>&1; status=$$?; \
+		grep "^signal nets\|^router violations\|^corner\|^layout check" corners.log; \
+		[ $$status -eq 0 ] || { tail -5 corners.log; echo "pnr-report: layout check failed"; exit 1; }
+	@count=$$(grep -h "DRT-0199" $(ROUTE_LOG) | tail -1 | sed -n 's/.*Number of violations = \([0-9][0-9]*\)\.*$$/\1/p'); \
+		echo "router's last count of violations: $${count:-not found}"; \
+		[ -n "$$count" ] || { echo "pnr-report: no violation count in $(ROUTE_LOG)"; exit 1; }; \
+		[ "$$count" -eq 0 ] || { echo "pnr-report: $$count router violations"; exit 1; }
 
 # Equivalence of the routed netlist to the RTL. The checker refuses inputs in its own folder,
 # so they sit one folder below it. EQ_NETLIST and EQ_DIR let the same check take the
