@@ -14,22 +14,74 @@ The constraints and the layout settings stay in ``syn/``.
 Constraints
 -----------
 
-``syn/constraints.sdc`` is the one SDC for synthesis and layout of tg_top and of every unit. It
-gives each unit's ports the same budgets as the top-level ports.
+``syn/constraints.sdc`` is the one SDC for synthesis and layout of tg_top and of every unit. The
+chip ports of tg_top (the ADC lanes, APB, AXI4-Stream, ``irq`` and ``rst_n``) keep the same
+budgets wherever they appear, on tg_top or on the unit that holds them. The ports between units
+get budgets that add up to the period, so a path from a register in one unit to a register in the
+next is timed in two parts whose sum fits the clock, although each unit is synthesized and laid
+out alone.
 
-=========================== ============================
-Constraint                  Value
-=========================== ============================
-clock period                1,875 ps
-clock uncertainty           50 ps, setup and hold
-input delay, max and min    500 ps and 50 ps
-output delay, max and min   500 ps and 50 ps
-timing exceptions           none
-=========================== ============================
+.. list-table:: Budgets of the SDC
+   :header-rows: 1
 
-Note that the maximum input delay leaves only 1,375 ps to any path that starts at a unit input.
-An input that feeds a multiplier, a wide compare with a large fan-out or a long sum must be
-registered first. Most of the failing paths below are of that kind.
+   * - Constraint
+     - Value
+   * - clock period
+     - 1,875 ps
+   * - clock uncertainty
+     - 50 ps, setup and hold
+   * - chip input delay, max and min
+     - 500 ps and 50 ps
+   * - chip output delay, max and min
+     - 500 ps and 50 ps
+   * - unit input delay, max and min
+     - 700 ps and 50 ps
+   * - unit output delay, max and min
+     - 1,225 ps and 50 ps
+   * - timing exceptions
+     - none
+
+A unit output must settle 600 ps after the clock edge at the unit's ports (1,875 - 50 - 1,225).
+That is room for a register and its wire, because the synthesis estimate charges the insertion
+delay of the unit's clock tree, and of a clock gate in front of the register, to every output
+(about 380 ps for the registers behind tg_srcmon's clock gate, whose outputs missed a 500 ps
+budget by 77 ps). The estimate gives the same delay back to every input of the unit that reads
+the output, and that unit starts its path at 700 ps, so it has 1,125 ps and its own insertion
+delay. The 100 ps between the two budgets are for the wires and gates of tg_top between units,
+such as the OR of ``src_ok`` into tg_foe's suspect flag. An input that feeds a multiplier, a wide
+compare with a large fan-out or a long sum must be registered first.
+
+A path that crosses a unit without a register cannot meet these budgets, because it would reach
+the output at 700 ps or later. Where the design crosses a unit on purpose, the SDC splits the
+period along the path. Each unit on it gets its own part, and the next unit starts where that
+part and 100 ps of wires end.
+
+.. list-table:: Paths that cross a unit, and their budgets
+   :header-rows: 1
+
+   * - Path
+     - Part inside the unit crossed
+     - Output delay
+     - Input delay of the reader
+   * - ``paddr``, ``pwdata`` and the coefficient write through tg_csr to tg_cdc's coefficient
+       port. The write is gated with tg_cdc's ``swap_pending``, which arrives at 700 ps
+     - 150 ps after 700 ps
+     - 975 ps
+     - 950 ps
+   * - ``seq_fine_en`` through tg_foe to ``fine_lock`` (tg_seq, tg_csr) and ``out_suspect``
+       (tg_cpr)
+     - 150 ps after 700 ps
+     - 975 ps
+     - 950 ps
+   * - the lock inputs through tg_seq's output gate to ``out_enable`` and ``lock_down`` of
+       tg_demap, from the fine lock at 950 ps
+     - 120 ps after 950 ps
+     - 755 ps
+     - 1,170 ps
+
+The minimum delays are not split. Hold between units depends on the skew between the clock trees
+of units that are laid out apart, which only a layout of tg_top can give, so these budgets do not
+cover it.
 
 Flow
 ----
@@ -54,6 +106,9 @@ the split equivalence check (see tools/)         the equivalence check in two st
 ``make synth``                                   tg_top at ``SYNTH_NS`` (128 unless given), one
                                                  stage per unit, then the table of all of them
 ``make synth-block DESIGN=tg_cdc``               one stage of ``make synth`` alone
+``make between-units``                           tg_top synthesized flat at ``NS = 8`` (the
+                                                 netlist of ``make gate-synth``) and the worst
+                                                 paths into each unit from the others
 ``make synth-report``                            the table of the stages that have finished
 ================================================ ==============================================
 
@@ -102,15 +157,11 @@ undefined value, or a read past the end of a vector), the check lets it take any
 Synthesis of the units
 ----------------------
 
-The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's latest RTL,
-except tg_seq and tg_csr, whose figures are from the earlier
-``make synth-units NS=8`` (tg_csr from the synthesis step of its ``make pnr`` run) and whose RTL
-changed little since. tg_srcmon, tg_demap, tg_cpr, tg_frm, tg_ingress, tg_tr, tg_cdc and tg_mimo
-are from the synthesis step of their latest ``make pnr`` runs, and tg_foe from ``make synth-unit``
-on its latest RTL. tg_frm (the best-count hunt), tg_tr (the determinant detector) and tg_mimo
-are of commit 7981f20. The slack is
-synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
-can differ from the layout's own result by some tens of picoseconds either way.
+The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's present RTL
+with the port budgets of the SDC above. The slack is synthesis's estimate of the layout (wires,
+clock tree and port buffers) at the slow corner, so it can differ from the layout's own result by
+some tens of picoseconds either way. Where a path misses, synthesis relaxes the whole clock, so
+the other paths of that unit are then timed against a longer period than the SDC's.
 
 .. list-table:: Units at NS = 8
    :header-rows: 1
@@ -121,75 +172,178 @@ can differ from the layout's own result by some tens of picoseconds either way.
      - Worst slack (ps)
      - Latest path
    * - tg_ingress
-     - 38,930
-     - 6,444
-     - +2
-     - GSOP multiplier operand ``u_gsop.mul_a_reg`` to its product register (``mul_p1_reg``)
+     - 39,179
+     - 6,445
+     - 0
+     - GSOP coefficient ``m21_reg`` to a product register (``p21_4_reg``)
+   * - tg_foe_prerotator
+     - 43,472
+     - 4,186
+     - -90
+     - ``in_valid`` (input) to the phase register ``phase_reg`` (see "Paths between units")
    * - tg_cdc
-     - 439,920
+     - 440,199
      - 69,584
-     - +28
-     - lane step of the cross twiddle (``u_pol_x.u_cross_twiddle.g_lane[2].g_cross.u_lane.cyc_reg[1]``,
-       32 loads) to a product register of tg_cdc_cmul (``u_mul.rr_high_reg[19]``)
+     - +9
+     - lane step of the cross twiddle (``u_pol_x.u_cross_twiddle...cyc_reg``) to a product
+       register of tg_cdc_cmul (``u_mul.ii_low_reg``)
    * - tg_tr
-     - 195,406
-     - 36,842
-     - -144
-     - a smoothed term of the determinant detector ``u_determinant.smooth_prev_reg`` to its
-       upper product half ``u_determinant.high20_reg`` (see "Failing paths")
+     - 196,785
+     - 36,970
+     - -50
+     - a product of the determinant detector ``u_determinant.product21_reg`` to
+       ``u_determinant.q_im22_reg``
    * - tg_mimo
-     - 784,855
+     - 782,567
      - 97,113
-     - -218
-     - ``mucma_corr[163]`` (input) to the gradient product ``u_grad.weight_prod_reg[263]``
-       (see "Failing paths")
+     - -389
+     - ``mucma_corr`` (input) to the gradient product ``u_grad.weight_prod_reg`` (see "Paths
+       between units")
    * - tg_srcmon
-     - 67,852
+     - 68,346
      - 9,731
-     - +2
-     - window sum ``acc_reg`` to its snapshot ``snap_reg``
+     - +4
+     - window sum ``acc_reg`` within itself
    * - tg_foe
-     - 68,664
-     - 10,099
-     - -229
-     - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]`` (see "Failing paths")
+     - 70,334
+     - 10,144
+     - -156
+     - ``in_valid`` (input) to the phase register ``phase_reg`` (see "Paths between units")
    * - tg_cpr
-     - 307,183
-     - 62,889
-     - +18
-     - a registered copy of the window size through the shifter to a 21-bit window difference
-       (``u_bps_x.g_test[31].u_window.window_reg`` to ``u_vv_y.u_window_re.sums_reg``)
+     - 307,483
+     - 63,106
+     - -77
+     - ``lock_reg`` to the output ``out_suspect`` (see "Paths between units")
    * - tg_frm
-     - 13,324
+     - 13,304
      - 2,943
-     - +199
-     - the Y offset ``u_lock.offset_y_reg`` to a count of the X hunt table
-       (``u_lock.u_table_x.entry_count_reg``)
+     - +7
+     - the X offset ``u_lock.offset_x_reg`` to the output ``pilot_lane_x``
    * - tg_demap
-     - 32,907
+     - 32,856
      - 7,084
-     - +14
-     - the monitor's log2 ``u_mon.u_log_mean_sq`` to ``u_mon.q_reg``
+     - -17
+     - the monitor's log2 ``u_mon.u_log_e.log_reg`` to ``u_mon.evm_reg``
    * - tg_seq
-     - 595
-     - 72
-     - +235
-     - ``state_reg`` to the timeout counter ``count_reg``
+     - 600
+     - 70
+     - 0
+     - ``state_reg`` to the output ``frm_hunt_en``
    * - tg_csr
-     - 14,570
-     - 3,844
-     - +1
-     - ``s_apb_paddr`` to ``read_data_reg``
+     - 14,647
+     - 3,845
+     - +9
+     - ``cdc_swap_pending`` (input) to the output ``cdc_coef_wr_en``
 
-The pre-rotator (``tg_foe_prerotator``) sits in tg_top between tg_ingress and tg_cdc and was
-synthesized on its own with ``make synth-unit DESIGN=tg_foe_prerotator``. At NS = 8 it has 43,152
-cells, 4,186 of them registers, and misses the clock by 6 ps on the path from the ``in_valid``
-port through the phase register's enable. An earlier version, before the cold start also cleared
-that register, met the clock with 10 ps to spare, its latest path then being a lane's 12 x 14
-product. At NS = 128 (the earlier version) it has 682,075 cells, 63,140 of them registers, and
-misses by 19 ps in a lane's 12 x 14 product. Splitting each product into two partial products in
-separate stages, as tg_cdc does, and registering ``in_valid`` ahead of the phase would give both
-paths room.
+Paths between units
+-------------------
+
+Each unit run times its own part of every path between units against the budgets above. The
+paths that miss their budget at ``NS = 8`` are listed below, each in the unit that holds it. The
+paths that cross a unit on purpose meet their shares: tg_csr's coefficient write by 9 ps,
+tg_seq's output gate by 2 ps (``fine_lock`` to ``out_enable``), tg_demap's ``lock_down`` to
+``m_axis_tuser`` by 13 ps and tg_foe's ``seq_fine_en`` to ``out_suspect`` by 11 ps. The decoded
+commands of tg_seq meet the output budget with 0 ps to spare.
+
+.. list-table:: Unit ports that miss their budget at NS = 8 (``make synth-unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack (ps)
+     - Cause
+   * - tg_mimo
+     - ``mucma_corr`` to ``u_grad.weight_prod_reg``
+     - -389
+     - the 16 x 9 MUCMA weight product of a correlation input and ``cfg_mucma_gamma``, which
+       missed by 218 ps under the earlier input budget of 500 ps. Registering ``mucma_corr``
+       delays the weights by one cycle, which the tg_mimo specification and model would have to
+       follow
+   * - tg_mimo
+     - ``u_taps.sat_toggle_reg`` to ``tap_saturated``
+     - -215
+     - the output is the OR of the changes of all saturation toggles, formed after their
+       registers
+   * - tg_foe
+     - ``in_valid`` to ``phase_reg``
+     - -156
+     - the enable of the phase accumulator, which synthesis builds into its adder
+   * - tg_foe_prerotator
+     - ``in_valid`` to ``phase_reg``
+     - -90
+     - the same structure, which missed by 6 ps under the earlier budget
+   * - tg_cpr
+     - ``lock_reg`` to ``out_suspect``
+     - -77
+     - a register behind tg_cpr's clock gate and the OR with the delayed suspect flag
+   * - tg_tr
+     - ``u_repack.fill_reg`` to ``repack_fill``, ``freq_reg`` to ``tr_freq``
+     - -48, -47
+     - plain register outputs, whose clock tree the estimate charges more than the 600 ps allow
+
+None of these paths was changed in the RTL here. The budgets of all other unit ports are met.
+
+``make between-units`` times the same paths end to end in tg_top, synthesized flat at
+``NS = 8`` (2,025,464 cells, 311,264 of them registers, the worst path of the whole missing by
+73 ps by the estimate, in tg_mimo from ``u_centroid.step_reg`` to ``u_grad.block_sum_reg``). The
+synthesis and the reports took 22:55 of wall time with three threads and 7.5 GB. The table gives
+the worst endpoint in each unit that starts at a register of another unit. These figures come
+from the static timing of the netlist, which buffers no large fan-out and is therefore more
+pessimistic than the estimate.
+
+.. list-table:: Worst path into each unit in the flat tg_top at NS = 8 (``make between-units``)
+   :header-rows: 1
+
+   * - Into
+     - From
+     - Slack (ps)
+   * - tg_foe (``fine_reg``)
+     - tg_csr, the active copy of ``foe_cfg_fine_shift``
+     - -333
+   * - tg_mimo (``u_grad.weight_prod_reg``)
+     - tg_srcmon, ``corr_reg``
+     - -0.4
+   * - tg_ingress (``dc_reg``)
+     - tg_csr, an active configuration copy
+     - +2
+   * - tg_frm
+     - tg_cpr, ``out_valid_reg``
+     - +307
+   * - tg_demap (output FIFO)
+     - tg_seq, ``state_reg``
+     - +349
+   * - tg_tr
+     - tg_seq, ``state_reg``
+     - +385
+   * - tg_cpr
+     - tg_csr, an active configuration copy
+     - +535
+   * - tg_seq
+     - tg_ingress, ``los_reg``
+     - +595
+   * - tg_cdc (coefficient bank)
+     - tg_csr, ``captured_reg`` through the coefficient write
+     - +613
+   * - tg_srcmon
+     - tg_csr, ``quiet_reg``
+     - +862
+   * - tg_prerotator
+     - tg_seq, ``state_reg``
+     - +1,219
+   * - tg_csr
+     - tg_foe, ``fine_reg``
+     - +1,326
+
+The two misses are the paths that the unit runs report in tg_foe and tg_mimo. The tg_foe path
+is the step of the fine estimator, rounded and shifted by ``cfg_fine_shift`` and added to the
+fine term in one cycle. Its unit layout under the earlier budget met it with 18.4 ps to spare,
+so the flat figure, without repair, may overstate it. The target fails on both.
+
+The pre-rotator (``tg_foe_prerotator``) sits in tg_top between tg_ingress and tg_cdc and is
+synthesized on its own, as its row above shows. At NS = 128 (an earlier version, under the
+earlier port budgets) it has 682,075 cells, 63,140 of them registers, and misses by 19 ps in a
+lane's 12 x 14 product. Splitting each product into two partial products in separate stages, as
+tg_cdc does, and registering ``in_valid`` ahead of the phase would give both paths room.
 
 Synthesis at full size
 ----------------------
@@ -280,11 +434,13 @@ on paths that are short as a whole.
 Results
 ~~~~~~~
 
-The figures are the estimate of the layout at the slow corner, with the port budgets of the SDC
-at every unit. The whole is the sum of the unit stages and of the top-level stage. The units are
-black boxes in the top-level stage, so every cell is counted exactly once. The slack of the whole
-is the worst of the stages, and paths between units are timed against the port budgets, not end
-to end. Above 4 million cells (tg_cdc, tg_mimo and tg_cpr) synthesis times each module that is
+The figures are the estimate of the layout at the slow corner. They were measured with the
+earlier SDC, which gave every unit port the chip budgets of 500 ps, so a path between units could
+use 1,325 ps on each side and was not timed as a whole. ``make synth`` has not been run with the
+present budgets, which time each unit's part of such a path against a share that adds up to the
+period. The whole is the sum of the unit stages and of the top-level stage. The units are black
+boxes in the top-level stage, so every cell is counted exactly once. The slack of the whole is
+the worst of the stages. Above 4 million cells (tg_cdc, tg_mimo and tg_cpr) synthesis times each module that is
 built apart on its own, against its share of the period at its ports, and does not time paths
 across those borders.
 
@@ -538,7 +694,12 @@ two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr an
 come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load
 of 25 to 40. The rows of tg_frm (the best-count hunt) and tg_tr (the determinant detector) are
 from the RTL of commit 7981f20, with two threads under a load of 17 to 40. tg_csr's row is its run
-with the 5 ps hold margin.
+with the 5 ps hold margin. tg_seq's row is from a run with the present port budgets, three threads
+(``IMPL_THREADS=3``) at a load of about 20, in which ``make pnr`` checked the figures and passed.
+Every other row is from the earlier SDC, which gave each unit port the chip budgets, and none of
+those units has been laid out again with the present ones. tg_seq's worst setup path at both
+corners is now the output gate from ``fine_lock`` to ``out_enable`` under its share of the
+period, which is why its setup slack fell from +484.6 and +740.5 ps.
 
 tg_tr on the determinant detector misses hold at the fast corner by 0.2 ps, from a Farrow output
 (``g_slot[1].u_farrow.g_real[0].g_point[0].y11_reg[2]``) through two buffers to a tone register
@@ -566,14 +727,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - Equivalence
      - Wall time
    * - tg_seq
-     - 0 of 1,216
+     - 0 of 1,182
      - 0
-     - +484.6
-     - +57.1
-     - +740.5
-     - +18.8
+     - +48.8
+     - +54.5
+     - +86.1
+     - +7.9
      - equivalent
-     - 61 s and 2 s
+     - 48 s and 4 s
    * - tg_frm
      - 0 of 19,177
      - 0
@@ -769,7 +930,9 @@ Failing paths
 These paths miss the clock and must be fixed in the RTL. The clock is never relaxed for them.
 
 Each case gives the unit, the path, its slack by synthesis's estimate (or after layout, where
-stated) and the logic in between.
+stated) and the logic in between. The table was measured under the earlier SDC, with 500 ps on
+every unit input. The figures under the present budgets are in "Synthesis of the units" and
+"Paths between units" above.
 
 .. list-table:: Failing paths at NS = 8
    :header-rows: 1
@@ -818,11 +981,11 @@ trees), and the correlation product of tg_srcmon (registered inputs), which now 
 The common fix is a register on the unit input before a product, a wide compare or a long sum,
 and a registered per-leaf decode of configuration inputs.
 
-The whole of tg_top at NS = 8, synthesized flat by ``make gate-synth``, misses by 17 ps. There
-the unit inputs come from registers of the unit before, and the latest path lies in tg_mimo's FIR
-adder tree (``sum2_reg`` to ``sum3_reg`` of a symbol's real tree in ``u_mimo.u_fir``), which the
-unit run alone meets. An earlier flat run, on the RTL before the FIR and border fixes, missed by
-110 ps in the same tree.
+The whole of tg_top at NS = 8, synthesized flat on the present RTL by ``make gate-synth`` (as
+part of ``make between-units``), misses by 73 ps by the estimate, in tg_mimo from
+``u_centroid.step_reg`` to ``u_grad.block_sum_reg``. An earlier flat run missed by 17 ps in
+tg_mimo's FIR adder tree (``sum2_reg`` to ``sum3_reg`` of a symbol's real tree), and one on the
+RTL before the FIR and border fixes by 110 ps in the same tree.
 
 Hold after layout
 -----------------
@@ -1315,6 +1478,12 @@ figures of every unit after these changes are those of Synthesis of the units ab
 
 What was not run
 ----------------
+
+With the present port budgets, every unit was synthesized at ``NS = 8`` (``make synth-unit``),
+tg_top was synthesized flat and timed between units at ``NS = 8`` (``make between-units``), and
+only tg_seq was laid out (``make pnr DESIGN=tg_seq NS=8``). ``make synth`` at ``NS = 128`` and
+the layout of every other unit have not been run with them, and the failing unit ports listed
+under "Paths between units" have not been fixed.
 
 Layout was run on every unit. The tg_mimo layout (784,855 cells) had not finished when this was
 written (see Layout of the units). tg_cpr (307,183 cells) took

@@ -108,7 +108,8 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
 
-Full-size synthesis at NS = 128, slow corner, by the layout estimate. tg_seq, tg_csr, tg_frm and
+Full-size synthesis at NS = 128, slow corner, by the layout estimate, with the earlier SDC
+that gave every unit port the chip budgets (not run with the present budgets). tg_seq, tg_csr, tg_frm and
 tg_ingress come from the one call of `make synth` that ran every stage (43 minutes), and every
 other unit from its latest run alone (`make synth-block DESIGN=<unit>`). tg_frm and tg_ingress
 were fixed after that call and met the clock alone, by 10 ps (151,132 cells) and 30 ps. The
@@ -131,30 +132,40 @@ not been synthesized at full size since its lanes were shared with tg_foe's rota
 | top-level logic | 18 | 1 | 1 | +11 | 0:04 | 0.2 GB |
 | whole | 29,120,392 | 4,354,510 | 4,255,981 | -30 | 53:56 | 6.0 GB |
 
-Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`;
-the implementation document says which rows come from a layout run's synthesis step).
+Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`),
+with port budgets between units that add up to the period (the implementation document gives
+them and the unit ports that miss them).
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 38,930 | 6,444 | +2 |
-| tg_cdc | 418,587 | 68,947 | +3 |
-| tg_tr | 196,614 | 36,970 | -14 |
-| tg_mimo | 784,855 | 97,113 | -218 |
-| tg_srcmon | 67,852 | 9,731 | +2 |
-| tg_foe | 68,664 | 10,099 | -229 (layout meets) |
-| tg_cpr | 307,183 | 62,889 | +18 |
-| tg_frm | 13,324 | 2,943 | +199 |
-| tg_demap | 32,907 | 7,084 | +14 |
-| tg_seq | 595 | 72 | +235 |
-| tg_csr | 14,570 | 3,844 | +1 |
+| tg_ingress | 39,179 | 6,445 | 0 |
+| tg_foe_prerotator | 43,472 | 4,186 | -90 (`in_valid` to the phase register) |
+| tg_cdc | 440,199 | 69,584 | +9 |
+| tg_tr | 196,785 | 36,970 | -50 |
+| tg_mimo | 782,567 | 97,113 | -389 (`mucma_corr` to the MUCMA weight product) |
+| tg_srcmon | 68,346 | 9,731 | +4 |
+| tg_foe | 70,334 | 10,144 | -156 (`in_valid` to the phase register) |
+| tg_cpr | 307,483 | 63,106 | -77 (`lock_reg` to `out_suspect`) |
+| tg_frm | 13,304 | 2,943 | +7 |
+| tg_demap | 32,856 | 7,084 | -17 |
+| tg_seq | 600 | 70 | 0 |
+| tg_csr | 14,647 | 3,845 | +9 |
+
+Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, 2,025,464
+cells): the worst endpoint in each unit that starts in another is met in ten units and missed
+in two, tg_foe by 333 ps (the fine estimator's step from the `FOE_CFG` shift) and tg_mimo by
+0.4 ps (the MUCMA weight product from tg_srcmon's correlations), by the static timing of the netlist
+without repair.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation, and the routed netlist is proved equal to the RTL in every run but those of
-tg_cdc and tg_tr.
+tg_cdc and tg_tr. `make pnr` now fails on an open net, a router violation, a negative slack or a
+figure it cannot read. tg_seq was laid out again with the present port budgets and passes; every
+other row is from the earlier SDC and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
-| tg_seq | +484.6 | +57.1 | +740.5 | +18.8 |
+| tg_seq | +48.8 | +54.5 | +86.1 | +7.9 |
 | tg_frm | +566.6 | +66.3 | +974.2 | +4.2 |
 | tg_csr | +282.0 | +67.5 | +561.1 | +4.0 |
 | tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
@@ -204,14 +215,20 @@ regression reads, each with its reason. The main causes behind them are these.
 - Timing at full size: tg_cdc misses by 30 ps in an inverse butterfly's 28-bit combination add,
   and by 5 to 12 ps at slice borders, after two attempts. tg_tr misses by 8 ps in a Farrow
   product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
-  clock. The pre-rotator has not been synthesized at full size since its last change, and tg_foe
-  misses by 229 ps at NS = 8 by the estimate on `cfg_fine_shift`, which its layout meets. These
-  full-size figures predate the determinant detector and the latest tg_mimo changes.
-- Timing at NS = 8 by the synthesis estimate: the determinant detector grew tg_tr by 36% and
-  its Farrow product of stage 5, which it does not touch, now misses by 14 ps (a further Farrow
-  stage would add one vector of loop delay). tg_mimo misses by 218 ps since its 16-block updates,
-  MUCMA restart and centroid changes, on `mucma_corr` into the gradient weights, on the
-  saturation toggle of the taps and in the centroid's remainder. Neither has been fixed.
+  clock. The pre-rotator has not been synthesized at full size since its last change. These
+  full-size figures predate the determinant detector, the latest tg_mimo changes and the
+  present port budgets.
+- Timing at NS = 8 by the synthesis estimate: the SDC now gives the ports between units budgets
+  that add up to the period (an output settles 600 ps after the clock, the reading unit starts at
+  700 ps), so every path between units is timed in its two parts. Under them tg_mimo misses by
+  389 ps on `mucma_corr` into the MUCMA weight product and by 215 ps on its `tap_saturated`
+  output, tg_foe and the pre-rotator by 156 and 90 ps on `in_valid` into the phase register,
+  tg_cpr by 77 ps on `out_suspect`, and tg_tr by 48 ps on its register outputs and by 50 ps in
+  the determinant detector. tg_demap misses by 17 ps inside its monitor. None has been fixed.
+  The flat tg_top misses between units in tg_foe (333 ps, the fine estimator's step from
+  `cfg_fine_shift`) and tg_mimo (0.4 ps), by the static timing of the netlist without repair. Hold between units
+  is not budgeted, because it rests on the skew between clock trees that only a layout of tg_top
+  gives. `make synth` at NS = 128 and every layout but tg_seq's predate these budgets.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
   the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
