@@ -20,6 +20,25 @@ $(GATE_NETLIST): $(wildcard rtl/*/*.v rtl/include/*.vh) syn/constraints.sdc tool
 
 gate-synth: flow-home $(GATE_NETLIST)
 
+# Worst paths into each unit from the registers of the others, in the flat netlist. Fails on a
+# negative slack, and on a unit whose report is missing or holds no slack. tg_top's own reset
+# register does not survive as a register of its own in the flat netlist, so it has no group.
+GATE_UNIT_GROUPS := u_ingress u_prerotator u_cdc u_tr u_mimo u_srcmon u_foe u_cpr u_frm u_demap u_seq u_csr
+
+.PHONY: between-units
+
+between-units: flow-home $(GATE_NETLIST)
+	@failed=0; \
+	for group in $(GATE_UNIT_GROUPS); do \
+		report=$(GATE_DIR)/synth/between_units/$$group.txt; \
+		line=$$(grep -m1 "^Endpoint .*, slack " $$report 2>/dev/null); \
+		slack=$$(echo "$$line" | sed -n 's/.*, slack \(-\{0,1\}[0-9][0-9.]*\),.*/\1/p'); \
+		if [ -z "$$slack" ]; then echo "$$group: no path between units found in $$report"; failed=1; continue; fi; \
+		echo "$$group: $$line"; \
+		case "$$slack" in -*) failed=1;; esac; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "between-units: failed"; exit 1; }
+
 # Cell models of the kit, timing left out
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v

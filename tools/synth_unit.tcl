@@ -25,3 +25,7 @@ report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 5 > $out_dir/checks.txt
+
+# Slack of every output, so that a unit output that misses its budget is seen by name
+report_checks -to [all_outputs] -path_count 100000 -format end > $out_dir/outputs.txt
+report_checks -from [all_inputs] -path_count 100000 -format end > $out_dir/inputs.txt
