@@ -177,10 +177,11 @@ the other paths of that unit are then timed against a longer period than the SDC
      - 0
      - GSOP coefficient ``m21_reg`` to a product register (``p21_4_reg``)
    * - tg_foe_prerotator
-     - 43,472
+     - 43,416
      - 4,186
-     - -90
-     - ``in_valid`` (input) to the phase register ``phase_reg`` (see "Paths between units")
+     - -21
+     - a lane's input register ``g_lane[1].u_lane.y_im_reg`` to its 12 x 14 product
+       (``u_rotate_y.im_cos_reg``)
    * - tg_cdc
      - 440,199
      - 69,584
@@ -267,21 +268,24 @@ commands of tg_seq meet the output budget with 0 ps to spare.
    * - tg_foe
      - ``in_valid`` to ``phase_reg``
      - -156
-     - the enable of the phase accumulator, which synthesis builds into its adder
-   * - tg_foe_prerotator
-     - ``in_valid`` to ``phase_reg``
-     - -90
-     - the same structure, which missed by 6 ps under the earlier budget
+     - the enable of the phase accumulator, which synthesis builds into the carry chain of its
+       sum
    * - tg_cpr
-     - ``lock_reg`` to ``out_suspect``
-     - -77
+     - ``lock_reg`` to ``out_suspect``, and plain register outputs such as ``out_x_data``
+     - -77, -37
      - a register behind tg_cpr's clock gate and the OR with the delayed suspect flag
    * - tg_tr
      - ``u_repack.fill_reg`` to ``repack_fill``, ``freq_reg`` to ``tr_freq``
      - -48, -47
      - plain register outputs, whose clock tree the estimate charges more than the 600 ps allow
 
-None of these paths was changed in the RTL here. The budgets of all other unit ports are met.
+The pre-rotator missed by 90 ps on the same path as tg_foe, from ``in_valid`` to ``phase_reg``.
+Its sum is now a kept net, so the enable only selects the register's next value, and the unit's
+latest path is a lane product inside it (-21 ps, see its row above). tg_foe has the same
+structure and has not been changed. The
+register outputs of tg_tr and tg_cpr miss because the estimate charges their clock trees,
+about 480 ps deep behind the clock gates, to the output budget, which no change to the logic
+shortens. The budgets of all other unit ports are met.
 
 ``make between-units`` times the same paths end to end in tg_top, synthesized flat at
 ``NS = 8`` (2,025,464 cells, 311,264 of them registers, the worst path of the whole missing by

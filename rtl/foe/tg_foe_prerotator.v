@@ -44,13 +44,17 @@ module tg_foe_prerotator #(
     end
   end
 
+  // The sum is a kept net, because synthesis otherwise gates the step with in_valid inside the
+  // carry chain, and in_valid then arrives from tg_ingress too late for the whole chain.
+  (* keep *) wire [PH_W-1:0] phase_next = phase_reg + (word_ext << LOG_NS);
+
   // A cold start clears the phase with the word, so the unit passes every sample unchanged until
   // the next load.
   always @(posedge clk) begin
     if (!rst_n || seq_restart) begin
       phase_reg <= {PH_W{1'b0}};
     end else if (in_valid) begin
-      phase_reg <= phase_reg + (word_ext << LOG_NS);
+      phase_reg <= phase_next;
     end
   end
 

@@ -139,7 +139,7 @@ them and the unit ports that miss them).
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
 | tg_ingress | 39,179 | 6,445 | 0 |
-| tg_foe_prerotator | 43,472 | 4,186 | -90 (`in_valid` to the phase register) |
+| tg_foe_prerotator | 43,416 | 4,186 | -21 |
 | tg_cdc | 440,199 | 69,584 | +9 |
 | tg_tr | 196,785 | 36,970 | -50 |
 | tg_mimo | 782,567 | 97,113 | -389 (`mucma_corr` to the MUCMA weight product) |
@@ -222,9 +222,10 @@ regression reads, each with its reason. The main causes behind them are these.
   that add up to the period (an output settles 600 ps after the clock, the reading unit starts at
   700 ps), so every path between units is timed in its two parts. Under them tg_mimo misses by
   389 ps on `mucma_corr` into the MUCMA weight product and by 215 ps on its `tap_saturated`
-  output, tg_foe and the pre-rotator by 156 and 90 ps on `in_valid` into the phase register,
-  tg_cpr by 77 ps on `out_suspect`, and tg_tr by 48 ps on its register outputs and by 50 ps in
-  the determinant detector. tg_demap misses by 17 ps inside its monitor. None has been fixed.
+  output, tg_foe by 156 ps on `in_valid` into the phase register (the pre-rotator's copy of that
+  path is fixed), tg_cpr by 77 ps on `out_suspect`, and tg_tr by 48 ps on its register outputs
+  and by 50 ps in the determinant detector. tg_demap misses by 17 ps inside its monitor and the
+  pre-rotator by 21 ps in a lane product. None of these has been fixed.
   The flat tg_top misses between units in tg_foe (333 ps, the fine estimator's step from
   `cfg_fine_shift`) and tg_mimo (0.4 ps), by the static timing of the netlist without repair. Hold between units
   is not budgeted, because it rests on the skew between clock trees that only a layout of tg_top
