@@ -282,10 +282,9 @@ commands of tg_seq meet the output budget with 0 ps to spare.
 The pre-rotator missed by 90 ps on the same path as tg_foe, from ``in_valid`` to ``phase_reg``.
 Its sum is now a kept net, so the enable only selects the register's next value, and the unit's
 latest path is a lane product inside it (-21 ps, see its row above). tg_foe has the same
-structure and has not been changed. The
-register outputs of tg_tr and tg_cpr miss because the estimate charges their clock trees,
-about 480 ps deep behind the clock gates, to the output budget, which no change to the logic
-shortens. The budgets of all other unit ports are met.
+structure and has not been changed. The register outputs of tg_tr and tg_cpr miss because the
+estimate charges their clock trees, 450 to 480 ps deep behind the clock gates, to the output
+budget, which no change to the logic shortens. The budgets of all other unit ports are met.
 
 ``make between-units`` times the same paths end to end in tg_top, synthesized flat at
 ``NS = 8`` (2,025,464 cells, 311,264 of them registers, the worst path of the whole missing by
