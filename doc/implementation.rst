@@ -343,9 +343,11 @@ fine term in one cycle. Its unit layout under the earlier budget met it with 18.
 so the flat figure, without repair, may overstate it. The target fails on both.
 
 The pre-rotator (``tg_foe_prerotator``) sits in tg_top between tg_ingress and tg_cdc and is
-synthesized on its own, as its row above shows. At NS = 128 (an earlier version, under the
-earlier port budgets) it has 682,075 cells, 63,140 of them registers, and misses by 19 ps in a
-lane's 12 x 14 product. Splitting each product into two partial products in separate stages, as
+synthesized on its own, as its row above shows. At NS = 128 with the kept phase sum and the
+present budgets (``make synth-block DESIGN=tg_foe_prerotator``, 1:26 of wall time with three
+threads, 1.7 GB) it has 685,225 cells, 63,142 of them registers, and misses by 32 ps in a lane's
+12 x 14 product (``g_lane[81].u_lane.y_im_reg`` to ``u_rotate_y.im_cos_reg``). An earlier
+version missed there by 19 ps under the earlier budgets. Splitting each product into two partial products in separate stages, as
 tg_cdc does, and registering ``in_valid`` ahead of the phase would give both paths room.
 
 Synthesis at full size
@@ -697,12 +699,14 @@ two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr an
 come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load
 of 25 to 40. The rows of tg_frm (the best-count hunt) and tg_tr (the determinant detector) are
 from the RTL of commit 7981f20, with two threads under a load of 17 to 40. tg_csr's row is its run
-with the 5 ps hold margin. tg_seq's row is from a run with the present port budgets, three threads
-(``IMPL_THREADS=3``) at a load of about 20, in which ``make pnr`` checked the figures and passed.
-Every other row is from the earlier SDC, which gave each unit port the chip budgets, and none of
-those units has been laid out again with the present ones. tg_seq's worst setup path at both
-corners is now the output gate from ``fine_lock`` to ``out_enable`` under its share of the
-period, which is why its setup slack fell from +484.6 and +740.5 ps.
+with the 5 ps hold margin. The rows of tg_seq and tg_csr are from runs with the present port
+budgets, three threads (``IMPL_THREADS=3``) at a load of about 20, in which ``make pnr`` checked
+the figures and passed. Every other row is from the earlier SDC, which gave each unit port the
+chip budgets, and none of those units has been laid out again with the present ones. tg_seq's
+worst setup path at both corners is now the output gate from ``fine_lock`` to ``out_enable``
+under its share of the period, which is why its setup slack fell from +484.6 and +740.5 ps.
+tg_csr's fell from +282.0 and +561.1 ps in the same way, its worst path now being the
+coefficient write from ``cdc_swap_pending`` to ``cdc_coef_wr_en`` under its share.
 
 tg_tr on the determinant detector misses hold at the fast corner by 0.2 ps, from a Farrow output
 (``g_slot[1].u_farrow.g_real[0].g_point[0].y11_reg[2]``) through two buffers to a tone register
@@ -748,14 +752,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - equivalent
      - 1,301 s and 53 s
    * - tg_csr
-     - 0 of 21,995
+     - 0 of 22,476
      - 0
-     - +282.0
-     - +67.5
-     - +561.1
-     - +4.0
+     - +54.2
+     - +67.8
+     - +103.0
+     - +4.4
      - equivalent
-     - 702 s and 189 s
+     - 162 s and 25 s
    * - tg_srcmon
      - 0 of 94,788
      - 0

@@ -160,14 +160,14 @@ without repair.
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation, and the routed netlist is proved equal to the RTL in every run but those of
 tg_cdc and tg_tr. `make pnr` now fails on an open net, a router violation, a negative slack or a
-figure it cannot read. tg_seq was laid out again with the present port budgets and passes; every
-other row is from the earlier SDC and from before `make pnr` checked the figures.
+figure it cannot read. tg_seq and tg_csr were laid out again with the present port budgets and
+pass; every other row is from the earlier SDC and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
 | tg_seq | +48.8 | +54.5 | +86.1 | +7.9 |
 | tg_frm | +566.6 | +66.3 | +974.2 | +4.2 |
-| tg_csr | +282.0 | +67.5 | +561.1 | +4.0 |
+| tg_csr | +54.2 | +67.8 | +103.0 | +4.4 |
 | tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
 | tg_ingress | +75.2 | +63.0 | +737.9 | +3.6 |
 | tg_foe | +18.4 | +58.9 | +623.8 | +2.4 |
