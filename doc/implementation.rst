@@ -354,9 +354,10 @@ Synthesis at full size
 ----------------------
 
 ``make synth`` runs one synthesis stage for each unit at ``NS = 128`` and one for the top-level
-logic of tg_top, in which the units are black boxes. The pre-rotator is a stage of its own, but
-it has not been synthesized at full size since its lanes were shared with tg_foe's rotator, so
-the table below has no row for it and the top-level figures are from before it. Each stage writes its netlist, its reports
+logic of tg_top, in which the units are black boxes. The pre-rotator is a stage of its own. It
+was synthesized alone with the present budgets (see Synthesis of the units), but not with the
+rest of the table below, so the table has no row for it and the top-level figures are from
+before it. Each stage writes its netlist, its reports
 and a one-line result below ``build/synth_ns128/<block>/``, and make skips a stage whose result is
 newer than its sources, the constraints, the list of repeated modules and the synthesis script. A
 stage that was stopped therefore costs only that stage, and ``make synth`` can be called again on

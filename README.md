@@ -113,8 +113,9 @@ that gave every unit port the chip budgets (not run with the present budgets). t
 tg_ingress come from the one call of `make synth` that ran every stage (43 minutes), and every
 other unit from its latest run alone (`make synth-block DESIGN=<unit>`). tg_frm and tg_ingress
 were fixed after that call and met the clock alone, by 10 ps (151,132 cells) and 30 ps. The
-whole is the sum of the rows, and its wall time the sum of the stage times. The pre-rotator has
-not been synthesized at full size since its lanes were shared with tg_foe's rotator.
+whole is the sum of the rows, and its wall time the sum of the stage times. The pre-rotator is
+not in the table: synthesized alone with the present port budgets (`make synth-block
+DESIGN=tg_foe_prerotator`), it has 685,225 cells and misses by 32 ps in a lane product.
 
 | block | cells | registers | area (um2) | worst slack (ps) | wall time | peak memory |
 |---|---|---|---|---|---|---|
@@ -215,7 +216,7 @@ regression reads, each with its reason. The main causes behind them are these.
 - Timing at full size: tg_cdc misses by 30 ps in an inverse butterfly's 28-bit combination add,
   and by 5 to 12 ps at slice borders, after two attempts. tg_tr misses by 8 ps in a Farrow
   product and tg_cpr by 12 ps at the border of the shared derotator. Every other unit meets the
-  clock. The pre-rotator has not been synthesized at full size since its last change. These
+  clock. The pre-rotator misses by 32 ps in a lane's 12 x 14 product. These
   full-size figures predate the determinant detector, the latest tg_mimo changes and the
   present port budgets.
 - Timing at NS = 8 by the synthesis estimate: the SDC now gives the ports between units budgets
