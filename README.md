@@ -60,7 +60,8 @@ The status of each feature is kept in the known-issues list below.
 | `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area, slack, wall time and peak memory (outside CI) |
 | `make full-top`, `make full-rate` | the testbench at NS = 128 on the clean 10,000 ps/nm channel, and its simulation rate (outside CI) |
 | `make unit-cdc NS=128` | the tg_cdc testbench at full size (outside CI) |
-| `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8 |
+| `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8; `make pnr` fails on an open net, a router violation, a negative slack at either corner or a figure it cannot read |
+| `make between-units` | tg_top synthesized flat at NS = 8 and the worst path into each unit from the others, failing on a negative slack (outside CI) |
 | `make gate-test` | tg_top synthesized flat at NS = 8, its netlist taken from X through reset (control outputs known) and run on the `clean` test (outside CI) |
 
 CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs
