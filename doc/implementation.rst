@@ -702,7 +702,7 @@ of 25 to 40. The rows of tg_frm (the best-count hunt) and tg_tr (the determinant
 from the RTL of commit 7981f20, with two threads under a load of 17 to 40. tg_csr's row is its run
 with the 5 ps hold margin. The rows of tg_seq and tg_csr are from runs with the present port
 budgets, three threads (``IMPL_THREADS=3``) at a load of about 20, in which ``make pnr`` checked
-the figures and passed. Every other row is from the earlier SDC, which gave each unit port the
+the figures and passed, and so is the first layout of the pre-rotator, with its kept phase sum. Every other row is from the earlier SDC, which gave each unit port the
 chip budgets, and none of those units has been laid out again with the present ones. tg_seq's
 worst setup path at both corners is now the output gate from ``fine_lock`` to ``out_enable``
 under its share of the period, which is why its setup slack fell from +484.6 and +740.5 ps.
@@ -761,6 +761,15 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - +4.4
      - equivalent
      - 162 s and 25 s
+   * - tg_foe_prerotator
+     - 0 of 57,763
+     - 0
+     - +159.6
+     - +63.4
+     - +433.4
+     - +4.4
+     - equivalent
+     - 325 s and 165 s
    * - tg_srcmon
      - 0 of 94,788
      - 0

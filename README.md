@@ -162,8 +162,9 @@ without repair.
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation, and the routed netlist is proved equal to the RTL in every run but those of
 tg_cdc and tg_tr. `make pnr` now fails on an open net, a router violation, a negative slack or a
-figure it cannot read. tg_seq and tg_csr were laid out again with the present port budgets and
-pass; every other row is from the earlier SDC and from before `make pnr` checked the figures.
+figure it cannot read. tg_seq and tg_csr were laid out again, and the pre-rotator for the first
+time, with the present port budgets, and all three pass; every other row is from the earlier SDC
+and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
@@ -173,6 +174,7 @@ pass; every other row is from the earlier SDC and from before `make pnr` checked
 | tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
 | tg_ingress | +75.2 | +63.0 | +737.9 | +3.6 |
 | tg_foe | +18.4 | +58.9 | +623.8 | +2.4 |
+| tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
 | tg_srcmon | +70.8 | +59.1 | +807.9 | +4.8 |
 | tg_cpr | +73.5 | +41.9 | +773.2 | +1.1 |
 | tg_tr (misses hold, equivalence not run, see below) | +54.4 | +45.8 | +751.1 | -0.2 |
