@@ -52,7 +52,9 @@ such as the OR of ``src_ok`` into tg_foe's suspect flag. An input that feeds a m
 compare with a large fan-out or a long sum must be registered first.
 
 A path that crosses a unit without a register cannot meet these budgets, because it would reach
-the output at 700 ps or later. Where the design crosses a unit on purpose, the SDC splits the
+the output at 700 ps or later. A chip input that crosses a unit as a wire is the exception: it
+arrives at 500 ps and has 100 ps to reach the output, as the coefficient address and data do on
+their way from ``paddr`` and ``pwdata`` through tg_csr to tg_cdc. Where the design crosses a unit on purpose, the SDC splits the
 period along the path. Each unit on it gets its own part, and the next unit starts where that
 part and 100 ps of wires end.
 
@@ -63,8 +65,8 @@ part and 100 ps of wires end.
      - Part inside the unit crossed
      - Output delay
      - Input delay of the reader
-   * - ``paddr``, ``pwdata`` and the coefficient write through tg_csr to tg_cdc's coefficient
-       port. The write is gated with tg_cdc's ``swap_pending``, which arrives at 700 ps
+   * - the coefficient write, decoded by tg_csr from the APB inputs and gated with tg_cdc's
+       ``swap_pending`` (at 700 ps), to ``coef_wr_en`` of tg_cdc
      - 150 ps after 700 ps
      - 975 ps
      - 950 ps
@@ -183,11 +185,11 @@ the other paths of that unit are then timed against a longer period than the SDC
      - a lane's input register ``g_lane[1].u_lane.y_im_reg`` to its 12 x 14 product
        (``u_rotate_y.im_cos_reg``)
    * - tg_cdc
-     - 440,199
+     - 442,217
      - 69,584
-     - +9
-     - lane step of the cross twiddle (``u_pol_x.u_cross_twiddle...cyc_reg``) to a product
-       register of tg_cdc_cmul (``u_mul.ii_low_reg``)
+     - +28
+     - the block cycle of the accumulators (``tag_reg``) to an output register of tg_cdc_acc
+       (``u_pol_x.g_acc[51].u_acc.out_data``)
    * - tg_tr
      - 196,785
      - 36,970
@@ -231,20 +233,21 @@ the other paths of that unit are then timed against a longer period than the SDC
      - 0
      - ``state_reg`` to the output ``frm_hunt_en``
    * - tg_csr
-     - 14,647
+     - 14,713
      - 3,845
-     - +9
-     - ``cdc_swap_pending`` (input) to the output ``cdc_coef_wr_en``
+     - 0
+     - ``s_apb_pwdata`` to the output ``cdc_coef_wr_data``, a wire through the unit
 
 Paths between units
 -------------------
 
 Each unit run times its own part of every path between units against the budgets above. The
 paths that miss their budget at ``NS = 8`` are listed below, each in the unit that holds it. The
-paths that cross a unit on purpose meet their shares: tg_csr's coefficient write by 9 ps,
-tg_seq's output gate by 2 ps (``fine_lock`` to ``out_enable``), tg_demap's ``lock_down`` to
-``m_axis_tuser`` by 13 ps and tg_foe's ``seq_fine_en`` to ``out_suspect`` by 11 ps. The decoded
-commands of tg_seq meet the output budget with 0 ps to spare.
+paths that cross a unit on purpose meet their shares: tg_csr's coefficient write enable by
+12 ps and its coefficient data from ``pwdata`` with 0 ps to spare, tg_seq's output gate by 2 ps
+(``fine_lock`` to ``out_enable``), tg_demap's ``lock_down`` to ``m_axis_tuser`` by 13 ps and
+tg_foe's ``seq_fine_en`` to ``out_suspect`` by 11 ps. The decoded commands of tg_seq meet the
+output budget with 0 ps to spare.
 
 .. list-table:: Unit ports that miss their budget at NS = 8 (``make synth-unit``)
    :header-rows: 1
@@ -707,7 +710,7 @@ chip budgets, and none of those units has been laid out again with the present o
 worst setup path at both corners is now the output gate from ``fine_lock`` to ``out_enable``
 under its share of the period, which is why its setup slack fell from +484.6 and +740.5 ps.
 tg_csr's fell from +282.0 and +561.1 ps in the same way, its worst path now being the
-coefficient write from ``cdc_swap_pending`` to ``cdc_coef_wr_en`` under its share.
+coefficient data from ``s_apb_pwdata`` to ``cdc_coef_wr_data``, a wire through the unit.
 
 tg_tr on the determinant detector misses hold at the fast corner by 0.2 ps, from a Farrow output
 (``g_slot[1].u_farrow.g_real[0].g_point[0].y11_reg[2]``) through two buffers to a tone register
@@ -753,14 +756,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - equivalent
      - 1,301 s and 53 s
    * - tg_csr
-     - 0 of 22,476
+     - 0 of 22,451
      - 0
-     - +54.2
-     - +67.8
-     - +103.0
-     - +4.4
+     - +51.1
+     - +66.6
+     - +75.5
+     - +4.0
      - equivalent
-     - 162 s and 25 s
+     - 50 s and 16 s
    * - tg_foe_prerotator
      - 0 of 57,763
      - 0

@@ -84,7 +84,7 @@ if {[has_port cfg_cpr_window]} {
 pass_through {} {fine_lock foe_fine_lock} $unit_input_max $fine_share
 pass_through {out_enable lock_down} {out_enable lock_down} $fine_start 120.0
 
-# tg_csr passes paddr, pwdata and the decoded write of the coefficient window on to tg_cdc. The
-# write is also gated with tg_cdc's own swap_pending, the latest input on the way.
-pass_through {cdc_coef_addr* cdc_coef_wr_en cdc_coef_wr_data*} {coef_addr* coef_wr_en coef_wr_data*} \
-  $unit_input_max 150.0
+# tg_csr decodes the coefficient write from the APB inputs and gates it with tg_cdc's own
+# swap_pending, the latest input on the way. The address and data pass tg_csr as wires from paddr
+# and pwdata, which the unit budgets already allow 100 ps.
+pass_through {cdc_coef_wr_en} {coef_wr_en} $unit_input_max 150.0

@@ -142,7 +142,7 @@ them and the unit ports that miss them).
 |---|---|---|---|
 | tg_ingress | 39,179 | 6,445 | 0 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 |
-| tg_cdc | 440,199 | 69,584 | +9 |
+| tg_cdc | 442,217 | 69,584 | +28 |
 | tg_tr | 196,785 | 36,970 | -50 |
 | tg_mimo | 782,567 | 97,113 | -389 (`mucma_corr` to the MUCMA weight product) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
@@ -151,7 +151,7 @@ them and the unit ports that miss them).
 | tg_frm | 13,304 | 2,943 | +7 |
 | tg_demap | 32,856 | 7,084 | -17 |
 | tg_seq | 600 | 70 | 0 |
-| tg_csr | 14,647 | 3,845 | +9 |
+| tg_csr | 14,713 | 3,845 | 0 |
 
 Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, 2,025,464
 cells): the worst endpoint in each unit that starts in another is met in ten units and missed
@@ -170,7 +170,7 @@ and from before `make pnr` checked the figures.
 |---|---|---|---|---|
 | tg_seq | +48.8 | +54.5 | +86.1 | +7.9 |
 | tg_frm | +566.6 | +66.3 | +974.2 | +4.2 |
-| tg_csr | +54.2 | +67.8 | +103.0 | +4.4 |
+| tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
 | tg_ingress | +75.2 | +63.0 | +737.9 | +3.6 |
 | tg_foe | +18.4 | +58.9 | +623.8 | +2.4 |
