@@ -580,6 +580,72 @@ of tg_cdc and tg_mimo peaked at 6.0 and 4.1 GB. The earlier runs of tg_cdc, with
 polarization and a few lane modules built once, ran out of memory at 11 GB after 6 and 19
 minutes.
 
+Full size under the present budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that the paths crossing a unit on purpose run through, and the pre-rotator, were
+synthesized again alone at ``NS = 128`` with the present port budgets
+(``make synth-block DESIGN=<unit>``, three threads). The others were not.
+
+.. list-table:: Stages at NS = 128 under the present budgets
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Registers
+     - Worst slack (ps)
+     - Latest path, or the port path that misses
+     - Wall time
+     - Peak memory
+   * - tg_seq
+     - 600
+     - 70
+     - 0
+     - ``state_reg`` to the output ``frm_hunt_en``
+     - 0:01
+     - 0.1 GB
+   * - tg_csr
+     - 15,348
+     - 3,937
+     - 0
+     - ``cdc_swap_pending`` to the output ``cdc_coef_wr_en``
+     - 0:02
+     - 0.1 GB
+   * - tg_demap
+     - 283,771
+     - 40,974
+     - -80
+     - ``out_enable`` to the FIFO count ``u_fifo.used_reg``, the end of the output gate's path
+       from tg_foe through tg_seq
+     - 0:37
+     - 0.6 GB
+   * - tg_foe_prerotator
+     - 685,225
+     - 63,142
+     - -32
+     - a lane's 12 x 14 product, inside the unit
+     - 1:26
+     - 1.7 GB
+   * - tg_cdc
+     - 12,679,749
+     - 1,924,545
+     - -30
+     - the inverse butterfly's combination add, inside the unit, as before. The coefficient
+       write and read meet their budgets, and the register output ``active_bank`` misses by
+       1.8 ps
+     - 6:19
+     - 6.2 GB
+
+At full size the output gate's path does not fit. tg_demap needs about 80 ps more than the
+1,170 ps at which it starts ``out_enable``, from the decision to write or close a block to the
+count of its output FIFO. The path starts at ``seq_fine_en`` in tg_seq and crosses tg_foe
+(``fine_lock``) and tg_seq (``out_enable``) without a register. ``seq_fine_en`` is constant
+while tg_seq is in TRACK, so the part of the path through tg_foe can never change ``out_enable``,
+but each unit's budget cannot tell that part from the one that starts at tg_foe's lock register.
+Giving tg_seq the lock register of tg_foe without the gate, to be gated with tg_seq's own
+``fine_on_reg``, would start the path at 700 ps and give tg_demap 250 ps more. That changes the
+ports of tg_foe, tg_seq and tg_csr and has not been done.
+
 Paths that miss at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -233,7 +233,11 @@ regression reads, each with its reason. The main causes behind them are these.
   The flat tg_top misses between units in tg_foe (333 ps, the fine estimator's step from
   `cfg_fine_shift`) and tg_mimo (0.4 ps), by the static timing of the netlist without repair. Hold between units
   is not budgeted, because it rests on the skew between clock trees that only a layout of tg_top
-  gives. `make synth` at NS = 128 and every layout but tg_seq's predate these budgets.
+  gives. At NS = 128 under these budgets (`make synth-block`, run for tg_seq, tg_csr, tg_demap,
+  tg_cdc and the pre-rotator only), tg_demap misses by 80 ps from `out_enable` into its output
+  FIFO count, at the end of the output gate's path from tg_foe's `fine_lock` through tg_seq,
+  which crosses both units without a register. The rest of `make synth` and every layout but
+  those of tg_seq, tg_csr and the pre-rotator predate these budgets.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
   the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
