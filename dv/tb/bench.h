@@ -8,6 +8,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "Vtg_top.h"
 #include "apb.h"
@@ -225,7 +226,20 @@ inline std::string plusarg_text(VerilatedContext* context, const char* name, con
   return fallback;
 }
 
+// Every unflagged beat from the first to the end of the run against the sent payload
+inline void check_placement(Bench& bench, Verdict& verdict, const std::vector<int>& modes = {}) {
+  Scoreboard& board = bench.board;
+  board.place_unflagged(modes);
+  verdict.check(board.unplaced == 0, "every unflagged beat placed by an anchor superframe");
+  verdict.check(board.strays == 0, "every unflagged beat carries its sent block within the per-beat bound");
+  char text[160];
+  snprintf(text, sizeof(text), "%lu bits wrong over the placed unflagged beats, allowed %.0f",
+           static_cast<unsigned long>(board.placed_errors), board.placed_errors_allowed());
+  verdict.check(static_cast<double>(board.placed_errors) <= board.placed_errors_allowed(), text);
+}
+
 inline void common_checks(Bench& bench, Verdict& verdict) {
+  check_placement(bench, verdict);
   verdict.check(bench.apb.failures == 0, "APB responses");
   verdict.check(bench.axis.failures == 0, "AXI4-Stream handshake");
   verdict.check(bench.board.structure_errors == 0, "superframe structure (tlast every 63 beats, cut ones flagged)");

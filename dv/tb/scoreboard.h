@@ -2,14 +2,45 @@
 #pragma once
 
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <utility>
 #include <vector>
 
 #include "axis.h"
 #include "stimulus.h"
 
 constexpr int kDataBlocks = 63;
+
+// Bit error rate of a Q-factor 0.5 dB below the one that a measured rate gives, the margin of the
+// link tests
+inline double margin_rate(double errors, double bits) {
+  double rate = std::max(std::max(errors, 0.0) / std::max(bits, 1.0), 1e-12);
+  double low = 0.0, high = 10.0;
+  for (int step = 0; step < 60; step++) {
+    double middle = 0.5 * (low + high);
+    if (0.5 * std::erfc(middle / std::sqrt(2.0)) > rate) low = middle; else high = middle;
+  }
+  double q = 0.5 * (low + high) * std::pow(10.0, -0.5 / 20.0);
+  return 0.5 * std::erfc(q / std::sqrt(2.0));
+}
+
+// Smallest k with P(Binomial(n, p) > k) at most tail
+inline double binomial_quantile(double n, double p, double tail) {
+  if (n <= 0 || p <= 0) return 0;
+  double pmf = std::exp(n * std::log1p(-p));
+  double cdf = pmf;
+  double k = 0;
+  while (1.0 - cdf > tail && k < n) {
+    pmf *= (n - k) / (k + 1) * p / (1 - p);
+    cdf += pmf;
+    k++;
+  }
+  return k;
+}
 
 class Scoreboard {
  public:
@@ -23,6 +54,7 @@ class Scoreboard {
       if (suspect_cycles.size() < 12) suspect_cycles.push_back(beat.cycle);
     }
     check_keep(beat);
+    keep(beat, static_cast<int>(current_.size()));
     current_.push_back(beat);
     if (beat.last) {
       finish(current_);
@@ -38,7 +70,170 @@ class Scoreboard {
   void flush() {
     current_.clear();
     expected_ = -1;
+    segment_++;
   }
+
+  // Every unflagged beat of the run placed against the sent payload. A superframe (the beats from
+  // one tlast to the next) with at least kAnchorBits unflagged bits is an anchor when a search of
+  // the whole payload finds a sent superframe that its unflagged bits match within 10%. Each
+  // unflagged beat of an anchor must carry its block of that superframe. Any other unflagged beat
+  // is placed by time: the nearest anchor before it and the nearest after it, in the same stretch
+  // between hard resets, each give the sent superframe of its cycle, and the beat must carry its
+  // block of one of these or of one on either side. A beat carries its block when at most
+  // per_beat_bound of its bits are wrong or zero. The bound is the (tail / beats) quantile of a
+  // binomial count at the error rate of the double-precision model worsened by the Q-factor
+  // margin of the link tests, or 0 on a run without the model, whose channel is clean. The modes
+  // give the format of each sent superframe where the run changes it.
+  void place_unflagged(const std::vector<int>& modes = {}) {
+    placed_ = true;
+    modes_ = modes;
+    auto model = read_model("model.txt");
+    model_rate = model.first > 0 ? margin_rate(model.second, model.first) : 0.0;
+
+    // Superframes of the run: runs of beats from a tlast or reset to the next tlast
+    std::vector<Group> groups;
+    for (size_t index = 0; index < kept_.size(); index++) {
+      const Kept& beat = kept_[index];
+      if (groups.empty() || beat.index == 0 || groups.back().segment != beat.segment ||
+          kept_[groups.back().end - 1].last)
+        groups.push_back({index, index, beat.segment, -1});
+      groups.back().end = index + 1;
+    }
+
+    // Anchors by search, the last anchor's superframe moved on by time tried first
+    for (Group& group : groups) {
+      uint64_t bits = 0;
+      for (size_t index = group.begin; index < group.end; index++)
+        if (usable(kept_[index])) bits += beat_bits(0);
+      if (bits < kAnchorBits) continue;
+      int guess = -1;
+      for (auto it = &group; it != groups.data(); ) {
+        --it;
+        if (it->segment != group.segment) break;
+        if (it->superframe >= 0) {
+          guess = estimate(*it, kept_[group.end - 1]);
+          break;
+        }
+      }
+      if (guess >= 0 && guess < stim_.superframes && group_fits(group, guess)) {
+        group.superframe = guess;
+      } else {
+        for (int superframe = 0; superframe < stim_.superframes; superframe++)
+          if (group_fits(group, superframe)) {
+            group.superframe = superframe;
+            break;
+          }
+      }
+      anchors += group.superframe >= 0;
+    }
+
+    // The per-beat bound over the unflagged beats of the run
+    unflagged = 0;
+    for (const Kept& beat : kept_) unflagged += usable(beat);
+    double tail = kPlacementTail / std::max<double>(static_cast<double>(unflagged), 1.0);
+    per_beat_bound = static_cast<uint64_t>(binomial_quantile(static_cast<double>(beat_bits(0)), model_rate, tail));
+
+    // Every unflagged beat against the candidates of its superframe
+    const Group* before = nullptr;
+    for (size_t number = 0; number < groups.size(); number++) {
+      const Group& group = groups[number];
+      if (before && before->segment != group.segment) before = nullptr;
+      if (group.superframe >= 0) before = &group;
+      const Group* after = nullptr;
+      for (size_t next = number + 1; next < groups.size() && groups[next].segment == group.segment; next++)
+        if (groups[next].superframe >= 0) {
+          after = &groups[next];
+          break;
+        }
+      for (size_t index = group.begin; index < group.end; index++) {
+        const Kept& beat = kept_[index];
+        if (!usable(beat)) continue;
+        std::vector<int> candidates;
+        if (group.superframe >= 0) {
+          candidates.push_back(group.superframe);
+        } else {
+          for (const Group* anchor : {before, after}) {
+            if (!anchor) continue;
+            int centre = estimate(*anchor, beat);
+            for (int superframe = centre - 1; superframe <= centre + 1; superframe++)
+              if (superframe >= 0 && superframe < stim_.superframes &&
+                  std::find(candidates.begin(), candidates.end(), superframe) == candidates.end())
+                candidates.push_back(superframe);
+          }
+        }
+        if (candidates.empty()) {
+          if (unplaced++ < 8)
+            fprintf(stderr, "scoreboard: unflagged beat at cycle %lu (block %d) has no anchor to place it by\n",
+                    static_cast<unsigned long>(beat.cycle), beat.index + 1);
+          continue;
+        }
+        uint64_t least = ~0ull;
+        uint64_t bits = 0;
+        int nearest = candidates[0];
+        for (int superframe : candidates) {
+          uint64_t count = 0;
+          uint64_t wrong = beat_errors(beat, superframe, &count);
+          if (wrong < least) {
+            least = wrong;
+            bits = count;
+            nearest = superframe;
+          }
+        }
+        miss_probability = std::max(miss_probability, static_cast<double>(candidates.size()) * chance(bits, per_beat_bound));
+        placed_bits += bits;
+        placed_errors += least;
+        if (least <= per_beat_bound) continue;
+        if (!strays++) first_stray_cycle = beat.cycle;
+        if (strays <= 8)
+          fprintf(stderr, "scoreboard: unflagged beat at cycle %lu (block %d) matches no sent block, %lu of %lu bits "
+                  "wrong at best (superframe %d of %zu candidates, bound %lu)\n", static_cast<unsigned long>(beat.cycle),
+                  beat.index + 1, static_cast<unsigned long>(least), static_cast<unsigned long>(bits), nearest,
+                  candidates.size(), static_cast<unsigned long>(per_beat_bound));
+      }
+    }
+    printf("placement: %lu unflagged beats, %lu anchors, bound %lu wrong bits per beat (rate %.2e), chance pass of a "
+           "wrong beat at most %.1e\n", static_cast<unsigned long>(unflagged), static_cast<unsigned long>(anchors),
+           static_cast<unsigned long>(per_beat_bound), model_rate, miss_probability);
+    printf("placement: %lu beats carry no sent block (first at cycle %lu), %lu not placed, %lu of %lu placed bits "
+           "wrong\n", static_cast<unsigned long>(strays), static_cast<unsigned long>(first_stray_cycle),
+           static_cast<unsigned long>(unplaced), static_cast<unsigned long>(placed_errors),
+           static_cast<unsigned long>(placed_bits));
+  }
+
+  // Bits wrong of all placed beats allowed by the model's rate with the margin, three standard
+  // deviations and three errors, or none on a clean channel
+  double placed_errors_allowed() const {
+    if (model_rate <= 0) return 0;
+    double bits = static_cast<double>(placed_bits);
+    return model_rate * bits + 3.0 * std::sqrt(model_rate * bits) + 3.0;
+  }
+
+  // A replayed beat log, with the index and reset stretch that the live run would give
+  void corrupt(size_t number, const std::vector<uint8_t>& data) {
+    std::copy(data.begin(), data.end(), kept_data_.begin() + static_cast<long>(kept_[number].offset));
+  }
+  const std::vector<uint8_t> kept_data(size_t number) const {
+    return std::vector<uint8_t>(kept_data_.begin() + static_cast<long>(kept_[number].offset),
+                                kept_data_.begin() + static_cast<long>(kept_[number].offset + data_bytes_));
+  }
+  size_t kept_beats() const { return kept_.size(); }
+  bool kept_user(size_t number) const { return kept_[number].user; }
+  uint64_t kept_cycle(size_t number) const { return kept_[number].cycle; }
+  int kept_index(size_t number) const { return kept_[number].index; }
+
+  static constexpr uint64_t kAnchorBits = 128;
+  static constexpr double kPlacementTail = 1e-4;
+  bool placed_ = false;
+  uint64_t unflagged = 0;
+  uint64_t anchors = 0;
+  uint64_t strays = 0;
+  uint64_t unplaced = 0;
+  uint64_t placed_bits = 0;
+  uint64_t placed_errors = 0;
+  uint64_t per_beat_bound = 0;
+  uint64_t first_stray_cycle = 0;
+  double model_rate = 0;
+  double miss_probability = 0;
 
   void print() const {
     printf("scoreboard: %lu beats, %lu suspect, %lu complete superframes, %lu cut, %lu unaligned\n",
@@ -275,8 +470,110 @@ class Scoreboard {
     }
   }
 
+  struct Kept {
+    uint64_t cycle;
+    bool user;
+    bool last;
+    int index;
+    int segment;
+    size_t offset;
+  };
+
+  struct Group {
+    size_t begin;
+    size_t end;
+    int segment;
+    int superframe;
+  };
+
+  void keep(const Beat& beat, int index) {
+    if (!data_bytes_) data_bytes_ = beat.data.size();
+    kept_.push_back({beat.cycle, beat.user, beat.last, index, segment_, kept_data_.size()});
+    kept_data_.insert(kept_data_.end(), beat.data.begin(), beat.data.end());
+    kept_data_.resize(kept_.back().offset + data_bytes_);
+  }
+
+  bool usable(const Kept& beat) const { return !beat.user && beat.index < kDataBlocks; }
+
+  int bits_of(int superframe) const {
+    if (modes_.empty() || superframe < 0 || superframe >= static_cast<int>(modes_.size())) return stim_.bits_per_symbol;
+    return modes_[superframe] ? 4 : 2;
+  }
+
+  uint64_t beat_bits(int superframe) const { return static_cast<uint64_t>(nsym_ - 1) * 2 * bits_of(superframe); }
+
+  static std::pair<double, double> read_model(const char* path) {
+    double bits = 0, errors = 0;
+    FILE* file = fopen(path, "r");
+    if (!file) return {0, 0};
+    char key[64];
+    double value;
+    while (fscanf(file, "%63s %lf", key, &value) == 2) {
+      if (std::string(key) == "bits") bits = value;
+      if (std::string(key) == "bit_errors") errors = value;
+    }
+    fclose(file);
+    return {bits, errors};
+  }
+
+  // Wrong or zero LLRs of a kept beat against its block of a sent superframe
+  uint64_t beat_errors(const Kept& beat, int superframe, uint64_t* bits) const {
+    const uint8_t* data = &kept_data_[beat.offset];
+    uint64_t errors = 0;
+    for (int symbol = 0; symbol < nsym_ - 1; symbol++) {
+      for (int pol = 0; pol < 2; pol++) {
+        int field = data[symbol * 4 + pol * 2] | (data[symbol * 4 + pol * 2 + 1] << 8);
+        uint8_t sent = stim_.payload_bits(superframe, beat.index * (nsym_ - 1) + symbol, pol);
+        for (int bit = 0; bit < bits_of(superframe); bit++) {
+          int nibble = (field >> (4 * bit)) & 0xF;
+          int value = nibble >= 8 ? nibble - 16 : nibble;
+          if (value == 0 || (value < 0) != (((sent >> bit) & 1) != 0)) errors++;
+          (*bits)++;
+        }
+      }
+    }
+    return errors;
+  }
+
+  // Unflagged bits of a superframe within 10% of a sent one, given up early once past it
+  bool group_fits(const Group& group, int superframe) const {
+    uint64_t total = 0;
+    for (size_t index = group.begin; index < group.end; index++)
+      if (usable(kept_[index])) total += beat_bits(superframe);
+    uint64_t errors = 0;
+    uint64_t bits = 0;
+    for (size_t index = group.begin; index < group.end && errors * 10 <= total; index++)
+      if (usable(kept_[index])) errors += beat_errors(kept_[index], superframe, &bits);
+    return total && errors * 10 <= total;
+  }
+
+  // Sent superframe of a beat from an anchor, one block per ADC vector and 1,023 vectors in 1,024
+  // cycles
+  int estimate(const Group& anchor, const Kept& beat) const {
+    const Kept& reference = kept_[anchor.end - 1];
+    double blocks = (static_cast<double>(beat.cycle) - static_cast<double>(reference.cycle)) * 1023.0 / 1024.0 -
+                    (beat.index - reference.index);
+    return anchor.superframe + static_cast<int>(std::lround(blocks / (kDataBlocks + 1)));
+  }
+
+  // Chance that n random bits fall within k of a given block
+  static double chance(uint64_t n, uint64_t k) {
+    double sum = 0;
+    double term = std::pow(0.5, static_cast<double>(n));
+    for (uint64_t i = 0; i <= k && i <= n; i++) {
+      sum += term;
+      term *= static_cast<double>(n - i) / static_cast<double>(i + 1);
+    }
+    return sum;
+  }
+
   const Stimulus& stim_;
   int nsym_;
+  int segment_ = 0;
+  size_t data_bytes_ = 0;
+  std::vector<Kept> kept_;
+  std::vector<uint8_t> kept_data_;
+  std::vector<int> modes_;
   int expected_ = -1;
   int reports_ = 0;
   static constexpr int kListed = 64;

@@ -325,6 +325,78 @@ static void test_smoke(Bench& bench, Verdict& verdict) {
   common_checks(bench, verdict);
 }
 
+// The beat log of an earlier run in the same stimulus, through a scoreboard of its own
+static Scoreboard& replay(std::unique_ptr<Scoreboard>& board, const Stimulus& stim, const std::vector<Beat>& beats) {
+  board.reset(new Scoreboard(stim));
+  for (const Beat& beat : beats) board->on_beat(beat);
+  board->place_unflagged();
+  return *board;
+}
+
+// Self-check of the placement on the beat log of a passing clean run (+beats=FILE, not in the
+// run's own folder, because the bench rewrites beats.bin there): the log as written places every
+// unflagged beat, and one unflagged beat with one LLR sign flipped, or with the data of the beat
+// before it, is caught at its own cycle
+static void test_placement_selfcheck(Bench& bench, Verdict& verdict, const std::string& path) {
+  const Stimulus& stim = bench.stim;
+  size_t bytes = static_cast<size_t>(stim.ns / 2 - 1) * 4;
+  std::vector<Beat> beats;
+  FILE* file = fopen(path.c_str(), "rb");
+  verdict.check(file != nullptr, "beat log present");
+  if (!file) return;
+  for (;;) {
+    Beat beat;
+    uint64_t stamp = 0;
+    uint8_t flags = 0;
+    beat.data.resize(bytes);
+    if (fread(&stamp, sizeof(stamp), 1, file) != 1 || fread(&flags, 1, 1, file) != 1 ||
+        fread(beat.data.data(), 1, bytes, file) != bytes)
+      break;
+    beat.cycle = stamp;
+    beat.user = flags & 1;
+    beat.last = (flags & 2) != 0;
+    beat.keep.resize(bytes);
+    for (size_t byte = 0; byte < bytes; byte++) beat.keep[byte] = stim.mode == 1 || byte % 2 == 0;
+    beats.push_back(beat);
+  }
+  fclose(file);
+
+  std::unique_ptr<Scoreboard> board;
+  Scoreboard& intact = replay(board, stim, beats);
+  verdict.check(intact.unflagged > 1000, "the log holds more than 1,000 unflagged beats");
+  verdict.check(intact.per_beat_bound == 0, "a clean run, where one wrong bit exceeds the per-beat bound");
+  verdict.check(intact.strays == 0 && intact.unplaced == 0, "every unflagged beat of the log placed");
+
+  // One unflagged beat in the middle of the run, not the first of its superframe
+  size_t chosen = beats.size() / 2;
+  while (chosen < beats.size() && (beats[chosen].user || beats[chosen - 1].last)) chosen++;
+  verdict.check(chosen < beats.size(), "an unflagged beat to corrupt");
+  if (chosen >= beats.size()) return;
+  uint64_t cycle = beats[chosen].cycle;
+  printf("selfcheck: corrupting the beat at cycle %lu\n", static_cast<unsigned long>(cycle));
+
+  std::vector<Beat> flipped = beats;
+  int nibble = flipped[chosen].data[0] & 0xF;
+  int value = nibble >= 8 ? nibble - 16 : nibble;
+  flipped[chosen].data[0] = static_cast<uint8_t>((flipped[chosen].data[0] & 0xF0) | ((value ? -value : -7) & 0xF));
+  Scoreboard& one_bit = replay(board, stim, flipped);
+  verdict.check(one_bit.strays == 1 && one_bit.first_stray_cycle == cycle, "one flipped LLR sign caught at its beat");
+
+  std::vector<Beat> slipped = beats;
+  slipped[chosen].data = beats[chosen - 1].data;
+  Scoreboard& moved = replay(board, stim, slipped);
+  verdict.check(moved.strays == 1 && moved.first_stray_cycle == cycle, "the data of the block before caught at its beat");
+
+  // The same with every other beat of its superframe flagged, so that the beat is placed by time
+  size_t first = chosen;
+  while (first > 0 && !slipped[first - 1].last) first--;
+  for (size_t index = first; index < slipped.size() && (index == first || !slipped[index - 1].last); index++)
+    if (index != chosen) slipped[index].user = true;
+  Scoreboard& timed = replay(board, stim, slipped);
+  verdict.check(timed.strays == 1 && timed.first_stray_cycle == cycle && timed.anchors + 1 == intact.anchors,
+                "the same caught in a superframe of flagged beats, placed by time");
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -349,6 +421,8 @@ int main(int argc, char** argv) {
     test_operating(bench, verdict, lock_limit);
   } else if (test == "resets") {
     test_resets(bench, verdict, lock_limit);
+  } else if (test == "placement_selfcheck") {
+    test_placement_selfcheck(bench, verdict, plusarg_text(context.get(), "beats", "beats.bin"));
   } else if (test == "smoke") {
     test_smoke(bench, verdict);
   } else if (test == "registers") {

@@ -134,84 +134,6 @@ inline XAlignment align_x(const Stimulus& stim, const std::vector<const BeatReco
   return XAlignment::other;
 }
 
-// Unflagged beats after a cycle whose bits differ from every block that their cycle allows in more
-// than max_wrong places. The scoreboard matches whole superframes, and after a gap it takes the
-// best of a full search, which a superframe of mostly flagged beats can pass by chance. Here each
-// beat is placed by time instead: the nearest superframe without a flagged beat gives the sent
-// superframe of its own cycle, and a beat may belong to that one moved on by the time between
-// them, or to one on either side, at its block.
-inline uint64_t stray_beats(const Link& link, const Stimulus& stim, uint64_t after, uint64_t max_wrong) {
-  const double superframe_cycles = 64.0 * 1024 / 1023;
-  std::vector<std::pair<size_t, size_t>> frames;
-  size_t first = 0;
-  for (size_t index = 0; index < link.beats.size(); index++) {
-    if (!link.beats[index].last) continue;
-    frames.push_back({first, index + 1});
-    first = index + 1;
-  }
-  auto errors_of = [&](size_t begin, size_t end, size_t frame_first, int superframe, uint64_t* bits) {
-    uint64_t errors = 0;
-    for (size_t index = begin; index < end; index++)
-      for (int pol = 0; pol < 2; pol++)
-        errors += beat_errors(stim, link.beats[index], superframe, static_cast<int>(index - frame_first), pol, 0, bits);
-    return errors;
-  };
-
-  // Reference points: complete superframes without a flagged beat
-  std::vector<std::pair<uint64_t, int>> references;
-  int guess = -1;
-  for (const auto& frame : frames) {
-    if (frame.second - frame.first != kDataBlocks) continue;
-    bool clean = true;
-    for (size_t index = frame.first; index < frame.second; index++) clean = clean && !link.beats[index].user;
-    if (!clean || link.beats[frame.first].data.empty()) continue;
-    uint64_t bits = 0;
-    int best = -1;
-    if (guess >= 0 && guess < stim.superframes && errors_of(frame.first, frame.second, frame.first, guess, &bits) * 10 <= bits) {
-      best = guess;
-    } else {
-      for (int superframe = 0; superframe < stim.superframes && best < 0; superframe++) {
-        bits = 0;
-        if (errors_of(frame.first, frame.second, frame.first, superframe, &bits) * 10 <= bits) best = superframe;
-      }
-    }
-    if (best < 0) continue;
-    references.push_back({link.beats[frame.second - 1].cycle, best});
-    guess = best + 1;
-  }
-
-  uint64_t strays = 0;
-  for (const auto& frame : frames) {
-    uint64_t end_cycle = link.beats[frame.second - 1].cycle;
-    if (end_cycle < after || references.empty()) continue;
-    auto nearest = std::min_element(references.begin(), references.end(), [&](const auto& one, const auto& other) {
-      return std::llabs(static_cast<long long>(one.first - end_cycle)) <
-             std::llabs(static_cast<long long>(other.first - end_cycle));
-    });
-    int estimate = nearest->second +
-                   static_cast<int>(std::lround((static_cast<double>(end_cycle) - nearest->first) / superframe_cycles));
-    for (size_t index = frame.first; index < frame.second; index++) {
-      const BeatRecord& beat = link.beats[index];
-      if (beat.user || beat.cycle < after || beat.data.empty()) continue;
-      uint64_t least = ~0ull;
-      uint64_t bits = 0;
-      for (int superframe = estimate - 1; superframe <= estimate + 1; superframe++) {
-        if (superframe < 0 || superframe >= stim.superframes) continue;
-        bits = 0;
-        least = std::min(least, errors_of(index, index + 1, frame.first, superframe, &bits));
-      }
-      if (least <= max_wrong) continue;
-      if (strays++ < 8)
-        fprintf(stderr, "framing: unflagged beat at cycle %lu (block %zu) matches no sent block near superframe %d, "
-                "%lu of %lu bits wrong at best\n", static_cast<unsigned long>(beat.cycle), index - frame.first + 1,
-                estimate, static_cast<unsigned long>(least), static_cast<unsigned long>(bits));
-    }
-  }
-  printf("framing: %lu unflagged beats after cycle %lu carry no sent block\n", static_cast<unsigned long>(strays),
-         static_cast<unsigned long>(after));
-  return strays;
-}
-
 // Checks shared by the stream events: the frame is lost and found again within the bound, with
 // the equalizer held, every beat before, during and after the event right or flagged
 inline void check_relock(Link& link, Verdict& verdict, uint64_t event, uint64_t bound) {
@@ -240,7 +162,6 @@ inline void test_jump(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   link.finish();
 
   check_relock(link, verdict, event, relock_bound(bench.stim.ns / 2, frm_cfg));
-  verdict.check(stray_beats(link, bench.stim, link.mark_cycle, 0) == 0, "every unflagged beat carries its sent block");
   link.check_state_times(link.mark_cycle);
   link.check_flags(0);
   recovery::check_payload(link, true);
@@ -264,7 +185,6 @@ inline void test_clock_step(Bench& bench, Verdict& verdict, uint64_t lock_limit)
   verdict.check(!path.empty(), "the clock step takes the link out of TRACK");
   std::vector<recovery::Visit> visits = link.visits_after(link.mark_cycle);
   verdict.check(!visits.empty() && visits.back().state == TG_SEQ_TRACK, "back in TRACK after the clock returns");
-  verdict.check(stray_beats(link, bench.stim, link.mark_cycle, 0) == 0, "every unflagged beat carries its sent block");
   link.check_state_times(link.mark_cycle);
   link.check_flags(0);
   recovery::check_payload(link, true);
@@ -327,7 +247,6 @@ inline void test_early_x(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   verdict.check(early == 0, "X locks at its own header in every acquisition");
   verdict.check(unchecked == 0, "every acquisition delivers a complete superframe before the next event");
   verdict.check(link.colds == 0, "no cold start");
-  verdict.check(stray_beats(link, bench.stim, 0, 0) == 0, "every unflagged beat carries its sent block");
   link.check_state_times(link.mark_cycle);
   link.check_flags(0);
   recovery::check_payload(link, true);

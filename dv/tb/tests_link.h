@@ -24,31 +24,8 @@ constexpr uint32_t kLlrScale = 128;
 // Errors allowed for a count when the model's error rate is worsened by a Q-factor 0.5 dB lower,
 // plus three standard deviations and three errors
 inline double allowed_errors(double model_errors, double model_bits, double bits) {
-  double rate = std::max(model_errors, 0.0) / std::max(model_bits, 1.0);
-  rate = std::max(rate, 1e-12);
-  double low = 0.0, high = 10.0;
-  for (int step = 0; step < 60; step++) {
-    double middle = 0.5 * (low + high);
-    if (0.5 * std::erfc(middle / std::sqrt(2.0)) > rate) low = middle; else high = middle;
-  }
-  double q = 0.5 * (low + high);
-  double q_low = q * std::pow(10.0, -0.5 / 20.0);
-  double allowed_rate = 0.5 * std::erfc(q_low / std::sqrt(2.0));
+  double allowed_rate = margin_rate(model_errors, model_bits);
   return allowed_rate * bits + 3.0 * std::sqrt(allowed_rate * bits) + 3.0;
-}
-
-// Smallest k with P(Binomial(n, p) > k) at most tail
-inline double binomial_quantile(double n, double p, double tail) {
-  if (n <= 0 || p <= 0) return 0;
-  double pmf = std::exp(n * std::log1p(-p));
-  double cdf = pmf;
-  double k = 0;
-  while (1.0 - cdf > tail && k < n) {
-    pmf *= (n - k) / (k + 1) * p / (1 - p);
-    cdf += pmf;
-    k++;
-  }
-  return k;
 }
 
 constexpr double kCountTail = 1e-4;
@@ -623,6 +600,7 @@ static void test_mode_change(Bench& bench, Verdict& verdict, uint64_t lock_limit
   verdict.check(bench.apb.failures == 0, "APB responses");
   verdict.check(bench.axis.failures == 0, "AXI4-Stream handshake");
   verdict.check(bench.board.structure_errors == 0, "superframe structure (tlast every 63 beats, cut ones flagged)");
+  check_placement(bench, verdict, mixed.modes_);
 }
 
 // Runs the named test and returns true, or returns false when the name is not one of these
