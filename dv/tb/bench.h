@@ -230,6 +230,8 @@ inline std::string plusarg_text(VerilatedContext* context, const char* name, con
 inline void check_placement(Bench& bench, Verdict& verdict, const std::vector<int>& modes = {}) {
   Scoreboard& board = bench.board;
   board.place_unflagged(modes);
+  verdict.check(board.rate_known || board.unflagged == 0,
+                "an error rate for the per-beat bound (a settled model or a clean channel)");
   verdict.check(board.unplaced == 0, "every unflagged beat placed by an anchor superframe");
   verdict.check(board.strays == 0, "every unflagged beat carries its sent block within the per-beat bound");
   char text[160];

@@ -82,13 +82,21 @@ class Scoreboard {
   // block of one of these or of one on either side. A beat carries its block when at most
   // per_beat_bound of its bits are wrong or zero. The bound is the (tail / beats) quantile of a
   // binomial count at the error rate of the double-precision model worsened by the Q-factor
-  // margin of the link tests, or 0 on a run without the model, whose channel is clean. The modes
-  // give the format of each sent superframe where the run changes it.
-  void place_unflagged(const std::vector<int>& modes = {}) {
+  // margin of the link tests. Without a settled model it is 0 on a clean channel, and the check
+  // cannot run on any other. The modes give the format of each sent superframe where the run
+  // changes it.
+  void place_unflagged(const std::vector<int>& modes = {}, const std::string& folder = ".") {
     placed_ = true;
     modes_ = modes;
-    auto model = read_model("model.txt");
-    model_rate = model.first > 0 ? margin_rate(model.second, model.first) : 0.0;
+    auto model = read_model((folder + "/model.txt").c_str());
+    rate_known = true;
+    if (model.first > 0 && model.second <= kSettledRate * model.first) {
+      model_rate = margin_rate(model.second, model.first);
+    } else {
+      model_rate = 0;
+      rate_known = awgn_rate(channel_snr_db((folder + "/channel.json").c_str())) <= kCleanRate;
+      if (!rate_known) fprintf(stderr, "scoreboard: no error rate for the per-beat bound (no settled model, no clean channel)\n");
+    }
 
     // Superframes of the run: runs of beats from a tlast or reset to the next tlast
     std::vector<Group> groups;
@@ -194,10 +202,10 @@ class Scoreboard {
     printf("placement: %lu unflagged beats, %lu anchors, bound %lu wrong bits per beat (rate %.2e), chance pass of a "
            "wrong beat at most %.1e\n", static_cast<unsigned long>(unflagged), static_cast<unsigned long>(anchors),
            static_cast<unsigned long>(per_beat_bound), model_rate, miss_probability);
-    printf("placement: %lu beats carry no sent block (first at cycle %lu), %lu not placed, %lu of %lu placed bits "
-           "wrong\n", static_cast<unsigned long>(strays), static_cast<unsigned long>(first_stray_cycle),
-           static_cast<unsigned long>(unplaced), static_cast<unsigned long>(placed_errors),
-           static_cast<unsigned long>(placed_bits));
+    printf("placement: %lu beats carry no sent block", static_cast<unsigned long>(strays));
+    if (strays) printf(" (first at cycle %lu)", static_cast<unsigned long>(first_stray_cycle));
+    printf(", %lu not placed, %lu of %lu placed bits wrong\n", static_cast<unsigned long>(unplaced),
+           static_cast<unsigned long>(placed_errors), static_cast<unsigned long>(placed_bits));
   }
 
   // Bits wrong of all placed beats allowed by the model's rate with the margin, three standard
@@ -223,7 +231,13 @@ class Scoreboard {
 
   static constexpr uint64_t kAnchorBits = 128;
   static constexpr double kPlacementTail = 1e-4;
+
+  // A model reading worse than this has not followed the channel (it has no sequencer), and a
+  // channel whose AWGN bit error rate is below the other one leaves no error in a run
+  static constexpr double kSettledRate = 1e-2;
+  static constexpr double kCleanRate = 1e-9;
   bool placed_ = false;
+  bool rate_known = true;
   uint64_t unflagged = 0;
   uint64_t anchors = 0;
   uint64_t strays = 0;
@@ -514,6 +528,27 @@ class Scoreboard {
     }
     fclose(file);
     return {bits, errors};
+  }
+
+  static double channel_snr_db(const char* path) {
+    FILE* file = fopen(path, "r");
+    if (!file) return std::nan("");
+    std::string text;
+    char chunk[4096];
+    size_t count;
+    while ((count = fread(chunk, 1, sizeof(chunk), file)) > 0) text.append(chunk, count);
+    fclose(file);
+    size_t at = text.find("\"snr_db\"");
+    if (at == std::string::npos || (at = text.find(':', at)) == std::string::npos) return std::nan("");
+    return std::strtod(text.c_str() + at + 1, nullptr);
+  }
+
+  // Bit error rate of Gray-mapped QPSK or 16QAM on AWGN at an SNR per symbol, 1 where unknown
+  double awgn_rate(double snr_db) const {
+    if (std::isnan(snr_db)) return 1;
+    double snr = std::pow(10.0, snr_db / 10);
+    if (stim_.bits_per_symbol == 4) return 0.375 * std::erfc(std::sqrt(snr / 10));
+    return 0.5 * std::erfc(std::sqrt(snr / 2));
   }
 
   // Wrong or zero LLRs of a kept beat against its block of a sent superframe

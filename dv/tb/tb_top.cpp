@@ -326,10 +326,11 @@ static void test_smoke(Bench& bench, Verdict& verdict) {
 }
 
 // The beat log of an earlier run in the same stimulus, through a scoreboard of its own
-static Scoreboard& replay(std::unique_ptr<Scoreboard>& board, const Stimulus& stim, const std::vector<Beat>& beats) {
+static Scoreboard& replay(std::unique_ptr<Scoreboard>& board, const Stimulus& stim, const std::vector<Beat>& beats,
+                          const std::string& folder) {
   board.reset(new Scoreboard(stim));
   for (const Beat& beat : beats) board->on_beat(beat);
-  board->place_unflagged();
+  board->place_unflagged({}, folder);
   return *board;
 }
 
@@ -337,7 +338,8 @@ static Scoreboard& replay(std::unique_ptr<Scoreboard>& board, const Stimulus& st
 // run's own folder, because the bench rewrites beats.bin there): the log as written places every
 // unflagged beat, and one unflagged beat with one LLR sign flipped, or with the data of the beat
 // before it, is caught at its own cycle
-static void test_placement_selfcheck(Bench& bench, Verdict& verdict, const std::string& path) {
+static void test_placement_selfcheck(Bench& bench, Verdict& verdict, const std::string& folder,
+                                     const std::string& path) {
   const Stimulus& stim = bench.stim;
   size_t bytes = static_cast<size_t>(stim.ns / 2 - 1) * 4;
   std::vector<Beat> beats;
@@ -362,9 +364,9 @@ static void test_placement_selfcheck(Bench& bench, Verdict& verdict, const std::
   fclose(file);
 
   std::unique_ptr<Scoreboard> board;
-  Scoreboard& intact = replay(board, stim, beats);
+  Scoreboard& intact = replay(board, stim, beats, folder);
   verdict.check(intact.unflagged > 1000, "the log holds more than 1,000 unflagged beats");
-  verdict.check(intact.per_beat_bound == 0, "a clean run, where one wrong bit exceeds the per-beat bound");
+  verdict.check(intact.rate_known && intact.per_beat_bound == 0, "a clean run, where one wrong bit exceeds the per-beat bound");
   verdict.check(intact.strays == 0 && intact.unplaced == 0, "every unflagged beat of the log placed");
 
   // One unflagged beat in the middle of the run, not the first of its superframe
@@ -379,12 +381,12 @@ static void test_placement_selfcheck(Bench& bench, Verdict& verdict, const std::
   int nibble = flipped[chosen].data[0] & 0xF;
   int value = nibble >= 8 ? nibble - 16 : nibble;
   flipped[chosen].data[0] = static_cast<uint8_t>((flipped[chosen].data[0] & 0xF0) | ((value ? -value : -7) & 0xF));
-  Scoreboard& one_bit = replay(board, stim, flipped);
+  Scoreboard& one_bit = replay(board, stim, flipped, folder);
   verdict.check(one_bit.strays == 1 && one_bit.first_stray_cycle == cycle, "one flipped LLR sign caught at its beat");
 
   std::vector<Beat> slipped = beats;
   slipped[chosen].data = beats[chosen - 1].data;
-  Scoreboard& moved = replay(board, stim, slipped);
+  Scoreboard& moved = replay(board, stim, slipped, folder);
   verdict.check(moved.strays == 1 && moved.first_stray_cycle == cycle, "the data of the block before caught at its beat");
 
   // The same with every other beat of its superframe flagged, so that the beat is placed by time
@@ -392,7 +394,7 @@ static void test_placement_selfcheck(Bench& bench, Verdict& verdict, const std::
   while (first > 0 && !slipped[first - 1].last) first--;
   for (size_t index = first; index < slipped.size() && (index == first || !slipped[index - 1].last); index++)
     if (index != chosen) slipped[index].user = true;
-  Scoreboard& timed = replay(board, stim, slipped);
+  Scoreboard& timed = replay(board, stim, slipped, folder);
   verdict.check(timed.strays == 1 && timed.first_stray_cycle == cycle && timed.anchors + 1 == intact.anchors,
                 "the same caught in a superframe of flagged beats, placed by time");
 }
@@ -422,7 +424,7 @@ int main(int argc, char** argv) {
   } else if (test == "resets") {
     test_resets(bench, verdict, lock_limit);
   } else if (test == "placement_selfcheck") {
-    test_placement_selfcheck(bench, verdict, plusarg_text(context.get(), "beats", "beats.bin"));
+    test_placement_selfcheck(bench, verdict, folder, plusarg_text(context.get(), "beats", "beats.bin"));
   } else if (test == "smoke") {
     test_smoke(bench, verdict);
   } else if (test == "registers") {
