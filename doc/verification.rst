@@ -552,6 +552,61 @@ counted as unaligned, which fails the test. Bits are recovered from the
 LLR signs (a zero LLR counts as an error) and compared on every beat without ``tuser``. Every beat
 is also checked for the QPSK ``tkeep`` pattern and for zero unkept bytes.
 
+Placement of unflagged beats
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The superframe match leaves a gap where most beats of a superframe are flagged. Its few unflagged
+bits (12 at NS = 8 for one QPSK beat) then match some transmitted superframe by chance, and a wrong
+beat among them goes uncounted. The common checks of every top-level test therefore place each
+unflagged beat of the run on its own, from the first beat to the last, with the rules below.
+
+* A superframe (the beats from one ``tlast`` to the next) with at least 128 unflagged bits is an
+  anchor when a search of the whole payload finds a transmitted superframe that these bits match
+  with at most 10% wrong. Random bits pass this test with a probability of
+  P(Bin(128, 1/2) <= 12) = 7.8e-23 per candidate, so even 2,000 candidates for each of 5,000
+  superframes of a run leave a false anchor below 1e-15.
+* An unflagged beat of an anchor must carry its block of the anchor's superframe.
+* Any other unflagged beat is placed by time. The nearest anchor before it and the nearest after
+  it, between the same two hard resets, each give the transmitted superframe of the beat's cycle
+  at one block per ADC vector. The beat must carry its block of that superframe or of one on either
+  side, which covers symbol jumps and clock offsets between the anchors.
+* An unflagged beat with no anchor between the same two hard resets fails.
+
+A beat carries its block when no more of its bits are wrong or zero than a per-beat bound k. On a
+run with the double-precision model, k is the smallest count for which P(Bin(n, p) > k) is at
+most 1e-4 divided by the number of unflagged beats of the run. Here n is the number of bits in a
+beat and p is the model's bit error rate worsened to a Q-factor 0.5 dB lower, the margin of the
+link tests. We use the binomial because noise errors of one beat are independent at these rates
+and the bound must hold for every beat of the run at once. The model has no sequencer, so on a
+run with a long event (the loss-of-signal acceptance run reads 0.5) its rate says nothing about
+the link. A model rate above 1e-2 is therefore not used. Without a usable model, k is 0 when the
+AWGN bit error rate of the channel's SNR is below 1e-9, which holds for every such run of the
+suite (QPSK at 20 dB and more gives about 1e-23, 16QAM at 24 dB about 5e-13), so one wrong bit
+fails. On any other channel a run with unflagged beats fails, because no bound can be set. The
+wrong bits of all placed beats together must also stay within the link tests' allowance at the
+same rate (none where k is 0 for want of a model).
+
+A beat of random data passes with a probability of at most the number of candidates times
+P(Bin(n, 1/2) <= k). At NS = 8 with k = 0 that is 2.4e-4 in an anchor and 1.5e-3 with six
+candidates in QPSK (n = 12), 6e-8 and 3.6e-7 in 16QAM (n = 24), and below 1e-75 at NS = 128. On
+the noisy NS = 8 links k is a few bits, where one beat tells little (0.44 at 3 of 12 bits with six
+candidates), and the sum over all beats carries the check. Each run prints its anchors, bound and
+this probability on its ``placement:`` lines. The mode change test places its beats with the
+format of each transmitted superframe.
+
+The test ``placement_selfcheck`` checks the placement itself on the beat log of a passing clean
+run. It replays the log through a new scoreboard three times: as written, where every unflagged
+beat must be placed, then with one LLR sign of one unflagged beat flipped, and with that beat
+carrying the data of the beat before it. Each change must be caught at the beat's cycle, the last
+one also with every other beat of its superframe flagged, so that the beat is placed by time. The
+bench rewrites ``beats.bin`` in its own folder, so the test runs in another one:
+
+.. code-block:: sh
+
+   make top-test NS=8 SEED=1 TEST=clean
+   mkdir -p build/top_ns8/selfcheck && cd build/top_ns8/selfcheck
+   ../Vtg_top +test=placement_selfcheck +stim=../clean_s1 +beats=../clean_s1/beats.bin
+
 The bound checker ``dv/sva/tg_top_checker.sv`` holds the port rules and the flag rule.
 
 ====================== ================================================================================
@@ -685,8 +740,9 @@ before the stimulus ends. Payload bits are checked by the scoreboard on unflagge
 the event itself corrupts unflagged data by design (random pilots that happen to agree, or the
 Y output carrying X before the source loss is declared), bits are counted from the first
 superframe that ends after the sequencer is back in TRACK, and every superframe from there on
-must match a transmitted one. On the clean channel the model's BER is zero, so the allowed error
-count is zero.
+must match a transmitted one. The placement of unflagged beats (see Testbench) still covers the
+whole run, the stretch from the event to TRACK included. On the clean channel the model's BER is
+zero, so the allowed error count is zero.
 
 The register map has no tap read-back. Where a test asks for held taps it reads the centroid in
 ``MON_TR``, which tg_mimo computes from a snapshot of all four filters every 16 vectors, and
@@ -784,7 +840,9 @@ before COARSE (the estimator starts in TIMING and averages at most 64 blocks), s
 enters COARSE through a fallback, where the estimate restarts and needs 64 + 384 cycles.
 
 Results at NS = 8 with seed 1. The times are wall-clock, including the channel generator, from
-runs on the shared build machine under load, and the results are those of the latest regression:
+runs on the shared build machine under load, and the results are those of the latest regression.
+frame_loss, frame_loss_drop, source_loss and escalation passed until the placement of unflagged
+beats (see Testbench) covered the stretch between the event and TRACK, and now fail on it:
 
 ===================== ======= ======== ===================================================================
 Test                  Result  Time     Failure
@@ -792,13 +850,17 @@ Test                  Result  Time     Failure
 slip_data             pass    20 s
 slip_last_block       pass    17 s
 slip_header           pass    22 s
-frame_loss            pass    26 s
+frame_loss            fail    26 s     5 unflagged beats a quadrant off or wrong before REHUNT, turned by
+                                       random pilots that agree by chance (cycles 20,185 to 20,234)
 frame_loss_header     pass    24 s
-frame_loss_drop       pass    28 s
+frame_loss_drop       fail    28 s     7 unflagged beats of the stream shifted by the dropped symbol before
+                                       REHUNT (cycles 20,140 to 20,336)
 disagree              pass    25 s
 drift                 pass    114 s
-source_loss           pass    23 s
-escalation            pass    42 s
+source_loss           fail    23 s     one zero LLR of Y on an unflagged beat at cycle 20,124, as the Y input
+                                       turns to X and 107 cycles before Y_RESTART
+escalation            fail    42 s     X one symbol early in the first acquisition, 994 unflagged beats with
+                                       X wrong from cycle 10,399 to the event
 timing_loss           pass    84 s
 los_warm              pass    112 s
 los_cold              fail    162 s    no cold start acquires at half-symbol DGD
@@ -854,13 +916,8 @@ frame_pilot_errors  10 dB, 30,000 cycles, double-precision model  ``CNT_PILOT_ER
                                                                   pilot errors and against the header count
 =================== ============================================= ==========================================
 
-The scoreboard matches whole superframes, and after a gap it takes the best transmitted
-superframe of a full search. A superframe whose beats are nearly all flagged then holds so few
-checked bits that some transmitted superframe matches it by chance, and an unflagged beat of the
-wrong data in it goes uncounted. These tests therefore also place every unflagged beat by time:
-the nearest superframe without a flagged beat fixes the transmitted superframe of its cycle, and
-the beat must carry its block of that superframe, moved on by the time between them, or of one on
-either side. On the clean channel a placed beat must be right in every bit.
+Every unflagged beat of these runs is placed as described under Testbench, and on the clean
+channel a placed beat must be right in every bit.
 
 The relock bound adds four parts: the chain from the ADC to tg_frm (about 106 cycles at NS = 8
 from the unit specifications, taken as 128), ``cfg_loss_misses + 1`` superframes for the loss,
@@ -1307,7 +1364,8 @@ adapt at all. The equalizer lock cycle of each run is printed.
 In ``mode_change`` ``MODE`` and ``COMMIT`` are written in the cycle at which the first symbol of
 the new format enters the ADC. No document says how a running link takes a format change, so the
 superframes that end within 264 cycles of a commit are counted apart and may carry errors, and
-every other unflagged bit must be right. Each format must deliver a complete superframe within
+every other unflagged bit must be right. The placement of unflagged beats (see Testbench) still
+covers the superframes at a commit, with the format of each transmitted superframe. Each format must deliver a complete superframe within
 the lock limit of its change.
 
 Open points in the specification
@@ -1352,7 +1410,7 @@ qam16_clean         pass   33 s  every bit right, SNR 23.38 dB against the model
 qam16_operating_pos fail   ..    no frame lock, timing lock keeps dropping (TIMING to HOLDOVER), not rerun
 qam16_operating_neg fail   ..    as qam16_operating_pos, not rerun
 qpsk_monitors       pass   86 s  71 counted errors, 223 allowed, SNR 12.05 dB against the model's 11.96 dB
-mode_change         pass   40 s  every bit right, both changes taken through the commit, not rerun
+mode_change         fail   21 s  122 unflagged beats of no sent block at the two commits, the blocks in flight demapped in the new format
 freq_qpsk_m5000     pass   140 s 90 counted errors, 375 allowed, 1 pilot bit error, 5 allowed
 freq_qpsk_m2500     pass   145 s 115 counted errors, 357 allowed, 4 header bit errors, 20 allowed
 freq_qpsk_0         pass   97 s  79 counted errors, 204 allowed, 8 header bit errors, 25 allowed
