@@ -86,7 +86,6 @@ class Scoreboard {
   // cannot run on any other. The modes give the format of each sent superframe where the run
   // changes it.
   void place_unflagged(const std::vector<int>& modes = {}, const std::string& folder = ".") {
-    placed_ = true;
     modes_ = modes;
     auto model = read_model((folder + "/model.txt").c_str());
     rate_known = true;
@@ -216,19 +215,6 @@ class Scoreboard {
     return model_rate * bits + 3.0 * std::sqrt(model_rate * bits) + 3.0;
   }
 
-  // A replayed beat log, with the index and reset stretch that the live run would give
-  void corrupt(size_t number, const std::vector<uint8_t>& data) {
-    std::copy(data.begin(), data.end(), kept_data_.begin() + static_cast<long>(kept_[number].offset));
-  }
-  const std::vector<uint8_t> kept_data(size_t number) const {
-    return std::vector<uint8_t>(kept_data_.begin() + static_cast<long>(kept_[number].offset),
-                                kept_data_.begin() + static_cast<long>(kept_[number].offset + data_bytes_));
-  }
-  size_t kept_beats() const { return kept_.size(); }
-  bool kept_user(size_t number) const { return kept_[number].user; }
-  uint64_t kept_cycle(size_t number) const { return kept_[number].cycle; }
-  int kept_index(size_t number) const { return kept_[number].index; }
-
   static constexpr uint64_t kAnchorBits = 128;
   static constexpr double kPlacementTail = 1e-4;
 
@@ -236,7 +222,6 @@ class Scoreboard {
   // channel whose AWGN bit error rate is below the other one leaves no error in a run
   static constexpr double kSettledRate = 1e-2;
   static constexpr double kCleanRate = 1e-9;
-  bool placed_ = false;
   bool rate_known = true;
   uint64_t unflagged = 0;
   uint64_t anchors = 0;
