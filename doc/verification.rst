@@ -842,8 +842,11 @@ enters COARSE through a fallback, where the estimate restarts and needs 64 + 384
 
 Results at NS = 8 with seed 1. The times are wall-clock, including the channel generator, from
 runs on the shared build machine under load, and the results are those of the latest regression.
-frame_loss, frame_loss_drop, source_loss and escalation passed until the placement of unflagged
-beats (see Testbench) covered the stretch between the event and TRACK, and now fail on it:
+The placement of unflagged beats (see Testbench) also covers the stretch between the event and
+TRACK. Before tg_frm checked the alignment on its pilots it failed frame_loss (5 unflagged beats
+turned by random pilots that agreed by chance), frame_loss_drop (7 beats of the stream shifted by
+the dropped symbol) and escalation (X one symbol early in the first acquisition, 994 beats).
+source_loss failed on one zero LLR of Y at cycle 20,124 and passes with the alignment check too.
 
 ===================== ======= ======== ===================================================================
 Test                  Result  Time     Failure
@@ -851,17 +854,13 @@ Test                  Result  Time     Failure
 slip_data             pass    20 s
 slip_last_block       pass    17 s
 slip_header           pass    22 s
-frame_loss            fail    26 s     5 unflagged beats a quadrant off or wrong before REHUNT, turned by
-                                       random pilots that agree by chance (cycles 20,185 to 20,234)
+frame_loss            pass    10 s
 frame_loss_header     pass    24 s
-frame_loss_drop       fail    28 s     7 unflagged beats of the stream shifted by the dropped symbol before
-                                       REHUNT (cycles 20,140 to 20,336)
+frame_loss_drop       pass    9 s
 disagree              pass    25 s
 drift                 pass    114 s
-source_loss           fail    23 s     one zero LLR of Y on an unflagged beat at cycle 20,124, as the Y input
-                                       turns to X and 107 cycles before Y_RESTART
-escalation            fail    42 s     X one symbol early in the first acquisition, 994 unflagged beats with
-                                       X wrong from cycle 10,399 to the event
+source_loss           pass    13 s
+escalation            pass    21 s
 timing_loss           pass    84 s
 los_warm              pass    112 s
 los_cold              fail    162 s    no cold start acquires at half-symbol DGD
@@ -1364,9 +1363,12 @@ adapt at all. The equalizer lock cycle of each run is printed.
 In ``mode_change`` ``MODE`` and ``COMMIT`` are written in the cycle at which the first symbol of
 the new format enters the ADC. No document says how a running link takes a format change, so the
 superframes that end within 264 cycles of a commit are counted apart and may carry errors, and
-every other unflagged bit must be right. The placement of unflagged beats (see Testbench) still
-covers the superframes at a commit, with the format of each transmitted superframe. Each format must deliver a complete superframe within
-the lock limit of its change.
+every other unflagged bit must be right. The placement of unflagged beats (see Testbench) places
+every other beat with the format of its transmitted superframe and excuses the beats of the 264
+cycles after each commit. With ``+strict_commit`` (row ``mode_change_strict``) it excuses none,
+and then fails: the blocks in flight at a commit are demapped in the new format without
+``tuser``, 92 unflagged beats of no sent block from 5 to 109 cycles after the commit. Each format
+must deliver a complete superframe within the lock limit of its change.
 
 Open points in the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1407,7 +1409,8 @@ qam16_clean         pass   33 s  every bit right, SNR 23.38 dB against the model
 qam16_operating_pos fail   ..    no frame lock, timing lock keeps dropping (TIMING to HOLDOVER), not rerun
 qam16_operating_neg fail   ..    as qam16_operating_pos, not rerun
 qpsk_monitors       pass   86 s  71 counted errors, 223 allowed, SNR 12.05 dB against the model's 11.96 dB
-mode_change         fail   21 s  122 unflagged beats of no sent block at the two commits, the blocks in flight demapped in the new format
+mode_change         pass   36 s  the beats of the 264 cycles after each commit excused from the placement (390)
+mode_change_strict  fail   36 s  92 unflagged beats of no sent block after the two commits, the blocks in flight demapped in the new format
 freq_qpsk_m5000     pass   140 s 90 counted errors, 375 allowed, 1 pilot bit error, 5 allowed
 freq_qpsk_m2500     pass   145 s 115 counted errors, 357 allowed, 4 header bit errors, 20 allowed
 freq_qpsk_0         pass   97 s  79 counted errors, 204 allowed, 8 header bit errors, 25 allowed

@@ -52,6 +52,12 @@ class Bench {
     if (beat_log_) fclose(beat_log_);
   }
 
+  // A bare plusarg such as +strict_commit
+  bool option(const char* name) const {
+    const char* match = context_->commandArgsPlusMatch(name);
+    return match && *match;
+  }
+
   // One clock cycle: drive inputs, sample the ports before the edge, then the edge
   void step() {
     if (stream_on && position < stim.cycles) {

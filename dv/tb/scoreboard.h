@@ -155,6 +155,10 @@ class Scoreboard {
       for (size_t index = group.begin; index < group.end; index++) {
         const Kept& beat = kept_[index];
         if (!usable(beat)) continue;
+        if (in_excused(beat.cycle)) {
+          excused_beats++;
+          continue;
+        }
         std::vector<int> candidates;
         if (group.superframe >= 0) {
           candidates.push_back(group.superframe);
@@ -203,8 +207,10 @@ class Scoreboard {
            static_cast<unsigned long>(per_beat_bound), model_rate, miss_probability);
     printf("placement: %lu beats carry no sent block", static_cast<unsigned long>(strays));
     if (strays) printf(" (first at cycle %lu)", static_cast<unsigned long>(first_stray_cycle));
-    printf(", %lu not placed, %lu of %lu placed bits wrong\n", static_cast<unsigned long>(unplaced),
+    printf(", %lu not placed, %lu of %lu placed bits wrong", static_cast<unsigned long>(unplaced),
            static_cast<unsigned long>(placed_errors), static_cast<unsigned long>(placed_bits));
+    if (!excused.empty()) printf(", %lu excused in %zu windows", static_cast<unsigned long>(excused_beats), excused.size());
+    printf("\n");
   }
 
   // Bits wrong of all placed beats allowed by the model's rate with the margin, three standard
@@ -227,6 +233,9 @@ class Scoreboard {
   uint64_t anchors = 0;
   uint64_t strays = 0;
   uint64_t unplaced = 0;
+  // Cycle windows [first, last] whose unflagged beats a test excuses from the placement
+  std::vector<std::pair<uint64_t, uint64_t>> excused;
+  uint64_t excused_beats = 0;
   uint64_t placed_bits = 0;
   uint64_t placed_errors = 0;
   uint64_t per_beat_bound = 0;
@@ -493,6 +502,11 @@ class Scoreboard {
   }
 
   bool usable(const Kept& beat) const { return !beat.user && beat.index < kDataBlocks; }
+  bool in_excused(uint64_t cycle) const {
+    for (const auto& window : excused)
+      if (cycle >= window.first && cycle <= window.second) return true;
+    return false;
+  }
 
   int bits_of(int superframe) const {
     if (modes_.empty() || superframe < 0 || superframe >= static_cast<int>(modes_.size())) return stim_.bits_per_symbol;

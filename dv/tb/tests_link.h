@@ -557,7 +557,7 @@ class MixedBoard {
 };
 
 // QPSK to 16QAM and back on a running link, through MODE and COMMIT as the transmitter changes
-static void test_mode_change(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
+static void test_mode_change(Bench& bench, Verdict& verdict, uint64_t lock_limit, bool strict_commit) {
   LinkState state = link_start(bench, verdict, lock_limit, nullptr);
   MixedBoard mixed(bench.stim, state.link);
   mixed.settle_cycles = 4 * 66;
@@ -573,6 +573,9 @@ static void test_mode_change(Bench& bench, Verdict& verdict, uint64_t lock_limit
     bench.apb.write(kRegCommit, 1);
     commit_cycle[change] = bench.cycle;
     mixed.commits.push_back(bench.cycle);
+    // The specification leaves the blocks in flight at a MODE commit open, so by default their
+    // beats are excused from the placement as from the error count
+    if (!strict_commit) bench.board.excused.push_back({bench.cycle, bench.cycle + mixed.settle_cycles});
     uint64_t before = mixed.superframes[change == 0 ? 1 : 0];
     uint64_t start = bench.cycle;
     while (!bench.timed_out && bench.stimulus_left() && mixed.superframes[change == 0 ? 1 : 0] == before &&
@@ -623,7 +626,7 @@ inline bool run_link_test(const std::string& test, Bench& bench, Verdict& verdic
   } else if (test == "link_step_adapt") {
     test_step_adapt(bench, verdict, lock_limit);
   } else if (test == "link_mode_change") {
-    test_mode_change(bench, verdict, lock_limit);
+    test_mode_change(bench, verdict, lock_limit, bench.option("strict_commit"));
   } else {
     return false;
   }
