@@ -65,6 +65,7 @@ bool same(const DemapConfig& a, const DemapConfig& b) {
 RegisterModel::RegisterModel(int ns) : ns_(ns) {
   const int nsym = ns / 2;
   const int ki = 3 + static_cast<int>(std::floor(std::log2(ns / 8.0) / 2));
+  const uint32_t step_log = static_cast<uint32_t>(std::lround(std::log2(nsym / 4.0)));
   const std::map<uint16_t, uint32_t> reset = {
       {kMode, 0},
       {kSeqCfg, 3},
@@ -82,7 +83,7 @@ RegisterModel::RegisterModel(int ns) : ns_(ns) {
       {kCdSpec, static_cast<uint32_t>(ns / 2) | (static_cast<uint32_t>(3 * ns) << 16)},
       {kTrLoop, 6u | (static_cast<uint32_t>(ki) << 8) | (16u << 16)},
       {kTrLock, 0x8000u | (0x4000u << 16)},
-      {kMimoStep, 12u | (2u << 8) | (12u << 16)},
+      {kMimoStep, (12u + step_log) | ((2u + step_log) << 8) | ((12u + step_log) << 16)},
       {kMimoCma, 0x8000},
       {kMimoRde01, 0x8008199Bu},
       {kMimoRde2, 0xE674},
