@@ -269,13 +269,17 @@ We use the sign of that product only, and a fixed factor of ``2^(1/8)`` for agre
 ``2^(-1/4)`` for disagreement. Both stay inside the clamp at 1/2, and the step can never turn
 negative.
 
-A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
-first update after it starts every level at ``L = clamp(8 cfg_mu_shift, 8 cfg_step_min,
-8 cfg_step_max)`` with the settings of that vector. At input vector ``P j + P + 16`` of update
-``j``, unless ``seq_hold`` is high, each component with block sum ``S`` is updated as::
+The levels stay between ``Llo = max(8 cfg_step_min, Lfloor)`` and ``Lhi = max(8 cfg_step_max,
+Llo)``. The floor ``Lfloor`` is ``8 (4 + log2(NSYM/4))`` where ``P = 4`` (48 at NS = 32, 64 at
+NS = 128) and 0 at NS = 8 and 16. It keeps the update loop stable (see below).
 
-   if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
-   if gbar != 0 and (S < 0) != (gbar < 0):  L = min(8 cfg_step_max, L + 2)
+A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
+first update after it starts every level at ``L = clamp(8 cfg_mu_shift, Llo, Lhi)`` with the
+settings of that vector. At input vector ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is
+high, each component with block sum ``S`` is updated as::
+
+   if gbar != 0 and (S < 0) == (gbar < 0):  L = max(Llo, L - 1)
+   if gbar != 0 and (S < 0) != (gbar < 0):  L = min(Lhi, L + 2)
    gbar = gbar + ((S - gbar) >>> 2)
 
 where ``L`` and ``gbar`` on the right are the values before the update. The tap update uses the
@@ -290,6 +294,51 @@ level from before this step update::
 ``P j + P + 19`` on, two vectors later than with the fixed step. Hold and Y restart act on that
 vector as for the fixed step. With ``L = 8 sh`` and no gear the result equals the fixed-step
 update.
+
+Stability of the update loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Near convergence the tap update is a linear loop with a delay. In normalized units a small tap
+error ``d`` moves by ``-mu H d`` per gradient symbol, with ``mu = 2^-(5 + L/8)`` and ``H`` the
+curvature of the CMA or RDE cost. The stiffest direction of ``H`` is the gain of the output's own
+source. For a 15-tap equalizer on a raised-cosine signal of 22 dB we get ``lambda = 16`` for QPSK
+with CMA and 21 for 16QAM with RDE, and at most about 8 in every other direction. One update
+sums ``N = P NSYM/4`` symbols, so its loop gain is ``K = mu lambda N``.
+
+Update ``m`` uses blocks ``P m .. P m + P - 1`` and reaches the taps at block ``P m + P + 19``.
+With ``19 = q P + r``, the first ``r`` blocks of an update still see the taps from before
+update ``m - q - 1`` and the rest those from before update ``m - q``, so the error ``a`` before
+update ``m`` follows::
+
+   a(m+1) = a(m) - K ((P - r)/P a(m-q) + r/P a(m-q-1))
+
+This loop is stable for ``K < Kmax``. At ``Kmax`` it rings with the period given below.
+
+====== =========== ======= ====== ============================ ==================
+NS     ``P``       ``q``   ``r``  ``Kmax``                     period at ``Kmax``
+====== =========== ======= ====== ============================ ==================
+8      16          1       3      0.967                        107 vectors
+16     8           2       3      0.560                        92 vectors
+>= 32  4           4       3      0.300                        84 vectors
+====== =========== ======= ====== ============================ ==================
+
+At ``L = 8 cfg_step_min`` with the reset values, the gain direction of QPSK has ``K = 2.0`` at
+NS = 8, 1.0 at NS = 16 and 0.5 from NS = 32, about twice ``Kmax`` at every NS. At NS = 8 and 16
+the sign test keeps the loop stable all the same. A component that rings at the loop's period
+sees ``S`` change sign against ``gbar``, which lags ``S`` by one update plus the phase of its
+average. Because a level falls by one on agreement and rises by two on disagreement, it climbs
+when more than a third of the updates disagree, which is when ``gbar`` lags by more than 60
+degrees. At the period of ``Kmax`` the lag is 101 degrees for ``P = 16`` and 79 degrees for
+``P = 8``, so the levels rise out of the ringing by themselves. For ``P = 4`` it is only 55
+degrees, because the loop delay spans almost five updates. The test then mostly agrees with a
+ringing component, and its level keeps falling while the ringing grows. That is why the floor
+applies only for ``P = 4``.
+
+There ``Lfloor`` gives ``K = lambda/128``, which is 0.42 ``Kmax`` for QPSK and 0.55 ``Kmax`` for
+16QAM. Without the floor, one run of ``make link-model`` in twelve ended cold at NS = 128
+(seed 11, rotation 25 degrees). In TRACK its block metric burst again and again, with an
+autocorrelation peak at 92 vectors, near the period above, while some levels sat at 48. With the
+floor every run held TRACK, and the time to TRACK did not change (see Verification).
 
 The number of blocks per update matters through this sign test. A level only falls when the
 block sum agrees with the smoothed gradient in more than two of three updates, so the mean
@@ -513,7 +562,8 @@ rounds ``S`` at one vector and adds it at the next.
 In the per-tap step path, the rounding constant ``2^(s-1)`` of ``rnd_s(S * M)`` is added to the
 partial product of the half it falls in, so the third stage is a bare arithmetic shift by ``s``.
 The step enable ``cfg_step_min < cfg_step_max`` is compared before it is registered with the
-vector. The restart counter that schedules the updates counts to ``3P + 16`` and then
+vector, and the level bounds ``Llo`` and ``Lhi`` are formed from the registered settings. The
+restart counter that schedules the updates counts to ``3P + 16`` and then
 wraps to ``2P + 17``, which keeps its phase modulo ``P`` and 4, so it is 7 bits wide at NS = 8.
 The gear and its fall counter sit beside the lock register on the control clock, and the geared
 exponent is registered beside ``cfg_mu_shift`` from the values that both take at the same edge,
@@ -587,3 +637,21 @@ window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Ru
 not in the design.
 
 The unit elaborates and passes lint at NS = 8, 16 and 128, and its tests run at NS = 8.
+
+The level floor only acts from NS = 32, where no unit test runs. ``make link-model`` checks it at
+NS = 128 with the whole-block bit-true model alone. Each of its twelve runs is a cold start with
+the register reset values and unit CD coefficients on a static clean DP-QPSK channel (22 dB, no
+offset or linewidth, 40,000 cycles) with its own seed and a rotation between 0 and 0.5 rad. A run
+passes when TRACK comes within 60,000 cycles of ENABLE and the link then holds it with
+``mimo_lock`` high to the end.
+
+===================== ============ ================= ============ ===============
+Levels                Runs passed  ENABLE to TRACK   Mean ``M``   Lowest level
+                                   (cycles)          in TRACK     in TRACK
+===================== ============ ================= ============ ===============
+down to 48            11 of 12     8,719 to 9,445    290 to 1,050 48
+floor of 64           12 of 12     8,719 to 9,445    289 to 380   64
+===================== ============ ================= ============ ===============
+
+The mean of ``M`` is taken over TRACK in each run. The failing run (seed 11, 25 degrees) burst
+from its first TRACK vector on, lost ``mimo_lock`` and went cold at cycle 22,128.

@@ -33,6 +33,9 @@ MimoModel::MimoModel(int ns) : ns_(ns), nsym_(ns / 2) {
   period_ = nsym_ >= 16 ? 4 : 64 / nsym_;
   gear_floor_ = 8 + log2_int(nsym_ / 4);
 
+  // With four blocks per update the per-tap levels stop at a floor
+  level_floor_ = nsym_ >= 16 ? 8 * (4 + log2_int(nsym_ / 4)) : 0;
+
   // The lock average spans 512 error samples at every NS
   average_shift_ = 9 - log2_int(nsym_ / 2);
   metric_sum_ = (1u << (16 + average_shift_)) - 1;
@@ -50,13 +53,35 @@ void MimoModel::reset_taps() {
   acc_[3][kCenterTap].r = kSpike << kFraction;
 }
 
+int MimoModel::level_low_bound(const MimoConfig& config) const {
+  return std::max(8 * config.step_min, level_floor_);
+}
+
+int MimoModel::level_high_bound(const MimoConfig& config) const {
+  return std::max(8 * config.step_max, level_low_bound(config));
+}
+
 void MimoModel::reset_levels(const MimoConfig& config) {
-  int level = std::max(8 * config.step_min, std::min(8 * config.step_max, 8 * config.mu_shift));
+  int level = std::max(level_low_bound(config), std::min(level_high_bound(config), 8 * config.mu_shift));
   for (auto& filter : level_)
     for (auto& t : filter) t = {level, level};
   for (auto& filter : smoothed_)
     for (auto& t : filter) t = {0, 0};
   levels_ready_ = true;
+}
+
+int MimoModel::level_low() const {
+  int low = 255;
+  for (const auto& filter : level_)
+    for (const auto& t : filter) low = std::min({low, t[0], t[1]});
+  return low;
+}
+
+int MimoModel::level_high() const {
+  int high = 0;
+  for (const auto& filter : level_)
+    for (const auto& t : filter) high = std::max({high, t[0], t[1]});
+  return high;
 }
 
 void MimoModel::reset_gear() {
@@ -314,6 +339,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
         int weight_shift = cfg.mode == Mode::qam16 ? 2 : 4;
         int64_t metric = std::min<int64_t>(65535, power >> (log2_int(nsym_ / 2) + weight_shift));
         metric_sum_ = static_cast<uint32_t>(metric_sum_ + metric - (metric_sum_ >> average_shift_));
+        block_metric_ = static_cast<int>(metric);
       }
     }
 
@@ -337,8 +363,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
             delta[c] = rnd(component[c] * mantissa[level & 7], (level >> 3) + 8);
             if (!in.hold) {
               int64_t g = smoothed_[f][k][c];
-              if (g != 0 && (component[c] < 0) == (g < 0)) level_[f][k][c] = std::max(8 * cfg.step_min, level - 1);
-              if (g != 0 && (component[c] < 0) != (g < 0)) level_[f][k][c] = std::min(8 * cfg.step_max, level + 2);
+              if (g != 0 && (component[c] < 0) == (g < 0)) level_[f][k][c] = std::max(level_low_bound(cfg), level - 1);
+              if (g != 0 && (component[c] < 0) != (g < 0)) level_[f][k][c] = std::min(level_high_bound(cfg), level + 2);
               smoothed_[f][k][c] = g + ((component[c] - g) >> 2);
             }
           }

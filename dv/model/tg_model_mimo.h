@@ -73,6 +73,13 @@ class MimoModel {
   long shifts() const { return shifts_; }
   int gear() const { return gear_; }
 
+  // Observed state: the metric M, the latest block's metric m and the extremes of the step levels
+  int metric() const { return static_cast<int>(metric_sum_ >> average_shift_); }
+  int block_metric() const { return block_metric_; }
+  bool lock() const { return lock_; }
+  int level_low() const;
+  int level_high() const;
+
  private:
   struct Block {
     std::vector<Sample> window[2];  // s = -7 .. NS+5 at index s + 7
@@ -89,6 +96,7 @@ class MimoModel {
   int nsym_;
   int period_;       // blocks per update
   int gear_floor_;   // smallest geared exponent
+  int level_floor_;  // smallest per-tap step level
   std::array<std::array<MimoTap, kTaps>, 4> acc_{};
   long absolute_ = 0;
   long relative_ = 0;
@@ -104,6 +112,7 @@ class MimoModel {
   bool levels_ready_ = false;
   int average_shift_ = 4;
   uint32_t metric_sum_ = (1u << 20) - 1;
+  int block_metric_ = 0;
   bool lock_ = false;
   int gear_ = 4;
   int gear_count_ = 0;
@@ -119,6 +128,8 @@ class MimoModel {
   void reset_taps();
   void restart();
   void reset_levels(const MimoConfig& config);
+  int level_low_bound(const MimoConfig& config) const;
+  int level_high_bound(const MimoConfig& config) const;
   Block compute_block(long absolute, long relative, const MimoInput& before, const MimoInput& now,
                       const MimoInput& after) const;
   void compute_errors(Block& b, const MimoConfig& config) const;

@@ -442,12 +442,17 @@ def ring_error(power, qam):
     return rings[np.searchsorted(thresholds, power, side="right")] - power
 
 
+def level_floor(nsym):
+    """Smallest per-tap step level, raised where four blocks form an update."""
+    return 8 * (4 + int(np.log2(nsym // 4))) if nsym >= 16 else 0
+
+
 class StepLevels:
     """Per-tap step levels in eighths of an octave, one per real tap component, and their smoothed gradients."""
 
-    def __init__(self, shift, low, high):
-        self.low = 8 * low
-        self.high = 8 * high
+    def __init__(self, shift, low, high, floor):
+        self.low = max(8 * low, floor)
+        self.high = max(8 * high, self.low)
         self.start = int(np.clip(8 * shift, self.low, self.high))
         self.level = None
         self.smoothed = None
@@ -502,7 +507,7 @@ class Mimo:
         self.gear = GEAR_TOP
         self.gear_count = 0
         self.gear_before = {}
-        self.levels = StepLevels(shift, low, high) if self.per_tap else None
+        self.levels = StepLevels(shift, low, high, level_floor(nsym)) if self.per_tap else None
         self.samples = np.zeros((2, capacity), dtype=complex)
         self.filled = 0
         self.out = np.zeros((2, capacity // 2), dtype=complex)

@@ -340,7 +340,9 @@ module tg_mimo #(
   // Per-tap steps
   wire [NCOEF*32-1:0] delta_step;
 
-  tg_mimo_step u_step (
+  tg_mimo_step #(
+      .NS(NS)
+  ) u_step (
       .ctrl_clk    (ctrl_clk),
       .data_clk    (data_clk),
       .rst_n       (rst_n),

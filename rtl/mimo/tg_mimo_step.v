@@ -4,7 +4,9 @@
 // eighths of an octave and a smoothed gradient. When the new block gradient agrees in sign with
 // the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
 // factor comes near the clamp at 1/2. The scaled update leaves three vectors after the gradient.
-module tg_mimo_step (
+module tg_mimo_step #(
+    parameter NS = 128
+) (
     input  wire                       ctrl_clk,
     input  wire                       data_clk,
     input  wire                       rst_n,
@@ -27,6 +29,11 @@ module tg_mimo_step (
   localparam [LW-1:0] STEP_UP = 8'd1;
   localparam [LW-1:0] STEP_DOWN = 8'd2;
 
+  // From four blocks per update on, the loop delay spans about five updates. The sign test then
+  // misses the loop's own oscillation, so the levels stop at a floor that keeps it damped.
+  localparam NSYM = `TG_NSYM(NS);
+  localparam [LW-1:0] LEVEL_FLOOR = (NSYM >= 16) ? 8 * (4 + $clog2(NSYM / 4)) : 0;
+
   // Mantissas round(256 * 2^(-f/8))
   function [MW-1:0] mantissa;
     input [2:0] fraction;
@@ -44,8 +51,11 @@ module tg_mimo_step (
     end
   endfunction
 
-  wire [LW-1:0] level_min = {cfg_step_min, 3'd0};
-  wire [LW-1:0] level_max = {cfg_step_max, 3'd0};
+  // Level bounds
+  wire [LW-1:0] level_set_min = {cfg_step_min, 3'd0};
+  wire [LW-1:0] level_set_max = {cfg_step_max, 3'd0};
+  wire [LW-1:0] level_min = (level_set_min < LEVEL_FLOOR) ? LEVEL_FLOOR : level_set_min;
+  wire [LW-1:0] level_max = (level_set_max < level_min) ? level_min : level_set_max;
   wire [LW-1:0] level_start = ({cfg_mu_shift, 3'd0} < level_min) ? level_min :
       ({cfg_mu_shift, 3'd0} > level_max) ? level_max : {cfg_mu_shift, 3'd0};
 
