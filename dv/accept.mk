@@ -87,6 +87,39 @@ $(ACCEPT_FRONT): dv/accept/front_model.cpp $(wildcard dv/model/*.h dv/model/*.cp
 accept-front: $(ACCEPT_FRONT)
 	$(ACCEPT_FRONT) $(RUN) $(OFFSET_HZ)
 
+# The whole block's bit-true model alone, outside CI: cold starts at NS = 128 with unit CD
+# coefficients on the static channel, each run with its own seed and rotation (s<seed>_d<degrees>,
+# up to 0.5 rad). Every run must reach TRACK within 60,000 cycles of ENABLE and keep it with
+# mimo_lock high to the end: make link-model
+LINK_MODEL := $(BUILD)/accept/link_model
+LINK_NS ?= 128
+LINK_DIR := $(BUILD)/link_ns$(LINK_NS)
+LINK_RUNS ?= s1_d28.65 s2_d28.65 s3_d28.65 s4_d22.9 s5_d22.9 s6_d17.2 s7_d11.5 s8_d5.7 s9_d0 s10_d28.65 \
+	s11_d25 s12_d20
+LINK_RESULTS := $(LINK_RUNS:%=$(LINK_DIR)/%.result)
+
+.PHONY: link-model
+
+$(LINK_MODEL): dv/accept/link_model.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
+	@mkdir -p $(@D)
+	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
+
+$(LINK_DIR)/%.result: $(LINK_MODEL) dv/tests/cases/static_rotation.json $(wildcard dv/py/*.py)
+	@rm -f $@ && rm -rf $(@D)/$* && mkdir -p $(@D)/$*
+	@seed=$$(echo $* | sed 's/^s\([0-9]*\)_d.*/\1/'); degrees=$$(echo $* | sed 's/^s[0-9]*_d//'); \
+		$(PYTHON) dv/py/channel.py --case dv/tests/cases/static_rotation.json --ns $(LINK_NS) --seed $$seed \
+			--rotation-deg $$degrees --out $(@D)/$* > $(@D)/$*/generator.log 2>&1 && \
+		$(LINK_MODEL) $(@D)/$* +unit_coef > $@.tmp 2>&1; mv $@.tmp $@
+
+# A run that dies leaves no pass line and counts as failed
+link-model:
+	-@$(MAKE) --no-print-directory -k $(LINK_RESULTS)
+	@failed=0; for run in $(LINK_RUNS); do \
+		if grep -q "^link_model: pass" $(LINK_DIR)/$$run.result 2>/dev/null; then echo "pass $$run"; \
+		else echo "FAIL $$run"; failed=1; fi; \
+		grep -h "TRACK after\|in TRACK" $(LINK_DIR)/$$run.result 2>/dev/null | sed 's/^link_model: /  /'; \
+	done; exit $$failed
+
 # The whole block's bit-true model beside the design
 $(ACCEPT_BITTRUE): dv/accept/bittrue.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
 	@mkdir -p $(@D)

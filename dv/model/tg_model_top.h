@@ -94,6 +94,7 @@ class TopModel {
   const std::vector<TopBeat>& beats() const { return beats_; }
   const TopTrace& trace() const { return trace_; }
   const SeqModel& seq() const { return seq_; }
+  const MimoModel& mimo() const { return mimo_; }
   bool unsupported() const { return !unsupported_.empty(); }
   const std::string& unsupported_reason() const { return unsupported_; }
 

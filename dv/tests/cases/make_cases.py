@@ -28,6 +28,8 @@ CASES = {
     "backpressure_in": dict(QUIET, cycles=60000),
     "backpressure_out": dict(QUIET, cycles=60000),
     "smoke": dict(QUIET, cycles=8192, ns128={"cycles": 8192}),
+    # The static channel of make link-model, which gives each run its own rotation
+    "static_rotation": dict(QUIET, snr_db=22.0, rotation="angle", cycles=40000, bench="clean"),
 }
 
 # Recovery cases: the event starts at cycle 20,000, well after the clean channel reaches TRACK.

@@ -60,6 +60,7 @@ The status of each feature is kept in the known-issues list below.
 | `make synth` | full-size synthesis at NS = 128, one resumable stage per unit, with a table of cells, area, slack, wall time and peak memory (outside CI) |
 | `make full-top`, `make full-rate` | the testbench at NS = 128 on the clean 10,000 ps/nm channel, and its simulation rate (outside CI) |
 | `make unit-cdc NS=128` | the tg_cdc testbench at full size (outside CI) |
+| `make link-model` | twelve cold starts of the whole-block bit-true model alone at NS = 128 on static clean channels with rotations up to 0.5 rad, each to TRACK within 60,000 cycles and held to the end (outside CI) |
 | `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8 |
 | `make gate-test` | tg_top synthesized flat at NS = 8, its netlist taken from X through reset (control outputs known) and run on the `clean` test (outside CI) |
 
