@@ -638,8 +638,11 @@ not in the design.
 
 The unit elaborates and passes lint at NS = 8, 16 and 128, and its tests run at NS = 8.
 
-The level floor only acts from NS = 32, where no unit test runs. ``make link-model`` checks it at
-NS = 128 with the whole-block bit-true model alone. Each of its twelve runs is a cold start with
+The level floor only acts from NS = 32, where no unit test runs. ``make mcheck-mimo NS=32
+SEED=1`` compares the unit with its bit-true model there, and its per-tap configurations
+(``cfg_step_min`` of 2 to 4) start and stop the levels at the floor of 48. It passes all 96
+checks. ``make link-model`` checks the floor at NS = 128 with the whole-block bit-true model
+alone. Each of its twelve runs is a cold start with
 the register reset values and unit CD coefficients on a static clean DP-QPSK channel (22 dB, no
 offset or linewidth, 40,000 cycles) with its own seed and a rotation between 0 and 0.5 rad. A run
 passes when TRACK comes within 60,000 cycles of ENABLE and the link then holds it with

@@ -32,7 +32,8 @@ module tg_mimo_step #(
   // From four blocks per update on, the loop delay spans about five updates. The sign test then
   // misses the loop's own oscillation, so the levels stop at a floor that keeps it damped.
   localparam NSYM = `TG_NSYM(NS);
-  localparam [LW-1:0] LEVEL_FLOOR = (NSYM >= 16) ? 8 * (4 + $clog2(NSYM / 4)) : 0;
+  localparam integer LEVEL_FLOOR_I = (NSYM >= 16) ? 8 * (4 + $clog2(NSYM / 4)) : 0;
+  localparam [LW-1:0] LEVEL_FLOOR = LEVEL_FLOOR_I[LW-1:0];
 
   // Mantissas round(256 * 2^(-f/8))
   function [MW-1:0] mantissa;
@@ -54,7 +55,7 @@ module tg_mimo_step #(
   // Level bounds
   wire [LW-1:0] level_set_min = {cfg_step_min, 3'd0};
   wire [LW-1:0] level_set_max = {cfg_step_max, 3'd0};
-  wire [LW-1:0] level_min = (level_set_min < LEVEL_FLOOR) ? LEVEL_FLOOR : level_set_min;
+  wire [LW-1:0] level_min = (level_set_min > LEVEL_FLOOR) ? level_set_min : LEVEL_FLOOR;
   wire [LW-1:0] level_max = (level_set_max < level_min) ? level_min : level_set_max;
   wire [LW-1:0] level_start = ({cfg_mu_shift, 3'd0} < level_min) ? level_min :
       ({cfg_mu_shift, 3'd0} > level_max) ? level_max : {cfg_mu_shift, 3'd0};
