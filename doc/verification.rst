@@ -1309,6 +1309,13 @@ half-symbol DGD. ``pol_cold_45`` can run at NS = 128 as it stands. Its DGD is gi
 and the state timeouts that the testbench checks, its 66,000 cycles and the lock limit of
 60,000 cycles are counted in cycles, which hold 16 times as many symbols as at NS = 8.
 
+Without the testbench, ``make link-model`` runs the whole-block bit-true model alone at NS = 128.
+It plays the testbench's programming sequence with unit CD coefficients on twelve static clean
+channels (case ``static_rotation``, DP-QPSK at 22 dB, 40,000 cycles, seeds 1 to 12 with rotations
+up to 0.5 rad) and fails unless every run reaches TRACK within 60,000 cycles of ENABLE and holds
+it with ``mimo_lock`` high. Its results and what it found are in the tg_mimo document, under
+Verification. The model's beats are not compared with the design there.
+
 
 Running
 -------

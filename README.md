@@ -91,6 +91,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | result | figure | measured by |
 |---|---|---|
 | clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,232; 14,558,292 payload bits with no error; 917 superframes with tlast every 63 beats; no suspect beat after lock; 113 cycles/s. Measured on the RTL before the new lock detector of tg_tr, the loss-of-signal changes and the tg_cdc and tg_mimo timing changes were merged, and not run again since | `make full-top` |
+| static clean DP-QPSK channels at NS = 128 in the whole-block bit-true model alone (22 dB, unit CD coefficients, rotations up to 0.5 rad, 12 seeds of 40,000 cycles) | 12 of 12 cold starts reach TRACK 8,719 to 9,445 cycles after ENABLE and hold it with `mimo_lock` high, mean tg_mimo metric 289 to 380 in TRACK; with the per-tap levels allowed down to 48 one run bursts and goes cold | `make link-model` |
 | testbench build at NS = 128 (flat, four to six compilers) | on the earlier RTL 61 to 65 min wall at a load of 20 to 32 on 8 cores (4,514 s user and 199 s system CPU), peak 4.77 GB, over the 45-minute budget. On the RTL with the determinant detector and the best-count hunt the translation holds 6.8 to 6.9 GB for about 15 minutes, and the shared machine's out-of-memory handler stopped it four times, so the build has not finished | `make top-build NS=128` |
 | simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
