@@ -495,8 +495,10 @@ edge_qpsk_pos_run     12 of        as qam16_swap_conj, here a quarter turn on bo
                                    beat.
 ===================== ============ =====================================================
 
-At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,008 beats are
-equal, and so is every vector that tg_mimo, tg_foe and tg_cpr leave.
+At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,196 beats are
+equal, and so is every vector that tg_mimo, tg_foe and tg_cpr leave. This needs the model's reset
+values of ``MIMO_STEP`` to grow with NS as the interface specification gives them. With the
+NS = 8 values, 13,165 of the 394,744 symbols of the same run differed, from the first beat on.
 
 ``make accept-ci`` gave the same beats in every run that sends any (acquire_01 and acquire_02,
 slips_01, los_01 and sweep_01), and in the three sweep runs that never reach TRACK the model
