@@ -638,7 +638,9 @@ Unit configuration registers
 
 All are RW and shadowed. The field meanings are in each unit's specification under the port
 name given. ``mimo_cfg_step_min`` and ``mimo_cfg_step_max`` bound tg_mimo's per-tap steps, which
-are on with the reset values (2 below 12).
+are on with the reset values (2 below 12 at NS = 8). From NS = 32 tg_mimo also keeps every
+per-tap step exponent at or above ``4 + log2(NS/8)`` (8 at NS = 128), so a smaller
+``mimo_cfg_step_min`` acts as that value.
 
 .. list-table::
    :header-rows: 1
