@@ -496,8 +496,10 @@ edge_qpsk_pos_run     12 of        as qam16_swap_conj, here a quarter turn on bo
                                    beat.
 ===================== ============ =====================================================
 
-At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,008 beats are
-equal, and so is every vector that tg_mimo, tg_foe and tg_cpr leave.
+At NS = 16 with seed 2 (``make bittrue-top NS=16 SEED=2 TEST=clean``) the 28,196 beats are
+equal, and so is every vector that tg_mimo, tg_foe and tg_cpr leave. This needs the model's reset
+values of ``MIMO_STEP`` to grow with NS as the interface specification gives them. With the
+NS = 8 values, 13,165 of the 394,744 symbols of the same run differed, from the first beat on.
 
 ``make accept-ci`` gave the same beats in every run that sends any (acquire_01 and acquire_02,
 slips_01, los_01 and sweep_01), and in the three sweep runs that never reach TRACK the model
@@ -1524,6 +1526,13 @@ and the build should be started only where that much stays free for the whole tr
 half-symbol DGD. ``pol_cold_45`` can run at NS = 128 as it stands. Its DGD is given in symbols,
 and the state timeouts that the testbench checks, its 66,000 cycles and the lock limit of
 60,000 cycles are counted in cycles, which hold 16 times as many symbols as at NS = 8.
+
+Without the testbench, ``make link-model`` runs the whole-block bit-true model alone at NS = 128.
+It plays the testbench's programming sequence with unit CD coefficients on twelve static clean
+channels (case ``static_rotation``, DP-QPSK at 22 dB, 40,000 cycles, seeds 1 to 12 with rotations
+up to 0.5 rad) and fails unless every run reaches TRACK within 60,000 cycles of ENABLE and holds
+it with ``mimo_lock`` high. Its results and what it found are in the tg_mimo document, under
+Verification. The model's beats are not compared with the design there.
 
 
 Running
