@@ -601,11 +601,32 @@ over 64 vectors and compared with the block magnitude ``M`` used for the normali
    C    = C - (C >>> 6) + Re Q_v                    42-bit signed, reset 0
    cn   = sat((C >>> 6) >>> s, -32767, 32767)
    dn   = min(((M >> 2) >> s), 1023)
-   on   = cn * 65536 >= dn * cfg_lock_on
-   off  = cn * 65536 <  dn * cfg_lock_off
+   tone = (M >> 2) >= 2^20
+   on   = tone && cn * 65536 >= dn * cfg_lock_on
+   off  = !tone || cn * 65536 < dn * cfg_lock_off
 
 The ratio is near 0.7 to 0.9 while locked and near zero while the clock slips, whatever the level,
-the polarization state, the DGD and the PDL. At 12 dB and NS = 8, however, the smoothed in-phase
+the polarization state, the DGD and the PDL. An input without a clock tone, such as an unmodulated
+carrier or a dead input, leaves both sums near zero, and their ratio is then decided by rounding
+(with ``cn = dn = 0`` the lock-on test holds). ``tone`` is the floor that keeps such an input from
+locking. Below it the ratio counts as unsteady.
+
+The floor of ``2^20`` (about 1.05 x 10^6) sits 7.4 dB below ``|Q|`` of the weakest legal signal.
+tg_ingress delivers 512 per component for any ADC RMS of at least 4 LSB, which every input above
+the loss-of-signal level has, and there ``|Q|`` on time is ``1.13 x 10^7`` (see The determinant).
+The worst 6 dB PDL state takes it to 0.642 of that, and at 12 dB SNR the signal carries 0.89 of the
+power at two samples per symbol, which takes ``Q`` to 0.79 (a filter ahead of us can only raise
+it), so the weakest signal gives about ``5.7 x 10^6``. The smallest ``M >> 2`` seen under lock in
+a trace every 256 cycles is ``4.95 x 10^6`` at 12 dB (``make top-test NS=8 TEST=operating_neg
+SEED=1 ARGS=+trace=256``) and ``5.5 x 10^6`` with 6 dB PDL at half-symbol DGD (``TEST=pol_cold_45_pdl6``).
+An unmodulated carrier with one ADC LSB of noise under a level of 40 LSB reaches at most
+``4.8 x 10^5``, and one near 0 Hz with quantization noise alone at most 2 (``make unit-tr NS=8``,
+tests no_clock_tone and no_clock_tone_quiet). White noise gives large random tones, so its ``M``
+is far above the floor, and there the ratio itself stays near zero. With ``cfg_gsop_en = 0``
+tg_ingress passes eight times the ADC level, and because ``|Q|`` goes with the fourth power of the
+level, the weakest signal then clears the floor only from about 42 ADC LSB RMS per component.
+
+At 12 dB and NS = 8, however, the smoothed in-phase
 part crosses the release level for a few tens of vectors at a time, so both decisions need a run
 of 48 agreeing comparisons. ``cn`` and ``dn`` are formed when vector v + 25
 arrives, the products when v + 26 arrives and the comparisons when v + 27 arrives. A lock decision
@@ -644,13 +665,14 @@ therefore only holds the lock and never raises it. Per vector, with blocks of ``
 made when vector n arrives uses ``aon`` and ``aoff`` of vector n - 23. No sum can overflow at the
 supported sizes.
 
-With ``warm`` the number of decisions since reset, restart or the last loss that were made while
-``seq_freewheel`` was low (saturating at 256):
+With ``warm`` the number of decisions made while ``seq_freewheel`` was low since reset, restart,
+the last loss or the last decision made while ``seq_freewheel`` was high (saturating at 256):
 
 .. code-block:: text
 
    son  = on  ? min(son + 1, 48) : 0               at every decision
    soff = off ? min(soff + 1, 48) : 0
+   warm = seq_freewheel ? 0 : min(warm + 1, 256)    at every decision without a fall
    run  = seen ? 8 : 48
    rise = !tr_lock && warm >= 256 && pm >= 16 && son == 48
    fall = tr_lock && (pm < 16 || (soff >= run && aoff) || seq_freewheel)
@@ -665,8 +687,10 @@ this lets it fall before the carrier stages have used up their fallbacks, so the
 over instead of going cold (``make top-test NS=8 TEST=timing_loss``). Where the contrast never
 rose (a rotation near 45 degrees, half-symbol DGD) the run stays at 48.
 
-A freewheel command drops the lock because the metric is held through it, so a warm restart after a loss of
-signal locks only on the returning signal, at least 256 vectors after the command ends. tg_seq
+A freewheel command drops the lock and clears ``warm`` at every decision it covers, whether the
+lock was up or down when it came, because the metric is held through it. A warm restart after a
+loss of signal therefore locks only on the returning signal, at least 256 vectors after the
+command ends. tg_seq
 commands it in LOS_HOLD only, so that the metric keeps running in HOLDOVER and the lock can return
 there.
 ``cfg_lock_off`` must be below ``cfg_lock_on``, and the recommended values are 32768 (0.5) and
@@ -827,6 +851,14 @@ overflow, and that the loop only moves on a valid vector.
    * - lock_loss_freewheel
      - lock, ``f`` frozen under ``seq_freewheel`` (which also drops the lock), suspect inputs
        flagged, timing loss on a dead signal with ``f`` held in holdover, and relock
+   * - no_clock_tone, no_clock_tone_quiet
+     - 8,000 vectors of an unmodulated carrier on both polarizations at the nominal level, at
+       0.7 and 1.1 GHz with noise of one ADC LSB under a level of 40 and 30 LSB, and at 100 kHz
+       with quantization noise alone: the lock never rises
+   * - warm_restart
+     - a dead input with the lock down, then ``seq_freewheel`` for 450 vectors, under which the
+       clean signal returns for the last 50: the lock stays down for 256 vectors after the
+       command ends and then rises
    * - restart, reset_mid_traffic
      - ``seq_restart`` or ``rst_n`` under traffic: quiet outputs during the command, then exactly
        the behaviour after the first reset, with a vector in the first cycle after it

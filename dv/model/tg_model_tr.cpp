@@ -27,6 +27,8 @@ constexpr int kPowerDelay = 23;
 constexpr int kHalfStage = 25;
 constexpr int kHalfDecisionDelay = 26;
 constexpr int kLockRun = 48;
+// Smoothed block magnitude of Q below which no clock tone is taken to be present
+constexpr int64_t kToneFloor = int64_t(1) << 20;
 constexpr int kConfirmRun = 8;
 constexpr int kContrastDelay = 23;
 constexpr int kSinglePeriodDelay = 3;
@@ -309,6 +311,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     norm_used_[1] = normalization();
     st.cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
     st.dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
+    st.tone = (magnitude_ >> 2) >= kToneFloor;
 
     // Single-period term of the sum tone, joining the determinant three vectors later. Its level,
     // shift and start come from M one vector later than the shift of q, so a block completed by
@@ -333,8 +336,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   // Lock thresholds as they are when vector v + 26 arrives
   if (n >= kLockProductStage) {
     Stage& st = stage_.at(n - kLockProductStage);
-    st.on = st.cn * 65536 >= st.dn * cfg.lock_on;
-    st.off = st.cn * 65536 < st.dn * cfg.lock_off;
+    st.on = st.tone && st.cn * 65536 >= st.dn * cfg.lock_on;
+    st.off = !st.tone || st.cn * 65536 < st.dn * cfg.lock_off;
   }
 
   // Loop filter, on the gain shifts applied one vector before
@@ -394,7 +397,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
         hold_ = false;
         ++lock_rises_;
       }
-      if (!in.freewheel) warm_ = std::min(warm_ + 1, 256);
+      warm_ = in.freewheel ? 0 : std::min(warm_ + 1, 256);
     }
   }
 

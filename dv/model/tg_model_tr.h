@@ -85,7 +85,7 @@ class TrModel {
     int64_t det = 0;      // q with S of three vectors before
     int64_t rot_n = 0;
     int64_t cn = 0, dn = 0;
-    bool on = false, off = false;
+    bool tone = false, on = false, off = false;
     int64_t pm = 0;
     int64_t as = 0, ds = 0;  // amplitude contrast and its block deviation, both >> 6
   };

@@ -101,6 +101,7 @@ TIMING_CONTRAST_DELAY = 23
 TIMING_HALF_TEST_DELAY = 26
 TIMING_SINGLE_DELAY = 3
 TIMING_LOCK_WARM = 256
+TIMING_TONE_FLOOR = 2.0 ** 20
 TIMING_HALF_RUN = 64
 
 # tg_tr sees 512 LSB RMS per component from tg_ingress, and the power-of-two normalization
@@ -245,7 +246,8 @@ class Determinant:
             self.block_sum = 0j
             self.block_count = 0
         self.coherence += q.real - self.coherence / 64
-        ratio = self.coherence / 64 / max(magnitude / 4, 1e-30)
+        # Below the tone floor there is no clock tone, and the ratio counts as zero
+        ratio = self.coherence / 64 / magnitude * 4 if magnitude / 4 >= TIMING_TONE_FLOOR else 0.0
         return detector, wrong, ratio
 
     def amplitude(self, value):

@@ -486,8 +486,8 @@ module tg_tr #(
       .unsteady(amplitude_unsteady)
   );
 
-  // Decisions. A freewheel command drops the lock, and warm-up only counts outside it, because
-  // the metric is held then and a warm restart must see the returning signal before it locks.
+  // Decisions. A freewheel command drops the lock and restarts the warm-up, because the metric
+  // is held then and a warm restart must see the returning signal before it locks.
   // While timing is locked and the equalizer is not, a sum tone that points half a symbol away
   // for 64 decisions in a row steps the NCO by one sample.
   reg [8:0] warm_reg;
@@ -551,7 +551,9 @@ module tg_tr #(
           lock_reg <= 1'b1;
           hold_reg <= 1'b0;
         end
-        if (warm_reg < WARM && !seq_freewheel) begin
+        if (seq_freewheel) begin
+          warm_reg <= 9'd0;
+        end else if (warm_reg < WARM) begin
           warm_reg <= warm_reg + 9'd1;
         end
       end

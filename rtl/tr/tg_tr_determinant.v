@@ -48,6 +48,7 @@ module tg_tr_determinant #(
   localparam [MEAN_W-1:0] DN_MAX = (1 << DN_W) - 1;
   localparam SINGLE_W = 2 * TONE_W + 2;
   localparam ROOT_EXTRA = 2;
+  localparam TONE_FLOOR_LOG = 20;
 
   genvar k;
   integer n;
@@ -387,6 +388,7 @@ module tg_tr_determinant #(
 
   reg signed [TONE_W-1:0] coherent25_reg;
   reg wrong25_reg;
+  reg tone25_reg;
 
   wire signed [MEAN_W-1:0] coherent_shifted = coherent_mean >>> shift_reg;
   wire [MEAN_W-1:0] magnitude_shifted = magnitude_mean >> shift_reg;
@@ -401,12 +403,15 @@ module tg_tr_determinant #(
         (coherent_shifted < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : coherent_shifted[TONE_W-1:0];
     magnitude25_reg <= (magnitude_shifted > DN_MAX) ? DN_MAX[DN_W-1:0] : magnitude_shifted[DN_W-1:0];
     wrong25_reg <= negative24_reg && ({{(MEAN_W - PROD_W) {1'b0}}, square24_reg} >= (magnitude_mean >> 2));
+    tone25_reg <= |magnitude_mean[MEAN_W-1:TONE_FLOOR_LOG];
   end
 
-  // Stages 26 and 27: threshold products and the comparisons
+  // Stages 26 and 27: threshold products and the comparisons. Below the tone floor the ratio
+  // of two near-zero sums means nothing, so it counts as unsteady.
   reg signed [TONE_W+16:0] level26_reg;
   reg [DN_W+15:0] on26_reg;
   reg [DN_W+15:0] off26_reg;
+  reg tone26_reg;
   reg steady27_reg;
   reg unsteady27_reg;
 
@@ -414,8 +419,11 @@ module tg_tr_determinant #(
     level26_reg <= $signed({coherent25_reg, 17'd0}) >>> 1;
     on26_reg <= magnitude25_reg * lock_on;
     off26_reg <= magnitude25_reg * lock_off;
-    steady27_reg <= level26_reg >= $signed({{(TONE_W - DN_W + 1) {1'b0}}, on26_reg});
-    unsteady27_reg <= level26_reg < $signed({{(TONE_W - DN_W + 1) {1'b0}}, off26_reg});
+    tone26_reg <= tone25_reg;
+    steady27_reg <= tone26_reg &&
+        (level26_reg >= $signed({{(TONE_W - DN_W + 1) {1'b0}}, on26_reg}));
+    unsteady27_reg <= !tone26_reg ||
+        (level26_reg < $signed({{(TONE_W - DN_W + 1) {1'b0}}, off26_reg}));
   end
 
   assign detector_live = live_reg[5];

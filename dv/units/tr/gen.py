@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 RMS_LEVEL = 512.0
+SYMBOL_RATE_HZ = 64 * 533.333333e6
 
 
 def raised_cosine(t, beta):
@@ -61,6 +62,20 @@ def stream(rng, nsamples, ppm, delay, snr_db=None, rotation_deg=None, step=None)
     for index, wave in enumerate(pols):
         out[:, index, 0] = np.clip(np.round(wave.real * scale), -2048, 2047)
         out[:, index, 1] = np.clip(np.round(wave.imag * scale), -2048, 2047)
+    return out
+
+
+def tone_stream(rng, nsamples, freqs_hz, noise_rms):
+    """A carrier without modulation on each polarization, at the level tg_ingress delivers, with
+    white Gaussian noise of noise_rms per component (one ADC LSB under a CW of 40 and 30 LSB)."""
+    rate = 2.0 * SYMBOL_RATE_HZ
+    out = np.zeros((nsamples, 2, 2), dtype=np.int16)
+    for index, (freq, sigma) in enumerate(zip(freqs_hz, noise_rms)):
+        phase = 2.0 * np.pi * freq / rate * np.arange(nsamples) + rng.uniform(-np.pi, np.pi)
+        wave = RMS_LEVEL * np.sqrt(2.0) * np.exp(1j * phase)
+        wave = wave + sigma * (rng.standard_normal(nsamples) + 1j * rng.standard_normal(nsamples))
+        out[:, index, 0] = np.clip(np.round(wave.real), -2048, 2047)
+        out[:, index, 1] = np.clip(np.round(wave.imag), -2048, 2047)
     return out
 
 
@@ -211,6 +226,12 @@ def main():
                         os.path.join(args.out, "tr_%s.bin" % name))
                     q, sum_tone = expected_q(dgd, state, pdl_db)
                     handle.write("%s %.3f %s %.1f %.6e %.6e %.6e\n" % (name, dgd, state, pdl_db, q.real, q.imag, sum_tone))
+    # CW on both polarizations, which carries no clock tone: at 0.7 and 1.1 GHz with one ADC LSB of
+    # noise under a CW of 40 and 30 LSB at the normalized level, and near 0 Hz with quantization
+    # noise alone, where every tone is near zero
+    for name, freqs, noise in (("tone", (0.7e9, 1.1e9), (18.0, 24.0)), ("tone_quiet", (1e5, 1e5), (0.0, 0.0))):
+        tone = tone_stream(rng, 8000 * ns, freqs, noise)
+        tone.reshape(8000, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
 
 
 if __name__ == "__main__":

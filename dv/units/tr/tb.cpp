@@ -241,7 +241,7 @@ struct Model {
           lock = true;
           hold = false;
         }
-        if (warm < 256 && !ctl.freewheel) warm++;
+        warm = ctl.freewheel ? 0 : std::min(warm + 1, 256);
       }
     }
 
@@ -330,8 +330,9 @@ struct Model {
       int64_t mean = magnitude_before >> 2;
       int64_t cn = clamp((coherent_before >> 6) >> shift_before, -tone_max, tone_max);
       int64_t dn = std::min<int64_t>(mean >> shift_before, 1023);
-      steady_hist.push_back((cn << 16) >= dn * ctl.lock_on);
-      unsteady_hist.push_back((cn << 16) < dn * ctl.lock_off);
+      bool tone = mean >= (int64_t(1) << 20);
+      steady_hist.push_back(tone && (cn << 16) >= dn * ctl.lock_on);
+      unsteady_hist.push_back(!tone || (cn << 16) < dn * ctl.lock_off);
       wrong_hist.push_back(sum_negative[w] && sum_square[w] >= (mean >> 2));
     }
     if (started_before) {
@@ -894,6 +895,53 @@ void test_lock_loss_freewheel(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("lock_loss_freewheel", ok, stats_text(st, h, model) + text);
 }
 
+// A CW on both polarizations has no clock tone, and the lock must never rise on it
+void test_no_clock_tone(Vtg_tr* dut, const std::vector<Vec>& rec, const char* name) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  int64_t largest = 0;
+  auto hook = [&](long, long, Controls&) { largest = std::max(largest, model.magnitude >> 2); };
+  RunStats st = run(h, model, rec, long(rec.size()) + long(rec.size()) / 1000 + 8, ctl, 0.0, 91, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle < 0;
+  char text[160];
+  std::snprintf(text, sizeof text, ", lock rose at cycle %ld, largest M/4 %lld", st.lock_cycle,
+                static_cast<long long>(largest));
+  report(name, ok, stats_text(st, h, model) + text);
+}
+
+// Warm restart after a loss of signal that came while the lock was already down: a dead input,
+// then a freewheel command under which the signal returns. The lock must stay down for 256
+// vectors after the command ends, and then rise on the signal.
+void test_warm_restart(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  const long freewheel_from = 600, signal_from = 1000, freewheel_to = 1050, warm = 256;
+  std::vector<Vec> mod(rec.begin(), rec.begin() + std::min<size_t>(rec.size(), 6000));
+  for (long v = 0; v < signal_from && v < long(mod.size()); v++) {
+    for (int k = 0; k < g_ns; k++) {
+      mod[v].x[k] = Cplx();
+      mod[v].y[k] = Cplx();
+    }
+  }
+  long first_lock = -1;
+  auto hook = [&](long, long v, Controls& c2) {
+    c2.freewheel = v >= freewheel_from && v < freewheel_to;
+    if (first_lock < 0 && h.dut->tr_lock) first_lock = v;
+  };
+  RunStats st = run(h, model, mod, 6100, ctl, 0.0, 31, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && first_lock >= freewheel_to + warm && h.dut->tr_lock;
+  char text[160];
+  std::snprintf(text, sizeof text, ", command ends at vector %ld, lock rose at vector %ld, locked at the end %d",
+                freewheel_to, first_lock, int(h.dut->tr_lock));
+  report("warm_restart", ok, stats_text(st, h, model) + text);
+}
+
 void test_restart(Vtg_tr* dut, const std::vector<Vec>& rec, bool use_reset) {
   Harness h(dut);
   Controls ctl;
@@ -1045,7 +1093,10 @@ int main(int argc, char** argv) {
   std::vector<Vec> noisy = load_record("noisy", nvec);
   std::vector<Vec> rotated = load_record("rotated", nvec);
   std::vector<Vec> slip = load_record("slip", nvec);
-  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty()) {
+  std::vector<Vec> tone = load_record("tone", nvec);
+  std::vector<Vec> tone_quiet = load_record("tone_quiet", nvec);
+  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty() ||
+      tone.empty() || tone_quiet.empty()) {
     std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
     return 1;
   }
@@ -1066,6 +1117,11 @@ int main(int argc, char** argv) {
   if (want("bubbles")) test_bubbles(dut, zero);
   if (want("centroid")) test_centroid_term(dut, plus);
   if (want("lock")) test_lock_loss_freewheel(dut, plus);
+  if (want("tone")) {
+    test_no_clock_tone(dut, tone, "no_clock_tone");
+    test_no_clock_tone(dut, tone_quiet, "no_clock_tone_quiet");
+  }
+  if (want("warm")) test_warm_restart(dut, zero);
   if (want("grid")) test_grid(dut);
   if (want("restart")) {
     test_restart(dut, zero, false);
