@@ -30,6 +30,7 @@ constexpr int kLockRun = 48;
 // Smoothed block magnitude of Q below which no clock tone is taken to be present
 constexpr int64_t kToneFloor = int64_t(1) << 20;
 constexpr int kConfirmRun = 8;
+constexpr int kFreqMeanShift = 10;
 constexpr int kContrastDelay = 23;
 constexpr int kSinglePeriodDelay = 3;
 constexpr int kHalfRun = 64;
@@ -80,6 +81,7 @@ void TrModel::clear() {
   count_ = 0;
   pos_ = 0;
   freq_ = 0;
+  freq_mean_ = 0;
   half_pending_ = false;
   half_run_ = 0;
   gain_prop_ = gain_integral_ = 0;
@@ -349,7 +351,9 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   int64_t rotation = n >= kRotationDelay ? stage_.at(n - kRotationDelay).rot_n >> std::max(12 - 2 * levels_, 0) : 0;
   bool outward = (rotation < 0 && freq_ >= 8192) || (rotation >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : rotation;
-  int64_t freq_next = freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
+  int64_t freq_next = in.freewheel ? freq_mean_ >> kFreqMeanShift
+                                   : freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
+  if (!freewheel) freq_mean_ += freq_ - (freq_mean_ >> kFreqMeanShift);
 
   // The half-symbol step of the previous vector's decision moves the new position by one sample
   pos_ = pos_ + pairs * step - (int64_t(ns_) << 24) - prop;

@@ -110,6 +110,7 @@ class TrModel {
   long count_ = 0;
   int64_t pos_ = 0;
   int64_t freq_ = 0;
+  int64_t freq_mean_ = 0;  // integrator mean that a loss of signal freewheels on
   Vector previous_x_, previous_y_;
   bool half_pending_ = false;
   int half_run_ = 0;

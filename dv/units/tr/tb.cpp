@@ -77,7 +77,7 @@ struct Model {
   static constexpr int kWrongLag = 26;
   static constexpr int kAmplitudeLag = 23;
   int ns, nsym, log_nsym, smooth_shift, block_log;
-  int64_t pos = 0, pos_before = 0, freq = 0;
+  int64_t pos = 0, pos_before = 0, freq = 0, freq_mean = 0;
   std::vector<int64_t> err_hist, turn_hist, ps_hist;
   std::vector<bool> steady_hist, unsteady_hist, wrong_hist;
   // Amplitude contrast, which only holds the lock
@@ -210,7 +210,8 @@ struct Model {
     int64_t turn = n >= kTurnLag ? turn_hist[n - kTurnLag] : 0;
     bool outward = (turn < 0 && freq >= 8192) || (turn >= 0 && freq <= -8192);
     if (lock_before || outward) turn = 0;
-    int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+    int64_t freq_next = ctl.freewheel ? freq_mean >> 10 : fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+    if (!fw) freq_mean += freq - (freq_mean >> 10);
 
     // Lock decision from the metric of vector n - 28 and the power of vector n - 23, and the
     // half-symbol test while timing is locked and the equalizer is not
@@ -942,6 +943,61 @@ void test_warm_restart(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("warm_restart", ok, stats_text(st, h, model) + text);
 }
 
+// A loss of signal while locked: the input goes dead under a freewheel command for 4,000 vectors
+// and returns on the same clock. The NCO runs on the integrator mean through the loss, so the
+// symbol instants it lays out as the signal returns may drift by at most 0.1 sample from those
+// laid out as the command began. On the last integrator value the loop noise at 12 dB (thousands
+// of LSB at NS = 8) would move them by a large part of a symbol.
+void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  const long dead_from = 16000, dead_to = 20000, span = 30;
+  std::vector<Vec> mod(rec.begin(), rec.begin() + std::min<size_t>(rec.size(), dead_to + 100));
+  for (long v = dead_from; v < dead_to && v < long(mod.size()); v++) {
+    for (int k = 0; k < g_ns; k++) {
+      mod[v].x[k] = Cplx();
+      mod[v].y[k] = Cplx();
+    }
+  }
+  bool locked_before = false;
+  size_t marks[4] = {};
+  int32_t freq_before = 0, freq_held = 0;
+  auto hook = [&](long, long v, Controls& c2) {
+    c2.freewheel = v >= dead_from - 10 && v < dead_to + span;
+    if (v == dead_from - 11) {
+      locked_before = h.dut->tr_lock;
+      freq_before = int32_t(h.dut->tr_freq);
+    }
+    if (v == dead_from + 10) freq_held = int32_t(h.dut->tr_freq);
+    if (v == dead_from) marks[0] = model.position.size();
+    if (v == dead_from + span) marks[1] = model.position.size();
+    if (v == dead_to) marks[2] = model.position.size();
+    if (v == dead_to + span) marks[3] = model.position.size();
+  };
+  RunStats st = run(h, model, mod, dead_to + 200, ctl, 0.0, 33, hook);
+  auto mean_offset = [&](size_t from, size_t to) {
+    double sum = 0.0;
+    for (size_t k = from; k < to; k++) {
+      double phase = model.position[k] / 2.0 * (1.0 + 200e-6) + 0.23;
+      sum += 2.0 * (phase - std::floor(phase + 0.5));
+    }
+    return to > from ? sum / double(to - from) : 1e9;
+  };
+  double start = mean_offset(marks[0], marks[1]);
+  double back = mean_offset(marks[2], marks[3]);
+  double drift = back - start - 2.0 * std::floor((back - start + 1.0) / 2.0);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && std::fabs(drift) < 0.1;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                ", locked before %d, freq %d before and %d in freewheel, offset %.3f sample as the command began, "
+                "%.3f at the return",
+                int(locked_before), freq_before, freq_held, start, back);
+  report("los_phase", ok, stats_text(st, h, model) + text);
+}
+
 void test_restart(Vtg_tr* dut, const std::vector<Vec>& rec, bool use_reset) {
   Harness h(dut);
   Controls ctl;
@@ -1122,6 +1178,7 @@ int main(int argc, char** argv) {
     test_no_clock_tone(dut, tone_quiet, "no_clock_tone_quiet");
   }
   if (want("warm")) test_warm_restart(dut, zero);
+  if (want("los")) test_los_phase(dut, noisy);
   if (want("grid")) test_grid(dut);
   if (want("restart")) {
     test_restart(dut, zero, false);
