@@ -91,9 +91,10 @@ tg_tr                   the determinant detector: the four clock tones per vecto
                         three vectors later; the PI loop per vector in tg_tr's units with the
                         gain shifts of ``TR_LOOP``, the loop delay of 27 vectors and the
                         tap-centroid term with the default weight of 16 while the equalizer
-                        is locked; the lock on the coherence of ``Q`` held by the amplitude
-                        contrast, with its runs; and the half-symbol test and step while the
-                        equalizer is not locked, with the smoothers negated after a step
+                        is locked; the lock on the coherence of ``Q`` above its tone floor,
+                        held by the amplitude contrast, with its runs; and the half-symbol test
+                        and step while the equalizer is not locked, with the smoothers negated
+                        after a step
 tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the spike of
                         4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
                         rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
@@ -818,7 +819,8 @@ event every few hundred cycles), and here it falls again 9 cycles into EQUALIZE,
 HOLDOVER of 258 cycles. The warm restart needs two things. tg_ingress drops the GSOP
 results taken from the receiver noise during the loss, so the warm restart starts from the
 matrices of before it, and tg_tr unmutes its proportional path when the sequencer's freewheel
-ends during its own hold, so the loop can pull the timing phase in again with the held frequency.
+ends during its own hold, so the loop can pull the timing phase in again with the frequency held
+at its mean.
 
 The drift, timing-loss and loss-of-signal tests run 86,000 to 150,000 cycles each and stay out of
 CI. They are listed as comments in the regression list and run with ``make top-test``.

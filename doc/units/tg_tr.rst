@@ -331,11 +331,11 @@ figures below (``make synth-unit DESIGN=tg_tr NS=8``, slow corner).
      - 27,050
      - 21,981
    * - determinant
-     - 196,614
-     - 36,970
-     - 29,998
+     - 195,716
+     - 37,001
+     - 29,868
 
-The determinant thus adds 36% to the unit at NS = 8. It was not synthesized at NS = 128.
+The determinant thus adds 35% to the unit at NS = 8. It was not synthesized at NS = 128.
 
 Normalization and detector output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
