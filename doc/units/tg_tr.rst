@@ -614,19 +614,20 @@ carrier or a dead input, leaves both sums near zero, and their ratio is then dec
 locking. Below it the ratio counts as unsteady.
 
 The floor of ``2^20`` (about 1.05 x 10^6) sits 7.4 dB below ``|Q|`` of the weakest legal signal.
-tg_ingress delivers 512 per component for any ADC RMS of at least 4 LSB, which every input above
-the loss-of-signal level has, and there ``|Q|`` on time is ``1.13 x 10^7`` (see The determinant).
-The worst 6 dB PDL state takes it to 0.642 of that, and at 12 dB SNR the signal carries 0.89 of the
-power at two samples per symbol, which takes ``Q`` to 0.79 (a filter ahead of us can only raise
-it), so the weakest signal gives about ``5.7 x 10^6``. The smallest ``M >> 2`` seen under lock in
-a trace every 256 cycles is ``4.95 x 10^6`` at 12 dB (``make top-test NS=8 TEST=operating_neg
-SEED=1 ARGS=+trace=256``) and ``5.5 x 10^6`` with 6 dB PDL at half-symbol DGD (``TEST=pol_cold_45_pdl6``).
-An unmodulated carrier with one ADC LSB of noise under a level of 40 LSB reaches at most
-``4.8 x 10^5``, and one near 0 Hz with quantization noise alone at most 2 (``make unit-tr NS=8``,
-tests no_clock_tone and no_clock_tone_quiet). White noise gives large random tones, so its ``M``
-is far above the floor, and there the ratio itself stays near zero. With ``cfg_gsop_en = 0``
-tg_ingress passes eight times the ADC level, and because ``|Q|`` goes with the fourth power of the
-level, the weakest signal then clears the floor only from about 42 ADC LSB RMS per component.
+tg_ingress delivers 512 per component for any ADC RMS of at least 4 LSB, far below the 22.6 LSB per
+lane at which a loss of signal ends with the reset ``ING_LOS``, and there ``|Q|`` on time is ``1.13
+x 10^7`` (see The determinant). The worst 6 dB PDL state takes it to 0.642 of that, and at 12 dB SNR
+the signal carries 0.89 of the power at two samples per symbol, which takes ``Q`` to 0.79 (a filter
+ahead of us can only raise it), so the weakest signal gives about ``5.7 x 10^6``. The smallest ``M
+>> 2`` seen under lock in a trace every 256 cycles is ``4.95 x 10^6`` at 12 dB (``make top-test NS=8
+TEST=operating_neg SEED=1 ARGS=+trace=256``) and ``5.5 x 10^6`` with 6 dB PDL at half-symbol DGD
+(``TEST=pol_cold_45_pdl6``). An unmodulated carrier with one ADC LSB of noise under a level of 40
+LSB reaches at most ``4.8 x 10^5``, and one near 0 Hz with quantization noise alone at most 2
+(``make unit-tr NS=8``, tests no_clock_tone and no_clock_tone_quiet). White noise gives large random
+tones, so its ``M`` is far above the floor, and there the ratio itself stays near zero. With
+``cfg_gsop_en = 0`` tg_ingress passes eight times the ADC level, and because ``|Q|`` goes with the
+fourth power of the level, the weakest signal then clears the floor only from about 42 ADC LSB RMS
+per component.
 
 At 12 dB and NS = 8, however, the smoothed in-phase
 part crosses the release level for a few tens of vectors at a time, so both decisions need a run
