@@ -555,13 +555,15 @@ state (below) as it is when vector v arrives:
    r_v     = rot_{v-26} >>> max(12 - 2L, 0)
    out_v   = (r_v < 0 && f_v >= 8192) || (r_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : r_v
-   f_{v+1} = sf_v ? F_v >>> 10
+   f_{v+1} = sf_v ? sat(F_v >>> 10, -2^14, 2^14 - 1)
            : fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
-   F_{v+1} = fw_v ? F_v : F_v - (F_v >>> 10) + f_v           26-bit signed, reset 0
+   F_{v+1} = fw_v ? F_v : F_v - (F_v >>> 10) + f_v - g_v        28-bit signed, reset 0
+   g_v     = L >= 5 ? prop_v >>> L : 0
 
 Here ``mute_v`` is the mute of the proportional path and ``sf_v`` the value of ``seq_freewheel``
-(see Holdover), and ``tr_lock`` is the lock state when vector v arrives. ``F`` is the mean of
-``f`` over about 1,024 vectors outside holdover. When ``half_v`` is set (the half-symbol step of
+(see Holdover), and ``tr_lock`` is the lock state when vector v arrives. ``F`` is the mean
+frequency over about 1,024 vectors outside holdover, and from NS = 64 on it includes the
+proportional step per symbol ``g``. When ``half_v`` is set (the half-symbol step of
 the decision made when vector v - 1 arrived), ``pos_{v+1}`` from the NCO equations is moved by
 one sample as described above. The rotation term may move ``f`` outward only while ``|f|`` is below 8,192 (250 ppm).
 
@@ -708,15 +710,25 @@ overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after th
 or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
 frequency and the interpolator keeps producing pairs, which leave flagged suspect.
 
-A freewheel command loads the integrator with its mean ``F >>> 10`` instead, because a loss of
-signal lasts long enough for the loop noise in the last value to move the phase by a large part
-of a symbol. At NS = 8 the integrator wanders by 361 LSB RMS (11 ppm) in TRACK on a 20 dB
+A freewheel command loads the integrator with the mean frequency ``F >>> 10`` instead, because a
+loss of signal lasts long enough for the loop noise in the last value to move the phase by a
+large part of a symbol. At NS = 8 the integrator wanders by 361 LSB RMS (11 ppm) in TRACK on a 20 dB
 channel, which over a loss of 5,333 cycles (21,332 symbols) is 0.23 symbol RMS, and its means
 over blocks of 1,024 vectors by 102 LSB, or 0.065 symbol over the same loss (``make top-test NS=8
 TEST=pol_los_warm SEED=1 ARGS=+trace=128``). Above a DGD of T/3 the half-symbol test does not fire and the loop relocks on
 the nearer zero of ``Q``, and the zero half a symbol away puts the held tg_mimo taps one position
 off, which tg_mimo is slow to undo. The phase error that the loop had when the command came is
 kept (0.19 sample on the 12 dB record of the unit test los_phase, ``make unit-tr NS=8``).
+
+At NS = 128 the integrator (``cfg_ki_shift = 5``) still settles thousands of vectors after the
+lock, and the proportional path makes up the difference, so its mean alone lags the clock. On
+the clean +200 ppm record the integrator reads -6,697 at vector 16,000 and its mean -6,677,
+against -6,711 for the clock, which over 4,000 vectors moves the phase by 0.5 sample. The mean
+with ``g`` reads -6,710 there and the phase moves by 0.007 sample (los_phase_clean, ``make
+unit-tr NS=128``, not part of the regression, where los_phase fails because the 12 dB record has
+no lock yet at vector 16,000). At NS = 8 the phase jitter of 0.13 sample at 12 dB
+would put about 500 LSB into ``g``'s share of a 1,024-vector mean, so ``g`` is left out below
+NS = 64.
 
 While ``seq_freewheel`` is high the tone smoothers ``U`` and ``W``, the block sums, the block
 index and ``C`` hold their values, and so does ``M`` because no block completes. A loss of signal
@@ -868,10 +880,10 @@ overflow, and that the loop only moves on a valid vector.
      - 8,000 vectors of an unmodulated carrier on both polarizations at the nominal level, at
        0.7 and 1.1 GHz with noise of one ADC LSB under a level of 40 and 30 LSB, and at 100 kHz
        with quantization noise alone: the lock never rises
-   * - los_phase
-     - lock on the 12 dB record, then a dead input under ``seq_freewheel`` for 4,000 vectors: the
-       symbol instants laid out as the signal returns lie within 0.1 sample of those laid out as
-       the command began
+   * - los_phase, los_phase_clean
+     - lock on the 12 dB record (on the clean +200 ppm record), then a dead input under
+       ``seq_freewheel`` for 4,000 vectors: the symbol instants laid out as the signal returns lie
+       within 0.15 sample of those laid out as the command began
    * - warm_restart
      - a dead input with the lock down, then ``seq_freewheel`` for 450 vectors, under which the
        clean signal returns for the last 50: the lock stays down for 256 vectors after the

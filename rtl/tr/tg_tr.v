@@ -56,6 +56,7 @@ module tg_tr #(
   localparam F_MAX = (1 << (F_W - 2)) - 1;
   localparam F_MIN = -(1 << (F_W - 2));
   localparam MEAN_SHIFT = 10;
+  localparam MEAN_W = F_W + MEAN_SHIFT + 2;
   localparam WIN_BASE = NS - 6;
   localparam TAIL = NS - WIN_BASE;
   localparam SPAN_W = (NS + TAIL) * CW;
@@ -122,7 +123,7 @@ module tg_tr #(
   end
 
   reg signed [F_W-1:0] freq_reg;
-  reg signed [F_W+MEAN_SHIFT-1:0] freq_mean_reg;
+  reg signed [MEAN_W-1:0] freq_mean_reg;
   wire signed [ERR_W-1:0] freq_step = gain_freq_reg;
   reg signed [TONE_W-1:0] turn_reg;
   // The rotation may only push the integrator out to +-250 ppm. Noise would otherwise run it
@@ -132,15 +133,21 @@ module tg_tr #(
   wire signed [TONE_W-1:0] tone_step = (lock_reg || tone_outward) ? {TONE_W{1'b0}} : turn_reg;
   wire signed [ERR_W+1:0] freq_sum = {{(ERR_W + 2 - F_W) {freq_reg[F_W-1]}}, freq_reg} -
       {{2{freq_step[ERR_W-1]}}, freq_step} - {{(ERR_W + 2 - TONE_W) {tone_step[TONE_W-1]}}, tone_step};
-  wire signed [F_W-1:0]    freq_mean = freq_mean_reg[F_W+MEAN_SHIFT-1:MEAN_SHIFT];
-  wire signed [F_W-1:0]    freq_next = seq_freewheel ? freq_mean : freewheel ? freq_reg :
+  wire signed [MEAN_W-MEAN_SHIFT-1:0] freq_mean = freq_mean_reg[MEAN_W-1:MEAN_SHIFT];
+  wire signed [F_W-1:0] freq_mean_sat = (freq_mean > F_MAX) ? F_MAX[F_W-1:0] :
+      (freq_mean < F_MIN) ? F_MIN[F_W-1:0] : freq_mean[F_W-1:0];
+  wire signed [F_W-1:0]    freq_next = seq_freewheel ? freq_mean_sat : freewheel ? freq_reg :
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
-  // Mean of the integrator over about 2^MEAN_SHIFT vectors, frozen in holdover. A loss of signal
-  // freewheels on it rather than on the last value, whose loop noise (11 ppm RMS at NS = 8) would
-  // move the phase by a large part of a symbol before the signal returns.
-  wire signed [F_W+MEAN_SHIFT-1:0] freq_mean_next = freq_mean_reg - (freq_mean_reg >>> MEAN_SHIFT) +
-      $signed({{MEAN_SHIFT{freq_reg[F_W-1]}}, freq_reg});
+  // Mean frequency over about 2^MEAN_SHIFT vectors, frozen in holdover, which a loss of signal
+  // freewheels on. The last integrator value carries the loop noise (11 ppm RMS at NS = 8). From
+  // NS = 64 on the mean also takes the proportional step per symbol, because the slow integrator
+  // settles over many thousand vectors there and the proportional path makes up the rest. At
+  // smaller NS the phase jitter of a vector would swamp that term.
+  wire signed [MEAN_W-1:0] prop_per_symbol = (LOG_NSYM >= 5) ?
+      $signed({{(MEAN_W - 22) {gain_prop_reg[21]}}, gain_prop_reg}) >>> LOG_NSYM : $signed({MEAN_W{1'b0}});
+  wire signed [MEAN_W-1:0] freq_mean_next = freq_mean_reg - (freq_mean_reg >>> MEAN_SHIFT) +
+      $signed({{(MEAN_W - F_W) {freq_reg[F_W-1]}}, freq_reg}) - prop_per_symbol;
 
   // NCO step candidates for NSYM - 1, NSYM and NSYM + 1 symbols, with and without the
   // proportional step. Each candidate is one sum. The mute is registered beside them and picks
@@ -199,7 +206,7 @@ module tg_tr #(
       live0_reg <= 1'b0;
       pos_reg <= {POS_W{1'b0}};
       freq_reg <= {F_W{1'b0}};
-      freq_mean_reg <= {(F_W + MEAN_SHIFT) {1'b0}};
+      freq_mean_reg <= {MEAN_W{1'b0}};
       freq_lay_reg <= {F_W{1'b0}};
       step_less_reg <= {POS_W{1'b0}};
       step_mid_reg <= {POS_W{1'b0}};

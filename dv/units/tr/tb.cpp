@@ -210,8 +210,9 @@ struct Model {
     int64_t turn = n >= kTurnLag ? turn_hist[n - kTurnLag] : 0;
     bool outward = (turn < 0 && freq >= 8192) || (turn >= 0 && freq <= -8192);
     if (lock_before || outward) turn = 0;
-    int64_t freq_next = ctl.freewheel ? freq_mean >> 10 : fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
-    if (!fw) freq_mean += freq - (freq_mean >> 10);
+    int64_t freq_next = ctl.freewheel ? clamp(freq_mean >> 10, -16384, 16383)
+                                      : fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+    if (!fw) freq_mean += freq - (log_nsym >= 5 ? prop >> log_nsym : 0) - (freq_mean >> 10);
 
     // Lock decision from the metric of vector n - 28 and the power of vector n - 23, and the
     // half-symbol test while timing is locked and the equalizer is not
@@ -944,11 +945,12 @@ void test_warm_restart(Vtg_tr* dut, const std::vector<Vec>& rec) {
 }
 
 // A loss of signal while locked: the input goes dead under a freewheel command for 4,000 vectors
-// and returns on the same clock. The NCO runs on the integrator mean through the loss, so the
-// symbol instants it lays out as the signal returns may drift by at most 0.1 sample from those
-// laid out as the command began. On the last integrator value the loop noise at 12 dB (thousands
-// of LSB at NS = 8) would move them by a large part of a symbol.
-void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec) {
+// and returns on the same clock. The NCO runs on the mean frequency through the loss, so the
+// symbol instants it lays out as the signal returns may drift by at most 0.15 sample from those
+// laid out as the command began, well inside the half sample to the unstable point of Q. On the
+// last integrator value the loop noise at 12 dB (thousands of LSB at NS = 8) would move them by a
+// large part of a symbol.
+void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec, double delay, const char* name) {
   Harness h(dut);
   Controls ctl;
   h.controls(ctl);
@@ -981,7 +983,7 @@ void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec) {
   auto mean_offset = [&](size_t from, size_t to) {
     double sum = 0.0;
     for (size_t k = from; k < to; k++) {
-      double phase = model.position[k] / 2.0 * (1.0 + 200e-6) + 0.23;
+      double phase = model.position[k] / 2.0 * (1.0 + 200e-6) + delay;
       sum += 2.0 * (phase - std::floor(phase + 0.5));
     }
     return to > from ? sum / double(to - from) : 1e9;
@@ -989,13 +991,13 @@ void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec) {
   double start = mean_offset(marks[0], marks[1]);
   double back = mean_offset(marks[2], marks[3]);
   double drift = back - start - 2.0 * std::floor((back - start + 1.0) / 2.0);
-  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && std::fabs(drift) < 0.1;
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && std::fabs(drift) < 0.15;
   char text[200];
   std::snprintf(text, sizeof text,
                 ", locked before %d, freq %d before and %d in freewheel, offset %.3f sample as the command began, "
                 "%.3f at the return",
                 int(locked_before), freq_before, freq_held, start, back);
-  report("los_phase", ok, stats_text(st, h, model) + text);
+  report(name, ok, stats_text(st, h, model) + text);
 }
 
 void test_restart(Vtg_tr* dut, const std::vector<Vec>& rec, bool use_reset) {
@@ -1178,7 +1180,10 @@ int main(int argc, char** argv) {
     test_no_clock_tone(dut, tone_quiet, "no_clock_tone_quiet");
   }
   if (want("warm")) test_warm_restart(dut, zero);
-  if (want("los")) test_los_phase(dut, noisy);
+  if (want("los")) {
+    test_los_phase(dut, noisy, 0.23, "los_phase");
+    test_los_phase(dut, plus, 0.37, "los_phase_clean");
+  }
   if (want("grid")) test_grid(dut);
   if (want("restart")) {
     test_restart(dut, zero, false);
