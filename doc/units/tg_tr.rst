@@ -331,9 +331,9 @@ figures below (``make synth-unit DESIGN=tg_tr NS=8``, slow corner).
      - 27,050
      - 21,981
    * - determinant
-     - 195,716
-     - 37,001
-     - 29,868
+     - 195,915
+     - 37,000
+     - 29,904
 
 The determinant thus adds 35% to the unit at NS = 8. It was not synthesized at NS = 128.
 

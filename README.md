@@ -138,7 +138,7 @@ the implementation document says which rows come from a layout run's synthesis s
 |---|---|---|---|
 | tg_ingress | 38,930 | 6,444 | +2 |
 | tg_cdc | 418,587 | 68,947 | +3 |
-| tg_tr | 195,716 | 37,001 | -17 |
+| tg_tr | 195,915 | 37,000 | -24 |
 | tg_mimo | 784,855 | 97,113 | -218 |
 | tg_srcmon | 67,852 | 9,731 | +2 |
 | tg_foe | 68,664 | 10,099 | -229 (layout meets) |
