@@ -331,11 +331,11 @@ figures below (``make synth-unit DESIGN=tg_tr NS=8``, slow corner).
      - 27,050
      - 21,981
    * - determinant
-     - 196,614
-     - 36,970
-     - 29,998
+     - 195,915
+     - 37,000
+     - 29,904
 
-The determinant thus adds 36% to the unit at NS = 8. It was not synthesized at NS = 128.
+The determinant thus adds 35% to the unit at NS = 8. It was not synthesized at NS = 128.
 
 Normalization and detector output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,13 +555,17 @@ state (below) as it is when vector v arrives:
    r_v     = rot_{v-26} >>> max(12 - 2L, 0)
    out_v   = (r_v < 0 && f_v >= 8192) || (r_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : r_v
-   f_{v+1} = fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
+   f_{v+1} = sf_v ? sat(F_v >>> 10, -2^14, 2^14 - 1)
+           : fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
+   F_{v+1} = fw_v ? F_v : F_v - (F_v >>> 10) + f_v - g_v        28-bit signed, reset 0
+   g_v     = L >= 5 ? prop_v >>> L : 0
 
-Here ``mute_v`` is the mute of the proportional path (see Holdover) and ``tr_lock`` is the lock
-state when vector v arrives. When ``half_v`` is set (the half-symbol step of the decision made
-when vector v - 1 arrived), ``pos_{v+1}`` from the NCO equations is moved by one sample as
-described above. The
-rotation term may move ``f`` outward only while ``|f|`` is below 8,192 (250 ppm).
+Here ``mute_v`` is the mute of the proportional path and ``sf_v`` the value of ``seq_freewheel``
+(see Holdover), and ``tr_lock`` is the lock state when vector v arrives. ``F`` is the mean
+frequency over about 1,024 vectors outside holdover, and from NS = 64 on it includes the
+proportional step per symbol ``g``. When ``half_v`` is set (the half-symbol step of
+the decision made when vector v - 1 arrived), ``pos_{v+1}`` from the NCO equations is moved by
+one sample as described above. The rotation term may move ``f`` outward only while ``|f|`` is below 8,192 (250 ppm).
 
 ``prop`` is a phase step of at most 1/16 sample per vector, applied to ``pos`` as shown in the
 NCO equations. The error of vector v therefore moves the position of vector v + 28 first. The
@@ -601,11 +605,33 @@ over 64 vectors and compared with the block magnitude ``M`` used for the normali
    C    = C - (C >>> 6) + Re Q_v                    42-bit signed, reset 0
    cn   = sat((C >>> 6) >>> s, -32767, 32767)
    dn   = min(((M >> 2) >> s), 1023)
-   on   = cn * 65536 >= dn * cfg_lock_on
-   off  = cn * 65536 <  dn * cfg_lock_off
+   tone = (M >> 2) >= 2^20
+   on   = tone && cn * 65536 >= dn * cfg_lock_on
+   off  = !tone || cn * 65536 < dn * cfg_lock_off
 
 The ratio is near 0.7 to 0.9 while locked and near zero while the clock slips, whatever the level,
-the polarization state, the DGD and the PDL. At 12 dB and NS = 8, however, the smoothed in-phase
+the polarization state, the DGD and the PDL. An input without a clock tone, such as an unmodulated
+carrier or a dead input, leaves both sums near zero, and their ratio is then decided by rounding
+(with ``cn = dn = 0`` the lock-on test holds). ``tone`` is the floor that keeps such an input from
+locking. Below it the ratio counts as unsteady.
+
+The floor of ``2^20`` (about 1.05 x 10^6) sits 7.4 dB below ``|Q|`` of the weakest legal signal.
+tg_ingress delivers 512 per component for any ADC RMS of at least 4 LSB, far below the 22.6 LSB per
+lane at which a loss of signal ends with the reset ``ING_LOS``, and there ``|Q|`` on time is ``1.13
+x 10^7`` (see The determinant). The worst 6 dB PDL state takes it to 0.642 of that, and at 12 dB SNR
+the signal carries 0.89 of the power at two samples per symbol, which takes ``Q`` to 0.79 (a filter
+ahead of us can only raise it), so the weakest signal gives about ``5.7 x 10^6``. The smallest ``M
+>> 2`` seen under lock in a trace every 256 cycles is ``4.95 x 10^6`` at 12 dB (``make top-test NS=8
+TEST=operating_neg SEED=1 ARGS=+trace=256``) and ``5.5 x 10^6`` with 6 dB PDL at half-symbol DGD
+(``TEST=pol_cold_45_pdl6``). An unmodulated carrier with one ADC LSB of noise under a level of 40
+LSB reaches at most ``4.8 x 10^5``, and one near 0 Hz with quantization noise alone at most 2
+(``make unit-tr NS=8``, tests no_clock_tone and no_clock_tone_quiet). White noise gives large random
+tones, so its ``M`` is far above the floor, and there the ratio itself stays near zero. With
+``cfg_gsop_en = 0`` tg_ingress passes eight times the ADC level, and because ``|Q|`` goes with the
+fourth power of the level, the weakest signal then clears the floor only from about 42 ADC LSB RMS
+per component.
+
+At 12 dB and NS = 8, however, the smoothed in-phase
 part crosses the release level for a few tens of vectors at a time, so both decisions need a run
 of 48 agreeing comparisons. ``cn`` and ``dn`` are formed when vector v + 25
 arrives, the products when v + 26 arrives and the comparisons when v + 27 arrives. A lock decision
@@ -644,13 +670,14 @@ therefore only holds the lock and never raises it. Per vector, with blocks of ``
 made when vector n arrives uses ``aon`` and ``aoff`` of vector n - 23. No sum can overflow at the
 supported sizes.
 
-With ``warm`` the number of decisions since reset, restart or the last loss that were made while
-``seq_freewheel`` was low (saturating at 256):
+With ``warm`` the number of decisions made while ``seq_freewheel`` was low since reset, restart,
+the last loss or the last decision made while ``seq_freewheel`` was high (saturating at 256):
 
 .. code-block:: text
 
    son  = on  ? min(son + 1, 48) : 0               at every decision
    soff = off ? min(soff + 1, 48) : 0
+   warm = seq_freewheel ? 0 : min(warm + 1, 256)    at every decision without a fall
    run  = seen ? 8 : 48
    rise = !tr_lock && warm >= 256 && pm >= 16 && son == 48
    fall = tr_lock && (pm < 16 || (soff >= run && aoff) || seq_freewheel)
@@ -665,8 +692,10 @@ this lets it fall before the carrier stages have used up their fallbacks, so the
 over instead of going cold (``make top-test NS=8 TEST=timing_loss``). Where the contrast never
 rose (a rotation near 45 degrees, half-symbol DGD) the run stays at 48.
 
-A freewheel command drops the lock because the metric is held through it, so a warm restart after a loss of
-signal locks only on the returning signal, at least 256 vectors after the command ends. tg_seq
+A freewheel command drops the lock and clears ``warm`` at every decision it covers, whether the
+lock was up or down when it came, because the metric is held through it. A warm restart after a
+loss of signal therefore locks only on the returning signal, at least 256 vectors after the
+command ends. tg_seq
 commands it in LOS_HOLD only, so that the metric keeps running in HOLDOVER and the lock can return
 there.
 ``cfg_lock_off`` must be below ``cfg_lock_on``, and the recommended values are 32768 (0.5) and
@@ -680,6 +709,26 @@ overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``se
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
 or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
 frequency and the interpolator keeps producing pairs, which leave flagged suspect.
+
+A freewheel command loads the integrator with the mean frequency ``F >>> 10`` instead, because a
+loss of signal lasts long enough for the loop noise in the last value to move the phase by a
+large part of a symbol. At NS = 8 the integrator wanders by 361 LSB RMS (11 ppm) in TRACK on a 20 dB
+channel, which over a loss of 5,333 cycles (21,332 symbols) is 0.23 symbol RMS, and its means
+over blocks of 1,024 vectors by 102 LSB, or 0.065 symbol over the same loss (``make top-test NS=8
+TEST=pol_los_warm SEED=1 ARGS=+trace=128``). Above a DGD of T/3 the half-symbol test does not fire and the loop relocks on
+the nearer zero of ``Q``, and the zero half a symbol away puts the held tg_mimo taps one position
+off, which tg_mimo is slow to undo. The phase error that the loop had when the command came is
+kept (0.19 sample on the 12 dB record of the unit test los_phase, ``make unit-tr NS=8``).
+
+At NS = 128 the integrator (``cfg_ki_shift = 5``) still settles thousands of vectors after the
+lock, and the proportional path makes up the difference, so its mean alone lags the clock. On
+the clean +200 ppm record the integrator reads -6,697 at vector 16,000 and its mean -6,677,
+against -6,711 for the clock, which over 4,000 vectors moves the phase by 0.5 sample. The mean
+with ``g`` reads -6,710 there and the phase moves by 0.007 sample (los_phase_clean, ``make
+unit-tr NS=128``, not part of the regression, where los_phase fails because the 12 dB record has
+no lock yet at vector 16,000). At NS = 8 the phase jitter of 0.13 sample at 12 dB
+would put about 500 LSB into ``g``'s share of a 1,024-vector mean, so ``g`` is left out below
+NS = 64.
 
 While ``seq_freewheel`` is high the tone smoothers ``U`` and ``W``, the block sums, the block
 index and ``C`` hold their values, and so does ``M`` because no block completes. A loss of signal
@@ -827,6 +876,18 @@ overflow, and that the loop only moves on a valid vector.
    * - lock_loss_freewheel
      - lock, ``f`` frozen under ``seq_freewheel`` (which also drops the lock), suspect inputs
        flagged, timing loss on a dead signal with ``f`` held in holdover, and relock
+   * - no_clock_tone, no_clock_tone_quiet
+     - 8,000 vectors of an unmodulated carrier on both polarizations at the nominal level, at
+       0.7 and 1.1 GHz with noise of one ADC LSB under a level of 40 and 30 LSB, and at 100 kHz
+       with quantization noise alone: the lock never rises
+   * - los_phase, los_phase_clean
+     - lock on the 12 dB record (on the clean +200 ppm record), then a dead input under
+       ``seq_freewheel`` for 4,000 vectors: the symbol instants laid out as the signal returns lie
+       within 0.15 sample of those laid out as the command began
+   * - warm_restart
+     - a dead input with the lock down, then ``seq_freewheel`` for 450 vectors, under which the
+       clean signal returns for the last 50: the lock stays down for 256 vectors after the
+       command ends and then rises
    * - restart, reset_mid_traffic
      - ``seq_restart`` or ``rst_n`` under traffic: quiet outputs during the command, then exactly
        the behaviour after the first reset, with a vector in the first cycle after it

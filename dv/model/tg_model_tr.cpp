@@ -27,7 +27,10 @@ constexpr int kPowerDelay = 23;
 constexpr int kHalfStage = 25;
 constexpr int kHalfDecisionDelay = 26;
 constexpr int kLockRun = 48;
+// Smoothed block magnitude of Q below which no clock tone is taken to be present
+constexpr int64_t kToneFloor = int64_t(1) << 20;
 constexpr int kConfirmRun = 8;
+constexpr int kFreqMeanShift = 10;
 constexpr int kContrastDelay = 23;
 constexpr int kSinglePeriodDelay = 3;
 constexpr int kHalfRun = 64;
@@ -78,6 +81,7 @@ void TrModel::clear() {
   count_ = 0;
   pos_ = 0;
   freq_ = 0;
+  freq_mean_ = 0;
   half_pending_ = false;
   half_run_ = 0;
   gain_prop_ = gain_integral_ = 0;
@@ -309,6 +313,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     norm_used_[1] = normalization();
     st.cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
     st.dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
+    st.tone = (magnitude_ >> 2) >= kToneFloor;
 
     // Single-period term of the sum tone, joining the determinant three vectors later. Its level,
     // shift and start come from M one vector later than the shift of q, so a block completed by
@@ -333,8 +338,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   // Lock thresholds as they are when vector v + 26 arrives
   if (n >= kLockProductStage) {
     Stage& st = stage_.at(n - kLockProductStage);
-    st.on = st.cn * 65536 >= st.dn * cfg.lock_on;
-    st.off = st.cn * 65536 < st.dn * cfg.lock_off;
+    st.on = st.tone && st.cn * 65536 >= st.dn * cfg.lock_on;
+    st.off = !st.tone || st.cn * 65536 < st.dn * cfg.lock_off;
   }
 
   // Loop filter, on the gain shifts applied one vector before
@@ -346,7 +351,11 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   int64_t rotation = n >= kRotationDelay ? stage_.at(n - kRotationDelay).rot_n >> std::max(12 - 2 * levels_, 0) : 0;
   bool outward = (rotation < 0 && freq_ >= 8192) || (rotation >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : rotation;
-  int64_t freq_next = freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
+  int64_t freq_next = in.freewheel ? clamp(freq_mean_ >> kFreqMeanShift, -(1 << 14), (1 << 14) - 1)
+                                   : freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
+  // From NS = 64 on the mean takes the proportional step per symbol as well
+  const int64_t prop_per_symbol = levels_ >= 5 ? prop >> levels_ : 0;
+  if (!freewheel) freq_mean_ += freq_ - prop_per_symbol - (freq_mean_ >> kFreqMeanShift);
 
   // The half-symbol step of the previous vector's decision moves the new position by one sample
   pos_ = pos_ + pairs * step - (int64_t(ns_) << 24) - prop;
@@ -394,7 +403,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
         hold_ = false;
         ++lock_rises_;
       }
-      if (!in.freewheel) warm_ = std::min(warm_ + 1, 256);
+      warm_ = in.freewheel ? 0 : std::min(warm_ + 1, 256);
     }
   }
 

@@ -77,7 +77,7 @@ struct Model {
   static constexpr int kWrongLag = 26;
   static constexpr int kAmplitudeLag = 23;
   int ns, nsym, log_nsym, smooth_shift, block_log;
-  int64_t pos = 0, pos_before = 0, freq = 0;
+  int64_t pos = 0, pos_before = 0, freq = 0, freq_mean = 0;
   std::vector<int64_t> err_hist, turn_hist, ps_hist;
   std::vector<bool> steady_hist, unsteady_hist, wrong_hist;
   // Amplitude contrast, which only holds the lock
@@ -210,7 +210,9 @@ struct Model {
     int64_t turn = n >= kTurnLag ? turn_hist[n - kTurnLag] : 0;
     bool outward = (turn < 0 && freq >= 8192) || (turn >= 0 && freq <= -8192);
     if (lock_before || outward) turn = 0;
-    int64_t freq_next = fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+    int64_t freq_next = ctl.freewheel ? clamp(freq_mean >> 10, -16384, 16383)
+                                      : fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+    if (!fw) freq_mean += freq - (log_nsym >= 5 ? prop >> log_nsym : 0) - (freq_mean >> 10);
 
     // Lock decision from the metric of vector n - 28 and the power of vector n - 23, and the
     // half-symbol test while timing is locked and the equalizer is not
@@ -241,7 +243,7 @@ struct Model {
           lock = true;
           hold = false;
         }
-        if (warm < 256 && !ctl.freewheel) warm++;
+        warm = ctl.freewheel ? 0 : std::min(warm + 1, 256);
       }
     }
 
@@ -330,8 +332,9 @@ struct Model {
       int64_t mean = magnitude_before >> 2;
       int64_t cn = clamp((coherent_before >> 6) >> shift_before, -tone_max, tone_max);
       int64_t dn = std::min<int64_t>(mean >> shift_before, 1023);
-      steady_hist.push_back((cn << 16) >= dn * ctl.lock_on);
-      unsteady_hist.push_back((cn << 16) < dn * ctl.lock_off);
+      bool tone = mean >= (int64_t(1) << 20);
+      steady_hist.push_back(tone && (cn << 16) >= dn * ctl.lock_on);
+      unsteady_hist.push_back(!tone || (cn << 16) < dn * ctl.lock_off);
       wrong_hist.push_back(sum_negative[w] && sum_square[w] >= (mean >> 2));
     }
     if (started_before) {
@@ -894,6 +897,109 @@ void test_lock_loss_freewheel(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("lock_loss_freewheel", ok, stats_text(st, h, model) + text);
 }
 
+// A CW on both polarizations has no clock tone, and the lock must never rise on it
+void test_no_clock_tone(Vtg_tr* dut, const std::vector<Vec>& rec, const char* name) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  int64_t largest = 0;
+  auto hook = [&](long, long, Controls&) { largest = std::max(largest, model.magnitude >> 2); };
+  RunStats st = run(h, model, rec, long(rec.size()) + long(rec.size()) / 1000 + 8, ctl, 0.0, 91, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle < 0;
+  char text[160];
+  std::snprintf(text, sizeof text, ", lock rose at cycle %ld, largest M/4 %lld", st.lock_cycle,
+                static_cast<long long>(largest));
+  report(name, ok, stats_text(st, h, model) + text);
+}
+
+// Warm restart after a loss of signal that came while the lock was already down: a dead input,
+// then a freewheel command under which the signal returns. The lock must stay down for 256
+// vectors after the command ends, and then rise on the signal.
+void test_warm_restart(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  const long freewheel_from = 600, signal_from = 1000, freewheel_to = 1050, warm = 256;
+  std::vector<Vec> mod(rec.begin(), rec.begin() + std::min<size_t>(rec.size(), 6000));
+  for (long v = 0; v < signal_from && v < long(mod.size()); v++) {
+    for (int k = 0; k < g_ns; k++) {
+      mod[v].x[k] = Cplx();
+      mod[v].y[k] = Cplx();
+    }
+  }
+  long first_lock = -1;
+  auto hook = [&](long, long v, Controls& c2) {
+    c2.freewheel = v >= freewheel_from && v < freewheel_to;
+    if (first_lock < 0 && h.dut->tr_lock) first_lock = v;
+  };
+  RunStats st = run(h, model, mod, 6100, ctl, 0.0, 31, hook);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && first_lock >= freewheel_to + warm && h.dut->tr_lock;
+  char text[160];
+  std::snprintf(text, sizeof text, ", command ends at vector %ld, lock rose at vector %ld, locked at the end %d",
+                freewheel_to, first_lock, int(h.dut->tr_lock));
+  report("warm_restart", ok, stats_text(st, h, model) + text);
+}
+
+// A loss of signal while locked: the input goes dead under a freewheel command for 4,000 vectors
+// and returns on the same clock. The NCO runs on the mean frequency through the loss, so the
+// symbol instants it lays out as the signal returns may drift by at most 0.15 sample from those
+// laid out as the command began, well inside the half sample to the unstable point of Q. On the
+// last integrator value the loop noise at 12 dB (thousands of LSB at NS = 8) would move them by a
+// large part of a symbol.
+void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec, double delay, const char* name) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  const long dead_from = 16000, dead_to = 20000, span = 30;
+  std::vector<Vec> mod(rec.begin(), rec.begin() + std::min<size_t>(rec.size(), dead_to + 100));
+  for (long v = dead_from; v < dead_to && v < long(mod.size()); v++) {
+    for (int k = 0; k < g_ns; k++) {
+      mod[v].x[k] = Cplx();
+      mod[v].y[k] = Cplx();
+    }
+  }
+  bool locked_before = false;
+  size_t marks[4] = {};
+  int32_t freq_before = 0, freq_held = 0;
+  auto hook = [&](long, long v, Controls& c2) {
+    c2.freewheel = v >= dead_from - 10 && v < dead_to + span;
+    if (v == dead_from - 11) {
+      locked_before = h.dut->tr_lock;
+      freq_before = int32_t(h.dut->tr_freq);
+    }
+    if (v == dead_from + 10) freq_held = int32_t(h.dut->tr_freq);
+    if (v == dead_from) marks[0] = model.position.size();
+    if (v == dead_from + span) marks[1] = model.position.size();
+    if (v == dead_to) marks[2] = model.position.size();
+    if (v == dead_to + span) marks[3] = model.position.size();
+  };
+  RunStats st = run(h, model, mod, dead_to + 200, ctl, 0.0, 33, hook);
+  auto mean_offset = [&](size_t from, size_t to) {
+    double sum = 0.0;
+    for (size_t k = from; k < to; k++) {
+      double phase = model.position[k] / 2.0 * (1.0 + 200e-6) + delay;
+      sum += 2.0 * (phase - std::floor(phase + 0.5));
+    }
+    return to > from ? sum / double(to - from) : 1e9;
+  };
+  double start = mean_offset(marks[0], marks[1]);
+  double back = mean_offset(marks[2], marks[3]);
+  double drift = back - start - 2.0 * std::floor((back - start + 1.0) / 2.0);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && locked_before && std::fabs(drift) < 0.15;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                ", locked before %d, freq %d before and %d in freewheel, offset %.3f sample as the command began, "
+                "%.3f at the return",
+                int(locked_before), freq_before, freq_held, start, back);
+  report(name, ok, stats_text(st, h, model) + text);
+}
+
 void test_restart(Vtg_tr* dut, const std::vector<Vec>& rec, bool use_reset) {
   Harness h(dut);
   Controls ctl;
@@ -1045,7 +1151,10 @@ int main(int argc, char** argv) {
   std::vector<Vec> noisy = load_record("noisy", nvec);
   std::vector<Vec> rotated = load_record("rotated", nvec);
   std::vector<Vec> slip = load_record("slip", nvec);
-  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty()) {
+  std::vector<Vec> tone = load_record("tone", nvec);
+  std::vector<Vec> tone_quiet = load_record("tone_quiet", nvec);
+  if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty() ||
+      tone.empty() || tone_quiet.empty()) {
     std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
     return 1;
   }
@@ -1066,6 +1175,15 @@ int main(int argc, char** argv) {
   if (want("bubbles")) test_bubbles(dut, zero);
   if (want("centroid")) test_centroid_term(dut, plus);
   if (want("lock")) test_lock_loss_freewheel(dut, plus);
+  if (want("tone")) {
+    test_no_clock_tone(dut, tone, "no_clock_tone");
+    test_no_clock_tone(dut, tone_quiet, "no_clock_tone_quiet");
+  }
+  if (want("warm")) test_warm_restart(dut, zero);
+  if (want("los")) {
+    test_los_phase(dut, noisy, 0.23, "los_phase");
+    test_los_phase(dut, plus, 0.37, "los_phase_clean");
+  }
   if (want("grid")) test_grid(dut);
   if (want("restart")) {
     test_restart(dut, zero, false);

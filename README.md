@@ -145,7 +145,7 @@ them and the unit ports that miss them).
 | tg_ingress | 39,179 | 6,445 | 0 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 |
 | tg_cdc | 442,217 | 69,584 | +28 |
-| tg_tr | 196,785 | 36,970 | -50 |
+| tg_tr | 196,785 | 36,970 | -50 (on the RTL before the tone floor and the freewheel mean, which gave -24 with 195,915 cells under the earlier port budgets) |
 | tg_mimo | 782,567 | 97,113 | -389 (`mucma_corr` to the MUCMA weight product) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,334 | 10,144 | -156 (`in_valid` to the phase register) |
