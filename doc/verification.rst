@@ -1139,33 +1139,32 @@ clip_count_idle       as clip_count with the limit values of the idle-cycle     
 ===================== ========================================================== ===============
 
 Results at NS = 8 (``make top-test NS=8 TEST=<test> SEED=<seed>``, seed 1 unless given), on the
-RTL of the present tree. They are not product figures.
+RTL of the present tree. They are not product figures. Before tg_tr's lock test took a floor on
+the tone magnitude, restarted its warm-up at every freewheel and held the mean frequency through
+a loss of signal, tr_tone_200 and tr_tone_700 locked on the carrier, tr_noise_los locked 185
+vectors after LOS_HOLD, the carrier rows locked on the carrier after LOS_HOLD, and the
+los_warm_dgd rows other than m037 stayed in EQUALIZE for 14,642 to 28,462 cycles, because the
+loop relocked half a symbol away from the held taps.
 
 ========================== ====== ====================================================================
 Test                       Result Seen
 ========================== ====== ====================================================================
-tr_tone_200                fail   ``TR_LOCK`` at cycle 19,047, 10,831 cycles into the first TIMING,
-                                  then EQUALIZE, SOURCE, HOLDOVER and a cold start
+tr_tone_200                pass   no timing lock, the sequencer never past TIMING
 tr_tone_450                pass   no timing lock in three TIMING visits
-tr_tone_700                fail   ``TR_LOCK`` at cycle 26,123, 1,458 cycles into the second TIMING,
-                                  three rises
+tr_tone_700                pass   no timing lock, the sequencer never past TIMING
 tr_tone_1200               pass   no timing lock in three TIMING visits
 tr_tone_700_noise          pass   no timing lock in three TIMING visits
-tr_noise_los               fail   no lock on the noise, but ``TR_LOCK`` 185 vectors after the second
-                                  LOS_HOLD, which was entered with the lock already down
-tr_noise_los (seeds 2, 3)  pass   ``TR_LOCK`` 415 and 323 vectors after LOS_HOLD, TRACK 2,643 cycles
-                                  after the return (seed 2)
-tr_tone_los                fail   ``TR_LOCK`` on the carrier 259 vectors after LOS_HOLD, then
-                                  EQUALIZE, SOURCE, HOLDOVER and a cold start before the signal
-                                  returns, and ``TR_LOCK`` 92 vectors after the second LOS_HOLD
-tr_tone_los_noise          fail   as tr_tone_los (257 vectors), and after the return the warm TIMING
-                                  times out to COLD, so no TRACK in the run
-los_warm_dgd_m037          pass   TRACK 2,609 cycles after the return
-los_warm_dgd_0             fail   EQUALIZE of 18,800 cycles, PHASE fallbacks, a cold start, TRACK
-                                  21,280 cycles after the return
-los_warm_dgd_p037          fail   EQUALIZE of 28,462 cycles, TRACK 31,011 cycles after the return,
-                                  18 unflagged bits wrong after it
-los_warm_dgd_pmd_m037      fail   EQUALIZE of 14,642 cycles, TRACK 17,134 cycles after the return
+tr_noise_los               pass   no lock on the noise, ``TR_LOCK`` 257 vectors after LOS_HOLD ends,
+                                  TRACK 2,575 cycles after the return
+tr_noise_los (seed 2)      pass   no lock on the noise, TRACK after the return
+tr_tone_los                pass   no lock on the carrier, ``TR_LOCK`` 300 vectors after the second
+                                  LOS_HOLD ends, TRACK 4,719 cycles after the return
+tr_tone_los_noise          pass   as tr_tone_los, ``TR_LOCK`` 260 vectors after LOS_HOLD, TRACK 4,711
+                                  cycles after the return
+los_warm_dgd_m037          pass   TRACK 2,592 cycles after the return
+los_warm_dgd_0             pass   TRACK 2,584 cycles after the return, EQUALIZE 213 cycles
+los_warm_dgd_p037          pass   TRACK 2,586 cycles after the return
+los_warm_dgd_pmd_m037      pass   TRACK 2,586 cycles after the return
 clip_count                 pass   ``CNT_CLIP`` steps by 3, 5, 7 and 4 before idle cycles and by 6
                                   and 4 elsewhere, 29 for 29 samples
 clip_count_idle            pass   as clip_count, the two limit values of the idle-cycle data not
