@@ -70,13 +70,10 @@ CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` a
 `make coverage`, `make formal` and `make mutants`. Builds go through a compiler cache in the
 build folder, and the regression builds the bit-true model once beside the testbench. `.ci/run`
 prints the wall and CPU time of each stage, and the regression those of each row, sorted by CPU
-time. A run on a clean clone pinned to two cores (`taskset -c 0,1`), on an earlier tree, passed
-in 102 minutes. Since then the double-precision model gives the same results to the last bit in
-about a third of its CPU time, and the tree gained seven top-level tests. From the measured
-parts the present tree is estimated at about 90 minutes on two cores, at the budget, but no
-whole pinned run has been made on it (see the verification document and the known issues). On
-eight cores a clean-clone run of the present tree took 34 minutes and 9,920 s of CPU, so two
-cores need at least 83 minutes. The
+time. On a clean clone with an empty HOME and pinned to two cores (`taskset -c 6,7`, the other
+six cores busy), `.ci/run` passed in 41 minutes and 4,637 s of CPU on the tree before the
+alignment check of tg_frm, 32 minutes of it in the regression. The present tree adds 23
+top-level rows (101 in all); the two-core figure of its own run is in the known issues. The
 commands of the team's synthesis, simulation, layout and equivalence tools are kept in
 [tools/](tools/README.rst).
 
@@ -97,14 +94,16 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 65 of 78 pass; the 13 that fail are listed with their causes, 10 of them 16QAM or QPSK cold starts in unfavourable polarization states | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 87 of 101 pass; the 14 that fail are listed with their causes, 11 of them 16QAM or QPSK cold starts in unfavourable polarization states. Every test places each unflagged beat of its run against the sent payload | `python3 dv/regress.py --only top_` (see the verification document) |
+| framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
+| inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
 | regression coverage at NS = 8 | 99.1% of line points (2,433 of 2,454) and 97.5% of branch points (1,108 of 1,136) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
-| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (13,809 and 15,521 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,790 cycles after the signal returns | `make accept-ci` |
+| acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (13,809 and 15,521 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,598 cycles after the signal returns | `make accept-ci` |
 | Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, on the determinant detector and the best-count hunt: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | on the determinant detector and the best-count hunt: 15 of 16 seeds reach TRACK 11,809 to 15,521 cycles after ENABLE, seed 7 none in 100,000 cycles; 29 of 40 sweep cases run, no source loss, 26 separated, cases 9, 14 and 28 no TRACK because tg_mimo converges after its first-lock window or not at all (design review R24), case 35 separated but apart from the bit-true model | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
@@ -250,6 +249,34 @@ regression reads, each with its reason. The main causes behind them are these.
   degrees timing locks, but tg_mimo's metric settles above its lock threshold
   (`top_pol_cold_45_pdl6`). With the balanced seeds of R15 the circular cold start also waits
   for tg_mimo past its first-lock window.
+- tg_tr's lock test has a floor on the smoothed magnitude of Q, 7.4 dB below the weakest legal
+  signal, and its warm-up restarts at every freewheel, so a CW carrier or noise raises no timing
+  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Freewheel holds the mean
+  frequency of the last 1,024 vectors, so a warm restart at half-symbol DGD finds the held taps.
+  Neither has run at NS = 128 on the top level. There the tap-centroid term at its reset weight
+  can exceed the determinant's peak once the centroid sits half a tap off, which would drop the
+  timing lock in SOURCE, and the unit test `los_phase` at NS = 128 (`make unit-tr NS=128`, not in
+  the regression) finds no lock on its 12 dB record by vector 16,000. A noiseless CW at 0.2 GHz
+  drives the unlocked loop past 200 ppm and trips the re-packer's fill bound assertion in the
+  unit testbench.
+- tg_frm checks the alignment on its pilots: a data block leaves unflagged only when the offsets
+  of its neighbours agree and at least 6 of the last 8 neighbouring pairs agree in both
+  polarizations, and 6 of 8 differing in both drops the frame lock. A stream that moves by a
+  number of symbols still lets one block of wrong data out unflagged in about 6e-4 of such
+  moves (by a simulation of the rule outside the repository), and lone wrong pilots flag 6.2e-3
+  of the blocks of DP-16QAM at 17 dB.
+- A MODE commit on a running link demaps the blocks in flight in the new format without `tuser`
+  (92 unflagged beats of no sent block within 109 cycles of the commits, `top_mode_change_strict`).
+  The specification does not yet say how a running link takes a format change, and
+  `top_mode_change` excuses the 264 cycles after a commit.
+- The placement of unflagged beats is weak on single beats of the noisy NS = 8 links, where its
+  per-beat bound is a few bits (a wrong QPSK beat at 12 dB passes with a chance of 7.3e-2), and
+  only its sum over the run has strength there. With a clock step on seed 3 two unflagged beats
+  carried zero LLRs just before the first lock fell.
+- tg_mimo's per-tap levels have a floor from NS = 32 (64 at NS = 128) so that the delayed update
+  loop stays stable once converged. It is checked by the bit-true model at NS = 128
+  (`make link-model`, 12 of 12 cold starts hold TRACK) and by `make mcheck-mimo NS=32`, not by
+  an RTL run at NS = 128.
 - tg_mimo's per-tap steps sit near their slowest level in tracking, so a fast DGD change is
   followed slowly (design review M3).
 - A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
@@ -280,6 +307,12 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
+- Layout after the mends: `make pnr` now fails on an open net, a router violation, a negative
+  slack at either corner or a figure it cannot read. tg_frm (on its alignment check, under the
+  earlier port budgets), tg_seq, tg_csr and the pre-rotator were laid out again and pass. The RTL
+  of tg_ingress (clip count), tg_tr (tone floor, freewheel mean) and tg_mimo (level floor) changed
+  and has not been laid out again, and no other unit has been laid out under the present port
+  budgets.
 - tg_cdc is laid out at NS = 8 with every net routed and positive slack at both corners, but
   its synthesized netlist has no equivalence verdict against the RTL, so that layout is not
   signed off. tg_tr misses hold at the fast corner by 0.2 ps, and the tg_mimo layout (over 3
@@ -290,9 +323,6 @@ regression reads, each with its reason. The main causes behind them are these.
   now passes from a random two-state start, with the same beats as the Verilator test; it had
   failed because tg_top was built at NS = 128. From four-state X the RTL does not lock, because
   tg_cpr_vv's window sums stay unknown. The netlist itself has not been simulated.
-- CI on two cores is estimated at about 90 minutes on the present tree, at its budget with no
-  margin and inside the 120-minute limit. The estimate adds the measured costs of the new rows
-  and the faster double-precision model to the last whole pinned run (102 minutes); the shared
-  machine was too loaded for a whole pinned run. What remains is mostly simulation with
-  coverage counters (about 50 s of CPU per 60,000-cycle top-level row) and the 15-minute
-  coverage build of the testbench.
+- CI on two cores: the pinned run of the tree before this set of changes passed in 41 minutes.
+  The present tree has 23 more top-level rows (about 500 s of CPU without coverage counters) and
+  has not been run whole pinned to two cores yet.
