@@ -80,9 +80,9 @@ accept-prepare:
 # cold start and the register reset values: make accept-front RUN=<folder> [OFFSET_HZ=<removed offset>]
 ACCEPT_FRONT := $(BUILD)/accept/front_model
 
-$(ACCEPT_FRONT): dv/accept/front_model.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
+$(ACCEPT_FRONT): dv/accept/front_model.cpp dv/accept/run_folder.h $(wildcard dv/model/*.h dv/model/*.cpp)
 	@mkdir -p $(@D)
-	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
+	$(CXX) -O2 -std=c++17 -Idv/model -Isw -o $@ $< $(wildcard dv/model/*.cpp)
 
 accept-front: $(ACCEPT_FRONT)
 	$(ACCEPT_FRONT) $(RUN) $(OFFSET_HZ)
@@ -100,9 +100,9 @@ LINK_RESULTS := $(LINK_RUNS:%=$(LINK_DIR)/%.result)
 
 .PHONY: link-model
 
-$(LINK_MODEL): dv/accept/link_model.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
+$(LINK_MODEL): dv/accept/link_model.cpp dv/accept/run_folder.h $(wildcard dv/model/*.h dv/model/*.cpp)
 	@mkdir -p $(@D)
-	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
+	$(CXX) -O2 -std=c++17 -Idv/model -Isw -o $@ $< $(wildcard dv/model/*.cpp)
 
 $(LINK_DIR)/%.result: $(LINK_MODEL) dv/tests/cases/static_rotation.json $(wildcard dv/py/*.py)
 	@rm -f $@ && rm -rf $(@D)/$* && mkdir -p $(@D)/$*
@@ -121,9 +121,9 @@ link-model:
 	done; exit $$failed
 
 # The whole block's bit-true model beside the design
-$(ACCEPT_BITTRUE): dv/accept/bittrue.cpp $(wildcard dv/model/*.h dv/model/*.cpp)
+$(ACCEPT_BITTRUE): dv/accept/bittrue.cpp dv/accept/run_folder.h $(wildcard dv/model/*.h dv/model/*.cpp)
 	@mkdir -p $(@D)
-	$(CXX) -O2 -std=c++17 -Idv/model -o $@ $< $(wildcard dv/model/*.cpp)
+	$(CXX) -O2 -std=c++17 -Idv/model -Isw -o $@ $< $(wildcard dv/model/*.cpp)
 
 # One top-level test in a folder of its own with the internal dump, then the comparison. It fails
 # when the test fails or any symbol differs, and compares in either case: make bittrue-top TEST=clean

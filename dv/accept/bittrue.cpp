@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "tg_model_top.h"
+#include "run_folder.h"
 
 using namespace tgm;
 
@@ -28,14 +29,6 @@ struct DesignBeat {
   bool tlast = false;
   std::vector<uint8_t> data;
 };
-
-std::map<std::string, std::string> read_pairs(const std::string& path) {
-  std::map<std::string, std::string> pairs;
-  std::ifstream in(path);
-  std::string key, value;
-  while (in >> key >> value) pairs[key] = value;
-  return pairs;
-}
 
 bool read_file(const std::string& path, std::vector<uint8_t>& bytes) {
   std::ifstream file(path, std::ios::binary | std::ios::ate);

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tg_model_chain.h"
+#include "run_folder.h"
 
 using namespace tgm;
 
@@ -16,14 +17,6 @@ namespace {
 constexpr double kSymbolRate = 64 * 533.333333e6;
 constexpr long kRestartCycles = 256;
 constexpr int kCoefficientStart = 10;
-
-std::map<std::string, std::string> read_pairs(const std::string& path) {
-  std::map<std::string, std::string> pairs;
-  std::ifstream in(path);
-  std::string key, value;
-  while (in >> key >> value) pairs[key] = value;
-  return pairs;
-}
 
 }  // namespace
 

@@ -10,28 +10,16 @@
 #include <vector>
 
 #include "tg_model_top.h"
+#include "run_folder.h"
+#include "tg_regs.h"
 
 using namespace tgm;
 
 namespace {
 
-constexpr uint16_t kRegCtrl = 0x004;
-constexpr uint16_t kRegCommit = 0x00C;
-constexpr uint16_t kRegMode = 0x020;
-constexpr uint16_t kRegCdSwap = 0x114;
-constexpr uint16_t kRegMimoStep = 0x130;
-constexpr uint16_t kRegCoef = 0x1000;
 constexpr long kResetCycles = 8;
 constexpr long kSwapWait = 400;
 constexpr int kReleaseMetric = 3840;
-
-std::map<std::string, std::string> read_pairs(const std::string& path) {
-  std::map<std::string, std::string> pairs;
-  std::ifstream in(path);
-  std::string key, value;
-  while (in >> key >> value) pairs[key] = value;
-  return pairs;
-}
 
 struct Write {
   long cycle;
@@ -106,12 +94,12 @@ int main(int argc, char** argv) {
   // The testbench's programming sequence, one write every two cycles
   std::vector<Write> writes;
   long at = kResetCycles + 8;
-  writes.push_back({at, kRegMode, static_cast<uint32_t>(mode)});
-  if (step_write) writes.push_back({at += 2, kRegMimoStep, step_value});
-  writes.push_back({at += 2, kRegCommit, 1});
-  for (int k = 0; k < 8 * ns; ++k) writes.push_back({at += 2, static_cast<uint16_t>(kRegCoef + 4 * k), coefficients[k]});
-  writes.push_back({at += 2, kRegCdSwap, 1});
-  writes.push_back({at += kSwapWait, kRegCtrl, 1});
+  writes.push_back({at, TG_MODE, static_cast<uint32_t>(mode)});
+  if (step_write) writes.push_back({at += 2, TG_MIMO_STEP, step_value});
+  writes.push_back({at += 2, TG_COMMIT, 1});
+  for (int k = 0; k < 8 * ns; ++k) writes.push_back({at += 2, static_cast<uint16_t>(TG_COEF(k)), coefficients[k]});
+  writes.push_back({at += 2, TG_CD_SWAP, 1});
+  writes.push_back({at += kSwapWait, TG_CTRL, 1});
   const long enable_cycle = at;
 
   TopModel model(ns);
