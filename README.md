@@ -88,10 +88,10 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,232; 14,558,292 payload bits with no error; 917 superframes with tlast every 63 beats; no suspect beat after lock; 113 cycles/s. Measured on the RTL before the new lock detector of tg_tr, the loss-of-signal changes and the tg_cdc and tg_mimo timing changes were merged, and not run again since | `make full-top` |
+| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,365; 14,526,540 payload bits with no error; 915 superframes with tlast every 63 beats; no suspect beat after lock, every unflagged beat placed against the sent payload; 233 cycles/s. Run on the RTL with the tone floor and freewheel mean of tg_tr, the alignment check of tg_frm and the level floor of tg_mimo | `make full-top` |
 | static clean DP-QPSK channels at NS = 128 in the whole-block bit-true model alone (22 dB, unit CD coefficients, rotations up to 0.5 rad, 12 seeds of 40,000 cycles) | 12 of 12 cold starts reach TRACK 8,719 to 9,445 cycles after ENABLE and hold it with `mimo_lock` high, mean tg_mimo metric 289 to 380 in TRACK; with the per-tap levels allowed down to 48 one run bursts and goes cold | `make link-model` |
-| testbench build at NS = 128 (flat, four to six compilers) | on the earlier RTL 61 to 65 min wall at a load of 20 to 32 on 8 cores (4,514 s user and 199 s system CPU), peak 4.77 GB, over the 45-minute budget. On the RTL with the determinant detector and the best-count hunt the translation holds 6.8 to 6.9 GB for about 15 minutes, and the shared machine's out-of-memory handler stopped it four times, so the build has not finished | `make top-build NS=128` |
-| simulation rate at NS = 128 | 113 cycles/s in the clean run above (114 cycles/s by the smoke run of the earlier RTL) | `make full-rate` |
+| testbench build at NS = 128 (flat, three compilers) | 20 min wall, peak 6.9 GB, on 6 of 8 cores beside other builds (earlier RTL: 61 to 65 min at a load of 20 to 32) | `make top-build NS=128` |
+| simulation rate at NS = 128 | 233 cycles/s in the clean run above | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
 | top-level tests, NS = 8 | 87 of 101 pass; the 14 that fail are listed with their causes, 11 of them 16QAM or QPSK cold starts in unfavourable polarization states. Every test places each unflagged beat of its run against the sent payload | `python3 dv/regress.py --only top_` (see the verification document) |
@@ -200,17 +200,12 @@ is not in the table.
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- Full size: the clean 10,000 ps/nm run passes (`make full-top`), after tg_seq began to hold the
-  adaptive units through SETTLE and the equalizer's step defaults began to grow with log2(NS/8).
-  It was measured before the lock detector, loss-of-signal and timing changes of tg_tr, tg_ingress,
-  tg_cdc and tg_mimo were merged and has not been run on the present RTL. Only 2 of the 77
-  acceptance runs at NS = 128 have been made, both before the clean run passed, so no system
-  target of the requirements is measured at the product size yet.
-- The full-size testbench build took 61 to 65 minutes on the shared machine under load, over
-  its budget of 45, on the earlier RTL. On the present RTL its translation holds about 6.9 GB
-  for a quarter of an hour, and four attempts beside layout runs were stopped for want of
-  memory, so neither the determinant detector nor the best-count hunt has run at NS = 128. The
-  build needs about 9 GB free for its first 15 minutes.
+- Full size: the clean 10,000 ps/nm run passes on the present RTL (`make full-top`), with the
+  determinant detector, the best-count hunt and the alignment check. Only 2 of the 77 acceptance
+  runs at NS = 128 have been made, both on an earlier RTL, so no system target of the
+  requirements is measured at the product size yet, and neither the warm restart at half-symbol
+  DGD nor a 16QAM run has been made at NS = 128 on the top level. The testbench build needs
+  about 7 GB for its first 15 minutes.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
   design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
