@@ -5,7 +5,9 @@ tg_mimo is the adaptive 2x2 equalizer. It takes tg_tr's T/2-spaced samples of bo
 and runs four complex FIR filters of 15 taps (hxx, hxy, hyx, hyy) in a butterfly, producing
 ``NSYM = NS/2`` symbols per polarization per valid vector. The taps adapt blindly with the
 constant modulus algorithm (CMA) for QPSK or the radially directed equalizer (RDE) for 16QAM,
-from gradients averaged over blocks of four vectors. During acquisition the unit can also keep
+from gradients averaged over blocks of four vectors. Until its first lock after a restart of the
+taps it acquires with CMA and a geared fixed step in both formats, and it restarts from another
+center start when that lock does not come in time. During acquisition the unit can also keep
 the taps centered, add tg_srcmon's MUCMA decorrelation term to the Y filters, and reload the Y
 filters from the converged X filters after a source loss.
 
@@ -83,10 +85,11 @@ every loop delay are counted in vectors and do not depend on where bubbles fall.
 a register on the free-running clock and follows every valid input two cycles later.
 
 The description below numbers valid input vectors ``i = 0, 1, 2, ...`` from the last restart. A
-restart is a reset, a cycle with ``seq_taps_reset`` high, or a centering shift. Vector 0 is the
-first valid vector after the restart (a vector that arrives while ``seq_taps_reset`` is high is
-not counted). For every vector the unit first computes with the taps as they stand and then
-updates its registers.
+restart is a reset, a cycle with ``seq_taps_reset`` high, a retry (see the acquisition below) or
+a centering shift. The first three are restarts of the taps. Vector 0 is the first valid vector
+after the restart (a vector that arrives while ``seq_taps_reset`` is high, or the vector of a
+retry, is not counted). For every vector the unit first computes with the taps as they stand
+and then updates its registers.
 
 Tap and data formats
 --------------------
@@ -104,6 +107,21 @@ After a reset or while ``seq_taps_reset`` is high, hxx[7] and hyy[7] hold ``4044
 accumulator holds ``4044 * 1024``) and every other tap is zero. The spike is
 ``4096 * sqrt(1 - 0.1/4)`` rounded down. A raised-cosine signal with roll-off 0.1 and an RMS of
 512 per component has symbol samples of about +-518.5, and 4044/4096 of that is +-512.
+
+A retry loads one of two other center starts instead (see the acquisition below). Every start
+has zeros outside tap 7, its accumulators hold the values below times 1024, and its Y filters are
+the restart rule's mirror of its X filters.
+
+===== =========== =========== =========== =========== ==========================================
+Start hxx[7]      hxy[7]      hyx[7]      hyy[7]      Jones matrix
+===== =========== =========== =========== =========== ==========================================
+0     4044        0           0           4044        the spike
+1     3736        1548        -1548       3736        turned by 22.5 degrees (a linear rotation)
+2     3736        j1548       j1548       3736        turned by 22.5 degrees about the 45 degree
+                                                      axis (a retarder)
+===== =========== =========== =========== =========== ==========================================
+
+3736 and 1548 are ``4044 cos(pi/8)`` and ``4044 sin(pi/8)`` rounded to the nearest integer.
 
 FIR filters
 -----------
@@ -142,8 +160,10 @@ polarization ``p`` with symbol ``y = out_p[n]``:
 
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
    ``R1, R2, R3`` from ``cfg_rde_r2``, ``t1 = (R1 + R2) >> 1`` and ``t2 = (R2 + R3) >> 1``,
-   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise. Then
-   ``e = clip_12(rnd_10(16 R - Q))``.
+   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise, except
+   while the unit acquires, where ``R = Ra = R2 + (R2 >> 2) + (R2 >> 4)`` (17 bits). Then
+   ``e = clip_12(rnd_10(16 R - Q))``. The lock metric always takes the ring error ``em``, formed
+   in the same way with the ring ``R`` and never with ``Ra``.
 2. Error times output. ``z = clip_12(rnd_9(e yr)) + j clip_12(rnd_9(e yi))``.
 3. MUCMA, Y only. See below. Without it ``z' = z``.
 4. Gradient. For every filter ``f`` with ``p = f >> 1`` and input ``v`` of polarization
@@ -151,7 +171,7 @@ polarization ``p`` with symbol ``y = out_p[n]``:
    is the same one that produced block ``u``.
 
 ``cfg_mode``, ``cfg_cma_r2`` and ``cfg_rde_r2`` are read for block ``u`` at input vector ``u + 8``
-(see the pipeline table below).
+(see the pipeline table below), and so is the acquired flag, as it stands at that vector.
 
 The lane steps with the block because the pilots of a superframe sit on one lane of every block
 (lane 0 to 3 at NS = 8, depending on where the frame starts). With a fixed lane at NS = 8 the
@@ -177,21 +197,9 @@ ingress DC removal takes out of X's known symbols at 0 Hz.
 MUCMA keeps lane 0, because its lags reach three symbols to either side and the next block is
 not there yet. It runs only during acquisition, where the gain does not matter.
 
-A 16QAM cold start in an unfavourable polarization state does not always acquire. From a mixed
-start the ring decisions pull the gain down toward the inner ring, where the ring error is small,
-so ``M`` falls below the threshold and ``mimo_lock`` rises on a mixed, low-gain output (about a
-third of the nominal power with ``M`` near 2,000 on ``qam16_operating_pos``, where FINE then timed
-out on every attempt). We tried three changes at NS = 8 (``make top-test NS=8 SEED=1`` on trial
-builds), and none of them is in the design. A lock that also needs 3/4 of the nominal output
-power stopped the false lock but not the collapse. Gearing the per-tap steps like the fixed step
-made the power fall to that of the inner ring (``qam16_pol_state``). RDE acquiring with a CMA
-error against ``t2`` together with the geared per-tap steps acquired ``qam16_operating_pos`` and
-``qam16_operating_neg`` within the margin of a model that ran the same rule and gave
-``qam16_pol_state`` every bit right (its monitors 1.6 dB below that model), but it gave no frame
-lock on ``freq_qam16_0`` and on linear 45 degree and circular states, and
-``edge_qam16_pos_run`` missed its margin. There the output power swung between 0.4 and 1.5 of
-nominal, with or without the gear, which points at CMA on 16QAM with per-tap levels free to fall
-to ``8 cfg_step_min``.
+The unit acquires with CMA in both formats (see the acquisition below). In 16QAM the radius
+``Ra`` is 21/16 of the middle ring, near the ratio ``E{|s|^4} / E{|s|^2} = 1.32`` of 16QAM, so
+CMA holds the gain near nominal.
 
 The gradients of the lanes are summed exactly per block, and ``P`` consecutive blocks form one
 update, with ``P = 4`` for ``NSYM >= 16`` and ``P = 64 / NSYM`` below (16 at NS = 8, 8 at
@@ -215,10 +223,10 @@ acquisition gear ``g`` as it stands at that vector (see below)::
 The update is discarded when ``seq_hold`` is high at vector ``P j + P + 17``, and the Y half of
 it when the Y filters are reloaded at that vector (``seq_y_restart`` or the start of MUCMA).
 
-The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset and
-in every cycle with ``seq_taps_reset`` high, with or without a valid vector. A centering shift
-leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands at that vector
-(the result of the lock decisions of the vectors before it)::
+The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset, in
+every cycle with ``seq_taps_reset`` high, with or without a valid vector, and by a retry. A
+centering shift leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands
+at that vector (the result of the lock decisions of the vectors before it)::
 
    if mimo_lock is low:          g = 4, t = 0
    else if g != 0:               t = (t + 1) mod 2048, and g = g - 1 when t was 2047
@@ -228,8 +236,8 @@ larger while the equalizer acquires, falls to 8 times larger with the first upda
 vectors after ``mimo_lock`` rises, and returns to ``2^-sh`` in three more octaves of 2,048 vectors
 each. A release of the lock sets the gear back to 4 at the next vector. ``F`` keeps the
 acquisition step at or below the per-vector step of ``2^-8`` at NS = 8, so a step that is already
-that large, such as those of the unit testbench, takes no gear. The gear acts on the fixed step
-only. Per-tap steps (below) have their own acquisition through their levels and ignore it.
+that large, such as those of the unit testbench, takes no gear. Per-tap steps (below) take the
+geared exponent while the unit acquires and ignore the gear after that.
 
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
@@ -269,10 +277,17 @@ We use the sign of that product only, and a fixed factor of ``2^(1/8)`` for agre
 ``2^(-1/4)`` for disagreement. Both stay inside the clamp at 1/2, and the step can never turn
 negative.
 
-A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
-first update after it starts every level at ``L = clamp(8 cfg_mu_shift, 8 cfg_step_min,
-8 cfg_step_max)`` with the settings of that vector. At input vector ``P j + P + 16`` of update
-``j``, unless ``seq_hold`` is high, each component with block sum ``S`` is updated as::
+A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. While
+the unit acquires (the acquired flag clear at the vector of the step update), every component
+takes ``L = 8 w`` with the geared exponent ``w`` of the fixed step at that vector, and neither the
+levels nor ``gbar`` change, so the levels stay unset. The first update after the acquired flag is
+set, or after a restart when it already is, starts every level at ``L = clamp(8 w,
+8 cfg_step_min, 8 cfg_step_max)`` with the geared exponent ``w`` and the settings of that vector.
+Right after the first lock the gear is still 4, so the levels start at the acquisition step
+(``L = 64`` at NS = 8 with the register defaults), and with the gear at 0 they start at
+``8 cfg_mu_shift``. At input vector
+``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the unit acquires, each
+component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
    if gbar != 0 and (S < 0) != (gbar < 0):  L = min(8 cfg_step_max, L + 2)
@@ -437,15 +452,21 @@ its maximum and clear the lock. At every vector ``mimo_lock`` is set when
 evaluated on ``M`` as it stood before that vector. ``mimo_lock`` also sets the acquisition gear of the fixed
 step (see the adaptation above).
 
-The first lock after a taps reset must come early. An acquisition count ``a`` (14 bits) and an
-acquired flag are cleared by a reset and in every cycle with ``seq_taps_reset`` high. At every
-other valid vector, ``a`` counts up by one when ``seq_hold`` is low and ``a < 8192`` (both as
-presented with that vector), and the flag is set when ``mimo_lock`` stands high at that vector.
-The lock can only be set at a vector where the flag is set or ``a < 8192``, both as they stood
-before that vector. A centering shift leaves both alone, and the release is not affected. So
-the equalizer has 8,192 adapting vectors after a taps reset to bring ``M`` below the threshold
-once, and after that it can lose and regain the lock freely, as it must on the warm paths of
-tg_seq.
+The first lock after a restart of the taps must come early. An acquisition count ``a`` (14 bits)
+and an acquired flag are cleared by a reset, in every cycle with ``seq_taps_reset`` high and by
+a retry. At every other valid vector, ``a`` counts up by one when ``seq_hold`` is low and
+``a < 8192`` (both as presented with that vector), and the flag is set when ``mimo_lock`` stands
+high at that vector. The lock can only be set at a vector where the flag is set or ``a < 8192``,
+both as they stood before that vector. A centering shift leaves both alone, and the release is
+not affected. The unit acquires while the flag is clear.
+
+A valid vector with ``seq_hold`` and ``seq_taps_reset`` low (as presented with it) at which
+``a = 8192``, the flag is clear and ``mimo_lock`` is low (as they stood before it) is a retry.
+The unit then restarts its taps from the next center start, in the order 0, 1, 2, 0 and so on,
+and in every other respect the retry acts like a cycle with ``seq_taps_reset`` high. A reset
+and ``seq_taps_reset`` choose start 0. So the equalizer has 8,192 adapting vectors from each
+start to bring ``M`` below the threshold once, and after that it can lose and regain the lock
+freely, as it must on the warm paths of tg_seq.
 
 The window is there for channels that the 15 taps can only approximate. On a wrong ingress
 conjugation the CD equalizer doubles the CD instead of removing it. At NS = 128 that leaves the
@@ -454,7 +475,8 @@ the taps can follow halfway. In ``freq_qpsk_p5000`` (``make top-test NS=8 TEST=f
 SEED=1 ARGS=+trace=256``) the conjugated cold attempt took 14,848 vectors to bring ``M`` below
 3,072, then ran in TRACK at a metric of about 2,120 (1,720 on the right conjugation of
 ``freq_qpsk_p2500``) with the SNR monitor 1.3 dB below the model, and the test missed its BER
-margin. With the window that attempt reaches its EQUALIZE timeout, and the third attempt, on the
+margin. With the window that attempt retries from each start in turn and reaches its EQUALIZE
+timeout, and the third attempt, on the
 right conjugation, gives the first beat at cycle 49,204 and passes. Right channels locked within
 about 800 to 2,400 adapting vectors in the top-level runs we traced, so the window leaves them a
 factor of three or more.
@@ -484,6 +506,87 @@ release level and never locks.
 Starting from its maximum, ``M`` needs about ``2^A ln(65535 / 600)``, or 1,200 blocks at NS = 8,
 to fall to the threshold on a converged equalizer. That is well inside the EQUALIZE timeout, and
 the equalizer at NS = 8 takes a similar time to converge.
+
+Acquisition
+-----------
+
+We acquire with CMA at the geared fixed step, from up to three starts, because a start from the
+spike with the ring decisions and the per-tap steps stalled on unfavourable polarization states.
+When the channel splits each source evenly over both polarizations (``|M11|^2 = 0.5``, a linear
+state at 45 degrees or a circular state), each output of the spike holds both sources in equal
+parts. That point is a saddle of the CMA cost, where by symmetry the gradient that separates the
+sources vanishes. The sign test of the per-tap steps then sees only noise, the levels of the
+cross filters stay at ``8 cfg_step_max`` and those filters hardly move. In RDE the ring decisions
+meanwhile pull the gain toward the inner ring, where the ring error is small, so ``M`` fell below
+the threshold and ``mimo_lock`` rose on a mixed output at about a third of the nominal power
+(``qam16_operating_pos``, where FINE then timed out on every attempt). The double-precision
+model, which ran the same rule, stalled on the same channels, and so did states that split the
+sources less evenly, such as a linear state at 22.5 degrees.
+
+While the unit acquires, every tap moves at the geared step, the cross filters included, and in
+16QAM the CMA radius ``Ra`` holds the gain near nominal, so a mixed output keeps a large ring
+error in ``M`` and does not lock. From the saddle itself only noise moves the taps, and that is
+slow. Start 1 turns the linear states by 22.5 degrees and start 2 turns the states between the
+45 degree linear and the circular ones likewise, so for every state one of the three starts lies
+well off the saddle. A linear state at 45 degrees, for example, becomes ``|M11|^2 = 0.85`` or
+0.15 from start 1. The retries cost at most two windows of 8,192 vectors inside the EQUALIZE
+timeout of tg_seq, and the favourable states, which lock from the spike, are not affected.
+
+The levels start at the acquisition step after the lock and not at ``8 cfg_step_max``. With the
+slowest start, CMA brought the metric of ``edge_qam16_pos_run`` and ``edge_qam16_neg_run`` just
+below the threshold within about 1,000 cycles of EQUALIZE, and after the lock the almost frozen
+taps let ``M`` rise by 100 to 140 every 128 cycles (``ARGS=+trace=128``), so the lock was released
+in SOURCE and tg_seq went cold. Started at the acquisition step, ``edge_qam16_pos_run`` holds its
+first lock and gives the first beat at cycle 13,970, but its SNR monitor reads 16.27 dB against
+the model's 16.81 dB and it misses its BER margin (5,346 errors against 4,081 allowed).
+``edge_qam16_neg_run`` and ``freq_qam16_m5000`` still lose their first lock in SOURCE. The first
+passes with the first beat at cycle 49,140 from a later cold attempt, and the second reaches no
+frame lock.
+
+The per-tap levels wait for the lock because CMA on 16QAM has a large gradient noise of its own.
+An earlier trial acquired RDE with a CMA error against ``t2`` and let the per-tap levels adapt
+from the start. It acquired ``qam16_operating_pos`` and ``qam16_operating_neg`` but gave no frame
+lock on ``freq_qam16_0`` and on the linear 45 degree and circular states, and
+``edge_qam16_pos_run`` missed its margin. There the output power swung between 0.4 and 1.5 of
+nominal, with the levels free to fall to ``8 cfg_step_min``. Two other trials are not in the
+design either. A lock that also needed 3/4 of the nominal output power stopped the false lock
+but not the fall of the gain, and gearing the per-tap steps like the fixed step made the power
+fall to that of the inner ring (``qam16_pol_state``). These trials ran on trial builds with
+``make top-test NS=8 SEED=1``.
+
+The cold starts in fixed polarization states were run at NS = 8 with
+``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the start
+that locked, the design's BER and its SNR monitor. On the random-state channel of
+``freq_qam16_0`` the same run gives the first beat at cycle 13,778, a BER of 4.66e-3 and
+16.29 dB.
+
+========================== =========== ======================== ========== ==========
+Case                       First beat  Lock                     BER        SNR monitor
+========================== =========== ======================== ========== ==========
+``qam16_state_22``         15,636      start 0                  3.92e-3    16.36 dB
+``qam16_state_40``         54,778      start 0 of a later cold  1.27e-2    14.92 dB
+                                       attempt
+``qam16_state_45``         24,220      start 1                  9.36e-3    15.54 dB
+``qam16_state_67``         50,678      start 0 of a later cold  4.59e-3    16.26 dB
+                                       attempt
+``qam16_state_circular``   32,676      start 2                  1.01e-2    15.48 dB
+``qam16_state_elliptic``   18,519      start 0                  1.04e-2    15.41 dB
+``qam16_operating_pos``    19,475      start 0                  1.33e-2    15.16 dB
+``qam16_operating_neg``    18,009      start 0                  1.26e-2    15.33 dB
+``qam16_pol_state``        12,945      start 0                  0 errors   24.52 dB
+``qpsk_state_45``          21,722      start 1                  1.06e-4    12.10 dB
+========================== =========== ======================== ========== ==========
+
+Every case reaches frame lock. The 16QAM runs at 40 and 45 degrees, circular, elliptic and the
+two operating cases read 0.8 to 1.4 dB below ``freq_qam16_0``, those that lock in the first
+EQUALIZE slip more often (74 to 235 slips against 35), and ``qam16_state_45``,
+``qam16_state_circular`` and both operating cases let one or two unflagged blocks leave a
+quadrant off. The equalizer leaves part of that loss. On the elliptic
+state (``ARGS=+trace=1024``, with the levels started at ``8 cfg_mu_shift``) ``M`` settled at
+2,100 to 2,300 after the lock, against 1,850 to 2,000 on ``freq_qam16_0``. At 40 and 67.5
+degrees no start of the first EQUALIZE brought ``M`` below the threshold (at 40 degrees it
+stayed between 4,100 and 5,900 with ``ARGS=+trace=512``), and the lock came from the spike in a
+later cold attempt. We have not found why.
 
 Implementation
 --------------
@@ -544,8 +647,10 @@ Test                  Check                                                     
 ``cma_lock_release``  after ``cma``, ``cfg_lock_thresh = 0`` releases the lock     pass
                       and every later block is flagged
 ``step``              as ``cma`` with per-tap steps between exponents 3 and 8      pass
-``rde``               16QAM channel at 25 dB SNR, CMA then RDE from the midpoint,  pass
-                      final RDE error between 0.7 and 1.4 times the reference
+``rde``               16QAM channel at 25 dB SNR, an unlocked run in RDE mode      pass
+                      equal to a CMA run at radius ``Ra``, then CMA with an
+                      early lock and RDE from the midpoint, final RDE error
+                      between 0.7 and 1.4 times the reference
 ``yrestart``          reload rule exact with held taps, and while X adapts         pass
 ``center``            centroid formula, no shift while disabled, exact two-tap     pass
                       shifts toward the center while enabled
@@ -553,13 +658,14 @@ Test                  Check                                                     
                       the first cycle after it taken, spike taps and exact outputs
 ``saturate``          accumulators forced near their limits with a large step      pass
                       clamp and pulse ``tap_saturated``
-``lock_window``       no first lock after 8,200 adapting vectors, a lock soon      pass
-                      after a taps reset, a free relock after a release past the
-                      window, and held vectors not counted
+``lock_window``       the taps at starts 1, 2 and 0, exactly, after three windows  pass
+                      of 8,192 adapting vectors without a lock, a lock soon
+                      after a retry and after a taps reset, a free relock after
+                      a release past the window, and held vectors not counted
 ``gear``              fixed step at exponent 12: a run that never locks equals a   pass
                       locked run at exponent 8, and a run whose lock threshold
                       opens at vector 700 equals an unlocked run whose exponent
-                      rises by one at vectors 2,749, 4,797, 6,845 and 8,893
+                      rises by one at vectors 2,749, 4,797 and 6,845
 ``mucma``             Y copied onto the X source and the gradient pipeline flushed pass
                       with held vectors, correlation above 0.9 without MUCMA,
                       below 0.3 with it over the second eighth and the last
@@ -577,8 +683,10 @@ and a Y error of 0.136 to 1.775 at the end, and with the reload 0.03 to 0.05. Th
 after the copy keep the updates of blocks from before the copy out of the copied filters, which
 otherwise started the two filters apart, so that on seed 5 the run without MUCMA left the X
 source on its own. The ``gear`` test writes no taps and checks the gear exactly, by
-comparing whole runs. The generator's references step the gradient lane as the design does, in
-CMA and in RDE, and sum ``P`` blocks per update like the design.
+comparing whole runs, and it stops before the unlocked run reaches its retry at 8,192 vectors,
+so the last fall of the gear (from 1 to 0) is not compared. The generator's references step the
+gradient lane as the design does, in CMA and in RDE, and sum ``P`` blocks per update like the
+design.
 
 We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
 window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds
