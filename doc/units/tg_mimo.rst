@@ -237,7 +237,7 @@ vectors after ``mimo_lock`` rises, and returns to ``2^-sh`` in three more octave
 each. A release of the lock sets the gear back to 4 at the next vector. ``F`` keeps the
 acquisition step at or below the per-vector step of ``2^-8`` at NS = 8, so a step that is already
 that large, such as those of the unit testbench, takes no gear. Per-tap steps (below) take the
-geared exponent while the unit acquires and ignore the gear after that.
+geared exponent until the gear has first reached 0 after the lock and ignore the gear after that.
 
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
@@ -277,16 +277,18 @@ We use the sign of that product only, and a fixed factor of ``2^(1/8)`` for agre
 ``2^(-1/4)`` for disagreement. Both stay inside the clamp at 1/2, and the step can never turn
 negative.
 
-A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. While
-the unit acquires (the acquired flag clear at the vector of the step update), every component
-takes ``L = 8 w`` with the geared exponent ``w`` of the fixed step at that vector, and neither the
-levels nor ``gbar`` change, so the levels stay unset. The first update after the acquired flag is
-set, or after a restart when it already is, starts every level at ``L = clamp(8 w,
-8 cfg_step_min, 8 cfg_step_max)`` with the geared exponent ``w`` and the settings of that vector.
-Right after the first lock the gear is still 4, so the levels start at the acquisition step
-(``L = 64`` at NS = 8 with the register defaults), and with the gear at 0 they start at
-``8 cfg_mu_shift``. At input vector
-``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the unit acquires, each
+A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
+levels have a settled flag of their own. It is cleared by a reset, by ``seq_taps_reset`` and by a
+retry, like the acquired flag, and it is set at a valid vector at which ``mimo_lock`` is high and
+the gear ``g`` is 0 (both as they stand at that vector). While the settled flag is clear at the
+vector of the step update, every component takes ``L = 8 w`` with the geared exponent ``w`` of
+the fixed step at that vector, and neither the levels nor ``gbar`` change, so the levels stay
+unset. The first update after the settled flag is set, or after a restart when it already is,
+starts every level at ``L = clamp(8 w, 8 cfg_step_min, 8 cfg_step_max)`` with the geared exponent
+``w`` and the settings of that vector. The gear is normally still 0 then, so the levels start at
+``8 cfg_mu_shift`` (``L = 96`` at NS = 8 with the register defaults), and the per-tap steps take
+over from the fixed step where it ends. At input vector
+``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the settled flag is clear, each
 component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
@@ -532,18 +534,31 @@ well off the saddle. A linear state at 45 degrees, for example, becomes ``|M11|^
 0.15 from start 1. The retries cost at most two windows of 8,192 vectors inside the EQUALIZE
 timeout of tg_seq, and the favourable states, which lock from the spike, are not affected.
 
-The levels start at the acquisition step after the lock and not at ``8 cfg_step_max``. With the
-slowest start, CMA brought the metric of ``edge_qam16_pos_run`` and ``edge_qam16_neg_run`` just
-below the threshold within about 1,000 cycles of EQUALIZE, and after the lock the almost frozen
-taps let ``M`` rise by 100 to 140 every 128 cycles (``ARGS=+trace=128``), so the lock was released
-in SOURCE and tg_seq went cold. Started at the acquisition step, ``edge_qam16_pos_run`` holds its
-first lock and gives the first beat at cycle 13,970, but its SNR monitor reads 16.27 dB against
-the model's 16.81 dB and it misses its BER margin (5,346 errors against 4,081 allowed).
-``edge_qam16_neg_run`` and ``freq_qam16_m5000`` still lose their first lock in SOURCE. The first
-passes with the first beat at cycle 49,140 from a later cold attempt, and the second reaches no
-frame lock.
+The per-tap levels wait until the gear has fallen to 0 after the first lock, and not just for
+the lock. In 16QAM, CMA against ``Ra`` can bring ``M`` only just below the threshold (3,000 to
+3,700 on ``edge_qam16_pos_run`` and ``edge_qam16_neg_run``). With the levels started at that
+lock, at ``8 cfg_step_max`` or at the acquisition step, ``M`` rose after the switch to RDE until
+the lock was released in SOURCE and tg_seq went cold, or the run held its lock but missed its BER
+margin. ``edge_qam16_pos_run`` then read 5,346 errors against 4,081 allowed with its SNR monitor
+0.5 dB below the model, ``edge_qam16_neg_run`` gave its first beat late from a later cold attempt,
+and ``freq_qam16_m5000`` reached no frame lock. With the geared step kept on every tap through
+the four octaves of the gear, RDE starts from taps that the large step has brought on, and
+the per-tap steps take over at ``2^-sh``, where the fixed step ends. The table gives the three
+runs with ``make top-test NS=8 TEST=<case> SEED=1``.
 
-The per-tap levels wait for the lock because CMA on 16QAM has a large gradient noise of its own.
+========================== =========== ============ ==============================
+Case                       First beat  BER          Errors (allowed)
+========================== =========== ============ ==============================
+``edge_qam16_pos_run``     13,778      2.57e-3      2,770 (4,941)
+``edge_qam16_neg_run``     13,650      3.08e-3      3,333 (5,435)
+``freq_qam16_m5000``       13,650      2.95e-3      3,192 (5,053)
+========================== =========== ============ ==============================
+
+Each run holds its first lock, and its SNR monitor reads within 0.15 dB of the model (16.76,
+16.57 and 16.56 dB against 16.62, 16.58 and 16.63 dB).
+
+The per-tap levels wait through the acquisition because CMA on 16QAM has a large gradient noise of
+its own.
 An earlier trial acquired RDE with a CMA error against ``t2`` and let the per-tap levels adapt
 from the start. It acquired ``qam16_operating_pos`` and ``qam16_operating_neg`` but gave no frame
 lock on ``freq_qam16_0`` and on the linear 45 degree and circular states, and
@@ -555,7 +570,8 @@ fall to that of the inner ring (``qam16_pol_state``). These trials ran on trial 
 ``make top-test NS=8 SEED=1``.
 
 The cold starts in fixed polarization states were run at NS = 8 with
-``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the start
+``make top-test NS=8 TEST=<case> SEED=1``, with the per-tap levels still started at the first
+lock. The table gives the cycle of the first beat, the start
 that locked, the design's BER and its SNR monitor. On the random-state channel of
 ``freq_qam16_0`` the same run gives the first beat at cycle 13,778, a BER of 4.66e-3 and
 16.29 dB.

@@ -278,7 +278,7 @@ module tg_mimo #(
   // below GEAR_FLOOR (the per-vector step 2^-8 of NS = 8 at every NS) unless cfg_mu_shift itself
   // is. After mimo_lock rises the gear falls by one every 2^GEAR_FALL_LOG2 valid vectors, so the
   // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps take the geared exponent
-  // until the first lock and their own levels after it.
+  // until the gear first reaches 0 after the lock and their own levels after it.
   localparam [2:0] ACQUIRE_GEAR = 3'd4;
   localparam GEAR_FALL_LOG2 = 11;
   localparam integer GEAR_FLOOR_I = 8 + $clog2(NSYM / 4);
@@ -366,6 +366,9 @@ module tg_mimo #(
   );
 
   // Per-tap steps
+  // The levels wait for the end of the gear and not just for the first lock. A 16QAM lock under
+  // CMA can come with M just below the threshold, and levels started then let M rise to the
+  // release in SOURCE.
   wire [NCOEF*32-1:0] delta_step;
 
   tg_mimo_step u_step (
@@ -375,7 +378,7 @@ module tg_mimo #(
       .restart        (restart),
       .update         (step_update),
       .acquire_restart(taps_restart),
-      .acquire_done   (valid_q && lock_reg),
+      .acquire_done   (valid_q && lock_reg && gear_reg == 3'd0),
       .acquire_shift  (geared_shift_q),
       .cfg_step_min   (step_min_q),
       .cfg_step_max   (step_max_q),

@@ -3,9 +3,9 @@
 // Per-tap step adaptation after Almeida's rule. Every accumulator component keeps a step level in
 // eighths of an octave and a smoothed gradient. When the new block gradient agrees in sign with
 // the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
-// factor comes near the clamp at 1/2. Until the first lock after a restart every component takes
-// the geared fixed step instead and the levels wait. The scaled update leaves three vectors after
-// the gradient.
+// factor comes near the clamp at 1/2. Until the gear has fallen to 0 after the first lock every
+// component takes the geared fixed step instead and the levels wait. The scaled update leaves
+// three vectors after the gradient.
 module tg_mimo_step (
     input  wire                       ctrl_clk,
     input  wire                       data_clk,
@@ -48,9 +48,8 @@ module tg_mimo_step (
     end
   endfunction
 
-  // The levels start from the geared exponent, so after the first lock they begin at the
-  // acquisition step and not at the slowest one, which would freeze taps that CMA has only just
-  // brought below the lock threshold while the timing loop still moves
+  // The levels start from the geared exponent, so a fresh start while the gear is up does not
+  // begin at the slowest step
   wire [LW-1:0] level_min = {cfg_step_min, 3'd0};
   wire [LW-1:0] level_max = {cfg_step_max, 3'd0};
   wire [LW-1:0] level_start = ({acquire_shift, 3'd0} < level_min) ? level_min :
@@ -67,8 +66,8 @@ module tg_mimo_step (
   wire [LW-1:0] level_now[0:NCOEF-1];
 
   // While acquiring, the levels stay unset and every component takes the geared fixed step. The
-  // acquiring flag follows tg_mimo's acquired flag and is copied per component like the fresh
-  // flag, for the same reason.
+  // acquiring flag clears when tg_mimo sees the lock with the gear at 0, and it is copied per
+  // component like the fresh flag, for the same reason.
   (* keep *) reg [NCOEF-1:0] acquiring_reg;
   wire [LW-1:0] level_acquire = {acquire_shift, 3'd0};
   wire level_update = update && !acquiring_reg[0];
