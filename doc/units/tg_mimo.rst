@@ -280,7 +280,8 @@ negative.
 A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
 levels have a settled flag of their own. It is cleared by a reset, by ``seq_taps_reset`` and by a
 retry, like the acquired flag, and it is set at a valid vector at which ``mimo_lock`` is high and
-the gear ``g`` is 0 (both as they stand at that vector). While the settled flag is clear at the
+the gear no longer changes the step, which is when ``g`` is 0 or ``sh <= F`` (``mimo_lock`` and
+``g`` as they stand at that vector, ``sh`` as presented with it). While the settled flag is clear at the
 vector of the step update, every component takes ``L = 8 w`` with the geared exponent ``w`` of
 the fixed step at that vector, and neither the levels nor ``gbar`` change, so the levels stay
 unset. The first update after the settled flag is set, or after a restart when it already is,

@@ -368,8 +368,9 @@ module tg_mimo #(
   // Per-tap steps
   // The levels wait for the end of the gear and not just for the first lock. A 16QAM lock under
   // CMA can come with M just below the threshold, and levels started then let M rise to the
-  // release in SOURCE.
+  // release in SOURCE. A step that takes no gear starts the levels at the lock.
   wire [NCOEF*32-1:0] delta_step;
+  wire                geared_out = (gear_reg == 3'd0) || ({1'b0, cfg_mu_shift} <= GEAR_FLOOR);
 
   tg_mimo_step u_step (
       .ctrl_clk       (ctrl_clk),
@@ -378,7 +379,7 @@ module tg_mimo #(
       .restart        (restart),
       .update         (step_update),
       .acquire_restart(taps_restart),
-      .acquire_done   (valid_q && lock_reg && gear_reg == 3'd0),
+      .acquire_done   (valid_q && lock_reg && geared_out),
       .acquire_shift  (geared_shift_q),
       .cfg_step_min   (step_min_q),
       .cfg_step_max   (step_max_q),
