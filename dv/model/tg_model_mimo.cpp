@@ -78,6 +78,7 @@ void MimoModel::reset_acquisition() {
   reset_gear();
   acquire_count_ = 0;
   acquired_ = false;
+  settled_ = false;
 }
 
 // Fixed-step exponent with the acquisition gear, never below the floor unless sh already is
@@ -301,6 +302,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
   } else {
     long i = relative_;
     const bool acquiring = !acquired_;
+    const bool unsettled = !settled_;
     int phase = static_cast<int>(i % 16);
     if (phase == 0) centroid_next_ = compute_centroid();
     corr_[i] = in.mucma_corr;
@@ -326,6 +328,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     }
     if (!in.hold && acquire_count_ < kLockWindow) ++acquire_count_;
     if (lock_before) acquired_ = true;
+    // Per-tap levels wait for a lock with the gear already down to 0
+    if (lock_before && gear_ == 0) settled_ = true;
     if (i >= 20) {
       auto b = blocks_.find(base_ + i - 13);
       if (b != blocks_.end()) {
@@ -345,8 +349,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
       auto& r = rounded_[j];
       auto& sum = sums_[j];
       const int shift = step_exponent(cfg.mu_shift);
-      // Levels stay unset while the unit acquires and start from the geared step after that
-      if (per_tap && !acquiring && !levels_ready_) reset_levels(cfg, shift);
+      // Levels stay unset until the settled flag and then start from the geared step
+      if (per_tap && !unsettled && !levels_ready_) reset_levels(cfg, shift);
       for (int f = 0; f < 4; ++f) {
         for (int k = 0; k < kTaps; ++k) {
           if (!per_tap) {
@@ -357,9 +361,9 @@ MimoOutput MimoModel::step(const MimoInput& in) {
           int64_t delta[2];
           for (int c = 0; c < 2; ++c) {
             static const int64_t mantissa[8] = {256, 235, 215, 197, 181, 166, 152, 140};
-            int level = acquiring ? 8 * shift : level_[f][k][c];
+            int level = unsettled ? 8 * shift : level_[f][k][c];
             delta[c] = rnd(component[c] * mantissa[level & 7], (level >> 3) + 8);
-            if (!in.hold && !acquiring) {
+            if (!in.hold && !unsettled) {
               int64_t g = smoothed_[f][k][c];
               if (g != 0 && (component[c] < 0) == (g < 0)) level_[f][k][c] = std::max(8 * cfg.step_min, level - 1);
               if (g != 0 && (component[c] < 0) != (g < 0)) level_[f][k][c] = std::min(8 * cfg.step_max, level + 2);

@@ -111,6 +111,7 @@ class MimoModel {
   int gear_count_ = 0;
   int acquire_count_ = 0;   // adapting vectors since the taps reset, up to the lock window
   bool acquired_ = false;
+  bool settled_ = false;
   int start_ = 0;           // center start of the last restart of the taps
   bool mucma_before_ = false;
   int centroid_ = 0;
