@@ -508,9 +508,10 @@ class Mimo:
     Samples arrive a vector at a time from the timing loop, and blocks are filtered as soon as their
     window is complete. Blocks are numbered from the last restart of the taps. Update j sums the
     gradients of blocks Pj to Pj+P-1 on NSYM/4 lanes each and reaches the taps for block Pj+P+19 with
-    per-tap steps (Pj+P+17 with the fixed step), with the gear and the acquired flag as they stood at
+    per-tap steps (Pj+P+17 with the fixed step), with the gear and the settled flag as they stood at
     block Pj+P+16, where the design rounds. Until the first lock the gradient of 16QAM takes the CMA
-    radius Ra and every tap the geared fixed step. The acquired flag that picks the error is read once
+    radius Ra, and every tap takes the geared fixed step until a block in lock with the gear at 0
+    sets the settled flag. The acquired flag that picks the error is read once
     per update period rather than at block u + 8, so the model may differ from the design by up to
     P + 8 blocks around the first lock. After LOCK_WINDOW blocks without a first lock the taps restart
     from the next center start."""
@@ -555,9 +556,11 @@ class Mimo:
         self.gear_count = 0
         self.gear_before = {}
         self.acquired_before = {}
+        self.settled_before = {}
         self.metric = LOCK_MAX
         self.locked = False
         self.acquired = False
+        self.settled = False
         self.totals = {}
         self.pending = {}
         self.update = 1
@@ -604,6 +607,7 @@ class Mimo:
         if relative % self.period == ROUND_OFFSET % self.period:
             self.gear_before[relative] = self.gear
             self.acquired_before[relative] = self.acquired
+            self.settled_before[relative] = self.settled
         if not locked:
             self.gear, self.gear_count = GEAR_TOP, 0
         elif self.gear:
@@ -618,8 +622,9 @@ class Mimo:
             return
         rounding = relative - self.delay + self.period + ROUND_OFFSET
         gear = self.gear_before.pop(rounding)
-        acquired = self.acquired_before.pop(rounding)
-        if self.per_tap and acquired:
+        self.acquired_before.pop(rounding)
+        settled = self.settled_before.pop(rounding)
+        if self.per_tap and settled:
             change = scaled(total, self.levels.update(total, self.exponent(gear)))
         else:
             change = total * 2.0 ** -self.exponent(gear)
@@ -659,9 +664,11 @@ class Mimo:
         # on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
         for number, value in zip(relative.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
+            settles = self.locked and self.gear == 0
             self.step_gear(number, self.locked)
             may_lock = self.acquired or number < LOCK_WINDOW
             self.acquired = self.acquired or self.locked
+            self.settled = self.settled or settles
             self.locked = (self.metric < LOCK_THRESHOLD and may_lock) or (self.locked and self.metric < LOCK_RELEASE)
             self.metric += self.average * (min(LOCK_MAX, scale * value) - self.metric)
 
