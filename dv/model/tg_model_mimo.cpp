@@ -328,8 +328,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     }
     if (!in.hold && acquire_count_ < kLockWindow) ++acquire_count_;
     if (lock_before) acquired_ = true;
-    // Per-tap levels wait for a lock with the gear already down to 0
-    if (lock_before && gear_ == 0) settled_ = true;
+    // Per-tap levels wait for a lock at which the gear no longer changes the step
+    if (lock_before && (gear_ == 0 || cfg.mu_shift <= gear_floor_)) settled_ = true;
     if (i >= 20) {
       auto b = blocks_.find(base_ + i - 13);
       if (b != blocks_.end()) {

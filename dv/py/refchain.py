@@ -510,8 +510,8 @@ class Mimo:
     gradients of blocks Pj to Pj+P-1 on NSYM/4 lanes each and reaches the taps for block Pj+P+19 with
     per-tap steps (Pj+P+17 with the fixed step), with the gear and the settled flag as they stood at
     block Pj+P+16, where the design rounds. Until the first lock the gradient of 16QAM takes the CMA
-    radius Ra, and every tap takes the geared fixed step until a block in lock with the gear at 0
-    sets the settled flag. The acquired flag that picks the error is read once
+    radius Ra, and every tap takes the geared fixed step until a block in lock at which the gear no
+    longer changes the step sets the settled flag. The acquired flag that picks the error is read once
     per update period rather than at block u + 8, so the model may differ from the design by up to
     P + 8 blocks around the first lock. After LOCK_WINDOW blocks without a first lock the taps restart
     from the next center start."""
@@ -664,7 +664,7 @@ class Mimo:
         # on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
         for number, value in zip(relative.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
-            settles = self.locked and self.gear == 0
+            settles = self.locked and (self.gear == 0 or self.shift <= self.floor)
             self.step_gear(number, self.locked)
             may_lock = self.acquired or number < LOCK_WINDOW
             self.acquired = self.acquired or self.locked
