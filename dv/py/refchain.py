@@ -569,6 +569,12 @@ class Mimo:
 
     def feed(self, x, y):
         count = len(x)
+
+        # A timing loop that runs fast while there is no signal can bring more slots than expected
+        if self.filled + count > self.samples.shape[1]:
+            grow = max(count, self.samples.shape[1] // 8)
+            self.samples = np.concatenate([self.samples, np.zeros((2, grow), dtype=complex)], axis=1)
+            self.out = np.concatenate([self.out, np.zeros((2, grow // 2 + 1), dtype=complex)], axis=1)
         self.samples[0, self.filled:self.filled + count] = x
         self.samples[1, self.filled:self.filled + count] = y
         self.filled += count
