@@ -101,9 +101,11 @@ tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and
                         thresholds, gradients on NSYM/4 lanes per vector (the lane stepping
                         with the block in CMA and RDE), ``P`` blocks per update (16 at NS = 8,
                         8 at NS = 16 and 4 from NS = 32), the acquisition until the first lock
-                        (CMA against ``Ra`` in 16QAM, the geared step for every tap and the
-                        ring error in the lock metric), the per-tap step levels from the first
-                        lock on with their sign rule, clamp and bounds, the loop delay of 19
+                        (CMA against ``Ra`` in 16QAM, again after a release before the settled
+                        flag, and the ring error in the lock metric), the geared step for every
+                        tap until the settled flag (the first lock in QPSK, a lock with the gear
+                        run down in 16QAM), the per-tap step levels from that flag on with
+                        their sign rule, clamp and bounds, the loop delay of 19
                         vectors from the last block of an update (17 with the fixed step), the
                         acquisition gear with its floor and its fall of one octave per 2,048
                         vectors of lock, the tap centroid every 16 vectors, the lock metric
@@ -148,7 +150,7 @@ The model does not share the following:
   TRACK reloads the Y filters from adapted X taps, and the model has no such case.
 * The lock metric and the gear move per block, without the pipeline delay of the design's
   metric. The model's reload after a source loss falls between two updates, so no update loses
-  its Y half to it. The acquired flag that chooses the 16QAM error is read once per update
+  its Y half to it. The flags that choose the 16QAM error are read once per update
   instead of at block ``u + 8``, so around the first lock the model can take ``Ra`` for up to
   ``P + 8`` blocks more or fewer than the design. With no hold, every retry falls exactly 8,192
   blocks after the restart of the taps. With
@@ -1171,8 +1173,9 @@ take the reading given here:
 * ``CNT_PILOT_ERR`` counts only pilots with a component at exactly zero. Every block is rotated
   by its own pilot's quadrant before tg_demap compares the pilot, so a pilot decided wrongly in
   noise shows up as suspect blocks and slips instead.
-* 16QAM acquires with CMA against ``Ra`` until the first lock after a restart of the taps and
-  runs RDE from then on, as the tg_mimo specification says. ``MODE`` switches tg_mimo, tg_foe,
+* 16QAM acquires with CMA against ``Ra`` until the first lock after a restart of the taps, and
+  again while a lock released before the settled flag is down, and runs RDE otherwise, as the
+  tg_mimo specification says. ``MODE`` switches tg_mimo, tg_foe,
   tg_cpr and tg_demap together, and no register setting changes that order.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
   held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum. The whole
@@ -2493,7 +2496,9 @@ Coarse frequency
    and the tg_mimo of the geared level start, ``make bittrue-top NS=8 SEED=1`` gives the design's
    beats in every symbol on ``freq_qam16_0`` (273,870 symbols), ``clean`` (164,550),
    ``escalation`` (236,472) and ``qpsk_state_45`` (226,998), and tg_mimo, tg_foe and tg_cpr agree
-   in every vector compared. The other tests above were not run again on that tree.
+   in every vector compared. The other tests above were not run again on that tree. Of these
+   runs only ``clean`` and ``escalation`` were repeated after the settled flag of tg_mimo came in
+   (``python3 dv/regress.py --only bittrue``), and both pass.
 
 The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit 2070736
 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come within 8,192

@@ -6,8 +6,9 @@ and runs four complex FIR filters of 15 taps (hxx, hxy, hyx, hyy) in a butterfly
 ``NSYM = NS/2`` symbols per polarization per valid vector. The taps adapt blindly with the
 constant modulus algorithm (CMA) for QPSK or the radially directed equalizer (RDE) for 16QAM,
 from gradients averaged over blocks of four vectors. Until its first lock after a restart of the
-taps it acquires with CMA and a geared fixed step in both formats, and it restarts from another
-center start when that lock does not come in time. During acquisition the unit can also keep
+taps it acquires with CMA and a geared fixed step in both formats (in 16QAM the geared step stays
+on every tap until the gear has run down after that lock), and it restarts from another center
+start when the lock does not come in time. During acquisition the unit can also keep
 the taps centered, add tg_srcmon's MUCMA decorrelation term to the Y filters, and reload the Y
 filters from the converged X filters after a source loss.
 
@@ -161,7 +162,8 @@ polarization ``p`` with symbol ``y = out_p[n]``:
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
    ``R1, R2, R3`` from ``cfg_rde_r2``, ``t1 = (R1 + R2) >> 1`` and ``t2 = (R2 + R3) >> 1``,
    ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise, except
-   while the unit acquires, where ``R = Ra = R2 + (R2 >> 2) + (R2 >> 4)`` (17 bits). Then
+   while the unit acquires (see the lock metric below), where
+   ``R = Ra = R2 + (R2 >> 2) + (R2 >> 4)`` (17 bits). Then
    ``e = clip_12(rnd_10(16 R - Q))``. The lock metric always takes the ring error ``em``, formed
    in the same way with the ring ``R`` and never with ``Ra``.
 2. Error times output. ``z = clip_12(rnd_9(e yr)) + j clip_12(rnd_9(e yi))``.
@@ -171,7 +173,7 @@ polarization ``p`` with symbol ``y = out_p[n]``:
    is the same one that produced block ``u``.
 
 ``cfg_mode``, ``cfg_cma_r2`` and ``cfg_rde_r2`` are read for block ``u`` at input vector ``u + 8``
-(see the pipeline table below), and so is the acquired flag, as it stands at that vector.
+(see the pipeline table below), and so is whether the unit acquires, as it stands at that vector.
 
 The lane steps with the block because the pilots of a superframe sit on one lane of every block
 (lane 0 to 3 at NS = 8, depending on where the frame starts). With a fixed lane at NS = 8 the
@@ -278,19 +280,22 @@ We use the sign of that product only, and a fixed factor of ``2^(1/8)`` for agre
 negative.
 
 A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
-levels have a settled flag of their own. It is cleared by a reset, by ``seq_taps_reset`` and by a
-retry, like the acquired flag, and it is set at a valid vector at which ``mimo_lock`` is high and
-the gear no longer changes the step, which is when ``g`` is 0 or ``sh <= F`` (``mimo_lock`` and
-``g`` as they stand at that vector, ``sh`` as presented with it). While the settled flag is clear at the
-vector of the step update, every component takes ``L = 8 w`` with the geared exponent ``w`` of
-the fixed step at that vector, and neither the levels nor ``gbar`` change, so the levels stay
-unset. The first update after the settled flag is set, or after a restart when it already is,
-starts every level at ``L = clamp(8 w, 8 cfg_step_min, 8 cfg_step_max)`` with the geared exponent
-``w`` and the settings of that vector. The gear is normally still 0 then, so the levels start at
-``8 cfg_mu_shift`` (``L = 96`` at NS = 8 with the register defaults), and the per-tap steps take
-over from the fixed step where it ends. At input vector
-``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the settled flag is clear, each
-component with block sum ``S`` is updated as::
+levels have a settled flag of their own. It is cleared by a reset, by ``seq_taps_reset`` and by
+a retry, like the acquired flag, and it is set at a valid vector at which ``mimo_lock`` is high
+and either ``cfg_mode`` is CMA or the gear no longer changes the step, which is when ``g`` is 0
+or ``sh <= F`` (``mimo_lock`` and ``g`` as they stand at that vector, ``sh`` and ``cfg_mode`` as
+presented with it). While the settled flag is clear at the vector of the step update, every
+component takes ``L = 8 w`` with the geared exponent ``w`` of the fixed step at that vector, and
+neither the levels nor ``gbar`` change, so the levels stay unset. The first update with
+``seq_hold`` low after the settled flag is set, or after a restart when it already is, starts
+every level at ``L = clamp(8 w, 8 cfg_step_min, 8 cfg_step_max)`` with the geared exponent ``w``
+and the settings of that vector. A held update before it takes that start level with the
+settings of its own vector and leaves the levels unset. In RDE mode the gear is normally still 0
+then, so the levels start at ``8 cfg_mu_shift`` (``L = 96`` at NS = 8 with the register
+defaults), and the per-tap steps take over from the fixed step where it ends. In CMA mode they
+start with the first lock, normally with the gear still at 4, so at the acquisition step
+(``L = 64``). At input vector ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the
+settled flag is clear, each component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(8 cfg_step_min, L - 1)
    if gbar != 0 and (S < 0) != (gbar < 0):  L = min(8 cfg_step_max, L + 2)
@@ -461,7 +466,10 @@ a retry. At every other valid vector, ``a`` counts up by one when ``seq_hold`` i
 ``a < 8192`` (both as presented with that vector), and the flag is set when ``mimo_lock`` stands
 high at that vector. The lock can only be set at a vector where the flag is set or ``a < 8192``,
 both as they stood before that vector. A centering shift leaves both alone, and the release is
-not affected. The unit acquires while the flag is clear.
+not affected. The unit acquires while the flag is clear, and also while the settled flag of the
+per-tap steps (see the adaptation above) is clear and ``mimo_lock`` is low, all three as they
+stand at the vector. So a 16QAM lock that is released before the gear has run down takes the unit
+back to the CMA error, with the window no longer applied.
 
 A valid vector with ``seq_hold`` and ``seq_taps_reset`` low (as presented with it) at which
 ``a = 8192``, the flag is clear and ``mimo_lock`` is low (as they stood before it) is a retry.
@@ -535,75 +543,51 @@ well off the saddle. A linear state at 45 degrees, for example, becomes ``|M11|^
 0.15 from start 1. The retries cost at most two windows of 8,192 vectors inside the EQUALIZE
 timeout of tg_seq, and the favourable states, which lock from the spike, are not affected.
 
-The per-tap levels wait until the gear has fallen to 0 after the first lock, and not just for
-the lock. In 16QAM, CMA against ``Ra`` can bring ``M`` only just below the threshold (3,000 to
-3,700 on ``edge_qam16_pos_run`` and ``edge_qam16_neg_run``). With the levels started at that
-lock, at ``8 cfg_step_max`` or at the acquisition step, ``M`` rose after the switch to RDE until
-the lock was released in SOURCE and tg_seq went cold, or the run held its lock but missed its BER
-margin. ``edge_qam16_pos_run`` then read 5,346 errors against 4,081 allowed with its SNR monitor
-0.5 dB below the model, ``edge_qam16_neg_run`` gave its first beat late from a later cold attempt,
-and ``freq_qam16_m5000`` reached no frame lock. With the geared step kept on every tap through
-the four octaves of the gear, RDE starts from taps that the large step has brought on, and
-the per-tap steps take over at ``2^-sh``, where the fixed step ends. The table gives the three
-runs with ``make top-test NS=8 TEST=<case> SEED=1``.
+In 16QAM the per-tap levels wait until the gear has fallen to 0 after the first lock, and not
+just for the lock. CMA against ``Ra`` can bring ``M`` only just below the threshold, and with the
+levels started at that lock (at the acquisition step) ``edge_qam16_pos_run`` held its lock but
+missed its BER margin, with 5,345 errors against 4,817 allowed and its SNR monitor at 16.27 dB
+against the model's 16.63 dB. With the geared step kept on every tap through the four octaves
+of the gear, it gives 3,187 errors against 3,921 allowed and 16.61 dB against 16.83 dB. In QPSK
+the levels start at the first lock. Kept through the gear there, the large step left ten zero
+LLRs on the Y output of ``pol_cold_45`` in the first 1,300 cycles of TRACK.
 
-========================== =========== ============ ==============================
-Case                       First beat  BER          Errors (allowed)
-========================== =========== ============ ==============================
-``edge_qam16_pos_run``     13,778      2.57e-3      2,770 (4,941)
-``edge_qam16_neg_run``     13,650      3.08e-3      3,333 (5,435)
-``freq_qam16_m5000``       13,650      2.95e-3      3,192 (5,053)
-========================== =========== ============ ==============================
-
-Each run holds its first lock, and its SNR monitor reads within 0.15 dB of the model (16.76,
-16.57 and 16.56 dB against 16.62, 16.58 and 16.63 dB).
-
-The per-tap levels wait through the acquisition because CMA on 16QAM has a large gradient noise of
-its own.
-An earlier trial acquired RDE with a CMA error against ``t2`` and let the per-tap levels adapt
-from the start. It acquired ``qam16_operating_pos`` and ``qam16_operating_neg`` but gave no frame
-lock on ``freq_qam16_0`` and on the linear 45 degree and circular states, and
-``edge_qam16_pos_run`` missed its margin. There the output power swung between 0.4 and 1.5 of
-nominal, with the levels free to fall to ``8 cfg_step_min``. Two other trials are not in the
-design either. A lock that also needed 3/4 of the nominal output power stopped the false lock
-but not the fall of the gain, and gearing the per-tap steps like the fixed step made the power
-fall to that of the inner ring (``qam16_pol_state``). These trials ran on trial builds with
-``make top-test NS=8 SEED=1``.
+A 16QAM lock that is released before the gear has run down sends the unit back to the CMA error.
+RDE at the acquisition step from a disturbed start pulls the gain toward the inner ring, as it
+does from a mixed start, and the released lock did not return in EQUALIZE.
 
 The cold starts in fixed polarization states were run at NS = 8 with
-``make top-test NS=8 TEST=<case> SEED=1``, with the per-tap levels still started at the first
-lock. The table gives the cycle of the first beat, the start
-that locked, the design's BER and its SNR monitor. On the random-state channel of
-``freq_qam16_0`` the same run gives the first beat at cycle 13,778, a BER of 4.66e-3 and
-16.29 dB.
+``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the number
+of cold attempts, the design's BER and its SNR monitor against the model's.
 
-========================== =========== ======================== ========== ==========
-Case                       First beat  Lock                     BER        SNR monitor
-========================== =========== ======================== ========== ==========
-``qam16_state_22``         15,636      start 0                  3.92e-3    16.36 dB
-``qam16_state_40``         54,778      start 0 of a later cold  1.27e-2    14.92 dB
-                                       attempt
-``qam16_state_45``         24,220      start 1                  9.36e-3    15.54 dB
-``qam16_state_67``         50,678      start 0 of a later cold  4.59e-3    16.26 dB
-                                       attempt
-``qam16_state_circular``   32,676      start 2                  1.01e-2    15.48 dB
-``qam16_state_elliptic``   18,519      start 0                  1.04e-2    15.41 dB
-``qam16_operating_pos``    19,475      start 0                  1.33e-2    15.16 dB
-``qam16_operating_neg``    18,009      start 0                  1.26e-2    15.33 dB
-``qam16_pol_state``        12,945      start 0                  0 errors   24.52 dB
-``qpsk_state_45``          21,722      start 1                  1.06e-4    12.10 dB
-========================== =========== ======================== ========== ==========
+========================== =========== ======== ========== ===================
+Case                       First beat  Attempts BER        SNR monitor (model)
+========================== =========== ======== ========== ===================
+``qam16_state_22``         15,700      1        3.81e-3    16.34 (16.39) dB
+``qam16_state_40``         54,201      3        7.44e-3    15.65 (15.66) dB
+``qam16_state_45``         23,964      1        5.02e-3    16.11 (16.25) dB
+``qam16_state_67``         50,806      3        4.37e-3    16.22 (16.31) dB
+``qam16_state_circular``   32,100      1        5.19e-3    16.25 (16.19) dB
+``qam16_state_elliptic``   17,686      1        6.49e-3    15.84 (14.60) dB
+``qam16_operating_pos``    18,771      1        7.33e-3    15.82 (15.78) dB
+``qam16_operating_neg``    16,856      1        5.58e-3    16.06 (15.83) dB
+``qam16_pol_state``        13,073      1        0 errors   24.48 (24.52) dB
+``freq_qam16_0``           13,778      1        4.12e-3    16.38 (16.43) dB
+========================== =========== ======== ========== ===================
 
-Every case reaches frame lock. The 16QAM runs at 40 and 45 degrees, circular, elliptic and the
-two operating cases read 0.8 to 1.4 dB below ``freq_qam16_0``, those that lock in the first
-EQUALIZE slip more often (74 to 235 slips against 35), and ``qam16_state_45``,
-``qam16_state_circular`` and both operating cases let one or two unflagged blocks leave a
-quadrant off. The equalizer leaves part of that loss. On the elliptic
-state (``ARGS=+trace=1024``, with the levels started at ``8 cfg_mu_shift``) ``M`` settled at
-2,100 to 2,300 after the lock, against 1,850 to 2,000 on ``freq_qam16_0``. At 40 and 67.5
-degrees no start of the first EQUALIZE brought ``M`` below the threshold (at 40 degrees it
-stayed between 4,100 and 5,900 with ``ARGS=+trace=512``), and the lock came from the spike in a
-later cold attempt. We have not found why.
+Every case reaches frame lock with no unflagged block a quadrant off. The elliptic state reads
+1.2 dB above the model, because the model, whose equalizer adapts from the first vector while its
+timing loop still pulls in, locks with about 3% of the other source left in X and keeps it
+(``python3 dv/py/mimo_trace.py`` on the run folder gives a share of 0.955 at the first lock and
+0.978 at the end of the record).
+
+Two channels with a frequency offset do not reach frame lock. On ``freq_qam16_m5000`` and
+``freq_qam16_p2500`` the CMA lock comes about 300 cycles into EQUALIZE, while tg_tr's frequency
+word is still moving, and ``M`` then rises from about 3,000 to the release within 300 cycles of
+SOURCE (``ARGS=+trace=64``), so tg_seq goes cold. It does the same when 16QAM keeps the CMA error
+until the gear has run down, so the switch to RDE is not the cause. In the next cold attempt the
+coarse estimate comes out with the wrong sign (+5.3 GHz on the -5 GHz channel, -2.2 GHz on the
++2.5 GHz one), and EQUALIZE times out on every start.
 
 Implementation
 --------------

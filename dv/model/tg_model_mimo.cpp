@@ -301,7 +301,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     ++restarts_;
   } else {
     long i = relative_;
-    const bool acquiring = !acquired_;
+    // A lock released before the settled flag sends 16QAM back to the CMA error
+    const bool acquiring = !acquired_ || (!settled_ && !lock_);
     const bool unsettled = !settled_;
     int phase = static_cast<int>(i % 16);
     if (phase == 0) centroid_next_ = compute_centroid();
@@ -329,7 +330,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     if (!in.hold && acquire_count_ < kLockWindow) ++acquire_count_;
     if (lock_before) acquired_ = true;
     // Per-tap levels wait for a lock at which the gear no longer changes the step
-    if (lock_before && (gear_ == 0 || cfg.mu_shift <= gear_floor_)) settled_ = true;
+    if (lock_before && (gear_ == 0 || cfg.mu_shift <= gear_floor_ || cfg.mode != Mode::qam16)) settled_ = true;
     if (i >= 20) {
       auto b = blocks_.find(base_ + i - 13);
       if (b != blocks_.end()) {
@@ -349,8 +350,10 @@ MimoOutput MimoModel::step(const MimoInput& in) {
       auto& r = rounded_[j];
       auto& sum = sums_[j];
       const int shift = step_exponent(cfg.mu_shift);
-      // Levels stay unset until the settled flag and then start from the geared step
-      if (per_tap && !unsettled && !levels_ready_) reset_levels(cfg, shift);
+      // Levels stay unset until the settled flag and then start from the geared step of the first
+      // update that is not held. Until then a held update takes that start level.
+      if (per_tap && !unsettled && !levels_ready_ && !in.hold) reset_levels(cfg, shift);
+      const int fresh_level = std::max(8 * cfg.step_min, std::min(8 * cfg.step_max, 8 * shift));
       for (int f = 0; f < 4; ++f) {
         for (int k = 0; k < kTaps; ++k) {
           if (!per_tap) {
@@ -361,7 +364,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
           int64_t delta[2];
           for (int c = 0; c < 2; ++c) {
             static const int64_t mantissa[8] = {256, 235, 215, 197, 181, 166, 152, 140};
-            int level = unsettled ? 8 * shift : level_[f][k][c];
+            int level = unsettled ? 8 * shift : levels_ready_ ? level_[f][k][c] : fresh_level;
             delta[c] = rnd(component[c] * mantissa[level & 7], (level >> 3) + 8);
             if (!in.hold && !unsettled) {
               int64_t g = smoothed_[f][k][c];

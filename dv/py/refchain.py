@@ -658,7 +658,8 @@ class Mimo:
         z = self.out[:, index]
         power = np.abs(z) ** 2
         error = ring_error(power, self.qam)
-        drive = acquisition_error(power) if self.qam and not self.acquired else error
+        acquiring = not self.acquired or (not self.settled and not self.locked)
+        drive = acquisition_error(power) if self.qam and acquiring else error
         rows = (block - begin)[:, None] * nsym + lane
         gradient = np.einsum("pbl,iblk->bpik", drive * z, np.conj(windows[:, rows]))
         for number, value in zip(relative, gradient):
@@ -670,7 +671,7 @@ class Mimo:
         # on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
         for number, value in zip(relative.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
-            settles = self.locked and (self.gear == 0 or self.shift <= self.floor)
+            settles = self.locked and (self.gear == 0 or self.shift <= self.floor or not self.qam)
             self.step_gear(number, self.locked)
             may_lock = self.acquired or number < LOCK_WINDOW
             self.acquired = self.acquired or self.locked

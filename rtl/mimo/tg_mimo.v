@@ -5,8 +5,9 @@
 // depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
 // vectors (sixteen at NS = 8, eight at NS = 16) and added to the taps 17 vectors after the last
 // block (19 with per-tap steps). Until its first lock after a restart it adapts with CMA and the
-// geared fixed step in both formats, and when that lock does not come within its window it
-// restarts from the next of three center starts. It keeps a smoothed error power for its lock,
+// geared fixed step in both formats, the step in 16QAM until the gear has run down after that
+// lock, and when the lock does not come within its window it restarts from the next of three
+// center starts. It keeps a smoothed error power for its lock,
 // the tap centroid for tg_tr, and the centering, Y restart and MUCMA controls of tg_seq.
 module tg_mimo #(
     parameter NS = 128
@@ -337,6 +338,22 @@ module tg_mimo #(
     end
   end
 
+  // Settled flag: a lock at which the gear no longer changes the step, or any lock in QPSK. A lock
+  // released before that sends 16QAM back to the CMA error, because RDE at the acquisition step
+  // from a disturbed start pulls the gain toward the inner ring.
+  reg settled_reg;
+  wire geared_out = (gear_reg == 3'd0) || ({1'b0, cfg_mu_shift} <= GEAR_FLOOR) ||
+      (mode_q == `TG_MODE_QPSK);
+  wire acquiring = !acquired_reg || (!settled_reg && !lock_reg);
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || taps_restart) begin
+      settled_reg <= 1'b0;
+    end else if (valid_q && lock_reg && geared_out) begin
+      settled_reg <= 1'b1;
+    end
+  end
+
   // Gradients
   wire [NCOEF*32-1:0] delta;
   wire [        31:0] err_power;
@@ -351,7 +368,7 @@ module tg_mimo #(
       .win_x          (win_x),
       .win_y          (win_y),
       .cfg_mode       (mode_q),
-      .acquire        (!acquired_reg),
+      .acquire        (acquiring),
       .cfg_cma_r2     (cma_r2_q),
       .cfg_rde_r2     (rde_r2_q),
       .cfg_mucma_gamma(gamma_q),
@@ -370,7 +387,6 @@ module tg_mimo #(
   // CMA can come with M just below the threshold, and levels started then let M rise to the
   // release in SOURCE. A step that takes no gear starts the levels at the lock.
   wire [NCOEF*32-1:0] delta_step;
-  wire                geared_out = (gear_reg == 3'd0) || ({1'b0, cfg_mu_shift} <= GEAR_FLOOR);
 
   tg_mimo_step u_step (
       .ctrl_clk       (ctrl_clk),
