@@ -343,10 +343,10 @@ Where no test covers a case yet, the table says so.
        1.5 dB above the model, whose own equalizer keeps 3% of the other source. On
        ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency
        still pulled in after the coarse word load and was lost in SOURCE, so TIMING now waits
-       until ``tr_lock`` has stood for 256 cycles.
-     - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_state_*``,
-       ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``; ``qam16_state_elliptic``,
-       ``qam16_state_circular`` and ``qam16_operating_neg`` fail and are listed
+       until ``tr_lock`` has stood for 192 cycles.
+     - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
+       ``qam16_state_*``, ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``;
+       ``qam16_state_elliptic`` and ``qam16_state_circular`` fail and are listed
    * - R23
      - Cold start at -5 GHz. tg_tr raises timing lock on a steady but tiny contrast before the
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,

@@ -563,25 +563,23 @@ of cold attempts, the design's BER and its SNR monitor against the model's.
 ========================== =========== ======== ========== ===================
 Case                       First beat  Attempts BER        SNR monitor (model)
 ========================== =========== ======== ========== ===================
-``qam16_state_22``         15,764      1        4.04e-3    16.30 (16.39) dB
-``qam16_state_40``         54,201      3        9.65e-3    15.62 (15.66) dB
-``qam16_state_45``         24,220      1        5.97e-3    15.99 (16.25) dB
-``qam16_state_67``         51,190      3        4.61e-3    15.96 (16.31) dB
-``qam16_state_circular``   32,228      1        5.24e-3    16.14 (16.19) dB
-``qam16_state_elliptic``   17,494      1        5.03e-3    16.15 (14.60) dB
-``qam16_operating_pos``    18,963      1        7.49e-3    15.75 (15.78) dB
-``qam16_operating_neg``    16,984      1        5.27e-3    16.07 (15.83) dB
-``qam16_pol_state``        13,073      1        0 errors   24.46 (24.52) dB
-``freq_qam16_0``           13,970      1        4.09e-3    16.40 (16.43) dB
-``freq_qam16_m5000``       13,650      1        3.00e-3    16.61 (16.83) dB
-``freq_qam16_p2500``       13,778      1        2.71e-3    16.66 (16.81) dB
+``qam16_state_22``         15,764      1        3.97e-3    16.32 (16.39) dB
+``qam16_state_40``         54,201      3        8.09e-3    15.70 (15.66) dB
+``qam16_state_45``         24,220      1        5.85e-3    16.04 (16.25) dB
+``qam16_state_67``         50,998      3        4.25e-3    16.10 (16.31) dB
+``qam16_state_circular``   32,420      1        5.98e-3    16.06 (16.19) dB
+``qam16_state_elliptic``   17,494      1        5.02e-3    16.14 (14.60) dB
+``qam16_operating_pos``    18,771      1        6.97e-3    15.85 (15.78) dB
+``qam16_operating_neg``    16,856      1        5.88e-3    16.05 (15.83) dB
+``qam16_pol_state``        13,073      1        0 errors   24.45 (24.52) dB
+``freq_qam16_0``           13,778      1        3.85e-3    16.41 (16.43) dB
+``freq_qam16_m5000``       13,586      1        2.93e-3    16.65 (16.83) dB
+``freq_qam16_p2500``       13,714      1        2.77e-3    16.68 (16.81) dB
 ========================== =========== ======== ========== ===================
 
 Every case reaches frame lock within its BER margin. ``qam16_state_circular`` leaves one
-unflagged block a quadrant off in TRACK (cycle 38,625), and in ``qam16_operating_neg`` the first
-superframe after frame lock matches no transmitted one. Both passed before tg_seq's dwell in
-TIMING, which moves every acquisition by 256 cycles. The elliptic state reads 1.5 dB above the
-model, because the model, whose equalizer adapts from the first vector while its
+unflagged block a quadrant off in TRACK (cycle 38,625). It had none before tg_seq's dwell in
+TIMING moved every acquisition. The elliptic state reads 1.5 dB above the model, because the model, whose equalizer adapts from the first vector while its
 timing loop still pulls in, locks with about 3% of the other source left in X and keeps it
 (``python3 dv/py/mimo_trace.py`` on the run folder gives a share of 0.955 at the first lock and
 0.978 at the end of the record).
@@ -589,7 +587,7 @@ timing loop still pulls in, locks with about 3% of the other source left in X an
 The first lock also needs a settled timing loop. On ``freq_qam16_m5000`` and
 ``freq_qam16_p2500`` a CMA lock taken while tg_tr's frequency word still pulled in after the
 coarse word load was released within 300 cycles of SOURCE, so tg_seq holds the unit in TIMING
-until the timing lock has stood for 256 cycles (tg_seq, States).
+until the timing lock has stood for 192 cycles (tg_seq, States).
 
 Implementation
 --------------

@@ -11,7 +11,7 @@ const char* const kNames[kSeqStates] = {"IDLE",  "COLD", "SETTLE", "TIMING",   "
                                         "PHASE", "HUNT", "TRACK",  "HOLDOVER", "LOS_HOLD", "Y_RESTART", "REHUNT"};
 
 constexpr long kCommandCycles = 64;
-constexpr int kDwellCycles = 256;  // tr_lock cycles before TIMING passes
+constexpr int kDwellCycles = 192;  // tr_lock cycles before TIMING passes
 constexpr long kUnit = 64;  // timeout unit in cycles
 
 bool between(int state, int first, int last) { return state >= first && state <= last; }

@@ -72,6 +72,7 @@ module tg_seq (
   localparam ROW_FRAME = 4;
   localparam ROWS = 5;
   localparam DWELL_W = 8;
+  localparam [DWELL_W:0] DWELL = 192;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -229,7 +230,7 @@ module tg_seq (
           end
         end
         TIMING: begin
-          if (tr_lock && dwell_reg[DWELL_W]) begin
+          if (tr_lock && dwell_reg == DWELL) begin
             state_next = EQUALIZE;
           end else if (time_up) begin
             state_next   = COLD;
@@ -328,13 +329,13 @@ module tg_seq (
   end
 
   // Timing dwell
-  // TIMING passes only after tr_lock has stood for 2^DWELL_W cycles. tg_tr declares its lock
+  // TIMING passes only after tr_lock has stood for DWELL cycles. tg_tr declares its lock
   // while its frequency still pulls in after a coarse word load, and an equalizer that adapts
   // across that pull-in locks on a drifting sampling phase and loses the lock in SOURCE.
   always @(posedge clk) begin
     if (!rst_n || state_reg != TIMING || !tr_lock) begin
       dwell_reg <= {(DWELL_W + 1) {1'b0}};
-    end else if (!dwell_reg[DWELL_W]) begin
+    end else if (dwell_reg != DWELL) begin
       dwell_reg <= dwell_reg + 1'b1;
     end
   end
