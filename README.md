@@ -281,11 +281,13 @@ regression reads, each with its reason. The main causes behind them are these.
   `top_qpsk_state_45`, design review R22). The double-precision model stalls on the same
   channels, because RDE's cost is lowest at a low gain on the inner ring and an even split of
   the sources is a saddle of the CMA cost. A CMA acquisition until the first lock, with retries
-  from turned center starts, makes five of these runs pass in the design and the model. With it
-  the monitors of `imp_deskew` and `qam16_swap_conj` part from the model by 0.74 and 0.53 dB,
-  and in some builds the first CMA lock was marginal (`edge_qam16_*_run`, `freq_qam16_m5000`),
-  which per-tap levels kept on the geared step until the gear falls fixed, leaving
-  `qam16_swap_conj` 0.6 dB above the model. So neither is in the design yet (design review R22,
+  from turned center starts, per-tap levels that wait until the gear has run down, and a
+  192-cycle dwell of TIMING on `tr_lock`, with both models following it, passed eight of these
+  runs on the present tree (`top_qam16_operating_*`, `top_qam16_pol_state`, `top_qam16_state_22`,
+  `_45`, `_67`, `_circular`, `top_qpsk_state_45`) and, on its own branch, acquisition seeds 1 to
+  16 and sweep cases 9, 14 and 28. It is not in the design, because on the present tree
+  `top_freq_qam16_m5000`, which passes without it, let one unflagged beat out with 6 of 24 bits
+  of the wrong sign in TRACK, and `top_qam16_state_40` found no frame lock (design review R22,
   R24; the work is in the history as a merge and its revert).
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz (3 dB on the
   clean 16QAM channel, `ingress_framed_dc_ns8`). Seeds balanced at every NS from 8 to 128
