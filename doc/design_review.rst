@@ -332,22 +332,21 @@ Where no test covers a case yet, the table says so.
        the slowest per-tap step and hardly adapt, demixing outlasts EQUALIZE while RDE lowers the
        gain, and ``mimo_lock``, whose metric shrinks with the gain, rises on a mixed output.
      - high
-     - None yet. The ring decisions pull the gain toward the inner ring (0.34 of the nominal power
-       on ``qam16_operating_pos``) while the metric falls to about 2,000. A lock that needs 3/4 of
-       the nominal power stops the false lock but not the collapse, and a CMA error while
-       acquiring acquired the +-200 ppm runs but lost ``freq_qam16_0`` and ``edge_qam16_pos_run``.
-       The double-precision model stalls on the same channels. Its cost surfaces show why: with
-       ring decisions the RDE cost is lowest at a gain of 0.38 with every point on the inner ring
-       (0.0103 against 0.0323 separated at 17 dB), so from a mixed start RDE slides there. An
-       acquisition that adapts with CMA against ``R2 + R2/4 + R2/16`` until the first lock, with
-       the geared fixed step on every tap and a retry from a turned center start at each closed
-       first-lock window (R24), made ``qam16_state_22``, ``_67``, ``qpsk_state_45``,
-       ``qam16_operating_pos`` and ``pol_cold_45_pdl6`` pass, and the models follow it. It is not
-       in the design, because with it the monitors of ``imp_deskew`` read 0.74 dB below the model
-       and those of ``qam16_swap_conj`` 0.53 dB above it, and the regression has not run on it
-       with its final models.
+     - The ring decisions pull the gain toward the inner ring (0.34 of the nominal power on
+       ``qam16_operating_pos``) while the metric falls to about 2,000. With ring decisions the RDE
+       cost is lowest at a gain of 0.38 with every point on the inner ring (0.0103 against 0.0323
+       separated at 17 dB), so from a mixed start RDE slides there. The unit now acquires with CMA
+       against ``R2 + R2/4 + R2/16`` until the first lock, with the geared fixed step on every tap
+       (in 16QAM until the gear has run down after that lock) and a retry from a turned center
+       start at each closed first-lock window (R24), and a 16QAM lock released before the gear has
+       run down goes back to CMA. The models follow it. ``qam16_state_elliptic`` locks but reads
+       1.5 dB above the model, whose own equalizer keeps 3% of the other source. On
+       ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency
+       still pulled in after the coarse word load and was lost in SOURCE, so TIMING now waits
+       until ``tr_lock`` has stood for 192 cycles.
      - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
-       ``qam16_state_*`` and ``qpsk_state_45``, which fail and are listed
+       ``qam16_state_*``, ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``;
+       ``qam16_state_elliptic`` and ``qam16_state_circular`` fail and are listed
    * - R23
      - Cold start at -5 GHz. tg_tr raises timing lock on a steady but tiny contrast before the
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,
@@ -363,15 +362,14 @@ Where no test covers a case yet, the table says so.
        threshold 13,244 cycles into EQUALIZE, but the first-lock window of 8,192 adapting vectors
        (M2) then bars the lock, so EQUALIZE still times out and each COLD resets the taps.
      - high
-     - None yet. The double-precision model itself needs about 42,000 cycles on seed 7 and does
+     - The double-precision model itself needs about 42,000 cycles on seed 7 and does
        not settle on case 14. An even split of the sources is a saddle of the CMA cost (0.358 at
        45 degrees against 0.103 separated for QPSK at 12 dB), where the mean gradient toward
        separation vanishes and the per-tap sign test sees only noise. Retries from the center
        spike turned by 22.5 degrees about the S2 and then the S3 axis, so that one start of the
        three lies well off the saddle in any state, pass ``qpsk_state_45`` in the design and the
-       model, as part of the acquisition described in R22, which is not in the design. The
-       first-lock window (M2) also costs sweep case 5 one attempt and cases 9 and 28 the
-       acquisition.
+       model, as part of the acquisition described in R22. The first-lock window (M2) still
+       closes at a fixed count, and the acquisition runs were not made on this design.
      - acceptance runs ``acquire_07``, ``sweep_14`` and ``sweep_28`` (``make NS=8
        ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary``), which fail and are listed
    * - R25

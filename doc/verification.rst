@@ -95,17 +95,23 @@ tg_tr                   the determinant detector: the four clock tones per vecto
                         held by the amplitude contrast, with its runs; and the half-symbol test
                         and step while the equalizer is not locked, with the smoothers negated
                         after a step
-tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the spike of
-                        4044/4096, CMA against ``mimo_cfg_cma_r2`` and RDE against the three
-                        rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius thresholds,
-                        gradients on NSYM/4 lanes per vector (the lane stepping with the block
-                        in CMA and RDE), ``P`` blocks per update (16 at NS = 8, 8 at NS = 16
-                        and 4 from NS = 32), the per-tap step levels with their sign rule,
-                        clamp and bounds, the loop delay of 19 vectors from the last block of
-                        an update (17 with the fixed step), the acquisition gear of the fixed
-                        step with its floor and its fall of one octave per 2,048 vectors of
-                        lock, the tap centroid every 16 vectors, and the lock metric with its
-                        hysteresis and the window of 8,192 vectors for the first lock
+tg_mimo                 15 T/2 taps with the centre tap on the symbol sample and the three
+                        centre starts (the spike of 4044/4096 and the two starts turned by
+                        22.5 degrees), CMA against ``mimo_cfg_cma_r2`` and RDE against the
+                        three rings of ``mimo_cfg_rde_r2`` chosen by the mid-radius
+                        thresholds, gradients on NSYM/4 lanes per vector (the lane stepping
+                        with the block in CMA and RDE), ``P`` blocks per update (16 at NS = 8,
+                        8 at NS = 16 and 4 from NS = 32), the acquisition until the first lock
+                        (CMA against ``Ra`` in 16QAM, again after a release before the settled
+                        flag, and the ring error in the lock metric), the geared step for every
+                        tap until the settled flag (the first lock in QPSK, a lock with the gear
+                        run down in 16QAM), the per-tap step levels from that flag on with
+                        their sign rule, clamp and bounds, the loop delay of 19
+                        vectors from the last block of an update (17 with the fixed step), the
+                        acquisition gear with its floor and its fall of one octave per 2,048
+                        vectors of lock, the tap centroid every 16 vectors, the lock metric
+                        with its hysteresis, and the window of 8,192 vectors for the first
+                        lock with the retry from the next start at its end
 tg_srcmon               the source-loss test on windows of 2^8 vectors (``|c(d)|^2`` above half
                         of ``Px Py`` at any lag, four windows in a row) and the Y reload of
                         equation (43), which also stands for tg_mimo's reload at the start of
@@ -145,8 +151,10 @@ The model does not share the following:
   TRACK reloads the Y filters from adapted X taps, and the model has no such case.
 * The lock metric and the gear move per block, without the pipeline delay of the design's
   metric. The model's reload after a source loss falls between two updates, so no update loses
-  its Y half to it. The gear acts on the fixed step only, so with the register defaults, which
-  enable the per-tap steps, it changes nothing in the design or the model. With
+  its Y half to it. The flags that choose the 16QAM error are read once per update
+  instead of at block ``u + 8``, so around the first lock the model can take ``Ra`` for up to
+  ``P + 8`` blocks more or fewer than the design. With no hold, every retry falls exactly 8,192
+  blocks after the restart of the taps. With
   ``--mimo-step SHIFT MIN MAX`` the model runs other step settings, such as the clamped run of
   ``step_adapt``.
 * The frame is found by correlating with the known header and pilots over the record, and a
@@ -296,7 +304,10 @@ mcheck-mimo            CMA and RDE, step size, per-tap steps, hold, centering, t
                        through the whole gear, with lock releases, commands and
                        centering shifts under lock, and a lock threshold that opens
                        past the first-lock window, with and without a taps reset
-                       and held vectors, and CMA and RDE swapped in traffic
+                       and held vectors, CMA and RDE swapped in traffic, and 16QAM
+                       and QPSK acquisitions at an even split whose lock opens
+                       only after retries from the two turned starts, with held
+                       vectors and a taps reset in the QPSK run
 mcheck-srcmon          independent and identical sources, a partial lag             pass
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
@@ -1380,8 +1391,10 @@ The tests follow the specification where it speaks. These points are left open, 
 take the reading given here:
 
 * No monitor has an accuracy figure against the channel. We use 0.5 dB for SNR, Q-factor and EVM.
-* 16QAM starts RDE from the centre spike. ``MODE`` switches tg_mimo, tg_foe, tg_cpr and tg_demap
-  together, and no setting runs CMA first and RDE later.
+* 16QAM acquires with CMA against ``Ra`` until the first lock after a restart of the taps, and
+  again while a lock released before the settled flag is down, and runs RDE otherwise, as the
+  tg_mimo specification says. ``MODE`` switches tg_mimo, tg_foe,
+  tg_cpr and tg_demap together, and no register setting changes that order.
 * The coarse estimator cannot be held from the ports (``seq_freq_hold`` belongs to tg_seq). The
   held edge tests zero ``FOE_KAPPA`` instead and raise ``FOE_DISAGREE`` to its maximum. The whole
   offset then stays ahead of the matched filter, where the tg_foe specification says tg_tr loses
@@ -1557,6 +1570,38 @@ the clean channel, where its hard-decision BER must stay at or below 1e-5, and o
 ``operating_pos`` channel, where it must stay at or below 1e-3. With seed 1 at NS = 8 it counts
 0 hard errors in 352,296 bits and 40 in 528,804 with the determinant timing loop (84 in 528,432
 with the former summed Gardner loop).
+
+``python3 dv/py/mimo_trace.py <run folder>`` runs the model's timing loop and equalizer alone and
+prints, every 2,048 blocks, the share of the first source in each output's power (from the
+channel's Jones matrix and the taps, over the band up to Rs/2), the output powers, the CMA or RDE
+errors, the lock metric, the lock, the centre start and the gear. It keeps the equalizer input in
+the run folder, and ``--replay`` runs the equalizer again on it in about a minute. On
+``qpsk_state_45`` at NS = 8 with seed 1 the model shows a first lock at block 9,508, 1,316 blocks
+after its retry to start 1. Before the model took the acquisition of the tg_mimo specification,
+the same trace held both outputs at a share of 0.500 for all 60,000 blocks, with the per-tap
+levels at 94 to 95 of the slowest 96, which is the saddle of the CMA cost at an even split.
+
+On the fixed-state channels the model now acquires. The table gives its BER at NS = 8 with seed 1
+(``python3 dv/py/refchain.py`` on the run folder of ``make top-test NS=8 SEED=1 TEST=<test>``),
+before and after it took the acquisition of the tg_mimo specification. The 16QAM channel of
+``qam16_state_45`` turned to 0 degrees, which is not a test, is there for comparison.
+
+===================== ============== =============================== ========================
+Channel               Before         After                           First lock (model)
+===================== ============== =============================== ========================
+``qpsk_state_45``     0.52           1.06e-4 (Q 11.37 dB)            block 9,508, start 1
+``qam16_state_45``    0.51           1.10e-2 (Q 7.20 dB)             block 10,100, start 1
+``qam16_state_67``    0.31           1.24e-2 (Q 7.02 dB)             block 1,715, start 0
+16QAM at 0 degrees    ..             2.45e-3 (Q 8.99 dB)             block 1,171, start 0
+===================== ============== =============================== ========================
+
+The 16QAM runs in the rotated states lock with 2 to 4% of the other source left in each output
+(a share of 0.96 to 0.97 in the trace), and the per-tap levels, which start at the first lock near
+their slowest value, take some 50,000 vectors to remove it. That costs the model 1.8 to 2 dB of Q
+against the state at 0 degrees. The design shares the loss. On ``qam16_state_45``
+(``make bittrue-top NS=8 SEED=1 TEST=qam16_state_45``) it gave a BER of 1.045e-2 against the
+model's 1.10e-2 and an SNR monitor of 15.39 dB against 15.30 dB, so that test measures the design
+against a model with the same weakness.
 
 With ``ARGS=+dump`` the testbench writes the output vectors of tg_mimo, tg_foe and tg_cpr to
 ``dump.txt`` in the run folder. ``python3 dv/py/stages.py <run folder> --from-cycle N`` then
@@ -2671,6 +2716,15 @@ Coarse frequency
    spread across the ring threshold (``make mcheck-demap NS=8``). Neither unit departs from its
    specification. The chain leaves those first vectors undefined, and the quadrant of the whole run
    follows from them.
+
+   The tg_cpr specification now lets the first 16 input vectors after reset or a restart go by
+   before any estimate reaches them (Unwrap), and the bit-true model follows it. With that tg_cpr
+   and the tg_mimo of the geared level start, ``make bittrue-top NS=8 SEED=1`` gives the design's
+   beats in every symbol on ``freq_qam16_0`` (273,870 symbols), ``clean`` (164,550),
+   ``escalation`` (236,472) and ``qpsk_state_45`` (226,998), and tg_mimo, tg_foe and tg_cpr agree
+   in every vector compared. The other tests above were not run again on that tree. Of these
+   runs only ``clean`` and ``escalation`` were repeated after the settled flag of tg_mimo came in
+   (``python3 dv/regress.py --only bittrue``), and both pass.
 
 The failed runs and the accuracy set were repeated on the tree that merges tg_mimo of commit 2070736
 ("tg_mimo: CMA steps its gradient lane, and the first lock after a taps reset must come within 8,192

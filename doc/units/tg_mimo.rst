@@ -5,7 +5,10 @@ tg_mimo is the adaptive 2x2 equalizer. It takes tg_tr's T/2-spaced samples of bo
 and runs four complex FIR filters of 15 taps (hxx, hxy, hyx, hyy) in a butterfly, producing
 ``NSYM = NS/2`` symbols per polarization per valid vector. The taps adapt blindly with the
 constant modulus algorithm (CMA) for QPSK or the radially directed equalizer (RDE) for 16QAM,
-from gradients averaged over blocks of four vectors. During acquisition the unit can also keep
+from gradients averaged over blocks of four vectors. Until its first lock after a restart of the
+taps it acquires with CMA and a geared fixed step in both formats (in 16QAM the geared step stays
+on every tap until the gear has run down after that lock), and it restarts from another center
+start when the lock does not come in time. During acquisition the unit can also keep
 the taps centered, add tg_srcmon's MUCMA decorrelation term to the Y filters, and reload the Y
 filters from the converged X filters after a source loss.
 
@@ -83,10 +86,11 @@ every loop delay are counted in vectors and do not depend on where bubbles fall.
 a register on the free-running clock and follows every valid input two cycles later.
 
 The description below numbers valid input vectors ``i = 0, 1, 2, ...`` from the last restart. A
-restart is a reset, a cycle with ``seq_taps_reset`` high, or a centering shift. Vector 0 is the
-first valid vector after the restart (a vector that arrives while ``seq_taps_reset`` is high is
-not counted). For every vector the unit first computes with the taps as they stand and then
-updates its registers.
+restart is a reset, a cycle with ``seq_taps_reset`` high, a retry (see the acquisition below) or
+a centering shift. The first three are restarts of the taps. Vector 0 is the first valid vector
+after the restart (a vector that arrives while ``seq_taps_reset`` is high, or the vector of a
+retry, is not counted). For every vector the unit first computes with the taps as they stand
+and then updates its registers.
 
 Tap and data formats
 --------------------
@@ -104,6 +108,21 @@ After a reset or while ``seq_taps_reset`` is high, hxx[7] and hyy[7] hold ``4044
 accumulator holds ``4044 * 1024``) and every other tap is zero. The spike is
 ``4096 * sqrt(1 - 0.1/4)`` rounded down. A raised-cosine signal with roll-off 0.1 and an RMS of
 512 per component has symbol samples of about +-518.5, and 4044/4096 of that is +-512.
+
+A retry loads one of two other center starts instead (see the acquisition below). Every start
+has zeros outside tap 7, its accumulators hold the values below times 1024, and its Y filters are
+the restart rule's mirror of its X filters.
+
+===== =========== =========== =========== =========== ==========================================
+Start hxx[7]      hxy[7]      hyx[7]      hyy[7]      Jones matrix
+===== =========== =========== =========== =========== ==========================================
+0     4044        0           0           4044        the spike
+1     3736        1548        -1548       3736        turned by 22.5 degrees (a linear rotation)
+2     3736        j1548       j1548       3736        turned by 22.5 degrees about the 45 degree
+                                                      axis (a retarder)
+===== =========== =========== =========== =========== ==========================================
+
+3736 and 1548 are ``4044 cos(pi/8)`` and ``4044 sin(pi/8)`` rounded to the nearest integer.
 
 FIR filters
 -----------
@@ -142,8 +161,11 @@ polarization ``p`` with symbol ``y = out_p[n]``:
 
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
    ``R1, R2, R3`` from ``cfg_rde_r2``, ``t1 = (R1 + R2) >> 1`` and ``t2 = (R2 + R3) >> 1``,
-   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise. Then
-   ``e = clip_12(rnd_10(16 R - Q))``.
+   ``R`` is ``R1`` if ``Q >> 4 < t1``, ``R2`` if ``Q >> 4 < t2`` and ``R3`` otherwise, except
+   while the unit acquires (see the lock metric below), where
+   ``R = Ra = R2 + (R2 >> 2) + (R2 >> 4)`` (17 bits). Then
+   ``e = clip_12(rnd_10(16 R - Q))``. The lock metric always takes the ring error ``em``, formed
+   in the same way with the ring ``R`` and never with ``Ra``.
 2. Error times output. ``z = clip_12(rnd_9(e yr)) + j clip_12(rnd_9(e yi))``.
 3. MUCMA, Y only. See below. Without it ``z' = z``.
 4. Gradient. For every filter ``f`` with ``p = f >> 1`` and input ``v`` of polarization
@@ -151,7 +173,7 @@ polarization ``p`` with symbol ``y = out_p[n]``:
    is the same one that produced block ``u``.
 
 ``cfg_mode``, ``cfg_cma_r2`` and ``cfg_rde_r2`` are read for block ``u`` at input vector ``u + 8``
-(see the pipeline table below).
+(see the pipeline table below), and so is whether the unit acquires, as it stands at that vector.
 
 The lane steps with the block because the pilots of a superframe sit on one lane of every block
 (lane 0 to 3 at NS = 8, depending on where the frame starts). With a fixed lane at NS = 8 the
@@ -177,21 +199,9 @@ ingress DC removal takes out of X's known symbols at 0 Hz.
 MUCMA keeps lane 0, because its lags reach three symbols to either side and the next block is
 not there yet. It runs only during acquisition, where the gain does not matter.
 
-A 16QAM cold start in an unfavourable polarization state does not always acquire. From a mixed
-start the ring decisions pull the gain down toward the inner ring, where the ring error is small,
-so ``M`` falls below the threshold and ``mimo_lock`` rises on a mixed, low-gain output (about a
-third of the nominal power with ``M`` near 2,000 on ``qam16_operating_pos``, where FINE then timed
-out on every attempt). We tried three changes at NS = 8 (``make top-test NS=8 SEED=1`` on trial
-builds), and none of them is in the design. A lock that also needs 3/4 of the nominal output
-power stopped the false lock but not the collapse. Gearing the per-tap steps like the fixed step
-made the power fall to that of the inner ring (``qam16_pol_state``). RDE acquiring with a CMA
-error against ``t2`` together with the geared per-tap steps acquired ``qam16_operating_pos`` and
-``qam16_operating_neg`` within the margin of a model that ran the same rule and gave
-``qam16_pol_state`` every bit right (its monitors 1.6 dB below that model), but it gave no frame
-lock on ``freq_qam16_0`` and on linear 45 degree and circular states, and
-``edge_qam16_pos_run`` missed its margin. There the output power swung between 0.4 and 1.5 of
-nominal, with or without the gear, which points at CMA on 16QAM with per-tap levels free to fall
-to ``8 cfg_step_min``.
+The unit acquires with CMA in both formats (see the acquisition below). In 16QAM the radius
+``Ra`` is 21/16 of the middle ring, near the ratio ``E{|s|^4} / E{|s|^2} = 1.32`` of 16QAM, so
+CMA holds the gain near nominal.
 
 The gradients of the lanes are summed exactly per block, and ``P`` consecutive blocks form one
 update, with ``P = 4`` for ``NSYM >= 16`` and ``P = 64 / NSYM`` below (16 at NS = 8, 8 at
@@ -215,10 +225,10 @@ acquisition gear ``g`` as it stands at that vector (see below)::
 The update is discarded when ``seq_hold`` is high at vector ``P j + P + 17``, and the Y half of
 it when the Y filters are reloaded at that vector (``seq_y_restart`` or the start of MUCMA).
 
-The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset and
-in every cycle with ``seq_taps_reset`` high, with or without a valid vector. A centering shift
-leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands at that vector
-(the result of the lock decisions of the vectors before it)::
+The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset, in
+every cycle with ``seq_taps_reset`` high, with or without a valid vector, and by a retry. A
+centering shift leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands
+at that vector (the result of the lock decisions of the vectors before it)::
 
    if mimo_lock is low:          g = 4, t = 0
    else if g != 0:               t = (t + 1) mod 2048, and g = g - 1 when t was 2047
@@ -228,8 +238,8 @@ larger while the equalizer acquires, falls to 8 times larger with the first upda
 vectors after ``mimo_lock`` rises, and returns to ``2^-sh`` in three more octaves of 2,048 vectors
 each. A release of the lock sets the gear back to 4 at the next vector. ``F`` keeps the
 acquisition step at or below the per-vector step of ``2^-8`` at NS = 8, so a step that is already
-that large, such as those of the unit testbench, takes no gear. The gear acts on the fixed step
-only. Per-tap steps (below) have their own acquisition through their levels and ignore it.
+that large, such as those of the unit testbench, takes no gear. Per-tap steps (below) take the
+geared exponent until the gear has first reached 0 after the lock and ignore the gear after that.
 
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
@@ -274,9 +284,22 @@ Llo)``. The floor ``Lfloor`` is ``8 (4 + log2(NSYM/4))`` where ``P = 4`` (48 at 
 NS = 128) and 0 at NS = 8 and 16. It keeps the update loop stable (see below).
 
 A restart clears the smoothed gradient ``gbar`` (32 bits) and marks the levels as unset. The
-first update after it starts every level at ``L = clamp(8 cfg_mu_shift, Llo, Lhi)`` with the
-settings of that vector. At input vector ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is
-high, each component with block sum ``S`` is updated as::
+levels have a settled flag of their own. It is cleared by a reset, by ``seq_taps_reset`` and by
+a retry, like the acquired flag, and it is set at a valid vector at which ``mimo_lock`` is high
+and either ``cfg_mode`` is CMA or the gear no longer changes the step, which is when ``g`` is 0
+or ``sh <= F`` (``mimo_lock`` and ``g`` as they stand at that vector, ``sh`` and ``cfg_mode`` as
+presented with it). While the settled flag is clear at the vector of the step update, every
+component takes ``L = 8 w`` with the geared exponent ``w`` of the fixed step at that vector, and
+neither the levels nor ``gbar`` change, so the levels stay unset. The first update with
+``seq_hold`` low after the settled flag is set, or after a restart when it already is, starts
+every level at ``L = clamp(8 w, Llo, Lhi)`` with the geared exponent ``w``
+and the settings of that vector. A held update before it takes that start level with the
+settings of its own vector and leaves the levels unset. In RDE mode the gear is normally still 0
+then, so the levels start at ``8 cfg_mu_shift`` (``L = 96`` at NS = 8 with the register
+defaults), and the per-tap steps take over from the fixed step where it ends. In CMA mode they
+start with the first lock, normally with the gear still at 4, so at the acquisition step
+(``L = 64``). At input vector ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the
+settled flag is clear, each component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(Llo, L - 1)
    if gbar != 0 and (S < 0) != (gbar < 0):  L = min(Lhi, L + 2)
@@ -486,15 +509,24 @@ its maximum and clear the lock. At every vector ``mimo_lock`` is set when
 evaluated on ``M`` as it stood before that vector. ``mimo_lock`` also sets the acquisition gear of the fixed
 step (see the adaptation above).
 
-The first lock after a taps reset must come early. An acquisition count ``a`` (14 bits) and an
-acquired flag are cleared by a reset and in every cycle with ``seq_taps_reset`` high. At every
-other valid vector, ``a`` counts up by one when ``seq_hold`` is low and ``a < 8192`` (both as
-presented with that vector), and the flag is set when ``mimo_lock`` stands high at that vector.
-The lock can only be set at a vector where the flag is set or ``a < 8192``, both as they stood
-before that vector. A centering shift leaves both alone, and the release is not affected. So
-the equalizer has 8,192 adapting vectors after a taps reset to bring ``M`` below the threshold
-once, and after that it can lose and regain the lock freely, as it must on the warm paths of
-tg_seq.
+The first lock after a restart of the taps must come early. An acquisition count ``a`` (14 bits)
+and an acquired flag are cleared by a reset, in every cycle with ``seq_taps_reset`` high and by
+a retry. At every other valid vector, ``a`` counts up by one when ``seq_hold`` is low and
+``a < 8192`` (both as presented with that vector), and the flag is set when ``mimo_lock`` stands
+high at that vector. The lock can only be set at a vector where the flag is set or ``a < 8192``,
+both as they stood before that vector. A centering shift leaves both alone, and the release is
+not affected. The unit acquires while the flag is clear, and also while the settled flag of the
+per-tap steps (see the adaptation above) is clear and ``mimo_lock`` is low, all three as they
+stand at the vector. So a 16QAM lock that is released before the gear has run down takes the unit
+back to the CMA error, with the window no longer applied.
+
+A valid vector with ``seq_hold`` and ``seq_taps_reset`` low (as presented with it) at which
+``a = 8192``, the flag is clear and ``mimo_lock`` is low (as they stood before it) is a retry.
+The unit then restarts its taps from the next center start, in the order 0, 1, 2, 0 and so on,
+and in every other respect the retry acts like a cycle with ``seq_taps_reset`` high. A reset
+and ``seq_taps_reset`` choose start 0. So the equalizer has 8,192 adapting vectors from each
+start to bring ``M`` below the threshold once, and after that it can lose and regain the lock
+freely, as it must on the warm paths of tg_seq.
 
 The window is there for channels that the 15 taps can only approximate. On a wrong ingress
 conjugation the CD equalizer doubles the CD instead of removing it. At NS = 128 that leaves the
@@ -503,7 +535,8 @@ the taps can follow halfway. In ``freq_qpsk_p5000`` (``make top-test NS=8 TEST=f
 SEED=1 ARGS=+trace=256``) the conjugated cold attempt took 14,848 vectors to bring ``M`` below
 3,072, then ran in TRACK at a metric of about 2,120 (1,720 on the right conjugation of
 ``freq_qpsk_p2500``) with the SNR monitor 1.3 dB below the model, and the test missed its BER
-margin. With the window that attempt reaches its EQUALIZE timeout, and the third attempt, on the
+margin. With the window that attempt retries from each start in turn and reaches its EQUALIZE
+timeout, and the third attempt, on the
 right conjugation, gives the first beat at cycle 49,204 and passes. Right channels locked within
 about 800 to 2,400 adapting vectors in the top-level runs we traced, so the window leaves them a
 factor of three or more.
@@ -533,6 +566,77 @@ release level and never locks.
 Starting from its maximum, ``M`` needs about ``2^A ln(65535 / 600)``, or 1,200 blocks at NS = 8,
 to fall to the threshold on a converged equalizer. That is well inside the EQUALIZE timeout, and
 the equalizer at NS = 8 takes a similar time to converge.
+
+Acquisition
+-----------
+
+We acquire with CMA at the geared fixed step, from up to three starts, because a start from the
+spike with the ring decisions and the per-tap steps stalled on unfavourable polarization states.
+When the channel splits each source evenly over both polarizations (``|M11|^2 = 0.5``, a linear
+state at 45 degrees or a circular state), each output of the spike holds both sources in equal
+parts. That point is a saddle of the CMA cost, where by symmetry the gradient that separates the
+sources vanishes. The sign test of the per-tap steps then sees only noise, the levels of the
+cross filters stay at ``8 cfg_step_max`` and those filters hardly move. In RDE the ring decisions
+meanwhile pull the gain toward the inner ring, where the ring error is small, so ``M`` fell below
+the threshold and ``mimo_lock`` rose on a mixed output at about a third of the nominal power
+(``qam16_operating_pos``, where FINE then timed out on every attempt). The double-precision
+model, which ran the same rule, stalled on the same channels, and so did states that split the
+sources less evenly, such as a linear state at 22.5 degrees.
+
+While the unit acquires, every tap moves at the geared step, the cross filters included, and in
+16QAM the CMA radius ``Ra`` holds the gain near nominal, so a mixed output keeps a large ring
+error in ``M`` and does not lock. From the saddle itself only noise moves the taps, and that is
+slow. Start 1 turns the linear states by 22.5 degrees and start 2 turns the states between the
+45 degree linear and the circular ones likewise, so for every state one of the three starts lies
+well off the saddle. A linear state at 45 degrees, for example, becomes ``|M11|^2 = 0.85`` or
+0.15 from start 1. The retries cost at most two windows of 8,192 vectors inside the EQUALIZE
+timeout of tg_seq, and the favourable states, which lock from the spike, are not affected.
+
+In 16QAM the per-tap levels wait until the gear has fallen to 0 after the first lock, and not
+just for the lock. CMA against ``Ra`` can bring ``M`` only just below the threshold, and with the
+levels started at that lock (at the acquisition step) ``edge_qam16_pos_run`` held its lock but
+missed its BER margin, with 5,345 errors against 4,817 allowed and its SNR monitor at 16.27 dB
+against the model's 16.63 dB. With the geared step kept on every tap through the four octaves
+of the gear, it gives 3,187 errors against 3,921 allowed and 16.61 dB against 16.83 dB. In QPSK
+the levels start at the first lock. Kept through the gear there, the large step left ten zero
+LLRs on the Y output of ``pol_cold_45`` in the first 1,300 cycles of TRACK.
+
+A 16QAM lock that is released before the gear has run down sends the unit back to the CMA error.
+RDE at the acquisition step from a disturbed start pulls the gain toward the inner ring, as it
+does from a mixed start, and the released lock did not return in EQUALIZE.
+
+The cold starts in fixed polarization states were run at NS = 8 with
+``make top-test NS=8 TEST=<case> SEED=1``. The table gives the cycle of the first beat, the number
+of cold attempts, the design's BER and its SNR monitor against the model's.
+
+========================== =========== ======== ========== ===================
+Case                       First beat  Attempts BER        SNR monitor (model)
+========================== =========== ======== ========== ===================
+``qam16_state_22``         15,764      1        3.97e-3    16.32 (16.39) dB
+``qam16_state_40``         54,201      3        8.09e-3    15.70 (15.66) dB
+``qam16_state_45``         24,220      1        5.85e-3    16.04 (16.25) dB
+``qam16_state_67``         50,998      3        4.25e-3    16.10 (16.31) dB
+``qam16_state_circular``   32,420      1        5.98e-3    16.06 (16.19) dB
+``qam16_state_elliptic``   17,494      1        5.02e-3    16.14 (14.60) dB
+``qam16_operating_pos``    18,771      1        6.97e-3    15.85 (15.78) dB
+``qam16_operating_neg``    16,856      1        5.88e-3    16.05 (15.83) dB
+``qam16_pol_state``        13,073      1        0 errors   24.45 (24.52) dB
+``freq_qam16_0``           13,778      1        3.85e-3    16.41 (16.43) dB
+``freq_qam16_m5000``       13,586      1        2.93e-3    16.65 (16.83) dB
+``freq_qam16_p2500``       13,714      1        2.77e-3    16.68 (16.81) dB
+========================== =========== ======== ========== ===================
+
+Every case reaches frame lock within its BER margin. ``qam16_state_circular`` leaves one
+unflagged block a quadrant off in TRACK (cycle 38,625). It had none before tg_seq's dwell in
+TIMING moved every acquisition. The elliptic state reads 1.5 dB above the model, because the model, whose equalizer adapts from the first vector while its
+timing loop still pulls in, locks with about 3% of the other source left in X and keeps it
+(``python3 dv/py/mimo_trace.py`` on the run folder gives a share of 0.955 at the first lock and
+0.978 at the end of the record).
+
+The first lock also needs a settled timing loop. On ``freq_qam16_m5000`` and
+``freq_qam16_p2500`` a CMA lock taken while tg_tr's frequency word still pulled in after the
+coarse word load was released within 300 cycles of SOURCE, so tg_seq holds the unit in TIMING
+until the timing lock has stood for 192 cycles (tg_seq, States).
 
 Implementation
 --------------
@@ -594,8 +698,10 @@ Test                  Check                                                     
 ``cma_lock_release``  after ``cma``, ``cfg_lock_thresh = 0`` releases the lock     pass
                       and every later block is flagged
 ``step``              as ``cma`` with per-tap steps between exponents 3 and 8      pass
-``rde``               16QAM channel at 25 dB SNR, CMA then RDE from the midpoint,  pass
-                      final RDE error between 0.7 and 1.4 times the reference
+``rde``               16QAM channel at 25 dB SNR, an unlocked run in RDE mode      pass
+                      equal to a CMA run at radius ``Ra``, then CMA with an
+                      early lock and RDE from the midpoint, final RDE error
+                      between 0.7 and 1.4 times the reference
 ``yrestart``          reload rule exact with held taps, and while X adapts         pass
 ``center``            centroid formula, no shift while disabled, exact two-tap     pass
                       shifts toward the center while enabled
@@ -603,13 +709,14 @@ Test                  Check                                                     
                       the first cycle after it taken, spike taps and exact outputs
 ``saturate``          accumulators forced near their limits with a large step      pass
                       clamp and pulse ``tap_saturated``
-``lock_window``       no first lock after 8,200 adapting vectors, a lock soon      pass
-                      after a taps reset, a free relock after a release past the
-                      window, and held vectors not counted
+``lock_window``       the taps at starts 1, 2 and 0, exactly, after three windows  pass
+                      of 8,192 adapting vectors without a lock, a lock soon
+                      after a retry and after a taps reset, a free relock after
+                      a release past the window, and held vectors not counted
 ``gear``              fixed step at exponent 12: a run that never locks equals a   pass
                       locked run at exponent 8, and a run whose lock threshold
                       opens at vector 700 equals an unlocked run whose exponent
-                      rises by one at vectors 2,749, 4,797, 6,845 and 8,893
+                      rises by one at vectors 2,749, 4,797 and 6,845
 ``mucma``             Y copied onto the X source and the gradient pipeline flushed pass
                       with held vectors, correlation above 0.9 without MUCMA,
                       below 0.3 with it over the second eighth and the last
@@ -627,8 +734,10 @@ and a Y error of 0.136 to 1.775 at the end, and with the reload 0.03 to 0.05. Th
 after the copy keep the updates of blocks from before the copy out of the copied filters, which
 otherwise started the two filters apart, so that on seed 5 the run without MUCMA left the X
 source on its own. The ``gear`` test writes no taps and checks the gear exactly, by
-comparing whole runs. The generator's references step the gradient lane as the design does, in
-CMA and in RDE, and sum ``P`` blocks per update like the design.
+comparing whole runs, and it stops before the unlocked run reaches its retry at 8,192 vectors,
+so the last fall of the gear (from 1 to 0) is not compared. The generator's references step the
+gradient lane as the design does, in CMA and in RDE, and sum ``P`` blocks per update like the
+design.
 
 We tried gating each lag of ``mucma_corr`` in tg_srcmon by a significance test against the
 window's estimation noise (``|c|^2 > 4 px py / N``) together with gamma 0.75. Run alone on seeds

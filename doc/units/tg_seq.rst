@@ -38,7 +38,7 @@ The state codes are the ``TG_SEQ_*`` macros of the shared definitions and appear
      - TIMING
    * - 3
      - TIMING
-     - ``tr_lock``
+     - ``tr_lock`` for 192 cycles
      - EQUALIZE
    * - 4
      - EQUALIZE
@@ -90,6 +90,20 @@ its first result is applied. At NS = 128 tg_tr and tg_mimo would otherwise lock 
 ingress scaling well before that. The equalizer's outputs then grow by the level step
 (``make full-top``, NS = 128, about 1.6 times in amplitude), and the error metric drops ``mimo_lock``
 within a few hundred cycles of SOURCE, which sends the sequencer to COLD.
+
+TIMING passes only when ``tr_lock`` has stood for 192 consecutive cycles, and a drop of the lock
+starts the count again. tg_tr raises its lock while its frequency word is still pulling in, which
+after a coarse word load in TIMING lasts a few hundred cycles at NS = 8, and the equalizer, held in
+TIMING, would otherwise adapt across that pull-in. In ``freq_qam16_m5000`` and
+``freq_qam16_p2500`` (``make top-test NS=8 TEST=<case> SEED=1 ARGS=+trace=32``) tg_tr's frequency
+word stood at about 4,900 and 7,600 when it locked and fell to near 0 during EQUALIZE. tg_mimo
+locked about 300 cycles into EQUALIZE on the drifting sampling phase, its metric rose to the release
+within 300 cycles of SOURCE, and the link went cold. With the dwell both channels reach frame
+lock in their first cold attempt. The dwell is paid on every cold attempt, and at 512 cycles
+``qam16_state_40``, which needs three attempts, reached frame lock too late for its fourth
+monitor reading. At 256 and 320 cycles the first superframe after frame lock in
+``qam16_operating_neg`` matched no transmitted one. HOLDOVER returns to EQUALIZE on ``tr_lock``
+alone, because tg_tr keeps its frequency there.
 
 tg_srcmon holds ``src_ok`` high until it has seen enough windows to declare a loss, so SOURCE
 cannot pass on ``src_ok`` alone. It waits out its programmed time instead, and the timeout of

@@ -252,9 +252,10 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
     expected.erase(it);
   }
 
-  char note[128];
-  std::snprintf(note, sizeof(note), "(%ld updates, %ld restarts, %ld shifts, %ld locked vectors, %ld gear falls in the model)",
-                model.updates(), model.restarts(), model.shifts(), lock_vectors, gear_falls);
+  char note[160];
+  std::snprintf(note, sizeof(note),
+                "(%ld updates, %ld restarts, %ld retries, %ld shifts, %ld locked vectors, %ld gear falls in the model)",
+                model.updates(), model.restarts(), model.retries(), model.shifts(), lock_vectors, gear_falls);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " lock/centroid", status_compared, status.count());
@@ -445,6 +446,35 @@ int main(int argc, char** argv) {
   held.name = "lock_window_held";
   held.hold_until = 3000;
   run(bench, args, held, args.seed * 13 + 28, score);
+
+  // Acquisition in 16QAM at the register defaults: CMA with Ra and the geared step for every tap
+  // until the first lock, which opens only after two retries (starts 1 and 2), then RDE with
+  // per-tap levels. The source splits evenly over both inputs.
+  Scenario acquire;
+  acquire.name = "acquisition_retries";
+  acquire.config = defaults.config;
+  acquire.config.mode = tgm::Mode::qam16;
+  acquire.config.rde_r2[0] = 6555;
+  acquire.config.rde_r2[1] = 32776;
+  acquire.config.rde_r2[2] = 58996;
+  acquire.config.lock_thresh = 7000;
+  acquire.lock_open_at = 16500;
+  acquire.vectors = 18000 + vectors;
+  acquire.angle = 0.785;
+  acquire.noise = 15.0;
+  acquire.bubble_gap = 6;
+  acquire.suspect_rate = 90;
+  run(bench, args, acquire, args.seed * 13 + 31, score);
+
+  // The same with held vectors, which neither count toward the window nor allow a retry, and a
+  // taps reset that returns to start 0
+  Scenario acquire_held = acquire;
+  acquire_held.name = "acquisition_retries_held";
+  acquire_held.hold = true;
+  acquire_held.reset_at = 12000;
+  acquire_held.config.mode = tgm::Mode::qpsk;
+  acquire_held.config.lock_thresh = 1500;
+  run(bench, args, acquire_held, args.seed * 13 + 32, score);
 
   Scenario loud;
   loud.name = "saturation";

@@ -10,6 +10,15 @@ namespace {
 constexpr int kAccWidth = 24;
 constexpr int kFraction = 10;
 constexpr int64_t kSpike = 4044;
+
+// Center starts at tap 7 (hxx, hxy, hyx, hyy as real and imaginary parts): the spike, the spike
+// turned by 22.5 degrees, and the spike turned by 22.5 degrees about the 45 degree axis
+constexpr int kStarts = 3;
+constexpr int64_t kStartTaps[kStarts][4][2] = {
+    {{kSpike, 0}, {0, 0}, {0, 0}, {kSpike, 0}},
+    {{3736, 0}, {1548, 0}, {-1548, 0}, {3736, 0}},
+    {{3736, 0}, {0, 1548}, {0, 1548}, {3736, 0}},
+};
 constexpr int kGearTop = 4;
 constexpr int kGearFall = 2048;
 constexpr int kLockWindow = 8192;
@@ -46,11 +55,12 @@ MimoTap MimoModel::tap(int f, int k) const {
   return MimoTap{acc_[f][k].r >> kFraction, acc_[f][k].i >> kFraction};
 }
 
-void MimoModel::reset_taps() {
+void MimoModel::reset_taps(int start) {
+  start_ = start;
   for (auto& filter : acc_)
     for (auto& t : filter) t = MimoTap{};
-  acc_[0][kCenterTap].r = kSpike << kFraction;
-  acc_[3][kCenterTap].r = kSpike << kFraction;
+  for (int f = 0; f < 4; ++f)
+    acc_[f][kCenterTap] = MimoTap{kStartTaps[start][f][0] << kFraction, kStartTaps[start][f][1] << kFraction};
 }
 
 int MimoModel::level_low_bound(const MimoConfig& config) const {
@@ -61,8 +71,8 @@ int MimoModel::level_high_bound(const MimoConfig& config) const {
   return std::max(8 * config.step_max, level_low_bound(config));
 }
 
-void MimoModel::reset_levels(const MimoConfig& config) {
-  int level = std::max(level_low_bound(config), std::min(level_high_bound(config), 8 * config.mu_shift));
+void MimoModel::reset_levels(const MimoConfig& config, int shift) {
+  int level = std::max(level_low_bound(config), std::min(level_high_bound(config), 8 * shift));
   for (auto& filter : level_)
     for (auto& t : filter) t = {level, level};
   for (auto& filter : smoothed_)
@@ -93,6 +103,7 @@ void MimoModel::reset_acquisition() {
   reset_gear();
   acquire_count_ = 0;
   acquired_ = false;
+  settled_ = false;
 }
 
 // Fixed-step exponent with the acquisition gear, never below the floor unless sh already is
@@ -103,6 +114,7 @@ int MimoModel::step_exponent(int mu_shift) const {
 }
 
 void MimoModel::restart() {
+  levels_ready_ = false;
   relative_ = 0;
   base_ = absolute_ + 1;
   sums_.clear();
@@ -110,9 +122,9 @@ void MimoModel::restart() {
   ++restarts_;
 }
 
-void MimoModel::taps_reset_idle(const MimoConfig& config) {
-  reset_levels(config);
-  reset_taps();
+void MimoModel::taps_reset_idle(const MimoConfig&) {
+  levels_ready_ = false;
+  reset_taps(0);
   metric_sum_ = (1u << (16 + average_shift_)) - 1;
   lock_ = false;
   reset_acquisition();
@@ -167,7 +179,9 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
 }
 
 // Error and error times output on the gradient lanes, with the settings of vector u + 8
-void MimoModel::compute_errors(Block& b, const MimoConfig& cfg) const {
+// While acquiring, 16QAM takes the CMA radius Ra = R2 + R2/4 + R2/16 in the gradient, and the lock
+// metric keeps the ring error
+void MimoModel::compute_errors(Block& b, const MimoConfig& cfg, bool acquiring) const {
   for (int p = 0; p < 2; ++p) {
     for (int n = b.lane; n < nsym_; n += 4) {
       const Sample& y = b.out[p][n];
@@ -180,6 +194,10 @@ void MimoModel::compute_errors(Block& b, const MimoConfig& cfg) const {
       }
       int64_t e = clip(rnd(16 * radius - q, 10), 12);
       b.error[p].push_back(static_cast<int>(e));
+      if (cfg.mode == Mode::qam16 && acquiring) {
+        int64_t middle = cfg.rde_r2[1];
+        e = clip(rnd(16 * (middle + (middle >> 2) + (middle >> 4)) - q, 10), 12);
+      }
       b.z[p].push_back(Sample{static_cast<int32_t>(clip(rnd(e * y.i, 9), 12)),
                               static_cast<int32_t>(clip(rnd(e * y.q, 9), 12))});
     }
@@ -262,12 +280,16 @@ MimoOutput MimoModel::step(const MimoInput& in) {
   if (inputs_.size() > 3) inputs_.pop_front();
   long a = absolute_;
 
+  // A first lock that has not come within the window restarts the taps from the next start
+  const bool retry = !in.taps_reset && !in.hold && acquire_count_ == kLockWindow && !acquired_ && !lock_;
+  const bool restart_taps = in.taps_reset || retry;
+
   // Block a-1 with the taps as they stand
   if (a >= 1) {
     MimoInput empty;
     const MimoInput& before = inputs_.size() == 3 ? inputs_[0] : empty;
     const MimoInput& now = inputs_[inputs_.size() - 2];
-    blocks_[a - 1] = compute_block(a - 1, in.taps_reset ? -1 : relative_ - 1, before, now, in);
+    blocks_[a - 1] = compute_block(a - 1, restart_taps ? -1 : relative_ - 1, before, now, in);
   }
 
   // Block a-5 leaves, flagged while unlocked
@@ -282,18 +304,18 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     out.suspect = true;
   }
 
-  if (!levels_ready_) reset_levels(cfg);
   const bool per_tap = cfg.step_min < cfg.step_max;
   const int apply_offset = period_ + (per_tap ? 19 : 17);
 
   // MUCMA starts from the restart rule, unless the taps are reset on the same vector
-  const bool mucma_start = in.mucma_en && !mucma_before_ && !in.taps_reset;
+  const bool mucma_start = in.mucma_en && !mucma_before_ && !restart_taps;
   const bool y_reload = in.y_restart || mucma_start;
   mucma_before_ = in.mucma_en;
 
-  if (in.taps_reset) {
-    reset_levels(cfg);
-    reset_taps();
+  if (restart_taps) {
+    levels_ready_ = false;
+    reset_taps(retry ? (start_ + 1) % kStarts : 0);
+    retries_ += retry;
     metric_sum_ = (1u << (16 + average_shift_)) - 1;
     lock_ = false;
     reset_acquisition();
@@ -304,6 +326,9 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     ++restarts_;
   } else {
     long i = relative_;
+    // A lock released before the settled flag sends 16QAM back to the CMA error
+    const bool acquiring = !acquired_ || (!settled_ && !lock_);
+    const bool unsettled = !settled_;
     int phase = static_cast<int>(i % 16);
     if (phase == 0) centroid_next_ = compute_centroid();
     corr_[i] = in.mucma_corr;
@@ -311,7 +336,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
 
     if (i >= 8) {
       auto errors = blocks_.find(base_ + i - 8);
-      if (errors != blocks_.end()) compute_errors(errors->second, cfg);
+      if (errors != blocks_.end()) compute_errors(errors->second, cfg, acquiring);
     }
 
     // Gradient of block i-11 with this vector's MUCMA enable
@@ -329,6 +354,8 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     }
     if (!in.hold && acquire_count_ < kLockWindow) ++acquire_count_;
     if (lock_before) acquired_ = true;
+    // Per-tap levels wait for a lock at which the gear no longer changes the step
+    if (lock_before && (gear_ == 0 || cfg.mu_shift <= gear_floor_ || cfg.mode != Mode::qam16)) settled_ = true;
     if (i >= 20) {
       auto b = blocks_.find(base_ + i - 13);
       if (b != blocks_.end()) {
@@ -349,6 +376,10 @@ MimoOutput MimoModel::step(const MimoInput& in) {
       auto& r = rounded_[j];
       auto& sum = sums_[j];
       const int shift = step_exponent(cfg.mu_shift);
+      // Levels stay unset until the settled flag and then start from the geared step of the first
+      // update that is not held. Until then a held update takes that start level.
+      if (per_tap && !unsettled && !levels_ready_ && !in.hold) reset_levels(cfg, shift);
+      const int fresh_level = std::max(level_low_bound(cfg), std::min(level_high_bound(cfg), 8 * shift));
       for (int f = 0; f < 4; ++f) {
         for (int k = 0; k < kTaps; ++k) {
           if (!per_tap) {
@@ -359,9 +390,9 @@ MimoOutput MimoModel::step(const MimoInput& in) {
           int64_t delta[2];
           for (int c = 0; c < 2; ++c) {
             static const int64_t mantissa[8] = {256, 235, 215, 197, 181, 166, 152, 140};
-            int level = level_[f][k][c];
+            int level = unsettled ? 8 * shift : levels_ready_ ? level_[f][k][c] : fresh_level;
             delta[c] = rnd(component[c] * mantissa[level & 7], (level >> 3) + 8);
-            if (!in.hold) {
+            if (!in.hold && !unsettled) {
               int64_t g = smoothed_[f][k][c];
               if (g != 0 && (component[c] < 0) == (g < 0)) level_[f][k][c] = std::max(level_low_bound(cfg), level - 1);
               if (g != 0 && (component[c] < 0) != (g < 0)) level_[f][k][c] = std::min(level_high_bound(cfg), level + 2);
@@ -438,7 +469,6 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     }
 
     if (shifted) {
-      reset_levels(cfg);
       restart();
       base_ = a + 1;
     } else {

@@ -72,6 +72,8 @@ class MimoModel {
   long updates() const { return updates_; }
   long shifts() const { return shifts_; }
   int gear() const { return gear_; }
+  long retries() const { return retries_; }
+  int start() const { return start_; }
 
   // Observed state: the metric M, the latest block's metric m and the extremes of the step levels
   int metric() const { return static_cast<int>(metric_sum_ >> average_shift_); }
@@ -118,21 +120,24 @@ class MimoModel {
   int gear_count_ = 0;
   int acquire_count_ = 0;   // adapting vectors since the taps reset, up to the lock window
   bool acquired_ = false;
+  bool settled_ = false;
+  int start_ = 0;           // center start of the last restart of the taps
   bool mucma_before_ = false;
   int centroid_ = 0;
   int centroid_next_ = 0;
   long restarts_ = 0;
   long updates_ = 0;
   long shifts_ = 0;
+  long retries_ = 0;
 
-  void reset_taps();
+  void reset_taps(int start = 0);
   void restart();
-  void reset_levels(const MimoConfig& config);
+  void reset_levels(const MimoConfig& config, int shift);
   int level_low_bound(const MimoConfig& config) const;
   int level_high_bound(const MimoConfig& config) const;
   Block compute_block(long absolute, long relative, const MimoInput& before, const MimoInput& now,
                       const MimoInput& after) const;
-  void compute_errors(Block& b, const MimoConfig& config) const;
+  void compute_errors(Block& b, const MimoConfig& config, bool acquiring) const;
   void accumulate_gradient(long relative, bool mucma_en);
   int compute_centroid() const;
   int step_exponent(int mu_shift) const;

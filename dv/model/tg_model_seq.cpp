@@ -11,6 +11,7 @@ const char* const kNames[kSeqStates] = {"IDLE",  "COLD", "SETTLE", "TIMING",   "
                                         "PHASE", "HUNT", "TRACK",  "HOLDOVER", "LOS_HOLD", "Y_RESTART", "REHUNT"};
 
 constexpr long kCommandCycles = 64;
+constexpr int kDwellCycles = 192;  // tr_lock cycles before TIMING passes
 constexpr long kUnit = 64;  // timeout unit in cycles
 
 bool between(int state, int first, int last) { return state >= first && state <= last; }
@@ -108,6 +109,8 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
   state_change_ = false;
   timeout_ = false;
   const int s = state_;
+  const int dwell = dwell_;
+  dwell_ = s == kSeqTiming && l.tr_lock ? std::min(dwell_ + 1, kDwellCycles) : 0;
 
   if (!config.enable) {
     if (s != kSeqIdle) enter(kSeqIdle, false, false, s);
@@ -155,7 +158,7 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
     case kSeqIdle: forward = kSeqCold; break;
     case kSeqCold: forward = expired ? kSeqSettle : s; break;
     case kSeqSettle: forward = l.gsop_settled && !l.los ? kSeqTiming : s; break;
-    case kSeqTiming: forward = l.tr_lock ? kSeqEqualize : s; break;
+    case kSeqTiming: forward = l.tr_lock && dwell >= kDwellCycles ? kSeqEqualize : s; break;
     case kSeqEqualize: forward = l.mimo_lock ? kSeqSource : s; break;
     case kSeqSource: forward = expired ? (warm_ ? kSeqFine : kSeqCoarse) : s; break;
     case kSeqCoarse: forward = l.coarse_done && c.foe_coarse_run ? kSeqFine : s; break;

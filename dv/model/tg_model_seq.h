@@ -91,6 +91,7 @@ class SeqModel {
 
   int state_ = kSeqIdle;
   long timer_ = 0;
+  int dwell_ = 0;  // cycles of tr_lock in TIMING, up to kDwellCycles
   bool warm_ = false;          // reached through fallbacks from TRACK since the last cold start
   bool fine_on_ = false;       // foe_fine_en from FINE until IDLE, COLD or COARSE
   bool coarse_fallback_ = false;

@@ -410,6 +410,14 @@ LANE_STRIDE = 4
 CENTROID_PERIOD = 16
 CENTROID_PUBLISH = 12
 
+# Center starts of a restart of the taps (hxx, hxy, hyx, hyy at tap 7): the spike, the spike turned
+# by 22.5 degrees, and the spike turned by 22.5 degrees about the 45 degree axis
+STARTS = (
+    (4044, 0, 0, 4044),
+    (3736, 1548, -1548, 3736),
+    (3736, 1548j, 1548j, 3736),
+)
+
 # Lock metric: 4096 (CMA) or 16384 (RDE) times the mean squared error against R2 = 2, here against 1
 LOCK_SCALE_CMA = 16384
 LOCK_SCALE_RDE = 65536
@@ -423,8 +431,10 @@ SOURCE_COUNT = 4
 # Acquisition gear of the fixed step: 2^4 larger until the lock, one octave less per 2,048 vectors after it
 GEAR_TOP = 4
 GEAR_FALL = 2048
-# The first lock must come within this many adapting vectors
+# The first lock must come within this many adapting vectors, or the taps restart from the next start
 LOCK_WINDOW = 8192
+# Vector of the rounding of update j, P j + P + ROUND_OFFSET
+ROUND_OFFSET = 16
 
 # One unit of the model's symbol energy is 2 x 512^2 LSB^2, the energy of a QPSK point
 ENERGY_LSB = 2 * 512.0**2
@@ -449,21 +459,31 @@ def level_floor(nsym):
     return 8 * (4 + int(np.log2(nsym // 4))) if nsym >= 16 else 0
 
 
+def acquisition_error(power):
+    """16QAM error while acquiring: CMA against Ra = R2 + R2/4 + R2/16, 21/16 of the middle ring."""
+    middle = RDE_R2[1]
+    return 16 * (middle + (middle >> 2) + (middle >> 4)) / ENERGY_LSB - power
+
+
 class StepLevels:
     """Per-tap step levels in eighths of an octave, one per real tap component, and their smoothed gradients."""
 
-    def __init__(self, shift, low, high, floor):
+    def __init__(self, low, high, floor):
         self.low = max(8 * low, floor)
         self.high = max(8 * high, self.low)
-        self.start = int(np.clip(8 * shift, self.low, self.high))
         self.level = None
         self.smoothed = None
 
-    def update(self, total):
-        """Returns the factor of each component for this update, then moves the levels for the next one."""
+    def clear(self):
+        self.level = None
+        self.smoothed = None
+
+    def update(self, total, shift):
+        """Returns the factor of each component for this update, then moves the levels for the next one.
+        Unset levels start from the geared fixed-step exponent of this update."""
         parts = np.stack([total.real, total.imag], axis=-1)
         if self.level is None:
-            self.level = np.full(parts.shape, self.start)
+            self.level = np.full(parts.shape, int(np.clip(8 * shift, self.low, self.high)))
             self.smoothed = np.zeros(parts.shape)
         factor = 2.0 ** (-self.level / 8)
         factor = factor[..., 0] + 1j * factor[..., 1]
@@ -493,9 +513,15 @@ class Mimo:
     """tg_mimo's adaptation in double precision, per valid vector of nsym symbols per polarization.
 
     Samples arrive a vector at a time from the timing loop, and blocks are filtered as soon as their
-    window is complete. Update j sums the gradients of blocks Pj to Pj+P-1 on NSYM/4 lanes each and
-    reaches the taps for block Pj+P+19 with per-tap steps (Pj+P+17 with the fixed step). The fixed
-    step takes the acquisition gear as it stood at block Pj+P+16, where the design rounds."""
+    window is complete. Blocks are numbered from the last restart of the taps. Update j sums the
+    gradients of blocks Pj to Pj+P-1 on NSYM/4 lanes each and reaches the taps for block Pj+P+19 with
+    per-tap steps (Pj+P+17 with the fixed step), with the gear and the settled flag as they stood at
+    block Pj+P+16, where the design rounds. Until the first lock the gradient of 16QAM takes the CMA
+    radius Ra, and every tap takes the geared fixed step until a block in lock at which the gear no
+    longer changes the step sets the settled flag. The acquired flag that picks the error is read once
+    per update period rather than at block u + 8, so the model may differ from the design by up to
+    P + 8 blocks around the first lock. After LOCK_WINDOW blocks without a first lock the taps restart
+    from the next center start."""
 
     def __init__(self, nsym, qam, steps, capacity):
         shift, low, high = steps
@@ -506,41 +532,79 @@ class Mimo:
         self.period = update_blocks(nsym)
         self.delay = self.period + (19 if self.per_tap else 17)
         self.floor = 8 + int(np.log2(nsym // 4))
-        self.gear = GEAR_TOP
-        self.gear_count = 0
-        self.gear_before = {}
-        self.levels = StepLevels(shift, low, high, level_floor(nsym)) if self.per_tap else None
+        self.levels = StepLevels(low, high, level_floor(nsym)) if self.per_tap else None
         self.samples = np.zeros((2, capacity), dtype=complex)
         self.filled = 0
         self.out = np.zeros((2, capacity // 2), dtype=complex)
         self.h = np.zeros((2, 2, TAPS), dtype=complex)
-        self.h[0, 0, CENTER] = self.h[1, 1, CENTER] = SPIKE
-        self.totals = np.zeros((capacity // (2 * nsym * self.period) + 2, 2, 2, TAPS), dtype=complex)
-        self.pending = {}
         self.lanes = np.arange(0, nsym, LANE_STRIDE)
         self.window = (1 << SOURCE_WINDOW_LOG2) * nsym
         self.hits = 0
         self.restarts = 0
-        self.update = 1
+        self.retries = 0
         self.blocks = 0
         self.first = self.delay % self.period
 
-        # Lock metric averaged over 2^A blocks, A = 9 - log2(NSYM/2), started at its maximum
+        # Lock metric averaged over 2^A blocks, A = 9 - log2(NSYM/2)
         self.average = 2.0 ** -(9 - int(np.log2(nsym // 2)))
+        self.centroid = 0.0
+        self.centroid_next = 0.0
+        self.start = 0
+        self.restart(0, 0)
+
+    def restart(self, base, start):
+        """Restart of the taps: center start, gear, lock, acquired flag, levels and update schedule."""
+        self.base = base
+        self.start = start
+        self.h[:] = 0
+        values = np.array(STARTS[start]) / 4096
+        self.h[0, 0, CENTER], self.h[0, 1, CENTER], self.h[1, 0, CENTER], self.h[1, 1, CENTER] = values
+        self.gear = GEAR_TOP
+        self.gear_count = 0
+        self.gear_before = {}
+        self.acquired_before = {}
+        self.settled_before = {}
         self.metric = LOCK_MAX
         self.locked = False
         self.acquired = False
-        self.centroid = 0.0
-        self.centroid_next = 0.0
+        self.settled = False
+        self.totals = {}
+        self.pending = {}
+        self.update = 1
+        if self.levels:
+            self.levels.clear()
 
     def feed(self, x, y):
         count = len(x)
+
+        # A timing loop that runs fast while there is no signal can bring more slots than expected
+        if self.filled + count > self.samples.shape[1]:
+            grow = max(count, self.samples.shape[1] // 8)
+            self.samples = np.concatenate([self.samples, np.zeros((2, grow), dtype=complex)], axis=1)
+            self.out = np.concatenate([self.out, np.zeros((2, grow // 2 + 1), dtype=complex)], axis=1)
         self.samples[0, self.filled:self.filled + count] = x
         self.samples[1, self.filled:self.filled + count] = y
         self.filled += count
         while True:
             begin = self.blocks
-            end = begin + self.period if begin >= self.first else self.first
+            relative = begin - self.base
+            if relative == LOCK_WINDOW and not self.acquired and not self.locked:
+                # Retry: the vector is not counted, and its block already sees the new start
+                if 2 * (begin + 1) * self.nsym + 2 * CENTER + 2 > self.filled:
+                    break
+                self.restart(begin + 1, (self.start + 1) % len(STARTS))
+                self.retries += 1
+                self.filter(begin, begin + 1, counted=False)
+                self.blocks = begin + 1
+                continue
+
+            # Chunks end where updates are applied, and at the vector of a possible retry
+            if relative < self.first:
+                end = self.base + self.first
+            else:
+                end = self.base + self.first + ((relative - self.first) // self.period + 1) * self.period
+            if relative < LOCK_WINDOW < end - self.base:
+                end = self.base + LOCK_WINDOW
             if 2 * end * self.nsym + 2 * CENTER + 2 > self.filled:
                 break
             self.filter(begin, end)
@@ -552,9 +616,11 @@ class Mimo:
             return self.shift - gear
         return self.floor if self.floor < self.shift else self.shift
 
-    def step_gear(self, number, locked):
-        if (number + 1 - self.delay) % self.period == 0:
-            self.gear_before[number] = self.gear
+    def step_gear(self, relative, locked):
+        if relative % self.period == ROUND_OFFSET % self.period:
+            self.gear_before[relative] = self.gear
+            self.acquired_before[relative] = self.acquired
+            self.settled_before[relative] = self.settled
         if not locked:
             self.gear, self.gear_count = GEAR_TOP, 0
         elif self.gear:
@@ -562,48 +628,72 @@ class Mimo:
                 self.gear -= 1
             self.gear_count = (self.gear_count + 1) % GEAR_FALL
 
-    def filter(self, begin, end):
+    def apply(self, relative):
+        """The update due at this block, with the step of its rounding vector."""
+        total = self.pending.pop(relative, None)
+        if total is None:
+            return
+        rounding = relative - self.delay + self.period + ROUND_OFFSET
+        gear = self.gear_before.pop(rounding)
+        self.acquired_before.pop(rounding)
+        settled = self.settled_before.pop(rounding)
+        if self.per_tap and settled:
+            change = scaled(total, self.levels.update(total, self.exponent(gear)))
+        else:
+            change = total * 2.0 ** -self.exponent(gear)
+            if self.per_tap:
+                self.levels.clear()
+        self.h += 2.0**-3 * change
+
+    def filter(self, begin, end, counted=True):
         nsym = self.nsym
-        if begin in self.pending:
-            change = self.pending.pop(begin)
-            if not self.per_tap:
-                change = change * 2.0 ** -self.exponent(self.gear_before.pop(begin - 1))
-            self.h += change
+        if counted:
+            self.apply(begin - self.base)
         symbols = np.arange(begin * nsym, end * nsym)
         windows = np.stack([sliding_rows(self.samples[0], symbols), sliding_rows(self.samples[1], symbols)])
         h = self.h
         for pol in range(2):
             self.out[pol, symbols] = windows[0] @ h[pol, 0] + windows[1] @ h[pol, 1]
+        if not counted:
+            return
 
         # Gradient lanes 4j + r, r stepping with the block
         block = np.arange(begin, end)
-        lane = (block % LANE_STRIDE)[:, None] + self.lanes[None, :]
+        relative = block - self.base
+        lane = (relative % LANE_STRIDE)[:, None] + self.lanes[None, :]
         index = block[:, None] * nsym + lane
         z = self.out[:, index]
-        error = ring_error(np.abs(z) ** 2, self.qam)
+        power = np.abs(z) ** 2
+        error = ring_error(power, self.qam)
+        acquiring = not self.acquired or (not self.settled and not self.locked)
+        drive = acquisition_error(power) if self.qam and acquiring else error
         rows = (block - begin)[:, None] * nsym + lane
-        gradient = np.einsum("pbl,iblk->bpik", error * z, np.conj(windows[:, rows]))
-        np.add.at(self.totals, block // self.period, gradient)
+        gradient = np.einsum("pbl,iblk->bpik", drive * z, np.conj(windows[:, rows]))
+        for number, value in zip(relative, gradient):
+            if number >= self.period:
+                key = number // self.period
+                self.totals[key] = self.totals.get(key, 0) + value
 
         # Lock metric with its hysteresis per block, the first lock within the window, and the gear
         # on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
-        for number, value in zip(block.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
+        for number, value in zip(relative.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
+            settles = self.locked and (self.gear == 0 or self.shift <= self.floor or not self.qam)
             self.step_gear(number, self.locked)
             may_lock = self.acquired or number < LOCK_WINDOW
             self.acquired = self.acquired or self.locked
+            self.settled = self.settled or settles
             self.locked = (self.metric < LOCK_THRESHOLD and may_lock) or (self.locked and self.metric < LOCK_RELEASE)
             self.metric += self.average * (min(LOCK_MAX, scale * value) - self.metric)
 
-        # Updates whose blocks are complete, step levels first, taps later by the loop delay
-        while self.period * self.update + self.period <= end:
-            total = self.totals[self.update]
-            change = scaled(total, self.levels.update(total)) if self.per_tap else total
-            self.pending[self.period * self.update + self.delay] = 2.0**-3 * change
+        # Updates whose blocks are complete wait for the loop delay
+        last = relative[-1]
+        while self.period * self.update + self.period <= last + 1:
+            self.pending[self.period * self.update + self.delay] = self.totals.pop(self.update)
             self.update += 1
 
         # Centroid snapshot every 16 blocks, published 12 blocks later
-        for number in block.tolist():
+        for number in relative.tolist():
             if number % CENTROID_PERIOD == 0:
                 self.centroid_next = tap_centroid(self.h)
             elif number % CENTROID_PERIOD == CENTROID_PUBLISH:

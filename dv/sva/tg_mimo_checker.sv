@@ -21,6 +21,7 @@ module tg_mimo_checker #(
     input wire                           shift_late,
     input wire                           shift_early,
     input wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
+    input wire                           retry,
     input wire                           mimo_lock
 );
 
@@ -66,6 +67,13 @@ module tg_mimo_checker #(
   c_shift :
   cover property (@(posedge clk) disable iff (!rst_n) shift);
 
+  // A retry restarts an unlocked, adapting equalizer only
+  a_retry_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) retry |-> valid_q && !hold_q && !mimo_lock);
+
+  c_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) retry);
+
   c_lock :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(mimo_lock));
 
@@ -91,5 +99,6 @@ bind tg_mimo tg_mimo_checker #(
     .shift_late   (shift_late),
     .shift_early  (shift_early),
     .taps         (taps),
+    .retry        (retry),
     .mimo_lock    (mimo_lock)
 );

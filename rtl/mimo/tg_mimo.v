@@ -4,9 +4,11 @@
 // valid input vector on a gated clock, so the output sequence and the CMA/RDE update loop do not
 // depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
 // vectors (sixteen at NS = 8, eight at NS = 16) and added to the taps 17 vectors after the last
-// block (19 with per-tap steps). It keeps a smoothed error power for its lock, the tap centroid
-// for tg_tr, and the centering, Y restart and MUCMA controls that tg_seq drives during
-// acquisition.
+// block (19 with per-tap steps). Until its first lock after a restart it adapts with CMA and the
+// geared fixed step in both formats, the step in 16QAM until the gear has run down after that
+// lock, and when the lock does not come within its window it restarts from the next of three
+// center starts. It keeps a smoothed error power for its lock,
+// the tap centroid for tg_tr, and the centering, Y restart and MUCMA controls of tg_seq.
 module tg_mimo #(
     parameter NS = 128
 ) (
@@ -84,7 +86,6 @@ module tg_mimo #(
 
   // Configuration taken with the vector, like the commands
   reg                   mode_q;
-  reg  [           4:0] mu_shift_q;
   reg  [          15:0] cma_r2_q;
   reg  [          47:0] rde_r2_q;
   reg  [           4:0] step_min_q;
@@ -105,7 +106,6 @@ module tg_mimo #(
       out_valid_reg   <= 1'b0;
       sat_toggle_q    <= {SAT_GROUPS{1'b0}};
       mode_q          <= 1'b0;
-      mu_shift_q      <= 5'd0;
       cma_r2_q        <= 16'd0;
       rde_r2_q        <= 48'd0;
       step_min_q      <= 5'd0;
@@ -124,7 +124,6 @@ module tg_mimo #(
       out_valid_reg   <= valid_q;
       sat_toggle_q    <= sat_toggle;
       mode_q          <= cfg_mode;
-      mu_shift_q      <= cfg_mu_shift;
       cma_r2_q        <= cfg_cma_r2;
       rde_r2_q        <= cfg_rde_r2;
       step_min_q      <= cfg_step_min;
@@ -224,11 +223,13 @@ module tg_mimo #(
     out_suspect_reg  <= suspect_pipe_reg[3] | !lock_reg;
   end
 
-  // Restart counter
+  // Restart counter. A retry restarts the taps like seq_taps_reset, from the next center start.
   reg [CW_RESTART-1:0] count_reg;
   wire shift_late;
   wire shift_early;
-  wire restart = taps_reset_q | shift_late | shift_early;
+  wire retry;
+  wire taps_restart = taps_reset_q | retry;
+  wire restart = taps_restart | shift_late | shift_early;
   wire [UPDATE_LOG2-1:0] update_phase = count_reg[UPDATE_LOG2-1:0];
   wire block_first = update_phase == {UPDATE_LOG2{1'b0}};
   wire step_enable = step_enable_q;
@@ -247,20 +248,47 @@ module tg_mimo #(
     end
   end
 
+  // The first lock after a restart of the taps must come within ACQUIRE_WINDOW adapting vectors.
+  // An error that only crawls below the threshold later comes from a channel that the taps can
+  // merely approximate, such as a wrong ingress conjugation that doubles the CD, or from a start
+  // near a saddle of the CMA cost, where both sources reach each output in nearly equal parts.
+  // Without that lock the taps restart from the next center start, so that for every
+  // polarization state one of the three starts lies well off the saddle. Once the equalizer has
+  // locked, later locks after a release are not limited, so warm restarts keep working.
+  localparam ACQUIRE_LOG2 = 13;
+  localparam [1:0] START_LAST = 2'd2;
+  reg  [ACQUIRE_LOG2:0] acquire_count_reg;
+  reg                   acquired_reg;
+  reg  [           1:0] start_reg;
+  wire                  acquire_late = acquire_count_reg[ACQUIRE_LOG2];
+  wire                  lock_allowed = acquired_reg || !acquire_late;
+  wire [           1:0] start_after = (start_reg == START_LAST) ? 2'd0 : start_reg + 2'd1;
+  wire [           1:0] start_next = taps_reset_q ? 2'd0 : start_after;
+
+  assign retry = valid_q && !hold_q && acquire_late && !acquired_reg && !lock_reg && !taps_reset_q;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || taps_reset_q) begin
+      start_reg <= 2'd0;
+    end else if (retry) begin
+      start_reg <= start_after;
+    end
+  end
+
   // Fixed step: while the equalizer is not locked the exponent is ACQUIRE_GEAR smaller, but not
   // below GEAR_FLOOR (the per-vector step 2^-8 of NS = 8 at every NS) unless cfg_mu_shift itself
   // is. After mimo_lock rises the gear falls by one every 2^GEAR_FALL_LOG2 valid vectors, so the
-  // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps have their own acquisition
-  // through the levels and take no gear.
+  // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps take the geared exponent
+  // until the gear first reaches 0 after the lock and their own levels after it.
   localparam [2:0] ACQUIRE_GEAR = 3'd4;
   localparam GEAR_FALL_LOG2 = 11;
   localparam integer GEAR_FLOOR_I = 8 + $clog2(NSYM / 4);
   localparam [5:0] GEAR_FLOOR = GEAR_FLOOR_I[5:0];
-  reg  [               2:0] gear_reg;
-  reg  [               2:0] gear_next;
-  reg  [GEAR_FALL_LOG2-1:0] gear_count_reg;
-  reg  [GEAR_FALL_LOG2-1:0] gear_count_next;
-  reg  [               4:0] geared_shift_q;
+  reg [               2:0] gear_reg;
+  reg [               2:0] gear_next;
+  reg [GEAR_FALL_LOG2-1:0] gear_count_reg;
+  reg [GEAR_FALL_LOG2-1:0] gear_count_next;
+  reg [               4:0] geared_shift_q;
 
   function [4:0] geared;
     input [4:0] shift;
@@ -279,7 +307,7 @@ module tg_mimo #(
   always @* begin
     gear_next       = gear_reg;
     gear_count_next = gear_count_reg;
-    if (!rst_n || taps_reset_q) begin
+    if (!rst_n || taps_restart) begin
       gear_next       = ACQUIRE_GEAR;
       gear_count_next = {GEAR_FALL_LOG2{1'b0}};
     end else if (valid_q) begin
@@ -310,6 +338,22 @@ module tg_mimo #(
     end
   end
 
+  // Settled flag: a lock at which the gear no longer changes the step, or any lock in QPSK. A lock
+  // released before that sends 16QAM back to the CMA error, because RDE at the acquisition step
+  // from a disturbed start pulls the gain toward the inner ring.
+  reg settled_reg;
+  wire geared_out = (gear_reg == 3'd0) || ({1'b0, cfg_mu_shift} <= GEAR_FLOOR) ||
+      (mode_q == `TG_MODE_QPSK);
+  wire acquiring = !acquired_reg || (!settled_reg && !lock_reg);
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || taps_restart) begin
+      settled_reg <= 1'b0;
+    end else if (valid_q && lock_reg && geared_out) begin
+      settled_reg <= 1'b1;
+    end
+  end
+
   // Gradients
   wire [NCOEF*32-1:0] delta;
   wire [        31:0] err_power;
@@ -324,6 +368,7 @@ module tg_mimo #(
       .win_x          (win_x),
       .win_y          (win_y),
       .cfg_mode       (mode_q),
+      .acquire        (acquiring),
       .cfg_cma_r2     (cma_r2_q),
       .cfg_rde_r2     (rde_r2_q),
       .cfg_mucma_gamma(gamma_q),
@@ -338,21 +383,26 @@ module tg_mimo #(
   );
 
   // Per-tap steps
+  // The levels wait for the end of the gear and not just for the first lock. A 16QAM lock under
+  // CMA can come with M just below the threshold, and levels started then let M rise to the
+  // release in SOURCE. A step that takes no gear starts the levels at the lock.
   wire [NCOEF*32-1:0] delta_step;
 
   tg_mimo_step #(
       .NS(NS)
   ) u_step (
-      .ctrl_clk    (ctrl_clk),
-      .data_clk    (data_clk),
-      .rst_n       (rst_n),
-      .restart     (restart),
-      .update      (step_update),
-      .cfg_mu_shift(mu_shift_q),
-      .cfg_step_min(step_min_q),
-      .cfg_step_max(step_max_q),
-      .block_sum   (block_sum),
-      .delta       (delta_step)
+      .ctrl_clk       (ctrl_clk),
+      .data_clk       (data_clk),
+      .rst_n          (rst_n),
+      .restart        (restart),
+      .update         (step_update),
+      .acquire_restart(taps_restart),
+      .acquire_done   (valid_q && lock_reg && geared_out),
+      .acquire_shift  (geared_shift_q),
+      .cfg_step_min   (step_min_q),
+      .cfg_step_max   (step_max_q),
+      .block_sum      (block_sum),
+      .delta          (delta_step)
   );
 
   // MUCMA starts from the restart rule: the first valid vector with seq_mucma_en high after a valid
@@ -377,7 +427,8 @@ module tg_mimo #(
   ) u_taps (
       .clk        (ctrl_clk),
       .rst_n      (rst_n),
-      .taps_reset (taps_reset_q),
+      .taps_reset (taps_restart),
+      .taps_start (start_next),
       .y_restart  (y_reload),
       .apply      (apply),
       .shift_late (shift_late),
@@ -413,18 +464,8 @@ module tg_mimo #(
   wire [  15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
   wire [  16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
 
-  // The first lock after a taps reset must come within ACQUIRE_WINDOW adapting vectors. An error
-  // that only crawls below the threshold later comes from a channel that the taps can merely
-  // approximate, such as a wrong ingress conjugation that doubles the CD. Once the equalizer has
-  // locked, later locks after a release are not limited, so warm restarts keep working.
-  localparam ACQUIRE_LOG2 = 13;
-  reg  [ACQUIRE_LOG2:0] acquire_count_reg;
-  reg                   acquired_reg;
-  wire                  acquire_late = acquire_count_reg[ACQUIRE_LOG2];
-  wire                  lock_allowed = acquired_reg || !acquire_late;
-
   always @(posedge ctrl_clk) begin
-    if (!rst_n || taps_reset_q) begin
+    if (!rst_n || taps_restart) begin
       acquire_count_reg <= {(ACQUIRE_LOG2 + 1) {1'b0}};
       acquired_reg      <= 1'b0;
     end else if (valid_q) begin
@@ -438,7 +479,7 @@ module tg_mimo #(
   end
 
   always @(posedge ctrl_clk) begin
-    if (!rst_n || taps_reset_q) begin
+    if (!rst_n || taps_restart) begin
       metric_reg <= {MW{1'b1}};
       lock_reg   <= 1'b0;
     end else if (valid_q) begin

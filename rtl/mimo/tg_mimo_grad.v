@@ -14,6 +14,7 @@ module tg_mimo_grad #(
     input  wire [     (NS+13)*`TG_CW-1:0] win_x,
     input  wire [     (NS+13)*`TG_CW-1:0] win_y,
     input  wire                           cfg_mode,
+    input  wire                           acquire,
     input  wire [                   15:0] cfg_cma_r2,
     input  wire [                   47:0] cfg_rde_r2,
     input  wire [                    7:0] cfg_mucma_gamma,
@@ -239,24 +240,29 @@ module tg_mimo_grad #(
   endgenerate
 
   // Stages 2 and 3: modulus and error
-  reg        [LANES*2*PW-1:0] modulus_reg;
-  reg        [LANES*2*PW-1:0] modulus_next;
-  reg        [LANES*2*DW-1:0] error_reg;
-  reg        [LANES*2*DW-1:0] error_next;
-  wire       [          15:0] ring1 = cfg_rde_r2[15:0];
-  wire       [          15:0] ring2 = cfg_rde_r2[31:16];
-  wire       [          15:0] ring3 = cfg_rde_r2[47:32];
-  wire       [          16:0] ring_mid1 = ({1'b0, ring1} + {1'b0, ring2}) >> 1;
-  wire       [          16:0] ring_mid2 = ({1'b0, ring2} + {1'b0, ring3}) >> 1;
-  reg        [        PW-1:0] modulus;
-  reg signed [        AW-1:0] error_full;
+  reg [LANES*2*PW-1:0] modulus_reg;
+  reg [LANES*2*PW-1:0] modulus_next;
+  reg [LANES*2*DW-1:0] error_reg;
+  reg [LANES*2*DW-1:0] error_next;
+  reg [LANES*2*DW-1:0] metric_error_reg;
+  reg [LANES*2*DW-1:0] metric_error_next;
+  wire [15:0] ring1 = cfg_rde_r2[15:0];
+  wire [15:0] ring2 = cfg_rde_r2[31:16];
+  wire [15:0] ring3 = cfg_rde_r2[47:32];
+  wire [16:0] ring_mid1 = ({1'b0, ring1} + {1'b0, ring2}) >> 1;
+  wire [16:0] ring_mid2 = ({1'b0, ring2} + {1'b0, ring3}) >> 1;
+  // 16QAM acquires with CMA against 21/16 of the middle ring, close to E|s|^4 / E|s|^2 = 1.32
+  wire [16:0] acquire_r2 = {1'b0, ring2} + {3'd0, ring2[15:2]} + {5'd0, ring2[15:4]};
+  reg [PW-1:0] modulus;
+  reg signed [AW-1:0] error_full;
+  reg signed [AW-1:0] error_acquire;
 
-  // All four errors are formed beside the ring compares, so only a mux follows the adders
+  // All errors are formed beside the ring compares, so only a mux follows the adders
   function signed [AW-1:0] ring_error;
-    input [15:0] radius;
+    input [16:0] radius;
     input [PW-1:0] power;
     begin
-      ring_error = $signed({12'd0, radius, 4'd0}) + 512 - $signed({8'd0, power});
+      ring_error = $signed({11'd0, radius, 4'd0}) + 512 - $signed({8'd0, power});
     end
   endfunction
 
@@ -265,21 +271,28 @@ module tg_mimo_grad #(
       modulus_next[idx*PW+:PW] = square_reg[(2*idx)*PW+:PW] + square_reg[(2*idx+1)*PW+:PW];
       modulus = modulus_reg[idx*PW+:PW];
       if (cfg_mode == `TG_MODE_QPSK) begin
-        error_full = ring_error(cfg_cma_r2, modulus);
+        error_full = ring_error({1'b0, cfg_cma_r2}, modulus);
       end else if ({1'b0, modulus[PW-1:4]} < {4'd0, ring_mid1}) begin
-        error_full = ring_error(ring1, modulus);
+        error_full = ring_error({1'b0, ring1}, modulus);
       end else if ({1'b0, modulus[PW-1:4]} < {4'd0, ring_mid2}) begin
-        error_full = ring_error(ring2, modulus);
+        error_full = ring_error({1'b0, ring2}, modulus);
       end else begin
-        error_full = ring_error(ring3, modulus);
+        error_full = ring_error({1'b0, ring3}, modulus);
       end
-      error_next[idx*DW+:DW] = clip12(error_full >>> 10);
+      error_acquire = ring_error(acquire_r2, modulus);
+      metric_error_next[idx*DW+:DW] = clip12(error_full >>> 10);
+      if (acquire && cfg_mode != `TG_MODE_QPSK) begin
+        error_next[idx*DW+:DW] = clip12(error_acquire >>> 10);
+      end else begin
+        error_next[idx*DW+:DW] = clip12(error_full >>> 10);
+      end
     end
   end
 
   always @(posedge clk) begin
     modulus_reg <= modulus_next;
     error_reg   <= error_next;
+    metric_error_reg <= metric_error_next;
     sym2_reg    <= sym1_reg;
     sym3_reg    <= sym2_reg;
   end
@@ -309,6 +322,7 @@ module tg_mimo_grad #(
       err_im = sym3_reg[idx*CW+DW+:DW];
       err_prod_next[(2*idx)*PW+:PW] = err_value * err_re;
       err_prod_next[(2*idx+1)*PW+:PW] = err_value * err_im;
+      err_value = metric_error_reg[idx*DW+:DW];
       err_square_next[idx*PW+:PW] = err_value * err_value;
     end
 

@@ -3,7 +3,9 @@
 // Per-tap step adaptation after Almeida's rule. Every accumulator component keeps a step level in
 // eighths of an octave and a smoothed gradient. When the new block gradient agrees in sign with
 // the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
-// factor comes near the clamp at 1/2. The scaled update leaves three vectors after the gradient.
+// factor comes near the clamp at 1/2. Until the gear has fallen to 0 after the first lock every
+// component takes the geared fixed step instead and the levels wait. The scaled update leaves
+// three vectors after the gradient.
 module tg_mimo_step #(
     parameter NS = 128
 ) (
@@ -12,7 +14,9 @@ module tg_mimo_step #(
     input  wire                       rst_n,
     input  wire                       restart,
     input  wire                       update,
-    input  wire [                4:0] cfg_mu_shift,
+    input  wire                       acquire_restart,
+    input  wire                       acquire_done,
+    input  wire [                4:0] acquire_shift,
     input  wire [                4:0] cfg_step_min,
     input  wire [                4:0] cfg_step_max,
     input  wire [4*`TG_NTAP*2*32-1:0] block_sum,
@@ -52,13 +56,14 @@ module tg_mimo_step #(
     end
   endfunction
 
-  // Level bounds
+  // Level bounds. The levels start from the geared exponent, so a fresh start while the gear is up
+  // does not begin at the slowest step.
   wire [LW-1:0] level_set_min = {cfg_step_min, 3'd0};
   wire [LW-1:0] level_set_max = {cfg_step_max, 3'd0};
   wire [LW-1:0] level_min = (level_set_min > LEVEL_FLOOR) ? level_set_min : LEVEL_FLOOR;
   wire [LW-1:0] level_max = (level_set_max < level_min) ? level_min : level_set_max;
-  wire [LW-1:0] level_start = ({cfg_mu_shift, 3'd0} < level_min) ? level_min :
-      ({cfg_mu_shift, 3'd0} > level_max) ? level_max : {cfg_mu_shift, 3'd0};
+  wire [LW-1:0] level_start = ({acquire_shift, 3'd0} < level_min) ? level_min :
+      ({acquire_shift, 3'd0} > level_max) ? level_max : {acquire_shift, 3'd0};
 
   reg [LW-1:0] level_reg[0:NCOEF-1];
 
@@ -70,10 +75,26 @@ module tg_mimo_step #(
   // reset that clears the registered settings cannot leave them at zero
   wire [LW-1:0] level_now[0:NCOEF-1];
 
+  // While acquiring, the levels stay unset and every component takes the geared fixed step. The
+  // acquiring flag clears when tg_mimo sees the lock with the gear at 0, and it is copied per
+  // component like the fresh flag, for the same reason.
+  (* keep *) reg [NCOEF-1:0] acquiring_reg;
+  wire [LW-1:0] level_acquire = {acquire_shift, 3'd0};
+  wire level_update = update && !acquiring_reg[0];
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || acquire_restart) begin
+      acquiring_reg <= {NCOEF{1'b1}};
+    end else if (acquire_done) begin
+      acquiring_reg <= {NCOEF{1'b0}};
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < NCOEF; g = g + 1) begin : g_level
-      assign level_now[g] = fresh_reg[g] ? level_start : level_reg[g];
+      assign level_now[g] = acquiring_reg[g] ? level_acquire :
+          fresh_reg[g] ? level_start : level_reg[g];
     end
   endgenerate
 
@@ -108,14 +129,14 @@ module tg_mimo_step #(
   always @(posedge ctrl_clk) begin
     if (!rst_n || restart) begin
       fresh_reg <= {NCOEF{1'b1}};
-    end else if (update) begin
+    end else if (level_update) begin
       fresh_reg <= {NCOEF{1'b0}};
     end
     for (i = 0; i < NCOEF; i = i + 1) begin
       if (!rst_n || restart) begin
         level_reg[i]  <= {LW{1'b0}};
         smooth_reg[i] <= {AW{1'b0}};
-      end else if (update) begin
+      end else if (level_update) begin
         level_reg[i]  <= level_next[i];
         smooth_reg[i] <= smooth_next[i];
       end

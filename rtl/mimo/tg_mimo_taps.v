@@ -1,15 +1,16 @@
 `include "tg_defs.vh"
 
 // Tap accumulators of the four equalizer filters. They take the block update, the centering
-// shift, the Y reload from the X filters and the reset to a center spike, and present the top
-// 14 bits of each accumulator to the filters, together with the value they take at the next
-// clock for the filters' own copies.
+// shift, the Y reload from the X filters and the reset to one of three center starts, and
+// present the top 14 bits of each accumulator to the filters, together with the value they take
+// at the next clock for the filters' own copies.
 module tg_mimo_taps #(
     parameter SAT_GROUPS = 15
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           taps_reset,
+    input  wire [                    1:0] taps_start,
     input  wire                           y_restart,
     input  wire                           apply,
     input  wire                           shift_late,
@@ -28,13 +29,22 @@ module tg_mimo_taps #(
   localparam DW = 32;
   localparam SW = DW + 1;
   localparam [ACCW-1:0] SPIKE = 24'd4044 << FRAC;
+  // Spike turned by 22.5 degrees, 4044 cos and 4044 sin of pi/8
+  localparam [ACCW-1:0] SPIKE_COS = 24'd3736 << FRAC;
+  localparam [ACCW-1:0] SPIKE_SIN = 24'd1548 << FRAC;
+  localparam [ACCW-1:0] SPIKE_SIN_NEG = -(24'd1548 << FRAC);
+  localparam [1:0] START_CIRCULAR_AXIS = 2'd1;
+  localparam [1:0] START_DIAGONAL_AXIS = 2'd2;
   localparam signed [SW-1:0] ACC_MAX = (1 <<< (ACCW - 1)) - 1;
   localparam signed [SW-1:0] ACC_MIN = -(1 <<< (ACCW - 1));
   localparam FILTER_XX = 0;
+  localparam FILTER_XY = 1;
   localparam FILTER_YX = 2;
   localparam FILTER_YY = 3;
   localparam SPIKE_XX = (FILTER_XX * NTAP + `TG_CENTER_TAP) * 2;
   localparam SPIKE_YY = (FILTER_YY * NTAP + `TG_CENTER_TAP) * 2;
+  localparam SPIKE_XY = (FILTER_XY * NTAP + `TG_CENTER_TAP) * 2;
+  localparam SPIKE_YX = (FILTER_YX * NTAP + `TG_CENTER_TAP) * 2;
   localparam NGROUP = SAT_GROUPS;
   localparam GROUP_LOG2 = 3;
 
@@ -52,6 +62,30 @@ module tg_mimo_taps #(
       end else begin
         negate = -value;
       end
+    end
+  endfunction
+
+  // Center starts: the plain spike, the spike turned about the circular Stokes axis (a linear
+  // rotation) and turned about the 45 degree axis, so the Y filters stay the restart mirror of X
+  function [ACCW-1:0] start_value;
+    input integer index;
+    input [1:0] start;
+    begin
+      start_value = {ACCW{1'b0}};
+      case (start)
+        START_CIRCULAR_AXIS: begin
+          if (index == SPIKE_XX || index == SPIKE_YY) start_value = SPIKE_COS;
+          if (index == SPIKE_XY) start_value = SPIKE_SIN;
+          if (index == SPIKE_YX) start_value = SPIKE_SIN_NEG;
+        end
+        START_DIAGONAL_AXIS: begin
+          if (index == SPIKE_XX || index == SPIKE_YY) start_value = SPIKE_COS;
+          if (index == SPIKE_XY + 1 || index == SPIKE_YX + 1) start_value = SPIKE_SIN;
+        end
+        default: begin
+          if (index == SPIKE_XX || index == SPIKE_YY) start_value = SPIKE;
+        end
+      endcase
     end
   endfunction
 
@@ -109,9 +143,9 @@ module tg_mimo_taps #(
             end
           end
 
-          // Reset to the center spike
+          // Restart from a center start
           if (taps_reset) begin
-            acc_next[idx] = (idx == SPIKE_XX || idx == SPIKE_YY) ? SPIKE : {ACCW{1'b0}};
+            acc_next[idx] = start_value(idx, taps_start);
           end
         end
       end

@@ -71,6 +71,8 @@ module tg_seq (
   localparam ROW_CARRIER = 3;
   localparam ROW_FRAME = 4;
   localparam ROWS = 5;
+  localparam DWELL_W = 8;
+  localparam [DWELL_W:0] DWELL = 192;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -90,6 +92,7 @@ module tg_seq (
   reg timeout_reg;
   reg timeout_next;
   reg clear_counts;
+  reg [DWELL_W:0] dwell_reg;
 
   // Timeout of the current state. The table has an entry for every state code, and the unused
   // code reads 0, so no code selects past the end of the configuration.
@@ -227,7 +230,7 @@ module tg_seq (
           end
         end
         TIMING: begin
-          if (tr_lock) begin
+          if (tr_lock && dwell_reg == DWELL) begin
             state_next = EQUALIZE;
           end else if (time_up) begin
             state_next   = COLD;
@@ -322,6 +325,18 @@ module tg_seq (
     end
     if (state_next != Y_RESTART) begin
       mucma_retry_next = 1'b0;
+    end
+  end
+
+  // Timing dwell
+  // TIMING passes only after tr_lock has stood for DWELL cycles. tg_tr declares its lock
+  // while its frequency still pulls in after a coarse word load, and an equalizer that adapts
+  // across that pull-in locks on a drifting sampling phase and loses the lock in SOURCE.
+  always @(posedge clk) begin
+    if (!rst_n || state_reg != TIMING || !tr_lock) begin
+      dwell_reg <= {(DWELL_W + 1) {1'b0}};
+    end else if (dwell_reg != DWELL) begin
+      dwell_reg <= dwell_reg + 1'b1;
     end
   end
 

@@ -573,13 +573,15 @@ int main(int argc, char** argv) {
   // log2(NSYM/4)): a run that never locks (threshold 0) at sh = 12 equals one at sh = 8, where the
   // floor leaves no gear. After the lock rises the gear falls by one every 2,048 vectors: a run
   // whose threshold opens at vector V equals an unlocked run whose exponent rises by one at
-  // V + 2,049, V + 4,097, V + 6,145 and V + 8,193. The stimulus repeats after its last vector.
+  // V + 2,049, V + 4,097 and V + 6,145. The comparison ends before the unlocked run reaches the
+  // end of its acquisition window at 8,192 vectors, where it would restart its taps. The stimulus
+  // repeats after its last vector.
   if (want("gear")) {
     const int log_lanes = nsym >= 8 ? int(std::log2(nsym / 4)) : 0;
     const int shift = 12 + log_lanes;
     const int fall = 2048;
     const int open_at = 700;
-    const int vectors = open_at + 4 * fall + 400;
+    const int vectors = open_at + 3 * fall + 400;
     bench.top()->cfg_step_min = 0;
     bench.top()->cfg_step_max = 0;
     bench.set_corr(std::vector<int>(14, 0));
@@ -614,7 +616,7 @@ int main(int argc, char** argv) {
                   same_ab ? "equals" : "differs from", shift - 4, lock_a, lock_b));
     auto d = run_gear(vectors, [&](int i) { set(shift, i < open_at ? 0 : 65535); }, &acc_d, &lock_d);
     auto e = run_gear(vectors, [&](int i) {
-      int steps = i <= open_at ? 0 : std::min(4, (i - open_at - 1) / fall);
+      int steps = i <= open_at ? 0 : std::min(3, (i - open_at - 1) / fall);
       set(shift + steps, 0);
     }, &acc_e, &lock_e);
     bool same_de = d == e && acc_d == acc_e;
@@ -624,7 +626,8 @@ int main(int argc, char** argv) {
     set(int(params["mu_shift"]), 1000);
   }
 
-  // The first lock after a taps reset only within 8,192 adapting vectors; later locks are free
+  // The first lock after a taps reset only within 8,192 adapting vectors, else a retry from the
+  // next center start; later locks are free
   if (want("lock_window")) {
     const int window = 8192;
     bench.top()->cfg_mu_shift = int(params["mu_shift"]);
@@ -650,13 +653,50 @@ int main(int argc, char** argv) {
     Commands held;
     held.hold = true;
 
+    // Center starts in 4044 units at tap 7, [xx, xy, yx, yy] as {re, im}: the spike, the spike
+    // turned by 22.5 degrees about the circular axis and about the 45 degree axis
+    const int64_t cosine = 3736, sine = 1548;
+    const int64_t starts[3][4][2] = {{{4044, 0}, {0, 0}, {0, 0}, {4044, 0}},
+                                     {{cosine, 0}, {sine, 0}, {-sine, 0}, {cosine, 0}},
+                                     {{cosine, 0}, {0, sine}, {0, sine}, {cosine, 0}}};
+    auto start_of = [&](const std::vector<int64_t>& acc) {
+      for (int s = 0; s < 3; s++) {
+        bool same = true;
+        for (int f = 0; f < 4; f++) {
+          for (int k = 0; k < kTaps; k++) {
+            for (int c = 0; c < 2; c++) {
+              int64_t want = k == 7 ? starts[s][f][c] * 1024 : 0;
+              if (acc[(f * kTaps + k) * 2 + c] != want) same = false;
+            }
+          }
+        }
+        if (same) return s;
+      }
+      return -1;
+    };
+
+    // Each expiry of the window restarts the taps from the next start, within 40 vectors
+    // (before the first update after the restart), and the starts cycle back to the spike
     bench.reset();
-    int late = (run(window + 200, 0, Commands{}), run(400, 65535, Commands{}));
+    int sequence[4];
+    sequence[0] = start_of(bench.read_acc());
+    run(window - 100, 0, Commands{});
+    bool kept = start_of(bench.read_acc()) < 0;
+    for (int r = 1; r < 4; r++) {
+      run(r == 1 ? 120 : window, 0, Commands{});
+      sequence[r] = start_of(bench.read_acc());
+    }
+    bool cycled = sequence[0] == 0 && sequence[1] == 1 && sequence[2] == 2 && sequence[3] == 0 && kept;
+    report("lock_window_retry", cycled,
+           format("starts %d %d %d %d at the retries, taps adapted before the first: %s", sequence[0], sequence[1],
+                  sequence[2], sequence[3], kept ? "yes" : "no"));
+
+    int late = (run(200, 0, Commands{}), run(400, 65535, Commands{}));
     run(2, 65535, reset_taps);
     int fresh = run(100, 65535, Commands{});
-    report("lock_window_late", late < 0 && fresh >= 0 && fresh < 40,
-           format("no lock after %d adapting vectors (first lock at %d), lock %d vectors after a taps reset", window + 200,
-                  late, fresh));
+    report("lock_window_late", late >= 0 && late < 40 && fresh >= 0 && fresh < 40,
+           format("lock %d vectors after the threshold opens past a retry, lock %d vectors after a taps reset", late,
+                  fresh));
 
     run(window + 200, 0, Commands{});
     bool released = !last_lock;
@@ -870,16 +910,43 @@ int main(int argc, char** argv) {
                   rho_start, rho_final[0], rho_early[1], rho_final[1], y_error[1]));
   }
 
-  // RDE on 16QAM after a CMA start, against the double-precision reference
+  // RDE on 16QAM after a CMA start, against the double-precision reference. The ring error only
+  // takes over after the first lock, so the threshold lets the unit lock early in the CMA half.
   if (want("rde")) {
     auto qam = load<int16_t>("mimo_rde_in.bin");
     auto ref = load<double>("mimo_rde_ref.bin");
     const int rde_from = int(params["rde_from"]);
+    const uint64_t rings_word = (uint64_t(58996) << 32) | (uint64_t(32776) << 16) | 6555u;
     bench.top()->cfg_mu_shift = params["rde_mu_shift"];
-    bench.top()->cfg_cma_r2 = 43254;
-    bench.top()->cfg_rde_r2 = (uint64_t(58996) << 32) | (uint64_t(32776) << 16) | 6555u;
-    bench.top()->cfg_mode = 0;
+    bench.top()->cfg_step_min = 0;
+    bench.top()->cfg_step_max = 0;
     bench.set_corr(std::vector<int>(14, 0));
+
+    // Unlocked, RDE mode adapts with CMA against 21/16 of the middle ring: the run equals a CMA run
+    // with that radius, outputs and taps alike
+    const int acquire_run = 600;
+    bench.top()->cfg_lock_thresh = 0;
+    bench.top()->cfg_rde_r2 = rings_word;
+    std::vector<std::vector<int>> acquire_out[2];
+    std::vector<int64_t> acquire_acc[2];
+    for (int mode = 0; mode < 2; mode++) {
+      bench.top()->cfg_mode = mode;
+      bench.top()->cfg_cma_r2 = mode ? 32768 : 32776 + (32776 >> 2) + (32776 >> 4);
+      bench.reset();
+      for (int i = 0; i < acquire_run; i++) bench.drive(stimulus_vector(qam, i, ns));
+      bench.idle(4);
+      for (size_t m = kLatency + 1; m < bench.outputs().size(); m++) acquire_out[mode].push_back(bench.outputs()[m].data);
+      acquire_acc[mode] = bench.read_acc();
+    }
+    bool acquire_same = acquire_out[0] == acquire_out[1] && acquire_acc[0] == acquire_acc[1];
+    report("rde_acquire", acquire_same && acquire_out[0].size() > 500,
+           format("unlocked RDE run %s the CMA run at radius 43018 over %d blocks",
+                  acquire_same ? "equals" : "differs from", int(acquire_out[0].size())));
+
+    bench.top()->cfg_lock_thresh = 65535;
+    bench.top()->cfg_cma_r2 = 43254;
+    bench.top()->cfg_rde_r2 = rings_word;
+    bench.top()->cfg_mode = 0;
     bench.reset();
     for (int i = 0; i < stim_vectors; i++) {
       bench.top()->cfg_mode = i >= rde_from;
@@ -889,6 +956,7 @@ int main(int argc, char** argv) {
     bench.top()->cfg_mode = 0;
     bench.top()->cfg_cma_r2 = 32768;
     bench.top()->cfg_mu_shift = params["mu_shift"];
+    bench.top()->cfg_lock_thresh = 1000;
     const double rings[3] = {2 * 229.0 * 229.0 / 262144.0, (229.0 * 229.0 + 687.0 * 687.0) / 262144.0,
                              2 * 687.0 * 687.0 / 262144.0};
     auto& outs = bench.outputs();

@@ -104,6 +104,7 @@ int limit_cycles(int s) { return (timeouts[s] == 0 ? 1 : timeouts[s]) * kUnit; }
 void default_timeouts() {
   for (int s = 0; s < STATES; ++s) timeouts[s] = 8;
   timeouts[COLD] = 1;
+  timeouts[TIMING] = 12;
   timeouts[SOURCE] = 2;
   timeouts[TRACK] = 16;
 }
@@ -220,7 +221,14 @@ void test_order() {
   check(state() == TIMING, "gsop_settled gives %s", kStateName[state()]);
   check(dut->foe_coarse_run && dut->mimo_hold && !dut->tr_restart, "TIMING commands");
 
+  // tr_lock must stand for 192 cycles, and a drop starts the count again
   locks.tr = true;
+  for (int i = 0; i < 150; ++i) tick();
+  locks.tr = false;
+  tick();
+  locks.tr = true;
+  for (int i = 0; i < 192; ++i) tick();
+  check(state() == TIMING, "TIMING left after %d cycles of tr_lock", 192);
   tick();
   check(state() == EQUALIZE, "tr_lock gives %s", kStateName[state()]);
   check(dut->mimo_center_en && dut->mimo_mucma_en && !dut->mimo_hold, "EQUALIZE commands");
@@ -614,6 +622,7 @@ void test_random(uint32_t seed) {
   begin_group();
   std::mt19937 rng(seed);
   for (int s = 0; s < STATES; ++s) timeouts[s] = 1 + rng() % 4;
+  timeouts[TIMING] += 5;  // beyond the 192 cycles of the timing dwell
   fallback_limit = 1 + rng() % 3;
   reset();
   dut->cfg_enable = 1;
