@@ -339,14 +339,22 @@ Where no test covers a case yet, the table says so.
        against ``R2 + R2/4 + R2/16`` until the first lock, with the geared fixed step on every tap
        (in 16QAM until the gear has run down after that lock) and a retry from a turned center
        start at each closed first-lock window (R24), and a 16QAM lock released before the gear has
-       run down goes back to CMA. The models follow it. ``qam16_state_elliptic`` locks but reads
-       1.5 dB above the model, whose own equalizer keeps 3% of the other source. On
+       run down goes back to CMA. At NS = 8 the pilots fill one lane of every block, and with
+       MUCMA the gradient and the metric kept lane 0, so on an attempt with the pilots there
+       ``mimo_lock`` rose on the unseparated spike output (``qam16_state_40``). The lane now
+       steps under MUCMA too, and the lock watches the three largest of four lane-phase averages,
+       which keeps the pilots out of the decision. The bit-true model follows it.
+       ``qam16_state_elliptic`` and ``qam16_state_40`` lock in their first attempt but read 1.7
+       and 0.7 dB above the double-precision model, whose own equalizer keeps 3% and 1% of the
+       other source. On
        ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency
        still pulled in after the coarse word load and was lost in SOURCE, so TIMING now waits
        until ``tr_lock`` has stood for 192 cycles.
      - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
-       ``qam16_state_*``, ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``;
-       ``qam16_state_elliptic`` and ``qam16_state_circular`` fail and are listed
+       ``qam16_state_*``, ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``, and
+       the tg_mimo testbench ``lock_lane``; ``qam16_state_elliptic``, ``qam16_state_40`` and
+       ``qam16_operating_neg`` (one unflagged block a quadrant off after a phase slip) fail and are
+       listed
    * - R23
      - Cold start at -5 GHz. tg_tr raises timing lock on a steady but tiny contrast before the
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,

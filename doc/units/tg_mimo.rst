@@ -154,10 +154,9 @@ Adaptation
 ----------
 
 Gradients are taken on the symbol lanes ``n = 4j + r`` for ``j = 0 .. NSYM/4 - 1``, one lane per
-block at NS = 8. For output block ``u``, ``r = u mod 4`` when ``seq_mucma_en`` as presented with
-vector ``u + 1`` is low (lanes 0, 4, 8 and so on for block 0, lanes 1, 5, 9 for block 1), in CMA
-and in RDE mode alike, and ``r = 0`` when it is high. For each such lane and each output
-polarization ``p`` with symbol ``y = out_p[n]``:
+block at NS = 8. For output block ``u``, ``r = u mod 4`` (lanes 0, 4, 8 and so on for block 0,
+lanes 1, 5, 9 for block 1), in CMA and in RDE mode alike and with or without MUCMA. For each such
+lane and each output polarization ``p`` with symbol ``y = out_p[n]``:
 
 1. Error. ``Q = yr^2 + yi^2``. In CMA mode ``R = cfg_cma_r2``. In RDE mode, with ring radii
    ``R1, R2, R3`` from ``cfg_rde_r2``, ``t1 = (R1 + R2) >> 1`` and ``t2 = (R2 + R3) >> 1``,
@@ -196,8 +195,18 @@ left in that time. With the lane stepped, the data lanes of X read 0.19 to 0.20 
 the metric peaked near 1,100 and the test passed. The rest of X's excess is the DC line that the
 ingress DC removal takes out of X's known symbols at 0 Hz.
 
-MUCMA keeps lane 0, because its lags reach three symbols to either side and the next block is
-not there yet. It runs only during acquisition, where the gain does not matter.
+MUCMA steps the lane as well. It once kept lane 0, so that its lags stayed inside the block, but
+at NS = 8 the gradient and the lock metric of EQUALIZE then saw only lane 0, and when the pilots
+fell on that lane, only the pilots. In ``qam16_state_40`` (``make top-test NS=8 TEST=qam16_state_40
+SEED=1 ARGS=+dump``) the first cold attempt had the pilots on lane 0. Its error metric read about
+1,800 there against 7,000 to 21,000 on the data lanes of the same output, ``mimo_lock`` rose 345
+vectors into EQUALIZE with the taps still at the spike (41% of the other source in each output),
+and the metric passed the release level within 40 vectors of SOURCE, where the lane steps again.
+The link went cold and reached no frame lock in 60,000 cycles. With the lane stepped the same run
+reaches frame lock in its first attempt. Lags that fall past the end of the block read zero, so at
+NS = 8 lag ``d > 0`` enters the MUCMA term on ``4 - d`` of every four blocks. The term is then the
+gradient of a sum of ``|c(d)|^2`` with positive weights, which is still smallest at zero
+correlation.
 
 The unit acquires with CMA in both formats (see the acquisition below). In 16QAM the radius
 ``Ra`` is 21/16 of the middle ring, near the ratio ``E{|s|^4} / E{|s|^2} = 1.32`` of 16QAM, so
@@ -408,8 +417,7 @@ With ``seq_mucma_en`` high, the Y outputs' ``z`` is replaced by ``z' = clip_12(z
    m   = clip_12(rnd_12(sum over d of conj(g_d) * x_out[n+d]))   per component
 
 ``x_out[n+d]`` is X output symbol ``n + d`` of the same block, of the previous block
-(lane ``NSYM + n + d``) when ``n + d < 0``, and zero when ``n + d >= NSYM``. The last case only
-arises in RDE mode, in the blocks whose lane was chosen before ``seq_mucma_en`` rose. This is the gradient of ``gamma * sum |c(d)|^2`` with
+(lane ``NSYM + n + d``) when ``n + d < 0``, and zero when ``n + d >= NSYM``. This is the gradient of ``gamma * sum |c(d)|^2`` with
 respect to the Y filters, since ``c(d) = E{x[n] y*[n-d]}`` depends on the conjugate Y taps
 through ``y*[n-d]``. With tg_srcmon's scaling (``c = 16384`` for identical QPSK outputs),
 ``gamma_code = 64`` is the reference document's gamma of 0.5. The term for block ``u`` uses
@@ -500,14 +508,29 @@ Each block gives ``P = sum of e^2`` over the gradient lanes of both polarization
 ``m = min(65535, P >> (log2(NSYM/2) + 2))`` in RDE mode, with ``cfg_mode`` as presented with
 vector ``u + 13``. The average runs over a fixed number of error samples rather than a fixed
 number of vectors, so that it is equally quiet at every NS. With
-``A = 9 - log2(NSYM/2)`` (4 at NS = 128, 8 at NS = 8) the accumulator ``MA`` has ``16 + A``
-bits. From restart vector 20 on, the block's metric updates it as ``MA = MA + m - (MA >> A)`` at
-vector ``u + 13``, and ``M = MA >> A``. The time constant is ``2^A`` blocks, which is 512 error
-samples (256 symbols per polarization) at every NS. Reset and ``seq_taps_reset`` set ``MA`` to
-its maximum and clear the lock. At every vector ``mimo_lock`` is set when
-``M < cfg_lock_thresh`` and cleared when ``M >= cfg_lock_thresh + (cfg_lock_thresh >> 2)``,
-evaluated on ``M`` as it stood before that vector. ``mimo_lock`` also sets the acquisition gear of the fixed
+``A = 9 - log2(NSYM/2)`` (4 at NS = 128, 8 at NS = 8), each lane phase ``r = u mod 4`` has its own
+accumulator ``MA_r`` of ``14 + A`` bits. From restart vector 20 on, the metric of block ``u``
+updates the accumulator of its phase at vector ``u + 13`` as
+``MA_r = MA_r + m - (MA_r >> (A - 2))``, and ``M_r = MA_r >> (A - 2)``. Each phase is updated
+every fourth block, so its time constant is ``2^A`` blocks, which is 128 error samples per phase
+and 512 over the four at every NS. At every valid vector the unit registers the sum of the three
+largest phases, ``S = M_0 + M_1 + M_2 + M_3 - min(M_r)``, from the ``M_r`` as they stand before
+that vector, and the error metric is ``M = S / 3``. ``mimo_lock`` is set at a vector when
+``S < 3 cfg_lock_thresh`` and cleared when ``S >= 3 (cfg_lock_thresh + (cfg_lock_thresh >> 2))``,
+evaluated on ``S`` as it stood before that vector, which compares ``M`` with ``cfg_lock_thresh``
+and its release level. Reset and ``seq_taps_reset`` set every ``MA_r`` and ``S`` to their maximum and
+clear the lock. ``mimo_lock`` also sets the acquisition gear of the fixed
 step (see the adaptation above).
+
+The smallest phase is left out because of the pilots. At NS = 8 they fill one lane of every
+block, and on the pilot lane the ring error stays small even on a mixed output. With one average
+over all blocks and the lane stepped in every state, the pilots lowered ``M`` by about a fifth
+during acquisition, and 16QAM then locked on outputs that were not yet separated.
+``qam16_operating_pos`` timed out in FINE on every cold attempt and ``qam16_operating_neg`` and
+``qam16_state_circular`` tracked 0.5 to 0.8 dB below the model
+(``make top-test NS=8 TEST=<case> SEED=1``). Leaving out the smallest phase keeps the decision on
+the data lanes. At NS = 16 and above the pilots are a smaller part of each phase, and the rule
+costs little there because a converged output gives four phases of nearly equal error.
 
 The first lock after a restart of the taps must come early. An acquisition count ``a`` (14 bits)
 and an acquired flag are cleared by a reset, in every cycle with ``seq_taps_reset`` high and by
@@ -557,7 +580,7 @@ converged                2,200                 2,300
 ======================== ===================== =====================
 
 Crosstalk here is the fraction of the output power that comes from the other polarization.
-Because the errors are near Gaussian, the standard deviation of ``M`` is about 5% of its mean.
+Because the errors are near Gaussian, the standard deviation of ``M`` is about 6% of its mean.
 The register default of 3072 (released at 3840) therefore sits well above the converged floor of
 both formats, and the release level lies more than five deviations above it, so a converged
 equalizer holds its lock without chatter. An output with 10% crosstalk or more stays above the
@@ -713,6 +736,9 @@ Test                  Check                                                     
                       of 8,192 adapting vectors without a lock, a lock soon
                       after a retry and after a taps reset, a free relock after
                       a release past the window, and held vectors not counted
+``lock_lane``         taps held with MUCMA on: no lock when only symbol 0 of each  pass
+                      vector lies on the CMA radius and the others are zero, a
+                      lock when all four do
 ``gear``              fixed step at exponent 12: a run that never locks equals a   pass
                       locked run at exponent 8, and a run whose lock threshold
                       opens at vector 700 equals an unlocked run whose exponent

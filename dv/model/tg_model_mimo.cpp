@@ -47,7 +47,7 @@ MimoModel::MimoModel(int ns) : ns_(ns), nsym_(ns / 2) {
 
   // The lock average spans 512 error samples at every NS
   average_shift_ = 9 - log2_int(nsym_ / 2);
-  metric_sum_ = (1u << (16 + average_shift_)) - 1;
+  reset_metric();
   reset_taps();
 }
 
@@ -99,6 +99,11 @@ void MimoModel::reset_gear() {
   gear_count_ = 0;
 }
 
+void MimoModel::reset_metric() {
+  for (auto& sum : phase_sum_) sum = (1u << (14 + average_shift_)) - 1;
+  metric_sum_ = (1u << 18) - 1;
+}
+
 void MimoModel::reset_acquisition() {
   reset_gear();
   acquire_count_ = 0;
@@ -125,7 +130,7 @@ void MimoModel::restart() {
 void MimoModel::taps_reset_idle(const MimoConfig&) {
   levels_ready_ = false;
   reset_taps(0);
-  metric_sum_ = (1u << (16 + average_shift_)) - 1;
+  reset_metric();
   lock_ = false;
   reset_acquisition();
   relative_ = 0;
@@ -173,8 +178,8 @@ MimoModel::Block MimoModel::compute_block(long absolute, long relative, const Mi
     }
   }
 
-  // Gradient lanes 4j + (u mod 4) without MUCMA
-  b.lane = after.mucma_en ? 0 : lane_offset(relative);
+  // Gradient lanes 4j + (u mod 4)
+  b.lane = lane_offset(relative);
   return b;
 }
 
@@ -316,7 +321,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     levels_ready_ = false;
     reset_taps(retry ? (start_ + 1) % kStarts : 0);
     retries_ += retry;
-    metric_sum_ = (1u << (16 + average_shift_)) - 1;
+    reset_metric();
     lock_ = false;
     reset_acquisition();
     relative_ = 0;
@@ -346,11 +351,20 @@ MimoOutput MimoModel::step(const MimoInput& in) {
     // within the window, and the gear steps on the lock from before this vector.
     const bool lock_before = lock_;
     const bool may_lock = acquired_ || acquire_count_ < kLockWindow;
-    uint32_t m_now = metric_sum_ >> average_shift_;
-    if (m_now < static_cast<uint32_t>(cfg.lock_thresh)) {
+    const uint32_t lock_level = 3u * static_cast<uint32_t>(cfg.lock_thresh);
+    const uint32_t unlock_level = 3u * static_cast<uint32_t>(cfg.lock_thresh + (cfg.lock_thresh >> 2));
+    if (!lock_ && metric_sum_ < lock_level) {
       if (may_lock) lock_ = true;
-    } else if (m_now >= static_cast<uint32_t>(cfg.lock_thresh + (cfg.lock_thresh >> 2))) {
+    } else if (lock_ && metric_sum_ >= unlock_level) {
       lock_ = false;
+    }
+    // Sum of the three largest phase averages, from the phases before this vector's update
+    const int phase_shift = average_shift_ - 2;
+    uint32_t total = 0;
+    uint32_t low = 0xFFFFFFFFu;
+    for (uint32_t sum : phase_sum_) {
+      total += sum >> phase_shift;
+      low = std::min(low, sum >> phase_shift);
     }
     if (!in.hold && acquire_count_ < kLockWindow) ++acquire_count_;
     if (lock_before) acquired_ = true;
@@ -365,10 +379,12 @@ MimoOutput MimoModel::step(const MimoInput& in) {
         // RDE errors are weighted by four against CMA ones
         int weight_shift = cfg.mode == Mode::qam16 ? 2 : 4;
         int64_t metric = std::min<int64_t>(65535, power >> (log2_int(nsym_ / 2) + weight_shift));
-        metric_sum_ = static_cast<uint32_t>(metric_sum_ + metric - (metric_sum_ >> average_shift_));
+        uint32_t& phase = phase_sum_[((i - 13) % 4 + 4) % 4];
+        phase = static_cast<uint32_t>(phase + metric - (phase >> phase_shift));
         block_metric_ = static_cast<int>(metric);
       }
     }
+    metric_sum_ = total - low;
 
     // Update rounding, with the per-tap levels when they are enabled
     if (i >= 2 * period_ + 16 && (i - period_ - 16) % period_ == 0) {

@@ -76,7 +76,7 @@ class MimoModel {
   int start() const { return start_; }
 
   // Observed state: the metric M, the latest block's metric m and the extremes of the step levels
-  int metric() const { return static_cast<int>(metric_sum_ >> average_shift_); }
+  int metric() const { return static_cast<int>(metric_sum_ / 3); }
   int block_metric() const { return block_metric_; }
   bool lock() const { return lock_; }
   int level_low() const;
@@ -113,7 +113,8 @@ class MimoModel {
   std::array<std::array<std::array<int64_t, 2>, kTaps>, 4> smoothed_{};
   bool levels_ready_ = false;
   int average_shift_ = 4;
-  uint32_t metric_sum_ = (1u << 20) - 1;
+  std::array<uint32_t, 4> phase_sum_{};  // average of lane phase r = u mod 4, 2^(A-2) blocks
+  uint32_t metric_sum_ = (1u << 18) - 1; // three largest phases, registered one vector late
   int block_metric_ = 0;
   bool lock_ = false;
   int gear_ = 4;
@@ -143,6 +144,7 @@ class MimoModel {
   int step_exponent(int mu_shift) const;
   void reset_gear();
   void reset_acquisition();
+  void reset_metric();
 
   // First gradient lane of block u, so that every lane position is sampled alike
   static int lane_offset(long relative) { return static_cast<int>(((relative % 4) + 4) % 4); }

@@ -164,7 +164,7 @@ bind tg_top tg_top_dump #(
     .tr_centroid_term(u_tr.centroid_term_reg),
     .mimo_lock       (mimo_lock),
     .mimo_centroid   (mimo_centroid),
-    .mimo_metric     (u_mimo.metric),
+    .mimo_metric     (16'(u_mimo.metric_sum_reg / 3)),
     .src_ok          (src_ok),
     .coarse_word     (foe_coarse_word),
     .foe_data_valid  (u_foe.in_valid),

@@ -454,15 +454,41 @@ module tg_mimo #(
   );
 
   // Lock metric
-  // The average spans 512 error samples (256 symbols per polarization) at every NS, so its
-  // noise does not grow at small NS, where a block holds only two gradient lanes.
-  reg  [MW-1:0] metric_reg;
-  wire [  15:0] metric = metric_reg[MW-1:LOCK_AVG_SHIFT];
+  // Each lane phase r = u mod 4 has its own average over 128 error samples, so the four together
+  // span 512 (256 symbols per polarization) at every NS. The lock watches the sum of the three
+  // largest. At NS = 8 the pilots fill one lane of every block, where the ring error stays small
+  // on a mixed output, and dropping the smallest phase keeps them out of the decision.
+  localparam PHASE_SHIFT = LOCK_AVG_SHIFT - 2;
+  localparam PW3 = MW - 2;
+  localparam SW3 = 18;
+  reg [PW3-1:0] phase_metric_reg[0:3];
+  wire [15:0] phase_metric[0:3];
+  wire [1:0] metric_phase = count_reg[1:0] + 2'd3;
+  reg [SW3-1:0] metric_sum_reg;
+  wire [15:0] low_a;
+  wire [15:0] low_b;
+  wire [15:0] phase_low;
+  wire [SW3-1:0] phase_total;
   // RDE errors are weighted by four so that 16QAM at 17 dB and QPSK at 12 dB land near the same
   // level, and one threshold serves both formats.
-  wire [  31:0] power_scaled = mode_q ? err_power >> (POWER_SHIFT - 2) : err_power >> POWER_SHIFT;
-  wire [  15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
-  wire [  16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
+  wire [31:0] power_scaled = mode_q ? err_power >> (POWER_SHIFT - 2) : err_power >> POWER_SHIFT;
+  wire [15:0] power_block = (power_scaled > 32'd65535) ? 16'hFFFF : power_scaled[15:0];
+  wire [16:0] unlock_level = {1'b0, lock_thresh_q} + {3'd0, lock_thresh_q[15:2]};
+  wire [SW3-1:0] lock_level3 = {2'd0, lock_thresh_q} + {1'b0, lock_thresh_q, 1'b0};
+  wire [SW3-1:0] unlock_level3 = {1'b0, unlock_level} + {unlock_level, 1'b0};
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < 4; gp = gp + 1) begin : g_phase
+      assign phase_metric[gp] = phase_metric_reg[gp][PW3-1:PHASE_SHIFT];
+    end
+  endgenerate
+
+  assign low_a = (phase_metric[0] < phase_metric[1]) ? phase_metric[0] : phase_metric[1];
+  assign low_b = (phase_metric[2] < phase_metric[3]) ? phase_metric[2] : phase_metric[3];
+  assign phase_low = (low_a < low_b) ? low_a : low_b;
+  assign phase_total = {2'd0, phase_metric[0]} + {2'd0, phase_metric[1]} + {2'd0, phase_metric[2]} +
+      {2'd0, phase_metric[3]};
 
   always @(posedge ctrl_clk) begin
     if (!rst_n || taps_restart) begin
@@ -478,18 +504,25 @@ module tg_mimo #(
     end
   end
 
+  // The sum of the three largest phases is registered at every vector and decided on at the next
+  integer phase;
+
   always @(posedge ctrl_clk) begin
     if (!rst_n || taps_restart) begin
-      metric_reg <= {MW{1'b1}};
-      lock_reg   <= 1'b0;
+      for (phase = 0; phase < 4; phase = phase + 1) begin
+        phase_metric_reg[phase] <= {PW3{1'b1}};
+      end
+      metric_sum_reg <= {SW3{1'b1}};
+      lock_reg       <= 1'b0;
     end else if (valid_q) begin
       if (count_reg >= COUNT_LOCK) begin
-        metric_reg <= metric_reg + {{LOCK_AVG_SHIFT{1'b0}}, power_block}
-            - {{LOCK_AVG_SHIFT{1'b0}}, metric};
+        phase_metric_reg[metric_phase] <= phase_metric_reg[metric_phase] +
+            {{PHASE_SHIFT{1'b0}}, power_block} - {{PHASE_SHIFT{1'b0}}, phase_metric[metric_phase]};
       end
-      if (!lock_reg && metric < lock_thresh_q && lock_allowed) begin
+      metric_sum_reg <= phase_total - {2'd0, phase_low};
+      if (!lock_reg && metric_sum_reg < lock_level3 && lock_allowed) begin
         lock_reg <= 1'b1;
-      end else if (lock_reg && {1'b0, metric} >= unlock_level) begin
+      end else if (lock_reg && metric_sum_reg >= unlock_level3) begin
         lock_reg <= 1'b0;
       end
     end

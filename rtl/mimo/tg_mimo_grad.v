@@ -60,11 +60,12 @@ module tg_mimo_grad #(
     end
   endfunction
 
-  // Block u takes lanes 4j + (u mod 4), because at NS = 8 the pilots can hold one lane of every
-  // block, and a fixed lane would then adapt on the known symbols alone. MUCMA keeps lanes 4j so
-  // that its lags stay inside the block. The window of block u is here at vector u + 1 and its
-  // symbols five vectors later.
-  wire [1:0] window_lane = mucma_en ? 2'd0 : vector_phase - 2'd1;
+  // Block u takes lanes 4j + (u mod 4), with MUCMA too, because at NS = 8 the pilots can hold one
+  // lane of every block. On a fixed lane both the gradient and the lock metric would then see the
+  // known symbols alone, and the lock could rise on a mixed output. MUCMA lags past the end of the
+  // block read zero. The window of block u is here at vector u + 1 and its symbols five vectors
+  // later.
+  wire [1:0] window_lane = vector_phase - 2'd1;
   reg [1:0] lane_delay_reg[0:4];
   wire [1:0] symbol_lane = lane_delay_reg[4];
   integer lane_stage;

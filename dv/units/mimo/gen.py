@@ -109,7 +109,7 @@ def cma_reference(samples, ns, vectors, mu_shift, cma_r2=2.0, rde_from=None, ste
             continue
         if u % period == 0:
             grad[:] = 0
-        # The block's gradient lanes start at lane u mod 4 (MUCMA, which keeps lane 0, is not modelled)
+        # The block's gradient lanes start at lane u mod 4 (MUCMA is not modelled)
         block_lanes = lanes + u % 4
         e = ring_error(np.abs(out[:, block_lanes]) ** 2, rde, cma_r2)
         z = e * out[:, block_lanes]

@@ -710,6 +710,52 @@ int main(int argc, char** argv) {
     bench.top()->cfg_lock_thresh = 1000;
   }
 
+  // The lock metric steps its lane under MUCMA. Symbol 0 of every vector is a QPSK point on the
+  // CMA radius and every other symbol is zero, so a metric kept on lane 0 falls to zero while the
+  // other lanes hold an error of R. With all four symbols on the radius the lock must come.
+  if (want("lock_lane")) {
+    bench.reset();
+    bench.top()->cfg_mu_shift = int(params["mu_shift"]);
+    bench.top()->cfg_step_min = 0;
+    bench.top()->cfg_step_max = 0;
+    bench.top()->cfg_lock_thresh = 3072;
+    bench.set_corr(std::vector<int>(14, 0));
+    Commands c;
+    c.hold = true;
+    c.mucma_en = true;
+    bench.apply(c);
+    const int amplitude = 518;
+    auto pattern = [&](int i, bool every_lane) {
+      Vector v;
+      v.data.assign(2 * ns * 2, 0);
+      for (int pol = 0; pol < 2; pol++) {
+        for (int m = 0; m < nsym; m++) {
+          if (m != 0 && !every_lane) continue;
+          int bits = (i * 7 + m * 3 + pol * 5) & 3;
+          v.data[(pol * ns + 2 * m) * 2] = (bits & 1) ? amplitude : -amplitude;
+          v.data[(pol * ns + 2 * m) * 2 + 1] = (bits & 2) ? amplitude : -amplitude;
+        }
+      }
+      return v;
+    };
+    const int vectors = 4000;
+    int lane_lock = -1;
+    for (int i = 0; i < vectors; i++) {
+      bench.drive(pattern(i, false));
+      if (lane_lock < 0 && bench.top()->mimo_lock) lane_lock = i;
+    }
+    int full_lock = -1;
+    for (int i = 0; i < vectors; i++) {
+      bench.drive(pattern(i, true));
+      if (full_lock < 0 && bench.top()->mimo_lock) full_lock = i;
+    }
+    report("lock_lane", lane_lock < 0 && full_lock >= 0,
+           format("lock on lane 0 alone at vector %d (none expected), on every lane at vector %d", lane_lock,
+                  full_lock));
+    bench.apply(Commands{});
+    bench.top()->cfg_lock_thresh = 1000;
+  }
+
   // Y restart rule, with taps held and with X adapting
   if (want("yrestart")) {
     bench.reset();
