@@ -635,26 +635,27 @@ of cold attempts, the design's BER and its SNR monitor against the model's.
 ========================== =========== ======== ========== ===================
 Case                       First beat  Attempts BER        SNR monitor (model)
 ========================== =========== ======== ========== ===================
-``qam16_state_22``         15,764      1        3.97e-3    16.32 (16.39) dB
-``qam16_state_40``         54,201      3        8.09e-3    15.70 (15.66) dB
-``qam16_state_45``         24,220      1        5.85e-3    16.04 (16.25) dB
-``qam16_state_67``         50,998      3        4.25e-3    16.10 (16.31) dB
-``qam16_state_circular``   32,420      1        5.98e-3    16.06 (16.19) dB
-``qam16_state_elliptic``   17,494      1        5.02e-3    16.14 (14.60) dB
-``qam16_operating_pos``    18,771      1        6.97e-3    15.85 (15.78) dB
-``qam16_operating_neg``    16,856      1        5.88e-3    16.05 (15.83) dB
-``qam16_pol_state``        13,073      1        0 errors   24.45 (24.52) dB
-``freq_qam16_0``           13,778      1        3.85e-3    16.41 (16.43) dB
-``freq_qam16_m5000``       13,586      1        2.93e-3    16.65 (16.83) dB
-``freq_qam16_p2500``       13,714      1        2.77e-3    16.68 (16.81) dB
+``qam16_state_22``         17,175      1        3.38e-3    16.49 (16.39) dB
+``qam16_state_40``         24,222      1        4.15e-3    16.35 (15.66) dB
+``qam16_state_45``         24,671      1        4.44e-3    16.21 (16.25) dB
+``qam16_state_67``         17,688      1        3.63e-3    16.43 (16.31) dB
+``qam16_state_circular``   33,575      1        3.87e-3    16.36 (16.19) dB
+``qam16_state_elliptic``   18,969      1        4.11e-3    16.34 (14.60) dB
+``qam16_operating_pos``    22,488      1        5.87e-3    15.94 (15.78) dB
+``qam16_operating_neg``    19,228      1        5.16e-3    16.11 (15.83) dB
+``qam16_pol_state``        13,331      1        0 errors   24.40 (24.52) dB
+``freq_qam16_0``           14,228      1        3.80e-3    16.42 (16.43) dB
+``freq_qam16_m5000``       14,613      1        2.66e-3    16.72 (16.83) dB
+``freq_qam16_p2500``       14,549      1        2.44e-3    16.78 (16.81) dB
 ========================== =========== ======== ========== ===================
 
-Every case reaches frame lock within its BER margin. ``qam16_state_circular`` leaves one
-unflagged block a quadrant off in TRACK (cycle 38,625). It had none before tg_seq's dwell in
-TIMING moved every acquisition. The elliptic state reads 1.5 dB above the model, because the model, whose equalizer adapts from the first vector while its
-timing loop still pulls in, locks with about 3% of the other source left in X and keeps it
-(``python3 dv/py/mimo_trace.py`` on the run folder gives a share of 0.955 at the first lock and
-0.978 at the end of the record).
+Every case reaches frame lock in its first cold attempt and within its BER margin.
+``qam16_operating_neg`` leaves one unflagged block a quadrant off in TRACK (cycle 24,521), after a
+phase slip. Two states read well above the model. The model's equalizer adapts from the first
+vector while its timing loop still pulls in, locks early and keeps part of the other source
+(``python3 dv/py/mimo_trace.py`` on the run folder gives the share of each output's own source).
+In the elliptic state it keeps about 3% in X (a share of 0.955 at the first lock and 0.978 at the
+end of the record), and at 40 degrees about 1% (0.977 at the first lock and 0.992 at the end).
 
 The first lock also needs a settled timing loop. On ``freq_qam16_m5000`` and
 ``freq_qam16_p2500`` a CMA lock taken while tg_tr's frequency word still pulled in after the

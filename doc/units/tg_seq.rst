@@ -100,7 +100,7 @@ word stood at about 4,900 and 7,600 when it locked and fell to near 0 during EQU
 locked about 300 cycles into EQUALIZE on the drifting sampling phase, its metric rose to the release
 within 300 cycles of SOURCE, and the link went cold. With the dwell both channels reach frame
 lock in their first cold attempt. The dwell is paid on every cold attempt, and at 512 cycles
-``qam16_state_40``, which needs three attempts, reached frame lock too late for its fourth
+``qam16_state_40``, which then needed three attempts, reached frame lock too late for its fourth
 monitor reading. At 256 and 320 cycles the first superframe after frame lock in
 ``qam16_operating_neg`` matched no transmitted one. HOLDOVER returns to EQUALIZE on ``tr_lock``
 alone, because tg_tr keeps its frequency there.
