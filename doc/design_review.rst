@@ -377,9 +377,11 @@ Where no test covers a case yet, the table says so.
        spike turned by 22.5 degrees about the S2 and then the S3 axis, so that one start of the
        three lies well off the saddle in any state, pass ``qpsk_state_45`` in the design and the
        model, as part of the acquisition described in R22. The first-lock window (M2) still
-       closes at a fixed count, and the acquisition runs were not made on this design.
-     - acceptance runs ``acquire_07``, ``sweep_14`` and ``sweep_28`` (``make NS=8
-       ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary``), which fail and are listed
+       closes at a fixed count. With the lane-phase lock metric of R22, ``acquire_07`` reaches
+       TRACK 23,625 cycles after ENABLE, and ``sweep_09``, ``sweep_14`` and ``sweep_28`` separate
+       the sources.
+     - acceptance runs ``acquire_07``, ``sweep_09``, ``sweep_14`` and ``sweep_28`` (``make NS=8
+       build/accept/ns8/<run>.result``)
    * - R25
      - At NS = 8 a lock of X one symbol late passes its header checks and delivers unflagged wrong
        X beats, with the quadrant wandering from block to block, for 13 superframes until REHUNT
