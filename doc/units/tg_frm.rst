@@ -259,13 +259,17 @@ u    rotated (I, Q)
 A single pilot is not enough evidence for the quadrant of the data behind it. A 16QAM pilot sent
 at the inner points (``±a``) is moved into the next quadrant by noise alone about once in 650
 pilots at 17 dB SNR, and two neighboring pilots that agree on a wrong quadrant would turn correct
-data by a quarter without a flag. So a data block leaves unflagged only when three pilots in a
-row agree on its quadrant: its own, the one that closes it and one more on either side.
+data by a quarter without a flag. Nor does a pilot show where a slip of tg_cpr falls among the
+symbols. tg_cpr's window reaches up to 15 symbols to either side, so its own slip can take
+several symbols, and a pilot in the middle of it can already show the new quadrant while the data
+beside it are still turning, or the reverse. So a data block leaves unflagged only when four
+pilots in a row agree on its quadrant: the one before it, its own, the one that closes it and the
+one after that. Every data block within one pilot of a quadrant change is flagged.
 
 Nor is a pilot evidence that the frame is still aligned. When the sent stream jumps by a number
 of symbols that is not a multiple of the superframe (a protection switch, or a clock step that
 slips symbols), lane 0 of every later block holds a data symbol or the wrong pilot, and its
-offset is random. Three random offsets agree often enough (one block in nine) that the rule
+offset is random. Four random offsets agree often enough (one block in 64) that the rule
 above would let such blocks through. A block whose own pilot still precedes the jump is the
 hardest case, because its offset is right and only the pilots after it are random. So each block
 also waits for the offsets of the four blocks after it, which must change at most once (a slip
@@ -284,7 +288,7 @@ is that of this superframe's header symbol 0. Per polarization
 .. code-block:: text
 
    n     = (c != d) + (d != e) + (e != f)
-   clean = (b == c) && (a == b || d == b) && n <= 1
+   clean = (a == b) && (b == c) && (c == d) && n <= 1
    moved = n > 0
    slip  = (a == b) && (b != c) && (c == d)
 
@@ -320,28 +324,30 @@ These are the usual cases, with the offsets ``u`` of one polarization around blo
 =================================== ================================== =============================
 Event                               Offsets from ``u_(k-1)``           Outcome
 =================================== ================================== =============================
-quarter-turn step inside block k    ``0 0 1 1 1``                      block k flagged, one slip,
-                                                                       block k+1 clean and rotated
-                                                                       by 1
-pilot k wrong                       ``0 1 0 0 0``                      blocks k-3 to k flagged,
+quarter-turn step inside block k    ``0 0 1 1 1``                      blocks k-1 to k+1 flagged,
+                                                                       one slip, block k+2 clean
+                                                                       and rotated by 1
+pilot k wrong                       ``0 1 0 0 0``                      blocks k-3 to k+1 flagged,
                                                                        no slip
-pilots k and k+1 wrong alike        ``0 1 1 0 0``                      blocks k-2 to k+1 flagged,
+pilots k and k+1 wrong alike        ``0 1 1 0 0``                      blocks k-2 to k+2 flagged,
                                                                        two slips
-step inside a header                header ``0``, pilot 1 ``1``        nothing flagged, no slip
-step inside block 63                ``u_63 = 0``, ``u_64 = 1``, ``1``  block 63 flagged, one slip
+step inside a header                header ``0``, pilot 1 ``1``        block 63 before the header
+                                                                       and block 1 flagged, no slip
+step inside block 63                ``u_63 = 0``, ``u_64 = 1``, ``1``  blocks 62 and 63 flagged,
+                                                                       one slip
 stream jump inside block k          ``0 0`` then random                block k and every later block
                                                                        flagged, frame lost
 =================================== ================================== =============================
 
-A quarter-turn step is thus corrected on the next block, within 128 symbols at ``NS = 128``,
-and only the block that holds it is flagged. The last data block of a superframe is closed by
+A quarter-turn step is thus corrected two blocks on, within 128 symbols at ``NS = 128``, and
+only the block that holds it and its two neighbors are flagged. The last data block of a superframe is closed by
 the next header's symbol 0, which is a known QPSK symbol.
 
 After a jump, block ``k`` and the blocks that leave before the lock falls are flagged unless the
 random offsets happen to pass every test. For block ``k`` with its own pilot before the jump,
-each polarization passes when ``c = b`` and ``c`` to ``f`` change at most once (10 of the 256
+each polarization passes when ``c = d = b`` and ``d`` to ``f`` change at most once (7 of the 256
 random patterns), and both pass without both having moved with probability
-``(10^2 - 9^2) / 4^8 = 2.9e-4``. The later blocks add about as much again, so about 6e-4 of the
+``(7^2 - 6^2) / 4^8 = 2.0e-4``. The later blocks add about as much again, so about 4e-4 of the
 jumps leave one unflagged block with wrong data. The figure holds at every ``NS``, and also for a
 jump by a multiple of ``NSYM``, whose lane 0 holds the pilots of other blocks.
 
@@ -361,12 +367,12 @@ quarter turn off either way with probability ``e`` each. At 17 dB, ``sigma = 0.3
 =========================================== ======================= =====================
 Figure (per polarization)                   Formula                 16QAM, 17 dB
 =========================================== ======================= =====================
-flagged blocks from lone wrong pilots       ``8 e`` per block       6.2e-3
+flagged blocks from lone wrong pilots       ``10 e`` per block      7.7e-3
 false slips (two wrong pilots in a row)     ``4 e^2`` per block     2.4e-6, or 3.0e-4 per
                                                                     superframe for both
                                                                     polarizations
-unflagged block a quadrant off              ``4 e^3`` per block     1.8e-9, or 2.3e-7 per
-                                                                    superframe for both
+unflagged block a quadrant off              ``2 e^4`` per block     7.0e-13, or 8.9e-11
+                                                                    per superframe for both
                                                                     polarizations
 blocks flagged by the alignment check       ``36 (2 e)^2`` per      8.5e-5
 (two wrong pilots among nine)               block, at most
@@ -375,7 +381,7 @@ nine in each polarization)                  per block, at most      6e-12 per su
 =========================================== ======================= =====================
 
 The flags of the two polarizations both moving add less than ``(8 e)^2`` per block. In DP-QPSK
-at 12 dB, where ``e`` is below 4e-5, lone wrong pilots flag fewer than 3.2e-4 of the blocks and a
+at 12 dB, where ``e`` is below 4e-5, lone wrong pilots flag fewer than 4e-4 of the blocks and a
 false frame loss comes on fewer than 1e-18 of the superframes.
 
 For comparison, a rule that trusts the two pilots around a block alone leaves ``2 e^2`` of the
@@ -387,26 +393,31 @@ pilots are four symbols apart, so one phase excursion of tg_cpr can turn two of 
 design runs about 0.6 dB below the reference chain in these channels. We replayed the rule on
 tg_cpr's output of the five 17 dB 16QAM channels at 0, ±2.5 and ±5 GHz (``make top-test NS=8
 SEED=1 TEST=freq_qam16_<offset> ARGS=+dump``, then ``python3 dv/units/frm/slips_top.py`` on the
-run folder, from cycle 16,000). The replay applies the three-pilot part of the rule, and the rest
+run folder, from cycle 16,000). The replay applies the four-pilot part of the rule, and the rest
 of the rule only adds flags. It counts a slip as false when the majority quadrant of the
 five known symbols on either side of it is the same. The design's own slip counter (``CNT_SLIP``,
-from one superframe after lock) read 20, 17, 37, 25 and 6 in the same runs.
+from one superframe after lock) read 5, 11, 36, 11 and 4 in the same runs.
 
 ==================== ============= ======== ============= ===========================
 Channel              Superframes   Slips    False slips   Unflagged blocks a quadrant
                                                           off (polarizations)
 ==================== ============= ======== ============= ===========================
-``freq_qam16_m5000``   686         18       2             0
-``freq_qam16_m2500``   686         17       0             0
-``freq_qam16_0``       686         37       3             0
-``freq_qam16_p2500``   686         23       2             0
-``freq_qam16_p5000``   686         6        0             0
+``freq_qam16_m5000``   686         5        2             0
+``freq_qam16_m2500``   686         11       2             0
+``freq_qam16_0``       686         36       4             0
+``freq_qam16_p2500``   686         11       2             0
+``freq_qam16_p5000``   686         4        2             0
 ==================== ============= ======== ============= ===========================
 
-That is 7 false slips in 3,430 superframes, 2.0e-3 per superframe against the 3.0e-4 computed
+That is 12 false slips in 3,430 superframes, 3.5e-3 per superframe against the 3.0e-4 computed
 above, and no unflagged block a quadrant off. Replayed with the two known symbols around each
-block alone (``--pairs``), the same runs count 2,744 slips, of which 2,621 are false, and leave
-one block-polarization unflagged a quadrant off (in ``freq_qam16_0``).
+block alone (``--pairs``), the same runs count 2,528 slips, of which 2,467 are false, and leave
+two block-polarizations unflagged a quadrant off (in ``freq_qam16_m5000`` and ``freq_qam16_0``).
+
+In the same runs the design flagged 2.5% of the beats of ``freq_qam16_m5000``, 2.6% of
+``freq_qam16_m2500``, 4.6% of ``freq_qam16_0``, 2.4% of ``freq_qam16_p2500`` and 2.4% of
+``freq_qam16_p5000`` (``make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>``, the suspect beats
+of the scoreboard over all beats, the first superframe after lock included).
 
 The design's ``slip`` count over a run must not exceed the suspect blocks of the double-precision
 reference chain over the same number of superframes (the model counts, per polarization, every
@@ -547,6 +558,10 @@ jump_*                the sent stream jumps ahead by 1, ``NSYM-1``, ``NSYM``, ``
                       and a new lock on the new alignment
 echo_x                the last X data symbol before every header has the X header's quadrant
                       (``cfg_hunt_thresh = NSYM``, lock hits 3): X locks at its own lane
+smear_late            a quarter turn of X whose pilot turns ahead of the data after it: the block
+                      after the pilot is flagged
+smear_early           a quarter turn of Y whose data turn ahead of the pilot: the block before the
+                      pilot is flagged
 ===================== ===========================================================================
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on

@@ -539,7 +539,8 @@ inline void start(Link& link, uint64_t lock_limit, const std::function<void()>& 
 // Settle margin at the end: counters are read before the stimulus runs out and the locks drop
 inline uint64_t end_of(const Bench& bench) { return bench.stim.cycles - 512; }
 
-// Quarter-turn step on one polarization: corrected in place, only the beat of its block flagged
+// Quarter-turn step on one polarization: corrected in place, only the beats of the data blocks
+// within one pilot of the step flagged (the block that holds it and its two neighbors)
 inline void test_slip(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   Link link(bench, verdict);
   Placement place;
@@ -556,12 +557,19 @@ inline void test_slip(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   printf("slip: step in block %d, %zu suspect beats after the event\n", block, flagged.size());
   for (const BeatRecord* beat : flagged)
     printf("slip: suspect beat at cycle %lu, block %d\n", static_cast<unsigned long>(beat->cycle), beat->index + 1);
+  std::vector<int> expected;
+  for (int neighbor = block - 1; neighbor <= block + 1; neighbor++) {
+    int data_block = (neighbor + kDataBlocks + 1) % (kDataBlocks + 1);
+    if (data_block != 0) expected.push_back(data_block);
+  }
+  bool as_expected = flagged.size() == expected.size();
+  for (size_t index = 0; as_expected && index < flagged.size(); index++)
+    as_expected = flagged[index]->index + 1 == expected[index];
+  verdict.check(as_expected, "exactly the beats of the data blocks next to the step and holding it flagged");
+  verdict.check(!flagged.empty() && flagged[0]->cycle < event + 1024, "the flagged beats follow the step");
   if (block == 0) {
-    verdict.check(flagged.empty(), "a step inside the header flags no beat");
     verdict.check(link.slips == 0 && !(link.sticky & TG_STICKY_SLIP), "a step inside the header counts no slip");
   } else {
-    verdict.check(flagged.size() == 1 && flagged[0]->index + 1 == block, "exactly the beat of the stepped block flagged");
-    verdict.check(flagged.size() == 1 && flagged[0]->cycle < event + 1024, "the flagged beat follows the step");
     verdict.check(link.slips == 1, "CNT_SLIP counts one slip");
     verdict.check(link.sticky & TG_STICKY_SLIP, "STICKY.SLIP set");
     verdict.check(link.count_log(kEvSlip, link.mark_cycle) == 1 || link.lost, "one slip event logged");

@@ -2,8 +2,8 @@
 
 // Quadrant correction on aligned blocks. Each block is held for four steps, so the known lane-0
 // symbols of the block before it, its own and the four after it are all at hand. A data block
-// leaves rotated by its own offset and is clean only when its neighbors agree with that offset
-// and the offsets after it change at most once. The pairs of neighboring offsets over the last
+// leaves rotated by its own offset and is clean only when the offsets from the block before it
+// to the second one after it agree and the offsets after it change at most once. The pairs of neighboring offsets over the last
 // eight blocks show whether the frame is still aligned, and most of them differing in both
 // polarizations drops the lock.
 module tg_frm_pilot #(
@@ -151,9 +151,11 @@ module tg_frm_pilot #(
   wire moved_x = ahead_x != 3'd0;
   wire moved_y = ahead_y != 3'd0;
 
-  // Quadrant evidence of the leaving block, per polarization
-  wire clean_x = (b_x == c_x) && ((a_x == b_x) || (d_x == b_x)) && calm_x;
-  wire clean_y = (b_y == c_y) && ((a_y == b_y) || (d_y == b_y)) && calm_y;
+  // Quadrant evidence of the leaving block, per polarization. The phase estimator can spread a
+  // slip over several symbols, so a pilot next to a quadrant change may have turned before or
+  // after the data beside it, and no block within one pilot of a change is trusted.
+  wire clean_x = (a_x == b_x) && (b_x == c_x) && (c_x == d_x) && calm_x;
+  wire clean_y = (a_y == b_y) && (b_y == c_y) && (c_y == d_y) && calm_y;
   wire change_x = (a_x == b_x) && (b_x != c_x) && (c_x == d_x);
   wire change_y = (a_y == b_y) && (b_y != c_y) && (c_y == d_y);
 

@@ -301,7 +301,7 @@ class Model:
                     self.agree[p] = []
                     self.differ[p] = []
             changes = [(c[p] != d[p]) + (d[p] != e[p]) + (e[p] != f[p]) for p in (0, 1)]
-            clean = all(b[p] == c[p] and (a[p] == b[p] or d[p] == b[p]) and changes[p] <= 1 for p in (0, 1))
+            clean = all(a[p] == b[p] == c[p] == d[p] and changes[p] <= 1 for p in (0, 1))
             clean = clean and trusted and not (changes[0] and changes[1])
             change = any(a[p] == b[p] and b[p] != c[p] and c[p] == d[p] for p in (0, 1))
             flag = (not header) and not clean
@@ -381,6 +381,11 @@ def channel(tx_x, tx_y, nsym, rng, opt):
         rx.append(s)
     turns0 = opt.get('turns', (0, 0))
     steps = opt.get('steps', [])
+    # A quarter turn of one polarization that the phase estimator spreads across a known symbol:
+    # the turn of the known symbols comes at position, the data symbols in the lead before it are
+    # turned already and those in the lag after it are not yet (positions taken without delays)
+    smears = opt.get('smears', [])
+    prefix = opt.get('prefix', 0)
     noise = opt.get('noise', 0)
     out = []
     for p in (0, 1):
@@ -389,6 +394,10 @@ def channel(tx_x, tx_y, nsym, rng, opt):
             if opt.get('conj'):
                 sq = -sq
             k = turns0[p] + sum(1 for pos in steps if i >= pos)
+            known = (i - prefix) % nsym == 0
+            for pol, pos, lead, lag in smears:
+                if pol == p:
+                    k += int(i >= pos or (pos - lead <= i < pos and not known)) - int(pos < i <= pos + lag)
             si, sq = rotate((si, sq), -k)
             if noise:
                 si += rng.randint(-noise, noise)
@@ -405,7 +414,7 @@ def check_truth(nsym, sx, sy, prefix, superframes, outputs, opt):
     superframe, and the best one is taken, so a chance match of one short block cannot mislead.
     """
     sf = 64 * nsym
-    expected_slips = (len(opt.get('steps', [])) + len(opt.get('bad_headers', set())) +
+    expected_slips = (len(opt.get('steps', [])) + len(opt.get('smears', [])) + len(opt.get('bad_headers', set())) +
                       opt.get('false_slips', 0))
     slips = sum(1 for o in outputs if o['slip'])
     groups = []
@@ -572,6 +581,13 @@ def main():
     # NS = 8 repeats the header's differences one symbol early
     cases.append(('echo_x', dict(prefix=2 + nsym * rng.randrange(64), superframes=10, lock_hits=3,
                                  loss_misses=4, echo_x=True, lane=2)))
+    # Quarter turns spread across a pilot by the phase estimator: the data after a pilot that has
+    # turned still on the old quadrant, and the data before a pilot that has not turned yet already
+    # on the new one. The blocks on both sides of the pilot must be flagged.
+    cases.append(('smear_late', dict(prefix=3, superframes=9,
+                                     smears=[(0, 6 * sf + 3 + 20 * nsym, 0, nsym // 2)])))
+    cases.append(('smear_early', dict(prefix=3, superframes=9,
+                                      smears=[(1, 6 * sf + 3 + 31 * nsym, nsym + nsym // 2, 0)])))
     os.makedirs(args.out, exist_ok=True)
     names = []
     for name, opt in cases:

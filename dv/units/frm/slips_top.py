@@ -100,7 +100,7 @@ def main():
                     if b != c:
                         slip_pols.append(pol)
                     continue
-                clean = clean and b == c and (a == b or d == b)
+                clean = clean and a == b == c == d
                 if a == b and b != c and c == d:
                     slip_pols.append(pol)
             blocks += 1
