@@ -215,10 +215,11 @@ a longer period than the SDC's.
      - -156
      - ``in_valid`` (input) to the phase register ``phase_reg`` (see "Paths between units")
    * - tg_cpr
-     - 307,483
+     - 307,571
      - 63,106
-     - -77
-     - ``lock_reg`` to the output ``out_suspect`` (see "Paths between units")
+     - -39
+     - the derotator's output register ``out_im_reg`` to the output ``out_y_data`` (see "Paths
+       between units")
    * - tg_frm
      - 14,886
      - 3,503
@@ -277,9 +278,10 @@ output budget with 0 ps to spare.
      - the enable of the phase accumulator, which synthesis builds into the carry chain of its
        sum
    * - tg_cpr
-     - ``lock_reg`` to ``out_suspect``, and plain register outputs such as ``out_x_data``
-     - -77, -37
-     - a register behind tg_cpr's clock gate and the OR with the delayed suspect flag
+     - plain register outputs such as ``out_y_data``
+     - -39
+     - the derotators' output registers behind tg_cpr's clock gate. ``out_suspect`` comes from a
+       register on the free-running clock and meets its budget
    * - tg_tr
      - ``u_repack.fill_reg`` to ``repack_fill``, ``freq_reg`` to ``tr_freq``
      - -48, -47

@@ -258,9 +258,10 @@ during the first ``C`` valid vectors afterwards (49 at ``NS = 8``, 47 at ``NS = 
 Latency and timing
 ------------------
 
-All registers sit on a clock gated by ``in_valid`` (control registers also by reset and
-``seq_restart``), so the unit advances one stage per valid input vector and bubbles reappear at
-the output one cycle later. Output vector ``n`` is input vector ``n - D`` derotated, with
+All registers but the two output flags sit on a clock gated by ``in_valid`` (control registers
+also by reset and ``seq_restart``), so the unit advances one stage per valid input vector and
+bubbles reappear at the output one cycle later. ``out_valid`` and ``out_suspect`` are registers on
+the free-running clock, so that the clock tree behind the gate does not delay them at the port. Output vector ``n`` is input vector ``n - D`` derotated, with
 
 ================= ========= =========================================
 Stage             Vectors   Note

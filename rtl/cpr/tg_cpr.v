@@ -283,8 +283,11 @@ module tg_cpr #(
   end
 
   // valid and suspect
-  reg                  out_valid_reg;
-  reg [OUT_STAGES-1:0] suspect_pipe_reg;
+  reg out_valid_reg;
+  reg out_suspect_reg;
+  reg [OUT_STAGES-2:0] suspect_pipe_reg;
+  wire lock_flip = in_valid && warm && (good != lock_reg) && (run_next == LOCK_RUN[RUN_W-1:0]);
+  wire lock_next = !seq_restart && (lock_reg != lock_flip);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,7 +298,17 @@ module tg_cpr #(
   end
 
   always @(posedge data_clk) begin
-    suspect_pipe_reg <= {suspect_pipe_reg[OUT_STAGES-2:0], in_suspect};
+    suspect_pipe_reg <= {suspect_pipe_reg[OUT_STAGES-3:0], in_suspect};
+  end
+
+  // The output flag sits on the free-running clock and takes the lock state that lock_reg takes
+  // at the same edge. Behind the clock gate its clock tree alone would use up the output budget.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_suspect_reg <= 1'b1;
+    end else if (in_valid || seq_restart) begin
+      out_suspect_reg <= (in_valid && suspect_pipe_reg[OUT_STAGES-2]) || !lock_next;
+    end
   end
 
   // The unwrap flags are only observed by the bound checker.
@@ -304,7 +317,7 @@ module tg_cpr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign out_valid   = out_valid_reg;
-  assign out_suspect = suspect_pipe_reg[OUT_STAGES-1] || !lock_reg;
+  assign out_suspect = out_suspect_reg;
   assign cpr_lock    = lock_reg;
 
 endmodule
