@@ -430,6 +430,18 @@ loss moves Y alone and stays tg_srcmon's). About 6e-4 of the jumps still
        block's rotation, so tg_demap counts the pilots' own errors.
      - tg_frm testbench ``pilot_lone`` (two pilot bit errors); the pilot bound of the top-level
        link tests
+   * - R31
+     - A slip of tg_cpr's blind phase search took several symbols and straddled a pilot. In
+       ``freq_qam16_m5000`` at NS = 8 the Y pilot of block 4 had already crossed into the new
+       quadrant while the block's data were still 40 to 60 degrees off it, and the offsets
+       ``2 1 1 1`` around the block passed the rule of R28, so the block left unflagged with all
+       three Y symbols wrong.
+     - high
+     - A data block is clean only when the pilot before it, its own, the closing one and the one
+       after that agree, so every data block within one pilot of a quadrant change is flagged.
+       A phase excursion that never moves a pilot out of its quadrant stays invisible to tg_frm.
+     - tg_frm testbench ``smear_late`` and ``smear_early``; top-level tests
+       ``freq_qam16_m5000`` and ``slip_*``
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6

@@ -785,13 +785,14 @@ entered after the event up to the next TRACK.
 ===================== ========================================= ===========================================
 Test                  Event                                     Checked
 ===================== ========================================= ===========================================
-slip_data             quarter turn on X inside data block 21    no state change, exactly one suspect beat
-                                                                (block 21), one slip counted, ``SLIP`` set,
-                                                                no frame loss, every bit
-slip_last_block       quarter turn on Y inside block 63         as above, the suspect beat is the tlast beat
-slip_header           quarter turn on X at header lane NSYM/2   no state change, no suspect beat and no slip
-                                                                (a header block holds no data and is not
-                                                                checked), every bit
+slip_data             quarter turn on X inside data block 21    no state change, exactly three suspect beats
+                                                                (blocks 20 to 22), one slip counted, ``SLIP``
+                                                                set, no frame loss, every bit
+slip_last_block       quarter turn on Y inside block 63         as above, the suspect beats are blocks 62 and
+                                                                63, the tlast beat last
+slip_header           quarter turn on X at header lane NSYM/2   no state change, exactly two suspect beats
+                                                                (block 63 before the header and block 1
+                                                                after it) and no slip, every bit
 frame_loss            header and pilots random for 6            path REHUNT TRACK within 4,096 cycles,
                       superframes                               ``MIMO_LOCK`` never low, one centroid value
                                                                 in REHUNT, ``FRAME_LOSS`` and
