@@ -655,8 +655,8 @@ MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s grad
 
 Every multiplier has a registered product, and all but the gradient path's squares and MUCMA
 products have registered inputs. Those take the gradient path's copy of the output register
-through the 4:1 lane select. The MUCMA weight product
-``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
+through the 4:1 lane select. ``c_d`` and ``gamma_code`` are registered at vector ``u + 4``, and
+the weight product ``gamma_code * c_d`` (16 x 8) is rounded and clipped into ``g_d`` at ``u + 5``.
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
 carry-save adders and finish with one carry-propagate add per stage. Each stage is only as wide

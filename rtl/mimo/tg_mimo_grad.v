@@ -102,8 +102,10 @@ module tg_mimo_grad #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // MUCMA weights
-  reg [NLAG*2*PW-1:0] weight_prod_reg;
-  reg [NLAG*2*PW-1:0] weight_prod_next;
+  // The correlations reach the unit late, so they are registered with gamma ahead of the
+  // product. The product is rounded and clipped in the same stage to keep the weights' latency.
+  reg [NLAG*2*16-1:0] corr_reg;
+  reg [7:0] gamma_reg;
   reg [NLAG*2*GW-1:0] weight_reg;
   reg [NLAG*2*GW-1:0] weight_next;
   integer l;
@@ -112,9 +114,9 @@ module tg_mimo_grad #(
 
   always @* begin
     for (l = 0; l < NLAG * 2; l = l + 1) begin
-      corr_value = mucma_corr[l*16+:16];
-      weight_prod_next[l*PW+:PW] = corr_value * $signed({1'b0, cfg_mucma_gamma});
-      weight_sum = $signed(weight_prod_reg[l*PW+:PW]) + 256;
+      corr_value = corr_reg[l*16+:16];
+      weight_sum = corr_value * $signed({1'b0, gamma_reg});
+      weight_sum = weight_sum + 256;
       if ((weight_sum >>> 9) > CLIP14) begin
         weight_next[l*GW+:GW] = CLIP14;
       end else if ((weight_sum >>> 9) < -CLIP14) begin
@@ -126,7 +128,8 @@ module tg_mimo_grad #(
   end
 
   always @(posedge clk) begin
-    weight_prod_reg <= weight_prod_next;
+    corr_reg   <= mucma_corr;
+    gamma_reg  <= cfg_mucma_gamma;
     weight_reg <= weight_next;
   end
 
