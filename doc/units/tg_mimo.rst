@@ -244,7 +244,7 @@ geared exponent until the gear has first reached 0 after the lock and ignore the
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
 taken against ``R2 = 2`` for QPSK. A saturating accumulator raises ``tap_saturated`` for one
-cycle.
+cycle, the cycle after the ``out_valid`` of the vector at which the update is added.
 
 Because ``S`` sums only NSYM/4 lanes per block, a given ``cfg_mu_shift`` adapts the taps 16
 times more slowly per vector at NS = 8 than at NS = 128. The register defaults of
@@ -672,8 +672,8 @@ wraps to ``2P + 17``, which keeps its phase modulo ``P`` and 4, so it is 7 bits 
 The gear and its fall counter sit beside the lock register on the control clock, and the geared
 exponent is registered beside ``cfg_mu_shift`` from the values that both take at the same edge,
 so the shifters of the fixed-step update are driven by a register as before. Saturation is flagged in 15 groups of eight accumulator components, each with its own
-toggle register, and ``tap_saturated`` is the OR of the groups' edges. None of this changes a
-result or a latency.
+toggle register, and a register on the free-running clock takes the OR of the groups' edges to
+``tap_saturated``. None of this changes a result.
 
 Verification
 ------------

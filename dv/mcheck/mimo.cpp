@@ -147,12 +147,25 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
   std::map<long, tgm::MimoOutput> expected;
 
   Reporter data, flags, status, saturation;
-  long data_compared = 0, flag_compared = 0, status_compared = 0, lock_vectors = 0;
+  long data_compared = 0, flag_compared = 0, status_compared = 0, saturation_compared = 0, lock_vectors = 0;
   long model_saturations = 0, rtl_saturations = 0;
   long sent = 0, gear_falls = 0;
   int hold_left = 0, restart_left = 0, reset_left = 0, release_left = 0;
 
-  for (long c = 0; sent < sc.vectors || !expected.empty(); ++c) {
+  // tap_saturated follows its vector's output by one cycle and is low in every other cycle
+  bool saturation_due = false;
+  long saturation_block = -1;
+  auto check_saturation = [&](long c) {
+    ++saturation_compared;
+    rtl_saturations += dut.tap_saturated;
+    if (saturation_due != static_cast<bool>(dut.tap_saturated))
+      saturation.mismatch("cycle %ld after block %ld: tap_saturated model %d rtl %d", c, saturation_block,
+                          saturation_due, dut.tap_saturated);
+    saturation_due = false;
+  };
+
+  long c = 0;
+  for (; sent < sc.vectors || !expected.empty(); ++c) {
     bool commanding = in.taps_reset || in.y_restart;
     bool fire = sent < sc.vectors && (commanding || valid.next());
     if (fire) {
@@ -208,6 +221,7 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
     dut.in_valid = fire;
     bench.tick();
     if (fire) drive_corr();
+    check_saturation(c);
 
     // Outputs two cycles after each valid vector
     auto it = expected.find(c);
@@ -221,7 +235,8 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
     ++status_compared;
     if (exp.lock) ++lock_vectors;
     model_saturations += exp.tap_saturated;
-    rtl_saturations += dut.tap_saturated;
+    saturation_due = exp.tap_saturated;
+    saturation_block = exp.block;
     if (!dut.out_valid) {
       flags.mismatch("cycle %ld block %ld: out_valid missing", c, exp.block);
     } else {
@@ -246,11 +261,11 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
     if (exp.lock != static_cast<bool>(dut.mimo_lock) || exp.centroid != centroid)
       status.mismatch("cycle %ld block %ld: lock/centroid model %d %d rtl %d %d", c, exp.block, exp.lock, exp.centroid,
                       dut.mimo_lock, centroid);
-    if (exp.tap_saturated != static_cast<bool>(dut.tap_saturated))
-      saturation.mismatch("cycle %ld block %ld: tap_saturated model %d rtl %d", c, exp.block, exp.tap_saturated,
-                          dut.tap_saturated);
     expected.erase(it);
   }
+  dut.in_valid = 0;
+  bench.tick();
+  check_saturation(c);
 
   char note[160];
   std::snprintf(note, sizeof(note),
@@ -260,7 +275,7 @@ void run(Bench<Vtg_mimo>& bench, const Args& args, const Scenario& sc, uint64_t 
   score.group(sc.name + " valid/suspect", flag_compared, flags.count());
   score.group(sc.name + " lock/centroid", status_compared, status.count());
   std::snprintf(note, sizeof(note), "(%ld pulses in the model, %ld from the design)", model_saturations, rtl_saturations);
-  score.group(sc.name + " tap_saturated", status_compared, saturation.count(), note);
+  score.group(sc.name + " tap_saturated", saturation_compared, saturation.count(), note);
 }
 
 }  // namespace

@@ -495,11 +495,23 @@ module tg_mimo #(
     end
   end
 
+  // The groups' edges are ORed ahead of a register, because the output budget leaves no room
+  // for gates after the toggles. tap_saturated comes one cycle after the vector's out_valid.
+  reg tap_saturated_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tap_saturated_reg <= 1'b0;
+    end else begin
+      tap_saturated_reg <= |(sat_toggle ^ sat_toggle_q);
+    end
+  end
+
   assign out_valid     = out_valid_reg;
   assign out_suspect   = out_suspect_reg;
   assign out_x_data    = fir_x;
   assign out_y_data    = fir_y;
   assign mimo_lock     = lock_reg;
-  assign tap_saturated = |(sat_toggle ^ sat_toggle_q);
+  assign tap_saturated = tap_saturated_reg;
 
 endmodule
