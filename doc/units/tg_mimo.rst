@@ -442,11 +442,11 @@ Every stage is a register stage clocked by the valid vectors. For output block `
 Vector   Stage
 ======== ====================================================================
 u + 5    block ``u`` in the output register
-u + 6    ``yr^2``, ``yi^2`` registered, MUCMA products ``conj(g_d) x_out``
-u + 7    ``Q``, MUCMA partial sums
-u + 8    ``e``, MUCMA sum
-u + 9    products ``e yr``, ``e yi``, ``m`` rounded, lock products ``e^2``
-u + 10   ``z``
+u + 6    ``yr^2``, ``yi^2`` registered, MUCMA lag samples ``x_out`` registered
+u + 7    ``Q``, MUCMA products ``conj(g_d) x_out``
+u + 8    ``e``, MUCMA partial sums
+u + 9    products ``e yr``, ``e yi``, MUCMA sum, lock products ``e^2``
+u + 10   ``z``, ``m`` rounded
 u + 11   ``z'``
 u + 12   gradient products ``z' conj(v)``
 u + 13   lane sums, three adder stages to u + 15
@@ -653,10 +653,12 @@ Update period      ``P`` = 16 vectors at NS = 8, 8 at NS = 16, 4 from NS = 32
 MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s gradient
 ================== ==============================================================
 
-Every multiplier has a registered product, and all but the gradient path's squares and MUCMA
-products have registered inputs. Those take the gradient path's copy of the output register
-through the 4:1 lane select. ``c_d`` and ``gamma_code`` are registered at vector ``u + 4``, and
-the weight product ``gamma_code * c_d`` (16 x 8) is rounded and clipped into ``g_d`` at ``u + 5``.
+Every multiplier has a registered product, and all but the gradient path's squares have
+registered inputs. The squares take the gradient path's copy of the output register through the
+4:1 lane select. ``c_d`` and ``gamma_code`` are registered at vector ``u + 4``, their product
+(16 x 8) at ``u + 5``, and ``g_d`` is rounded and clipped from it at ``u + 6``. The lag samples
+``x_out`` are registered at ``u + 6`` as well, so they meet ``g_d`` in the MUCMA products at
+``u + 7``.
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
 carry-save adders and finish with one carry-propagate add per stage. Each stage is only as wide

@@ -103,9 +103,11 @@ module tg_mimo_grad #(
 
   // MUCMA weights
   // The correlations reach the unit late, so they are registered with gamma ahead of the
-  // product. The product is rounded and clipped in the same stage to keep the weights' latency.
+  // product. The weights are therefore ready a vector later, and the lag samples wait for them.
   reg [NLAG*2*16-1:0] corr_reg;
   reg [7:0] gamma_reg;
+  reg [NLAG*2*PW-1:0] weight_prod_reg;
+  reg [NLAG*2*PW-1:0] weight_prod_next;
   reg [NLAG*2*GW-1:0] weight_reg;
   reg [NLAG*2*GW-1:0] weight_next;
   integer l;
@@ -115,8 +117,8 @@ module tg_mimo_grad #(
   always @* begin
     for (l = 0; l < NLAG * 2; l = l + 1) begin
       corr_value = corr_reg[l*16+:16];
-      weight_sum = corr_value * $signed({1'b0, gamma_reg});
-      weight_sum = weight_sum + 256;
+      weight_prod_next[l*PW+:PW] = corr_value * $signed({1'b0, gamma_reg});
+      weight_sum = $signed(weight_prod_reg[l*PW+:PW]) + 256;
       if ((weight_sum >>> 9) > CLIP14) begin
         weight_next[l*GW+:GW] = CLIP14;
       end else if ((weight_sum >>> 9) < -CLIP14) begin
@@ -128,12 +130,13 @@ module tg_mimo_grad #(
   end
 
   always @(posedge clk) begin
-    corr_reg   <= mucma_corr;
-    gamma_reg  <= cfg_mucma_gamma;
-    weight_reg <= weight_next;
+    corr_reg        <= mucma_corr;
+    gamma_reg       <= cfg_mucma_gamma;
+    weight_prod_reg <= weight_prod_next;
+    weight_reg      <= weight_next;
   end
 
-  // Stage 1: squares, symbol copy and MUCMA products
+  // Stage 1: squares, symbol copy and MUCMA lag samples
   reg        [            3*CW-1:0] x_prev_reg;
   reg        [      LANES*2*CW-1:0] sym1_reg;
   reg        [      LANES*2*CW-1:0] sym1_next;
@@ -141,6 +144,8 @@ module tg_mimo_grad #(
   reg        [      LANES*2*CW-1:0] sym3_reg;
   reg        [      LANES*4*PW-1:0] square_reg;
   reg        [      LANES*4*PW-1:0] square_next;
+  reg        [   LANES*NLAG*CW-1:0] lag_reg;
+  reg        [   LANES*NLAG*CW-1:0] lag_next;
   reg        [LANES*2*NLAG*MPW-1:0] mucma_re_reg;
   reg        [LANES*2*NLAG*MPW-1:0] mucma_re_next;
   reg        [LANES*2*NLAG*MPW-1:0] mucma_im_reg;
@@ -191,8 +196,24 @@ module tg_mimo_grad #(
           2'd2: lag = lag_x[(4*j+l+2)*CW+:CW];
           default: lag = lag_x[(4*j+l+3)*CW+:CW];
         endcase
-        lag_re = lag[DW-1:0];
-        lag_im = lag[CW-1:DW];
+        lag_next[(j*NLAG+l)*CW+:CW] = lag;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    x_prev_reg <= out_x[(NSYM-3)*CW+:3*CW];
+    sym1_reg   <= sym1_next;
+    square_reg <= square_next;
+    lag_reg    <= lag_next;
+  end
+
+  // Stage 2: MUCMA products
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      for (l = 0; l < NLAG; l = l + 1) begin
+        lag_re = lag_reg[(j*NLAG+l)*CW+:DW];
+        lag_im = lag_reg[(j*NLAG+l)*CW+DW+:DW];
         w_re = weight_reg[(2*l)*GW+:GW];
         w_im = weight_reg[(2*l+1)*GW+:GW];
         mprod_a = w_re * lag_re;
@@ -208,9 +229,6 @@ module tg_mimo_grad #(
   end
 
   always @(posedge clk) begin
-    x_prev_reg   <= out_x[(NSYM-3)*CW+:3*CW];
-    sym1_reg     <= sym1_next;
-    square_reg   <= square_next;
     mucma_re_reg <= mucma_re_next;
     mucma_im_reg <= mucma_im_next;
   end
@@ -307,7 +325,6 @@ module tg_mimo_grad #(
   reg [LANES*2*PW-1:0] err_square_next;
   reg [LANES*2*DW-1:0] mucma_term_reg;
   reg [LANES*2*DW-1:0] mucma_term_next;
-  reg [LANES*2*DW-1:0] mucma_term5_reg;
   reg [LANES*2*2*DW-1:0] z5_reg;
   reg [LANES*2*2*DW-1:0] z5_next;
   reg [LANES*2*2*DW-1:0] z6_next;
@@ -345,9 +362,10 @@ module tg_mimo_grad #(
     for (j = 0; j < LANES; j = j + 1) begin
       z6_next[(j*4)*DW+:2*DW] = z5_reg[(j*4)*DW+:2*DW];
       for (c = 0; c < 2; c = c + 1) begin
+        m_value = $signed({{(AW - DW) {mucma_term_reg[(2*j+c)*DW+DW-1]}},
+                           mucma_term_reg[(2*j+c)*DW+:DW]});
         z_value = $signed({{(AW - DW) {z5_reg[(j*4+2+c)*DW+DW-1]}}, z5_reg[(j*4+2+c)*DW+:DW]}) -
-            $signed({{(AW - DW) {mucma_term5_reg[(2*j+c)*DW+DW-1]}},
-                     mucma_term5_reg[(2*j+c)*DW+:DW]});
+            m_value;
         if (mucma_en) begin
           z6_next[(j*4+2+c)*DW+:DW] = clip12(z_value);
         end else begin
@@ -358,11 +376,10 @@ module tg_mimo_grad #(
   end
 
   always @(posedge clk) begin
-    err_prod_reg    <= err_prod_next;
-    err_square_reg  <= err_square_next;
-    mucma_term_reg  <= mucma_term_next;
-    mucma_term5_reg <= mucma_term_reg;
-    z5_reg          <= z5_next;
+    err_prod_reg   <= err_prod_next;
+    err_square_reg <= err_square_next;
+    mucma_term_reg <= mucma_term_next;
+    z5_reg         <= z5_next;
   end
 
   // Error power for the lock metric
