@@ -199,11 +199,11 @@ a longer period than the SDC's.
      - a product of the determinant detector ``u_determinant.product21_reg`` to
        ``u_determinant.q_im22_reg``
    * - tg_mimo
-     - 782,567
-     - 97,113
-     - -389
-     - ``mucma_corr`` (input) to the gradient product ``u_grad.weight_prod_reg`` (see "Paths
-       between units")
+     - 785,196
+     - 97,579
+     - -368
+     - the per-component fresh flag ``u_step.fresh_reg`` of the per-tap steps to their split
+       product ``u_step.part_reg``
    * - tg_srcmon
      - 68,346
      - 9,731
@@ -260,17 +260,15 @@ output budget with 0 ps to spare.
      - Slack (ps)
      - Cause
    * - tg_mimo
-     - ``mucma_corr`` to ``u_grad.weight_prod_reg``
-     - -389
-     - the 16 x 9 MUCMA weight product of a correlation input and ``cfg_mucma_gamma``, which
-       missed by 218 ps under the earlier input budget of 500 ps. Registering ``mucma_corr``
-       delays the weights by one cycle, which the tg_mimo specification and model would have to
-       follow
+     - ``lock_reg`` to ``mimo_lock``, ``u_centroid.centroid_reg`` to ``mimo_centroid``
+     - -63, -72
+     - plain register outputs behind the control clock gate, whose clock tree the estimate
+       charges to the output budget
    * - tg_mimo
-     - ``u_taps.sat_toggle_reg`` to ``tap_saturated``
-     - -215
-     - the output is the OR of the changes of all saturation toggles, formed after their
-       registers
+     - ``rst_n`` to ``u_centroid.remainder_reg``
+     - -95
+     - the reset term in the enable of the centroid division, by the static timing of the
+       netlist before repair. The estimate's latest input path from ``rst_n`` meets by 123 ps
    * - tg_foe
      - ``in_valid`` to ``phase_reg``
      - -156
@@ -1046,15 +1044,13 @@ every unit input. The figures under the present budgets are in "Synthesis of the
        smoothed tone. Layout meets setup at the slow corner with 54.4 ps to spare, so only
        the estimate misses
    * - tg_mimo
-     - ``mucma_corr[163]`` (input) to ``u_grad.weight_prod_reg[263]``
-     - -218
-     - the 16 x 9 MUCMA weight product of a correlation input and ``cfg_mucma_gamma``, which
-       starts at the unit input after its 500 ps input delay. The estimate's own path list
-       also misses from ``step_enable_q`` to ``u_taps.sat_toggle_reg[9]`` (-175 ps) and in
-       the centroid division (``u_centroid.moment_group_reg`` to ``remainder_reg``, -150 ps).
-       The same unit met the estimate by 7 ps before commit a23ad61. Registering
-       ``mucma_corr`` ahead of the product delays the weights by one cycle, which the
-       specification and model of tg_mimo would have to follow
+     - ``u_step.acquiring_reg[108]`` to ``u_step.part_reg[5666]``, under the present budgets
+       (``make synth-unit DESIGN=tg_mimo NS=8``)
+     - -124
+     - the per-tap step level, selected by the acquiring and fresh flags, into the mantissa,
+       the rounding constant and the split product. The estimate's own path list also misses
+       from ``step_enable_q`` to ``u_taps.sat_toggle_reg[3]`` (-82 ps), through the select
+       of the step source ahead of the tap sum
 
 The path from ``seq_ted_select`` into the detector difference of tg_tr (-30 ps) did not miss in
 the synthesis that followed the lock detector's energy contrast and the new division by 6 of the
@@ -1064,10 +1060,10 @@ the lock detector added 12% to the cells of tg_tr at NS = 8.
 The paths that missed in the earlier measurement are fixed in the RTL: the freewheel mute and the
 lock threshold products of tg_tr (registered inputs and two-stage products), the test-phase
 products and the window compare of tg_cpr (an input register and shared running-sum windows with
-a registered copy of the window size per column), the step shift, the saturation OR and the FIR
-adder tree of tg_mimo (rounding folded into the multiplier stage, grouped flags and carry-save
-trees), and the correlation product of tg_srcmon (registered inputs), which now meets setup by
-67.9 ps after layout.
+a registered copy of the window size per column), the step shift, the saturation OR, the FIR
+adder tree and the MUCMA weight product of tg_mimo (rounding folded into the multiplier stage,
+grouped flags, carry-save trees and registered correlations), and the correlation product of
+tg_srcmon (registered inputs), which now meets setup by 67.9 ps after layout.
 
 The common fix is a register on the unit input before a product, a wide compare or a long sum,
 and a registered per-leaf decode of configuration inputs.
