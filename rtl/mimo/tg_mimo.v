@@ -421,6 +421,26 @@ module tg_mimo #(
     end
   end
 
+  // Step source select. Each component takes its own copy of the step enable, because a single
+  // flag ahead of every tap sum is late.
+  (* keep *) reg [NCOEF-1:0] step_select_q;
+  reg [NCOEF*32-1:0] delta_select;
+  integer coef;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_select_q <= {NCOEF{1'b0}};
+    end else begin
+      step_select_q <= {NCOEF{cfg_step_min < cfg_step_max}};
+    end
+  end
+
+  always @* begin
+    for (coef = 0; coef < NCOEF; coef = coef + 1) begin
+      delta_select[coef*32+:32] = step_select_q[coef] ? delta_step[coef*32+:32] : delta[coef*32+:32];
+    end
+  end
+
   // Taps
   tg_mimo_taps #(
       .SAT_GROUPS(SAT_GROUPS)
@@ -433,7 +453,7 @@ module tg_mimo #(
       .apply      (apply),
       .shift_late (shift_late),
       .shift_early(shift_early),
-      .delta      (step_enable ? delta_step : delta),
+      .delta      (delta_select),
       .taps       (taps),
       .taps_next  (taps_next),
       .sat_toggle (sat_toggle)
