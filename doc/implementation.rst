@@ -199,11 +199,11 @@ a longer period than the SDC's.
      - a product of the determinant detector ``u_determinant.product21_reg`` to
        ``u_determinant.q_im22_reg``
    * - tg_mimo
-     - 785,196
-     - 97,579
-     - -368
-     - the per-component fresh flag ``u_step.fresh_reg`` of the per-tap steps to their split
-       product ``u_step.part_reg``
+     - 799,327
+     - 97,723
+     - -365
+     - a filter window register ``u_fir.g_group[0].u_group.win_x_reg`` to a tap product
+       (``g_symbol[3].u_symbol.prod_im_reg``)
    * - tg_srcmon
      - 68,346
      - 9,731
@@ -260,15 +260,11 @@ output budget with 0 ps to spare.
      - Slack (ps)
      - Cause
    * - tg_mimo
-     - ``lock_reg`` to ``mimo_lock``, ``u_centroid.centroid_reg`` to ``mimo_centroid``
-     - -63, -72
-     - plain register outputs behind the control clock gate, whose clock tree the estimate
-       charges to the output budget
-   * - tg_mimo
-     - ``rst_n`` to ``u_centroid.remainder_reg``
-     - -95
-     - the reset term in the enable of the centroid division, by the static timing of the
-       netlist before repair. The estimate's latest input path from ``rst_n`` meets by 123 ps
+     - ``lock_reg`` to ``mimo_lock``, ``u_centroid.centroid_reg`` to ``mimo_centroid``,
+       ``out_suspect_reg`` to ``out_suspect``
+     - -93, -76, -58
+     - plain register outputs behind the control and datapath clock gates, whose clock trees
+       the estimate charges to the output budget
    * - tg_foe
      - ``in_valid`` to ``phase_reg``
      - -156
@@ -1044,13 +1040,15 @@ every unit input. The figures under the present budgets are in "Synthesis of the
        smoothed tone. Layout meets setup at the slow corner with 54.4 ps to spare, so only
        the estimate misses
    * - tg_mimo
-     - ``u_step.acquiring_reg[108]`` to ``u_step.part_reg[5666]``, under the present budgets
+     - ``u_fir.g_group[0].u_group.win_y_reg[61]`` to a tap product
+       (``g_symbol[1].u_symbol.prod_re_reg[3118]``), under the present budgets
        (``make synth-unit DESIGN=tg_mimo NS=8``)
-     - -124
-     - the per-tap step level, selected by the acquiring and fresh flags, into the mantissa,
-       the rounding constant and the split product. The estimate's own path list also misses
-       from ``step_enable_q`` to ``u_taps.sat_toggle_reg[3]`` (-82 ps), through the select
-       of the step source ahead of the tap sum
+     - -159
+     - a window sample through its fan-out into a 14 x 12 tap product. The estimate's own
+       path list also misses in a FIR sum tree (``sum1_reg`` to ``sum2_reg``, -93 ps) and from
+       ``count_reg`` to ``u_grad.block_sum_reg`` (-41 ps). The per-tap step product
+       (``u_step.acquiring_reg`` to ``u_step.part_reg``) misses by up to 124 ps, depending on
+       the run
 
 The path from ``seq_ted_select`` into the detector difference of tg_tr (-30 ps) did not miss in
 the synthesis that followed the lock detector's energy contrast and the new division by 6 of the
