@@ -253,7 +253,7 @@ geared exponent until the gear has first reached 0 after the lock and ignore the
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
 taken against ``R2 = 2`` for QPSK. A saturating accumulator raises ``tap_saturated`` for one
-cycle.
+cycle, the cycle after the ``out_valid`` of the vector at which the update is added.
 
 Because ``S`` sums only NSYM/4 lanes per block, a given ``cfg_mu_shift`` adapts the taps 16
 times more slowly per vector at NS = 8 than at NS = 128. The register defaults of
@@ -450,11 +450,11 @@ Every stage is a register stage clocked by the valid vectors. For output block `
 Vector   Stage
 ======== ====================================================================
 u + 5    block ``u`` in the output register
-u + 6    ``yr^2``, ``yi^2`` registered, MUCMA products ``conj(g_d) x_out``
-u + 7    ``Q``, MUCMA partial sums
-u + 8    ``e``, MUCMA sum
-u + 9    products ``e yr``, ``e yi``, ``m`` rounded, lock products ``e^2``
-u + 10   ``z``
+u + 6    ``yr^2``, ``yi^2`` registered, MUCMA lag samples ``x_out`` registered
+u + 7    ``Q``, MUCMA products ``conj(g_d) x_out``
+u + 8    ``e``, MUCMA partial sums
+u + 9    products ``e yr``, ``e yi``, MUCMA sum, lock products ``e^2``
+u + 10   ``z``, ``m`` rounded
 u + 11   ``z'``
 u + 12   gradient products ``z' conj(v)``
 u + 13   lane sums, three adder stages to u + 15
@@ -677,10 +677,12 @@ Update period      ``P`` = 16 vectors at NS = 8, 8 at NS = 16, 4 from NS = 32
 MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s gradient
 ================== ==============================================================
 
-Every multiplier has a registered product, and all but the gradient path's squares and MUCMA
-products have registered inputs. Those take the gradient path's copy of the output register
-through the 4:1 lane select. The MUCMA weight product
-``gamma_code * c_d`` (16 x 8) is registered at vector ``u + 4`` and rounded at ``u + 5``.
+Every multiplier has a registered product, and all but the gradient path's squares have
+registered inputs. The squares take the gradient path's copy of the output register through the
+4:1 lane select. ``c_d`` and ``gamma_code`` are registered at vector ``u + 4``, their product
+(16 x 8) at ``u + 5``, and ``g_d`` is rounded and clipped from it at ``u + 6``. The lag samples
+``x_out`` are registered at ``u + 6`` as well, so they meet ``g_d`` in the MUCMA products at
+``u + 7``.
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
 carry-save adders and finish with one carry-propagate add per stage. Each stage is only as wide
@@ -696,8 +698,8 @@ wraps to ``2P + 17``, which keeps its phase modulo ``P`` and 4, so it is 7 bits 
 The gear and its fall counter sit beside the lock register on the control clock, and the geared
 exponent is registered beside ``cfg_mu_shift`` from the values that both take at the same edge,
 so the shifters of the fixed-step update are driven by a register as before. Saturation is flagged in 15 groups of eight accumulator components, each with its own
-toggle register, and ``tap_saturated`` is the OR of the groups' edges. None of this changes a
-result or a latency.
+toggle register, and a register on the free-running clock takes the OR of the groups' edges to
+``tap_saturated``. None of this changes a result.
 
 Verification
 ------------

@@ -421,6 +421,26 @@ module tg_mimo #(
     end
   end
 
+  // Step source select. Each component takes its own copy of the step enable, because a single
+  // flag ahead of every tap sum is late.
+  (* keep *) reg [NCOEF-1:0] step_select_q;
+  reg [NCOEF*32-1:0] delta_select;
+  integer coef;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_select_q <= {NCOEF{1'b0}};
+    end else begin
+      step_select_q <= {NCOEF{cfg_step_min < cfg_step_max}};
+    end
+  end
+
+  always @* begin
+    for (coef = 0; coef < NCOEF; coef = coef + 1) begin
+      delta_select[coef*32+:32] = step_select_q[coef] ? delta_step[coef*32+:32] : delta[coef*32+:32];
+    end
+  end
+
   // Taps
   tg_mimo_taps #(
       .SAT_GROUPS(SAT_GROUPS)
@@ -433,7 +453,7 @@ module tg_mimo #(
       .apply      (apply),
       .shift_late (shift_late),
       .shift_early(shift_early),
-      .delta      (step_enable ? delta_step : delta),
+      .delta      (delta_select),
       .taps       (taps),
       .taps_next  (taps_next),
       .sat_toggle (sat_toggle)
@@ -528,11 +548,23 @@ module tg_mimo #(
     end
   end
 
+  // The groups' edges are ORed ahead of a register, because the output budget leaves no room
+  // for gates after the toggles. tap_saturated comes one cycle after the vector's out_valid.
+  reg tap_saturated_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tap_saturated_reg <= 1'b0;
+    end else begin
+      tap_saturated_reg <= |(sat_toggle ^ sat_toggle_q);
+    end
+  end
+
   assign out_valid     = out_valid_reg;
   assign out_suspect   = out_suspect_reg;
   assign out_x_data    = fir_x;
   assign out_y_data    = fir_y;
   assign mimo_lock     = lock_reg;
-  assign tap_saturated = |(sat_toggle ^ sat_toggle_q);
+  assign tap_saturated = tap_saturated_reg;
 
 endmodule
