@@ -71,18 +71,18 @@ proc pass_through {outputs inputs start share} {
   }
 }
 
-# tg_foe gates its lock and its suspect flag with seq_fine_en, and tg_seq gates the output with the
-# lock inputs of the same cycle on their way to tg_demap. The fine lock is the latest of them.
+# tg_foe gates its lock for tg_csr and its suspect flag for tg_cpr with seq_fine_en. tg_seq takes
+# the lock ungated from its register and gates the output with the lock inputs of the same cycle
+# on their way to tg_demap.
 set fine_share 150.0
-set fine_start [expr {$unit_input_max + $fine_share + $top_wires}]
 if {[has_port seq_fine_en]} {
   pass_through {fine_lock out_suspect} {} $unit_input_max $fine_share
 }
 if {[has_port cfg_cpr_window]} {
   pass_through {} {in_suspect} $unit_input_max $fine_share
 }
-pass_through {} {fine_lock foe_fine_lock} $unit_input_max $fine_share
-pass_through {out_enable lock_down} {out_enable lock_down} $fine_start 120.0
+pass_through {} {foe_fine_lock} $unit_input_max $fine_share
+pass_through {out_enable lock_down} {out_enable lock_down} $unit_input_max 120.0
 
 # tg_csr decodes the coefficient write from the APB inputs and gates it with tg_cdc's own
 # swap_pending, the latest input on the way. The address and data pass tg_csr as wires from paddr

@@ -304,7 +304,7 @@ which keeps the shift and the word sum in separate stages:
    T(n)   = rnd_(s+7)(F_f(n-1))   if |F_f(n-1)| >= 2^18, else 0
    W(n+1) = clamp(W(n) + T(n), -2^22, 2^22-1)
 
-with ``s = cfg_fine_shift``. ``rst_n`` clears ``T``. The clamped sums ``W + F_est`` and
+with ``s = cfg_fine_shift`` as registered on the cycle before (see below). ``rst_n`` clears ``T``. The clamped sums ``W + F_est`` and
 ``W + T`` are both formed from registers, and the load only picks one of them, because
 ``seq_coarse_run`` comes late from tg_seq and in front of the sum it missed the clock at full
 size.
@@ -402,8 +402,10 @@ phase step per symbol. A vector without any used pair has ``Z = 0`` and so ``alp
    F_f     = clamp(F_f + step, -2^21, 2^21)
    E       = E + alpha - (E >>> 8)
 
-so ``2^-s`` of the measured error is corrected per vector. ``F_f`` and ``E`` move on a valid input
-vector when ``seq_fine_en`` is high, ``seq_freq_hold`` is low and at least 32 valid vectors have
+so ``2^-s`` of the measured error is corrected per vector. ``cfg_fine_shift`` is registered on
+``clk`` as it enters the unit, so the step and the transfer of a vector use the shift of the cycle
+before it, and a change of ``FOE_CFG`` reaches the loop one cycle later. ``F_f`` and ``E`` move on a
+valid input vector when ``seq_fine_en`` is high, ``seq_freq_hold`` is low and at least 32 valid vectors have
 passed since reset. ``seq_freq_hold`` freezes ``F_c``, ``F_f`` and ``E``.
 
 Loop delay
@@ -608,13 +610,19 @@ Suspect flag and valid
 the input suspect flag of the same vector (four vectors back) OR ``seq_fine_en`` and not
 ``fine_lock``.
 
+``fine_lock`` is the lock register gated by ``seq_fine_en``, and ``fine_loop_lock`` is the same
+register without the gate. tg_seq takes ``fine_loop_lock`` and gates it with the register that
+drives ``seq_fine_en``, so its output gate starts at registers, while tg_csr reads ``fine_lock``.
+
 Clocking and reset
 ------------------
 
-The rotator, the fine estimator and the loop registers sit on a clock gated by ``in_valid``, so
-the output sequence and the loop do not depend on where bubbles fall. The control registers use a
-second gate whose enable also includes reset and the four sequencer commands, and apart from the
-restart below they only advance on a valid vector. The coarse estimator, its hold and
+The rotator and the fine estimator sit on a clock gated by ``in_valid``, so the output sequence
+and the loop do not depend on where bubbles fall. The loop registers (``phi0``, ``F_f``, ``E``,
+``A``, the lock and its count, the warm-up count and the last ``seq_fine_en``) sit on a second gate
+whose enable is ``in_valid`` or reset, which keeps ``in_valid`` out of their logic. The word and
+the transfer use a third gate whose enable also includes the four sequencer commands, and apart
+from the restart below they only advance on a valid vector. The coarse estimator, its hold and
 ``disagree`` run on ``clk``. ``rst_n`` clears ``phi0``, ``W``, ``F_f``, ``E``, ``A``, the lock
 and load flags, the vector count and the coarse state, and starts the estimator hold. Datapath
 registers are not reset, and the 32-vector count keeps their initial contents out of the loop.
@@ -653,7 +661,8 @@ Port                     Dir   Description
 ``coarse_word``          out   ``W``, to the pre-rotator
 ``out_*``                out   rotated symbols, four vectors later
 ``coarse_done``          out   ``F_est`` valid in this run
-``fine_lock``            out   fine loop settled
+``fine_lock``            out   fine loop settled, gated by ``seq_fine_en`` (to tg_csr)
+``fine_loop_lock``       out   the same lock without the gate (to tg_seq)
 ``disagree``             out   estimate and fine term differ
 ``foe_freq``             out   ``{W[23:8], F_f[23:8]}``
 ======================== ===== =========================================================

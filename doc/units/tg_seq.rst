@@ -171,12 +171,20 @@ Output gating
 
 .. code-block:: text
 
-   out_enable = (state == TRACK) & !los & tr_lock & mimo_lock & src_ok & fine_lock & cpr_lock & frm_lock
+   out_enable = (state == TRACK) & !los & tr_lock & mimo_lock & src_ok & (fine_lock & fine_on)
+                & cpr_lock & frm_lock
    lock_down  = !out_enable
 
 Both are combinational from the state register and the lock inputs, so the cycle in which a lock
 falls already flags the output, one cycle before the state leaves TRACK. No beat leaves before
 the first TRACK.
+
+``fine_lock`` is tg_foe's ``fine_loop_lock``, the loop's lock register without the gate by
+``seq_fine_en``. We gate it here with ``fine_on``, the register that drives ``foe_fine_en``, so
+the product is exactly tg_foe's gated ``fine_lock`` and the path to ``out_enable`` starts at a
+register in both units. ``fine_on`` is set from FINE on and cleared in IDLE, COLD and COARSE, so it
+is high in every state that watches ``fine_lock``, and the transitions use the input as it
+comes.
 
 Timeouts
 --------
@@ -301,7 +309,8 @@ Ports
    * - ``los``, ``gsop_settled``, ``tr_lock``, ``mimo_lock``, ``src_ok``, ``coarse_done``, ``fine_lock``, ``disagree``, ``cpr_lock``, ``frm_lock``
      - in
      - 1 each
-     - unit status, meanings in the unit specifications
+     - unit status, meanings in the unit specifications (``fine_lock`` is tg_foe's
+       ``fine_loop_lock``)
    * - ``seq_conj``, ``seq_swap``
      - out
      - 1 each

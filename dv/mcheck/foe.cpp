@@ -28,6 +28,7 @@ struct Scenario {
   int front_gap = 0;          // bubbles of the pre-rotator's input, counted by the estimator hold
   bool pilots = false;
   bool quiet_rise = true;     // zero symbols where the rising vector's error is measured
+  int shift_period = 0;       // the loop shift steps between s and s+1 every this many cycles
 };
 
 void run(Bench<Vtg_foe>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -114,6 +115,7 @@ void run(Bench<Vtg_foe>& bench, const Args& args, const Scenario& sc, uint64_t s
     in.restart = sc.restart_at >= 0 && c >= sc.restart_at && c < sc.restart_at + 8;
     in.front_valid = front.next();
     in.coarse_run = c >= 10 && !(sc.rerun_at >= 0 && c >= sc.rerun_at && c < sc.rerun_at + 5) && !in.restart;
+    if (sc.shift_period > 0) in.config.fine_shift = sc.config.fine_shift + static_cast<int>((c / sc.shift_period) % 2);
     in.pilot_valid = sc.pilots;
     in.pilot_lane_x = sc.pilots ? 1 % nsym : 0;
     in.pilot_lane_y = sc.pilots ? 2 % nsym : 0;
@@ -147,7 +149,7 @@ void run(Bench<Vtg_foe>& bench, const Args& args, const Scenario& sc, uint64_t s
     ++status_compared;
     if (exp.fine_lock) ++locked;
     if (exp.coarse_done != static_cast<bool>(dut.coarse_done) || exp.fine_lock != static_cast<bool>(dut.fine_lock) ||
-        exp.disagree != static_cast<bool>(dut.disagree) || exp.foe_freq != dut.foe_freq)
+        exp.fine_loop_lock != static_cast<bool>(dut.fine_loop_lock) || exp.disagree != static_cast<bool>(dut.disagree) || exp.foe_freq != dut.foe_freq)
       status.mismatch("cycle %ld: coarse_done/fine_lock/disagree/foe_freq model %d %d %d %08x rtl %d %d %d %08x", c,
                       exp.coarse_done, exp.fine_lock, exp.disagree, exp.foe_freq, dut.coarse_done, dut.fine_lock,
                       dut.disagree, dut.foe_freq);
@@ -225,6 +227,13 @@ int main(int argc, char** argv) {
   transfer.name = "transfer";
   transfer.offset = 0.12;
   run(bench, args, transfer, args.seed * 5 + 6, score);
+
+  // Loop shift changed under a running loop, which takes effect a cycle later
+  Scenario shift = qpsk;
+  shift.name = "shift_change";
+  shift.offset = 0.12;
+  shift.shift_period = 7;
+  run(bench, args, shift, args.seed * 5 + 7, score);
 
   // The first vector with seq_fine_en high, measured on live symbols
   Scenario rise = qpsk;

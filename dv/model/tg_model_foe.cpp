@@ -93,6 +93,8 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
   FoeCycleOutput out;
   const FoeConfig& cfg = in.config;
   const long t = cycle_;
+  const int shift = fine_shift_ < 0 ? cfg.fine_shift : fine_shift_;
+  fine_shift_ = cfg.fine_shift;
 
   // Registered on clk from the state of this cycle
   bool disagree_next = coarse_done_ && loaded_ && !hold_ && lock_ &&
@@ -135,7 +137,7 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
       word_ = std::max<int64_t>(-(1 << 22), std::min<int64_t>((1 << 22) - 1, word_ + transfer_));
       ++transfers_;
     }
-    transfer_ = std::llabs(f_fine_) >= (1 << 18) ? round_shift(f_fine_, cfg.fine_shift + 7) : 0;
+    transfer_ = std::llabs(f_fine_) >= (1 << 18) ? round_shift(f_fine_, shift + 7) : 0;
 
     // Loop and lock
     if (!in.fine_en) {
@@ -160,7 +162,7 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
         auto a = alpha_.find(n - loop_delay_);
         Measured measured = a != alpha_.end() ? a->second : Measured();
         int64_t alpha = measured.alpha;
-        int64_t step = round_shift(64 * alpha, cfg.fine_shift);
+        int64_t step = round_shift(64 * alpha, shift);
         f_fine_ = std::max<int64_t>(-(1 << 21), std::min<int64_t>(1 << 21, f_fine_ + step));
         error_ = error_ + alpha - (error_ >> 8);
         if (measured.measured) magnitude_ = magnitude_ + std::llabs(alpha) - (magnitude_ >> 8);
@@ -259,6 +261,7 @@ FoeCycleOutput FoeModel::cycle(const FoeCycleInput& in) {
 
   out.coarse_done = coarse_done_;
   out.fine_lock = lock_;
+  out.fine_loop_lock = lock_;
   out.disagree = disagree_;
   out.foe_freq = (static_cast<uint32_t>((word_ >> 8) & 0xFFFF) << 16) | static_cast<uint32_t>((f_fine_ >> 8) & 0xFFFF);
   out.coarse_word = static_cast<int32_t>(word_);

@@ -46,6 +46,7 @@ struct FoeCycleOutput {
   bool suspect = false;
   bool coarse_done = false;
   bool fine_lock = false;
+  bool fine_loop_lock = false;  // the loop's own lock, not gated by fine_en
   bool disagree = false;
   uint32_t foe_freq = 0;
   int32_t coarse_word = 0;
@@ -92,6 +93,9 @@ class FoeModel {
   bool hold_ = true;
   int hold_vectors_ = 0;
   int hold_after_ = -1;
+
+  // Loop shift as registered on the previous cycle, none before the first
+  int fine_shift_ = -1;
 
   // Vector loop
   int64_t phi0_ = 0;

@@ -16,6 +16,7 @@ module tg_foe_checker #(
     input logic [NS/2*24-1:0] out_y_data,
     input logic               coarse_done,
     input logic               fine_lock,
+    input logic               fine_loop_lock,
     input logic               disagree,
     input logic [       31:0] foe_freq,
     input logic [       23:0] spread_avg,
@@ -65,6 +66,10 @@ module tg_foe_checker #(
 
   a_lock_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) fine_lock |-> seq_fine_en);
+
+  // tg_seq gates the loop's own lock with the state that drives seq_fine_en
+  a_loop_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) fine_lock == (fine_loop_lock && seq_fine_en));
 
   // hold freezes both terms
   a_hold :
@@ -187,6 +192,7 @@ bind tg_foe tg_foe_checker #(
     .out_y_data     (out_y_data),
     .coarse_done    (coarse_done),
     .fine_lock      (fine_lock),
+    .fine_loop_lock (fine_loop_lock),
     .disagree       (disagree),
     .foe_freq       (foe_freq),
     .spread_avg     (spread_avg_reg),

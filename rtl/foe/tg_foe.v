@@ -37,6 +37,7 @@ module tg_foe #(
     output wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y_data,
     output wire                           coarse_done,
     output wire                           fine_lock,
+    output wire                           fine_loop_lock,
     output wire                           disagree,
     output wire [                   31:0] foe_freq
 );
@@ -87,6 +88,18 @@ module tg_foe #(
       .en     (ctrl_enable),
       .test_en(1'b0),
       .gclk   (ctrl_clk)
+  );
+
+  // The loop registers move only on a valid vector or in reset, and they have a gate of their own
+  // so that in_valid reaches them only through the gate. As an enable, synthesis put in_valid into
+  // the carry chain of the phase sum, and arriving late from tg_mimo it missed the clock there.
+  wire vector_clk;
+
+  tg_clock_gate u_vector_gate (
+      .clk    (clk),
+      .en     (in_valid || !rst_n),
+      .test_en(1'b0),
+      .gclk   (vector_clk)
   );
 
   // coarse estimator, held cleared while the spectrum still shows an older word
@@ -153,13 +166,21 @@ module tg_foe #(
       .error_measured(error_measured)
   );
 
+  // The loop shift is registered on entry, because from tg_csr it arrives too late to steer the
+  // step's shifter and the transfer's in the same cycle.
+  reg [4:0] fine_shift_reg;
+
+  always @(posedge clk) begin
+    fine_shift_reg <= cfg_fine_shift;
+  end
+
   // loop arithmetic
   wire signed [STEP_W-1:0] error_scaled = {{(STEP_W - 22) {error_angle[15]}}, error_angle, 6'd0};
-  wire signed [STEP_W-1:0] step_round = (cfg_fine_shift == 5'd0) ? {STEP_W{1'b0}} :
-      ({{(STEP_W - 1) {1'b0}}, 1'b1} << (cfg_fine_shift - 5'd1));
+  wire signed [STEP_W-1:0] step_round = (fine_shift_reg == 5'd0) ? {STEP_W{1'b0}} :
+      ({{(STEP_W - 1) {1'b0}}, 1'b1} << (fine_shift_reg - 5'd1));
   // The step never exceeds 2^21 in magnitude, so its top bits are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [STEP_W-1:0] step = (error_scaled + step_round) >>> cfg_fine_shift;
+  wire signed [STEP_W-1:0] step = (error_scaled + step_round) >>> fine_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [F_W:0] fine_sum = {fine_reg[F_W-1], fine_reg} + step[F_W:0];
   wire signed [F_W-1:0] fine_next = (fine_sum > FINE_MAX) ? FINE_MAX[F_W-1:0] :
@@ -187,7 +208,7 @@ module tg_foe #(
   wire load_coarse = seq_coarse_run && coarse_ready && !loaded_reg && !seq_freq_hold;
   wire fine_rise = seq_fine_en && !fine_en_seen_reg;
 
-  always @(posedge ctrl_clk) begin
+  always @(posedge vector_clk) begin
     if (!rst_n) begin
       fine_reg         <= {F_W{1'b0}};
       phase_reg        <= {F_W{1'b0}};
@@ -197,7 +218,7 @@ module tg_foe #(
       lock_run_reg     <= {RUN_W{1'b0}};
       fine_en_seen_reg <= 1'b0;
       warmup_reg       <= {COUNT_W{1'b0}};
-    end else if (in_valid) begin
+    end else begin
       phase_reg        <= phase_reg + (freq << LOG_NSYM);
       fine_en_seen_reg <= seq_fine_en;
       if (!warm) begin
@@ -250,7 +271,7 @@ module tg_foe #(
   // the fine term is at least 2^18 in magnitude, 2^-(s+7) of it moves into the word on every
   // vector, a slow second integrator. The transfer is taken from the fine term one vector
   // earlier, so the shift and the word sum sit in separate stages.
-  wire [5:0] transfer_shift = {1'b0, cfg_fine_shift} + TRANSFER_EXTRA[5:0];
+  wire [5:0] transfer_shift = {1'b0, fine_shift_reg} + TRANSFER_EXTRA[5:0];
   wire signed [TRANSFER_W-1:0] fine_wide = {{(TRANSFER_W - F_W) {fine_reg[F_W-1]}}, fine_reg};
   wire [F_W-1:0] fine_abs = fine_reg[F_W-1] ? -fine_reg : fine_reg;
 
@@ -377,6 +398,7 @@ module tg_foe #(
   assign out_suspect = suspect_pipe_reg[ROT_STAGES-1] || (seq_fine_en && !fine_lock);
   assign coarse_done = coarse_ready;
   assign fine_lock   = lock_reg && seq_fine_en;
+  assign fine_loop_lock = lock_reg;
   assign disagree    = disagree_reg;
   assign foe_freq    = {word_reg[F_W-1:8], fine_reg[F_W-1:8]};
   assign coarse_word = word_reg;

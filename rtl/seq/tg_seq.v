@@ -408,8 +408,11 @@ module tg_seq (
       (converged_reg && !in_reset);
 
   // Output gating follows the lock inputs in the same cycle, so a lock that drops in TRACK
-  // closes the output one cycle before the state moves.
-  wire all_locked = !los && tr_lock && mimo_lock && src_ok && fine_lock && cpr_lock && frm_lock;
+  // closes the output one cycle before the state moves. tg_foe's lock comes from its register
+  // ungated, and fine_on_reg, which drives foe_fine_en, gates it here, so the gate's path starts
+  // at a register in either unit. The states that watch fine_lock all have fine_on_reg set.
+  wire fine_locked = fine_lock && fine_on_reg;
+  wire all_locked = !los && tr_lock && mimo_lock && src_ok && fine_locked && cpr_lock && frm_lock;
 
   assign out_enable   = (state_reg == TRACK) && all_locked;
   assign lock_down    = !out_enable;

@@ -140,6 +140,7 @@ module tg_top #(
   wire [     `TG_SRC_LAGS*2*16-1:0]    mucma_corr;
   wire                                 foe_coarse_done;
   wire                                 foe_fine_lock;
+  wire                                 foe_fine_loop_lock;
   wire                                 foe_disagree;
   wire [                         31:0] foe_freq;
   wire                                 cpr_lock;
@@ -391,6 +392,7 @@ module tg_top #(
       .out_y_data         (foe_y_data),
       .coarse_done        (foe_coarse_done),
       .fine_lock          (foe_fine_lock),
+      .fine_loop_lock     (foe_fine_loop_lock),
       .disagree           (foe_disagree),
       .foe_freq           (foe_freq)
   );
@@ -491,7 +493,7 @@ module tg_top #(
       .mimo_lock         (mimo_lock),
       .src_ok            (src_ok),
       .coarse_done       (foe_coarse_done),
-      .fine_lock         (foe_fine_lock),
+      .fine_lock         (foe_fine_loop_lock),
       .disagree          (foe_disagree),
       .cpr_lock          (cpr_lock),
       .frm_lock          (frm_lock),
