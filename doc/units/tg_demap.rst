@@ -140,7 +140,7 @@ Windows
 ~~~~~~~
 
 A window closes on its ``2^W``-th data block. The accumulators restart with the next block, and
-``mon_valid`` pulses 14 cycles after the ``in_valid`` of the closing block, when the three outputs
+``mon_valid`` pulses 15 cycles after the ``in_valid`` of the closing block, when the three outputs
 change. The monitor is fully pipelined, so even one-block windows (``W = 0``) at one block per
 cycle are all reported. They hold their values between windows. ``cfg_mon_win_log2`` should change only between
 windows. Header blocks and bubbles do not count.
@@ -243,7 +243,7 @@ Path                                                Cycles
 ``in_valid`` to ``m_axis_tvalid`` (empty FIFO)      5
 ``in_valid`` to ``pilot_bit_errors``                1
 ``lock_down`` to ``m_axis_tuser`` of a new beat     0
-closing block to ``mon_valid``                      14
+closing block to ``mon_valid``                      15
 =================================================== ======
 
 Implementation
@@ -278,7 +278,7 @@ monitor_accuracy_*     the same results against a double-precision evaluation (0
 axi_protocol_*         beat stability while stalled, from the testbench side
 contract_*             low 8, high 1, low 8, bursts of 8 per 512 cycles and random bursts: no loss
 overflow_*             an 80-cycle stall and a 2/3 duty: drops counted, superframes closed
-latency                5 cycles to ``m_axis_tvalid``, 14 to ``mon_valid``, 1 to the error counts
+latency                5 cycles to ``m_axis_tvalid``, 15 to ``mon_valid``, 1 to the error counts
 soft_reset_tready_low  beat held through the reset, then the closing beat, then a new superframe
                        that starts in the first cycle after the reset
 hard_reset_mid_traffic ``tvalid`` low during and after the reset, clean restart

@@ -276,7 +276,7 @@ DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
       accumulate(in.block);
       long window = 1l << std::min(config_.mon_win_log2, 16);
       if (++window_blocks_ >= window) {
-        monitor_events_.push_back({cycle_ + 13, finish_window()});
+        monitor_events_.push_back({cycle_ + 14, finish_window()});
         window_blocks_ = 0;
         sum_p_ = sum_e_ = sum_y_ = sum_v_ = sum_v2_ = 0;
       }

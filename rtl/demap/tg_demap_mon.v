@@ -479,14 +479,31 @@ module tg_demap_mon #(
       .log_value(log_var)
   );
 
-  // dB x 256
-  function [15:0] to_db;
+  // Differences of the logarithms, a stage ahead of their scaling, which missed the clock when
+  // the two shared one
+  function signed [14:0] log_diff;
     input [13:0] log_a;
     input [13:0] log_b;
-    reg signed [14:0] diff;
+    begin
+      log_diff = $signed({1'b0, log_a}) - $signed({1'b0, log_b});
+    end
+  endfunction
+
+  reg signed [14:0] snr_diff_reg;
+  reg signed [14:0] q_diff_reg;
+  reg signed [14:0] evm_diff_reg;
+
+  always @(posedge clk) begin
+    snr_diff_reg <= log_diff(log_p, log_e);
+    q_diff_reg   <= log_diff(log_mean_sq, log_var);
+    evm_diff_reg <= log_diff(log_e, log_y);
+  end
+
+  // dB x 256
+  function [15:0] to_db;
+    input signed [14:0] diff;
     reg signed [28:0] scaled;
     begin
-      diff   = $signed({1'b0, log_a}) - $signed({1'b0, log_b});
       scaled = (diff * DB_SCALE + 29'sd512) >>> 10;
       if (scaled > 29'sd32767) begin
         to_db = 16'h7FFF;
@@ -501,23 +518,23 @@ module tg_demap_mon #(
   reg [15:0] snr_reg;
   reg [15:0] q_reg;
   reg [15:0] evm_reg;
-  reg [4:0] valid_pipe_reg;
+  reg [5:0] valid_pipe_reg;
   reg mon_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      valid_pipe_reg <= 5'd0;
+      valid_pipe_reg <= 6'd0;
       mon_valid_reg  <= 1'b0;
       snr_reg        <= 16'd0;
       q_reg          <= 16'd0;
       evm_reg        <= 16'd0;
     end else begin
-      valid_pipe_reg <= {valid_pipe_reg[3:0], win_valid_reg};
-      mon_valid_reg  <= valid_pipe_reg[4];
-      if (valid_pipe_reg[4]) begin
-        snr_reg <= to_db(log_p, log_e);
-        q_reg   <= to_db(log_mean_sq, log_var);
-        evm_reg <= to_db(log_e, log_y);
+      valid_pipe_reg <= {valid_pipe_reg[4:0], win_valid_reg};
+      mon_valid_reg  <= valid_pipe_reg[5];
+      if (valid_pipe_reg[5]) begin
+        snr_reg <= to_db(snr_diff_reg);
+        q_reg   <= to_db(q_diff_reg);
+        evm_reg <= to_db(evm_diff_reg);
       end
     end
   end

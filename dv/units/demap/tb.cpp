@@ -578,7 +578,7 @@ void test_latency(int ns, VerilatedContext* ctx) {
     if (tvalid_at < 0 && b.dut()->m_axis_tvalid) tvalid_at = k;
     if (mon_at < 0 && b.dut()->mon_valid) mon_at = k;
   }
-  report("latency", tvalid_at == 5 && mon_at == 14 && pilot_at == 1,
+  report("latency", tvalid_at == 5 && mon_at == 15 && pilot_at == 1,
          "tvalid " + std::to_string(tvalid_at) + ", mon_valid " + std::to_string(mon_at) +
              ", pilot errors " + std::to_string(pilot_at));
 }
