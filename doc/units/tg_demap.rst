@@ -84,8 +84,9 @@ that differ from ``in_x_ref`` and ``in_y_ref`` (0 to 4). tg_frm gives lane 0 of 
 the pilot as its neighbors expect it after the block's rotation (tg_frm specification, Output),
 so the count follows the pilots' bit error rate. For a header block ``header_bit_errors``
 counts all lanes of both polarizations, saturating at 255. Each count is presented for exactly one
-cycle, the cycle after the block's ``in_valid``, and both outputs are zero in every other cycle, so
-a counter can add them every cycle.
+cycle, the second after the block's ``in_valid``, and both outputs are zero in every other cycle,
+so a counter can add them every cycle. The lane and group sums are registered in the cycle
+between, because the whole sum behind the input's fan-out did not fit one cycle at NS = 128.
 
 Monitor
 -------
@@ -241,7 +242,7 @@ Path                                                Cycles
 =================================================== ======
 ``in_valid`` to the FIFO write                      3
 ``in_valid`` to ``m_axis_tvalid`` (empty FIFO)      5
-``in_valid`` to ``pilot_bit_errors``                1
+``in_valid`` to ``pilot_bit_errors``                2
 ``lock_down`` to ``m_axis_tuser`` of a new beat     0
 closing block to ``mon_valid``                      15
 =================================================== ======
@@ -278,7 +279,7 @@ monitor_accuracy_*     the same results against a double-precision evaluation (0
 axi_protocol_*         beat stability while stalled, from the testbench side
 contract_*             low 8, high 1, low 8, bursts of 8 per 512 cycles and random bursts: no loss
 overflow_*             an 80-cycle stall and a 2/3 duty: drops counted, superframes closed
-latency                5 cycles to ``m_axis_tvalid``, 15 to ``mon_valid``, 1 to the error counts
+latency                5 cycles to ``m_axis_tvalid``, 15 to ``mon_valid``, 2 to the error counts
 soft_reset_tready_low  beat held through the reset, then the closing beat, then a new superframe
                        that starts in the first cycle after the reset
 hard_reset_mid_traffic ``tvalid`` low during and after the reset, clean restart

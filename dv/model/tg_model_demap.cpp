@@ -213,6 +213,7 @@ DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
     window_blocks_ = 0;
     sum_p_ = sum_e_ = sum_y_ = sum_v_ = sum_v2_ = 0;
     monitor_events_.clear();
+    pilot_errors_ = header_errors_ = 0;
     reopen_close_ = !last_port_tlast_;
     lock_seen_ = false;
     if (port_valid_ && in.tready) port_valid_ = false;
@@ -259,15 +260,18 @@ DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
     if (in.valid) incoming.block = in.block;
     pipe_.push_back(incoming);
 
-    // Bit errors, one cycle after the block
+    // Bit errors, two cycles after the block
+    out.pilot_bit_errors = pilot_errors_;
+    out.header_bit_errors = header_errors_;
+    pilot_errors_ = header_errors_ = 0;
     if (in.valid) {
       const DemapBlock& b = in.block;
       if (b.header) {
         int count = 0;
         for (int i = 0; i < nsym_; ++i) count += bit_errors(b.x[i], b.x_ref[i]) + bit_errors(b.y[i], b.y_ref[i]);
-        out.header_bit_errors = std::min(count, 255);
+        header_errors_ = std::min(count, 255);
       } else {
-        out.pilot_bit_errors = bit_errors(b.x[0], b.x_ref[0]) + bit_errors(b.y[0], b.y_ref[0]);
+        pilot_errors_ = bit_errors(b.x[0], b.x_ref[0]) + bit_errors(b.y[0], b.y_ref[0]);
       }
     }
 

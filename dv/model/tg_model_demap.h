@@ -119,6 +119,10 @@ class DemapModel {
   bool last_port_tlast_ = true;
   bool reopen_close_ = false;
 
+  // Bit errors of the block before, which reach the outputs in this cycle
+  int pilot_errors_ = 0;
+  int header_errors_ = 0;
+
   long window_blocks_ = 0;
   uint64_t sum_p_ = 0, sum_e_ = 0, sum_y_ = 0, sum_v_ = 0, sum_v2_ = 0;
   DemapMonitor monitor_;

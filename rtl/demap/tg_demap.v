@@ -54,13 +54,17 @@ module tg_demap #(
 
   wire accept = in_valid && !soft_rst;
 
-  // Pilot and header bit errors, summed per lane, per group of eight lanes, then in total
+  // Pilot and header bit errors, summed per lane and per group of eight lanes, then in total a
+  // cycle later. At NS = 128 the whole sum behind the input's fan-out missed the clock.
   localparam ERR_GROUP = 8;
   localparam ERR_GROUPS = (NSYM + ERR_GROUP - 1) / ERR_GROUP;
   reg [2:0] lane_errors[0:NSYM-1];
   reg [5:0] group_errors[0:ERR_GROUPS-1];
+  reg [5:0] group_errors_reg[0:ERR_GROUPS-1];
   reg [ERR_W-1:0] header_errors;
-  reg [2:0] pilot_errors;
+  reg [2:0] pilot_errors_1_reg;
+  reg pilot_block_reg;
+  reg header_block_reg;
   integer lane;
   integer group;
 
@@ -81,9 +85,21 @@ module tg_demap #(
     end
     header_errors = {ERR_W{1'b0}};
     for (group = 0; group < ERR_GROUPS; group = group + 1) begin
-      header_errors = header_errors + {{(ERR_W - 6) {1'b0}}, group_errors[group]};
+      header_errors = header_errors + {{(ERR_W - 6) {1'b0}}, group_errors_reg[group]};
     end
-    pilot_errors = lane_errors[0];
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < ERR_GROUPS; g = g + 1) begin : g_group_errors
+      always @(posedge clk) begin
+        group_errors_reg[g] <= group_errors[g];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    pilot_errors_1_reg <= lane_errors[0];
   end
 
   reg [7:0] pilot_errors_reg;
@@ -91,12 +107,15 @@ module tg_demap #(
 
   always @(posedge clk) begin
     if (!rst_n || soft_rst) begin
+      pilot_block_reg   <= 1'b0;
+      header_block_reg  <= 1'b0;
       pilot_errors_reg  <= 8'd0;
       header_errors_reg <= 8'd0;
     end else begin
-      pilot_errors_reg <= (accept && !in_header) ? {5'd0, pilot_errors} : 8'd0;
-      header_errors_reg <= !(accept && in_header) ? 8'd0 :
-          header_errors[8] ? 8'd255 : header_errors[7:0];
+      pilot_block_reg   <= accept && !in_header;
+      header_block_reg  <= accept && in_header;
+      pilot_errors_reg  <= pilot_block_reg ? {5'd0, pilot_errors_1_reg} : 8'd0;
+      header_errors_reg <= !header_block_reg ? 8'd0 : header_errors[8] ? 8'd255 : header_errors[7:0];
     end
   end
 

@@ -564,23 +564,29 @@ void test_latency(int ns, VerilatedContext* ctx) {
   b.dut()->cfg_mon_win_log2 = 0;
   b.hard_reset();
   b.idle(2);
-  b.drive(&c.blocks[0]);
+  // Both reference bits of lane 0 X turned, so the header and the pilot each carry two bit errors
+  Block header = c.blocks[0];
+  Block data = c.blocks[1];
+  header.xref[0] ^= 3;
+  data.xref[0] ^= 3;
+  b.drive(&header);
   b.tick();
-  b.drive(&c.blocks[1]);
+  b.drive(&data);
   b.tick();
   int tvalid_at = -1, mon_at = -1, pilot_at = -1;
-  const bool pilot_now = b.dut()->pilot_bit_errors == c.blocks[1].pilot_errors;
-  if (pilot_now) pilot_at = 1;
+  const int header_at = b.dut()->header_bit_errors == 2 + c.blocks[0].header_errors ? 2 : -1;
+  if (b.dut()->pilot_bit_errors == 2 + c.blocks[1].pilot_errors) pilot_at = 1;
   b.drive(nullptr);
   b.dut()->m_axis_tready = 0;
   for (int k = 2; k <= 20; ++k) {
     b.tick();
     if (tvalid_at < 0 && b.dut()->m_axis_tvalid) tvalid_at = k;
     if (mon_at < 0 && b.dut()->mon_valid) mon_at = k;
+    if (pilot_at < 0 && b.dut()->pilot_bit_errors == 2 + c.blocks[1].pilot_errors) pilot_at = k;
   }
-  report("latency", tvalid_at == 5 && mon_at == 15 && pilot_at == 1,
+  report("latency", tvalid_at == 5 && mon_at == 15 && pilot_at == 2 && header_at == 2,
          "tvalid " + std::to_string(tvalid_at) + ", mon_valid " + std::to_string(mon_at) +
-             ", pilot errors " + std::to_string(pilot_at));
+             ", pilot errors " + std::to_string(pilot_at) + ", header errors " + std::to_string(header_at));
 }
 
 // Monitor results against the double-precision evaluation of the same window sums
