@@ -103,8 +103,8 @@ Ports
      - pairs held by the re-packer
    * - tr_freq
      - out
-     - 32
-     - NCO frequency word ``f``, sign-extended
+     - 16
+     - NCO frequency word ``f``
 
 NCO
 ---
@@ -295,7 +295,9 @@ the loop away and drops the lock. ``u`` is thus the smoothed tone before the pre
 out because slot 0 reuses its last symbol and midpoint, and that shared noise biased the
 quadrature part of ``Q`` by several times its signal at NS = 8. ``Re Q``, ``Im Q`` and ``R`` are
 36-bit signed. Each 16 x 16 product is formed as a signed high-byte and an unsigned low-byte
-product in one stage and added in the next. The ``u_k`` of a vector, negated when its flip is
+product in one stage. The next stage forms the differences and sums of ``Q``'s terms on the high
+and low halves apart, and the stage after puts each one together as its high half times 256 plus
+its low half, which keeps every carry chain near 26 bits. The ``u_k`` of a vector, negated when its flip is
 set, is registered one vector ahead of its products, so that no negation sits in front of the
 multipliers.
 

@@ -203,7 +203,7 @@ void run(Bench<Vtg_tr>& bench, const Args& args, const Scenario& sc, uint64_t se
     if (exp.lock) ++locked;
     if (exp.overflow) ++overflows;
     if (exp.underflow) ++underflows;
-    int32_t freq = static_cast<int32_t>(dut.tr_freq);
+    int32_t freq = static_cast<int32_t>(static_cast<int16_t>(dut.tr_freq));
     if (exp.lock != static_cast<bool>(dut.tr_lock) || exp.fill != static_cast<int>(dut.repack_fill) ||
         exp.freq != freq || exp.overflow != static_cast<bool>(dut.repack_overflow) ||
         exp.underflow != static_cast<bool>(dut.repack_underflow))

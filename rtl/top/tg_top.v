@@ -131,7 +131,7 @@ module tg_top #(
   wire                                 tr_repack_overflow;
   wire                                 tr_repack_underflow;
   wire [                          8:0] tr_repack_fill;
-  wire [                         31:0] tr_freq;
+  wire [                         15:0] tr_freq;
   wire                                 mimo_lock;
   wire signed [                   7:0] mimo_centroid;
   wire                                 mimo_tap_saturated;
@@ -593,7 +593,7 @@ module tg_top #(
       .tr_repack_overflow       (tr_repack_overflow),
       .tr_repack_underflow      (tr_repack_underflow),
       .tr_repack_fill           (tr_repack_fill),
-      .tr_freq                  (tr_freq),
+      .tr_freq                  ({{16{tr_freq[15]}}, tr_freq}),
       .mimo_lock                (mimo_lock),
       .mimo_centroid            (mimo_centroid),
       .mimo_tap_saturated       (mimo_tap_saturated),

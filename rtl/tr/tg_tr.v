@@ -32,7 +32,7 @@ module tg_tr #(
     output wire                        repack_overflow,
     output wire                        repack_underflow,
     output wire        [          8:0] repack_fill,
-    output wire        [         31:0] tr_freq
+    output wire        [         15:0] tr_freq
 );
 
   localparam NSYM = NS / 2;
@@ -603,7 +603,7 @@ module tg_tr #(
 
   assign repack_error = repack_overflow || repack_underflow;
   assign tr_lock = lock_reg;
-  assign tr_freq = {{(32 - F_W) {freq_reg[F_W-1]}}, freq_reg};
+  assign tr_freq = freq_reg;
 
 endmodule
 

@@ -135,10 +135,9 @@ module tg_tr_determinant #(
 
   // Product k of tone k/4, with p = k mod 4: 0 = re*re, 1 = im*im, 2 = re*im, 3 = im*re, the
   // first factor being the new tone. Product 16 is the squared in-phase part of the smoothed sum
-  // tone.
+  // tone. Each product is formed as an upper part times 256 plus a lower part.
   reg signed [TONE_W+7:0] high20_reg[0:16];
   reg signed [TONE_W+8:0] low20_reg[0:16];
-  reg signed [PROD_W-1:0] product21_reg[0:16];
 
   generate
     for (k = 0; k < 17; k = k + 1) begin : g_products
@@ -153,11 +152,51 @@ module tg_tr_determinant #(
       always @(posedge gclk) begin
         high20_reg[k] <= a * $signed(b[TONE_W-1:8]);
         low20_reg[k] <= a * $signed({1'b0, b[7:0]});
-        product21_reg[k] <= ({{(PROD_W - TONE_W - 8) {high20_reg[k][TONE_W+7]}}, high20_reg[k]} <<< 8) +
-            {{(PROD_W - TONE_W - 9) {low20_reg[k][TONE_W+8]}}, low20_reg[k]};
       end
     end
   endgenerate
+
+  reg signed [PROD_W-1:0] square21_reg;
+
+  always @(posedge gclk) begin
+    square21_reg <= ({{(PROD_W - TONE_W - 8) {high20_reg[16][TONE_W+7]}}, high20_reg[16]} <<< 8) +
+        {{(PROD_W - TONE_W - 9) {low20_reg[16][TONE_W+8]}}, low20_reg[16]};
+  end
+
+  // Stage 21: the differences and sums of Q's terms, on the upper and lower parts apart. Put
+  // together only in stage 22, each carry chain stays near 26 bits, where the difference of two
+  // whole products was one chain of 33 bits that missed the clock.
+  localparam PART_W = TONE_W + 10;
+
+  reg signed [PART_W-1:0] re_high21_reg[0:3];
+  reg signed [PART_W-1:0] re_low21_reg[0:3];
+  reg signed [PART_W-1:0] im_high21_reg[0:3];
+  reg signed [PART_W-1:0] im_low21_reg[0:3];
+  reg signed [PART_W-1:0] turn_high21_reg[0:3];
+  reg signed [PART_W-1:0] turn_low21_reg[0:3];
+
+  function signed [PART_W-1:0] high_part;
+    input signed [TONE_W+7:0] value;
+    begin
+      high_part = {{(PART_W - TONE_W - 8) {value[TONE_W+7]}}, value};
+    end
+  endfunction
+
+  function signed [PART_W-1:0] low_part;
+    input signed [TONE_W+8:0] value;
+    begin
+      low_part = {{(PART_W - TONE_W - 9) {value[TONE_W+8]}}, value};
+    end
+  endfunction
+
+  function signed [PROD_W:0] join_parts;
+    input signed [PART_W-1:0] high;
+    input signed [PART_W-1:0] low;
+    begin
+      join_parts = ($signed({{(PROD_W + 1 - PART_W) {high[PART_W-1]}}, high}) <<< 8) +
+          $signed({{(PROD_W + 1 - PART_W) {low[PART_W-1]}}, low});
+    end
+  endfunction
 
   // Stages 22 and 23: Q and the rotation measure. Tone 0 is the sum, 1 to 3 the projections.
   reg signed [PROD_W:0] q_re22_reg[0:3];
@@ -174,9 +213,15 @@ module tg_tr_determinant #(
   generate
     for (k = 0; k < 4; k = k + 1) begin : g_tone_products
       always @(posedge gclk) begin
-        q_re22_reg[k] <= product21_reg[4*k] - product21_reg[4*k+1];
-        q_im22_reg[k] <= product21_reg[4*k+2] + product21_reg[4*k+3];
-        turn22_reg[k] <= product21_reg[4*k+3] - product21_reg[4*k+2];
+        re_high21_reg[k] <= high_part(high20_reg[4*k]) - high_part(high20_reg[4*k+1]);
+        re_low21_reg[k] <= low_part(low20_reg[4*k]) - low_part(low20_reg[4*k+1]);
+        im_high21_reg[k] <= high_part(high20_reg[4*k+2]) + high_part(high20_reg[4*k+3]);
+        im_low21_reg[k] <= low_part(low20_reg[4*k+2]) + low_part(low20_reg[4*k+3]);
+        turn_high21_reg[k] <= high_part(high20_reg[4*k+3]) - high_part(high20_reg[4*k+2]);
+        turn_low21_reg[k] <= low_part(low20_reg[4*k+3]) - low_part(low20_reg[4*k+2]);
+        q_re22_reg[k] <= join_parts(re_high21_reg[k], re_low21_reg[k]);
+        q_im22_reg[k] <= join_parts(im_high21_reg[k], im_low21_reg[k]);
+        turn22_reg[k] <= join_parts(turn_high21_reg[k], turn_low21_reg[k]);
       end
     end
   endgenerate
@@ -194,7 +239,7 @@ module tg_tr_determinant #(
   always @(posedge gclk) begin
     sum_tone20_reg <= smoothed[0];
     sum_tone21_reg <= sum_tone20_reg;
-    square22_reg <= product21_reg[16];
+    square22_reg <= square21_reg;
     negative22_reg <= sum_tone21_reg[TONE_W-1];
     q_re23_reg <= widen(q_re22_reg[0]) - widen(q_re22_reg[1]) - widen(q_re22_reg[2]) - widen(q_re22_reg[3]);
     q_im23_reg <= widen(q_im22_reg[0]) - widen(q_im22_reg[1]) - widen(q_im22_reg[2]) - widen(q_im22_reg[3]);

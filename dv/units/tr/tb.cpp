@@ -738,7 +738,7 @@ void test_ppm(Vtg_tr* dut, const std::vector<Vec>& rec, const char* name, double
   char text[160];
   std::snprintf(text, sizeof text,
                 ", %ld pairs held at the end, fill bound %d, lock at cycle %ld, freq %d, timing error %.3f sample RMS",
-                held, bound, st.lock_cycle, int(int32_t(dut->tr_freq)), jitter);
+                held, bound, st.lock_cycle, int(int32_t(int16_t(dut->tr_freq))), jitter);
   report(std::string("ppm_") + name, ok, stats_text(st, h, model) + text);
 }
 
@@ -753,7 +753,7 @@ void test_noise(Vtg_tr* dut, const std::vector<Vec>& rec) {
   int32_t freq_worst = 0;
   long worst_vector = 0;
   auto hook = [&](long, long v, Controls&) {
-    int32_t freq = int32_t(h.dut->tr_freq);
+    int32_t freq = int32_t(int16_t(h.dut->tr_freq));
     if (std::abs(freq) > std::abs(freq_worst)) {
       freq_worst = freq;
       worst_vector = v;
@@ -761,7 +761,7 @@ void test_noise(Vtg_tr* dut, const std::vector<Vec>& rec) {
   };
   RunStats st = run(h, model, rec, 22000, ctl, 0.0, 51, hook);
   double jitter = timing_error(model, 200.0, 0.23);
-  int32_t freq = int32_t(dut->tr_freq);
+  int32_t freq = int32_t(int16_t(dut->tr_freq));
   bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && dut->tr_lock &&
             std::abs(freq_worst) < 16000 && jitter < 0.2;
   char text[240];
@@ -876,14 +876,14 @@ void test_lock_loss_freewheel(Vtg_tr* dut, const std::vector<Vec>& rec) {
   auto hook = [&](long c, long v, Controls& c2) {
     c2.freewheel = (v >= 5000 && v < 6000);
     if (v == 4999) locked_before = h.dut->tr_lock;
-    if (v == 5002) freq_at_fw = int32_t(h.dut->tr_freq);
-    if (v > 5030 && v < 6000 && int32_t(h.dut->tr_freq) != freq_at_fw) freq_held = false;
+    if (v == 5002) freq_at_fw = int32_t(int16_t(h.dut->tr_freq));
+    if (v > 5030 && v < 6000 && int32_t(int16_t(h.dut->tr_freq)) != freq_at_fw) freq_held = false;
     if (v > 9000 && !lost && !h.dut->tr_lock) {
       lost = true;
       loss_cycle = c;
-      freq_at_loss = int32_t(h.dut->tr_freq);
+      freq_at_loss = int32_t(int16_t(h.dut->tr_freq));
     }
-    if (lost && v < 11000 && loss_cycle >= 0 && c > loss_cycle + 2 && int32_t(h.dut->tr_freq) != freq_at_loss)
+    if (lost && v < 11000 && loss_cycle >= 0 && c > loss_cycle + 2 && int32_t(int16_t(h.dut->tr_freq)) != freq_at_loss)
       freq_held_loss = false;
     if (v > 11000 && lost && h.dut->tr_lock) relocked = true;
   };
@@ -971,9 +971,9 @@ void test_los_phase(Vtg_tr* dut, const std::vector<Vec>& rec, double delay, cons
     c2.freewheel = v >= dead_from - 10 && v < dead_to + span;
     if (v == dead_from - 11) {
       locked_before = h.dut->tr_lock;
-      freq_before = int32_t(h.dut->tr_freq);
+      freq_before = int32_t(int16_t(h.dut->tr_freq));
     }
-    if (v == dead_from + 10) freq_held = int32_t(h.dut->tr_freq);
+    if (v == dead_from + 10) freq_held = int32_t(int16_t(h.dut->tr_freq));
     if (v == dead_from) marks[0] = model.position.size();
     if (v == dead_from + span) marks[1] = model.position.size();
     if (v == dead_to) marks[2] = model.position.size();
