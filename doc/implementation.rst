@@ -70,16 +70,15 @@ part and 100 ps of wires end.
      - 150 ps after 700 ps
      - 975 ps
      - 950 ps
-   * - ``seq_fine_en`` through tg_foe to ``fine_lock`` (tg_seq, tg_csr) and ``out_suspect``
-       (tg_cpr)
+   * - ``seq_fine_en`` through tg_foe to ``fine_lock`` (tg_csr) and ``out_suspect`` (tg_cpr)
      - 150 ps after 700 ps
      - 975 ps
      - 950 ps
    * - the lock inputs through tg_seq's output gate to ``out_enable`` and ``lock_down`` of
-       tg_demap, from the fine lock at 950 ps
-     - 120 ps after 950 ps
-     - 755 ps
-     - 1,170 ps
+       tg_demap
+     - 170 ps after 700 ps
+     - 955 ps
+     - 970 ps
 
 The minimum delays are not split. Hold between units depends on the skew between the clock trees
 of units that are laid out apart, which only a layout of tg_top can give, so these budgets do not

@@ -82,7 +82,7 @@ if {[has_port cfg_cpr_window]} {
   pass_through {} {in_suspect} $unit_input_max $fine_share
 }
 pass_through {} {foe_fine_lock} $unit_input_max $fine_share
-pass_through {out_enable lock_down} {out_enable lock_down} $unit_input_max 120.0
+pass_through {out_enable lock_down} {out_enable lock_down} $unit_input_max 170.0
 
 # tg_csr decodes the coefficient write from the APB inputs and gates it with tg_cdc's own
 # swap_pending, the latest input on the way. The address and data pass tg_csr as wires from paddr
