@@ -192,11 +192,12 @@ a longer period than the SDC's.
      - the block cycle of the accumulators (``tag_reg``) to an output register of tg_cdc_acc
        (``u_pol_x.g_acc[51].u_acc.out_data``)
    * - tg_tr
-     - 196,785
-     - 36,970
-     - -50
-     - a product of the determinant detector ``u_determinant.product21_reg`` to
-       ``u_determinant.q_im22_reg``
+     - 195,935
+     - 37,080
+     - -104
+     - ``u_repack.fill_reg`` to the output ``repack_fill`` (see "Paths between units"). Every
+       path inside the unit meets, the latest with 11 ps to spare, in the Farrow
+       (``b85_5_reg`` to ``n85_6_reg``)
    * - tg_mimo
      - 782,567
      - 97,113
@@ -209,10 +210,10 @@ a longer period than the SDC's.
      - +4
      - window sum ``acc_reg`` within itself
    * - tg_foe
-     - 70,334
-     - 10,144
-     - -156
-     - ``in_valid`` (input) to the phase register ``phase_reg`` (see "Paths between units")
+     - 70,078
+     - 10,157
+     - +7
+     - ``seq_fine_en`` (input) to the output ``out_suspect``, a path that crosses the unit
    * - tg_cpr
      - 307,483
      - 63,106
@@ -225,15 +226,16 @@ a longer period than the SDC's.
      - the X offset ``u_lock.offset_x_reg`` to a count of the Y hunt table
        (``u_lock.u_table_y.entry_count_reg``)
    * - tg_demap
-     - 32,856
-     - 7,084
-     - -17
-     - the monitor's log2 ``u_mon.u_log_e.log_reg`` to ``u_mon.evm_reg``
+     - 29,781
+     - 7,139
+     - +8
+     - the monitor's ``u_mon.second_3_reg`` to the log2 of the variance
+       (``u_mon.u_log_var.fraction_reg``)
    * - tg_seq
-     - 600
-     - 70
-     - 0
-     - ``state_reg`` to the output ``frm_hunt_en``
+     - 644
+     - 79
+     - +2
+     - ``los`` (input) to the output ``out_enable``, the output gate
    * - tg_csr
      - 14,713
      - 3,845
@@ -247,9 +249,9 @@ Each unit run times its own part of every path between units against the budgets
 paths that miss their budget at ``NS = 8`` are listed below, each in the unit that holds it. The
 paths that cross a unit on purpose meet their shares: tg_csr's coefficient write enable by
 12 ps and its coefficient data from ``pwdata`` with 0 ps to spare, tg_seq's output gate by 2 ps
-(``fine_lock`` to ``out_enable``), tg_demap's ``lock_down`` to ``m_axis_tuser`` by 13 ps and
-tg_foe's ``seq_fine_en`` to ``out_suspect`` by 11 ps. The decoded commands of tg_seq meet the
-output budget with 0 ps to spare.
+(``los`` to ``out_enable``), tg_demap's ``lock_down`` to ``m_axis_tuser`` by 190 ps and
+tg_foe's ``seq_fine_en`` to ``out_suspect`` by 7 ps. The decoded commands of tg_seq meet the
+output budget with 65 ps to spare.
 
 .. list-table:: Unit ports that miss their budget at NS = 8 (``make synth-unit``)
    :header-rows: 1
@@ -270,26 +272,27 @@ output budget with 0 ps to spare.
      - -215
      - the output is the OR of the changes of all saturation toggles, formed after their
        registers
-   * - tg_foe
-     - ``in_valid`` to ``phase_reg``
-     - -156
-     - the enable of the phase accumulator, which synthesis builds into the carry chain of its
-       sum
    * - tg_cpr
      - ``lock_reg`` to ``out_suspect``, and plain register outputs such as ``out_x_data``
      - -77, -37
      - a register behind tg_cpr's clock gate and the OR with the delayed suspect flag
    * - tg_tr
-     - ``u_repack.fill_reg`` to ``repack_fill``, ``freq_reg`` to ``tr_freq``
-     - -48, -47
-     - plain register outputs, whose clock tree the estimate charges more than the 600 ps allow
+     - ``u_repack.fill_reg`` to ``repack_fill``, ``lock_reg`` to ``tr_lock``, ``freq_reg`` to
+       ``tr_freq``
+     - -104, -46, -23
+     - plain register outputs, whose clock tree the estimate charges more than the 600 ps allow.
+       Synthesis also shares ``fill_reg`` with the re-packer's read base, so it drives 49 inputs
+       inside the unit besides the port. Runs of nearly the same RTL gave -20 to -104 ps for
+       ``repack_fill``
 
 The pre-rotator missed by 90 ps on the same path as tg_foe, from ``in_valid`` to ``phase_reg``.
 Its sum is now a kept net, so the enable only selects the register's next value, and the unit's
-latest path is a lane product inside it (-21 ps, see its row above). tg_foe has the same
-structure and has not been changed. The register outputs of tg_tr and tg_cpr miss because the
-estimate charges their clock trees, 450 to 480 ps deep behind the clock gates, to the output
-budget, which no change to the logic shortens. The budgets of all other unit ports are met.
+latest path is a lane product inside it (-21 ps, see its row above). tg_foe missed by 156 ps on
+that path. Its loop registers, the phase among them, now sit behind a clock gate of their own
+whose enable is ``in_valid`` or reset, so ``in_valid`` no longer enters their logic. The register
+outputs of tg_tr and tg_cpr miss because the estimate charges their clock trees, 450 to 480 ps
+deep behind the clock gates, to the output budget, which no change to the logic shortens. The
+budgets of all other unit ports are met.
 
 ``make between-units`` times the same paths end to end in tg_top, synthesized flat at
 ``NS = 8`` (2,025,464 cells, 311,264 of them registers, the worst path of the whole missing by
@@ -588,7 +591,7 @@ Full size under the present budgets
 
 The units that the paths crossing a unit on purpose run through, and the pre-rotator, were
 synthesized again alone at ``NS = 128`` with the present port budgets
-(``make synth-block DESIGN=<unit>``, three threads). The others were not.
+(``make synth-block DESIGN=<unit>``, three threads, four for tg_demap and tg_seq). The others were not.
 
 .. list-table:: Stages at NS = 128 under the present budgets
    :header-rows: 1
@@ -601,11 +604,11 @@ synthesized again alone at ``NS = 128`` with the present port budgets
      - Wall time
      - Peak memory
    * - tg_seq
-     - 600
-     - 70
-     - 0
-     - ``state_reg`` to the output ``frm_hunt_en``
-     - 0:01
+     - 644
+     - 79
+     - +2
+     - ``los`` (input) to the output ``out_enable``, the output gate
+     - 0:02
      - 0.1 GB
    * - tg_csr
      - 15,348
@@ -615,13 +618,13 @@ synthesized again alone at ``NS = 128`` with the present port budgets
      - 0:02
      - 0.1 GB
    * - tg_demap
-     - 283,771
-     - 40,974
-     - -80
-     - ``out_enable`` to the FIFO count ``u_fifo.used_reg``, the end of the output gate's path
-       from tg_foe through tg_seq
-     - 0:37
-     - 0.6 GB
+     - 285,957
+     - 40,568
+     - +22
+     - the monitor's ``u_mon.second_3_reg`` to the log2 of the variance
+       (``u_mon.u_log_var.fraction_reg``)
+     - 0:34
+     - 0.7 GB
    * - tg_foe_prerotator
      - 685,225
      - 63,142
@@ -639,15 +642,12 @@ synthesized again alone at ``NS = 128`` with the present port budgets
      - 6:19
      - 6.2 GB
 
-At full size the output gate's path does not fit. tg_demap needs about 80 ps more than the
-1,170 ps at which it starts ``out_enable``, from the decision to write or close a block to the
-count of its output FIFO. The path starts at ``seq_fine_en`` in tg_seq and crosses tg_foe
-(``fine_lock``) and tg_seq (``out_enable``) without a register. ``seq_fine_en`` is constant
-while tg_seq is in TRACK, so the part of the path through tg_foe can never change ``out_enable``,
-but each unit's budget cannot tell that part from the one that starts at tg_foe's lock register.
-Giving tg_seq the lock register of tg_foe without the gate, to be gated with tg_seq's own
-``fine_on_reg``, would start the path at 700 ps and give tg_demap 250 ps more. That changes the
-ports of tg_foe, tg_seq and tg_csr and has not been done.
+The output gate's path into tg_demap starts at registers. tg_seq takes tg_foe's lock register
+without its gate (``fine_loop_lock``) and gates it with its own ``fine_on_reg``, the register
+behind ``seq_fine_en``, so ``out_enable`` reaches tg_demap at 970 ps, where it came at 1,170 ps
+through tg_foe's gate and missed by 80 ps. tg_demap's bit error counts then missed by 54 ps from
+``in_x_data`` to ``header_errors_reg``, and their group sums now take a register stage of their
+own.
 
 Paths that miss at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1031,13 +1031,6 @@ every unit input. The figures under the present budgets are in "Synthesis of the
      - Start and end
      - Slack (ps)
      - Logic on the path
-   * - tg_foe
-     - ``cfg_fine_shift[3]`` (input) to ``fine_reg[22]``
-     - -229
-     - the loop's rounding bit and step shift by ``s``, the 25-bit fine sum and its clamp.
-       Layout meets the unit with 18.4 ps to spare at the slow corner, so only the estimate
-       misses. Registering ``cfg_fine_shift`` would give the path room and delay a new ``s`` by
-       one cycle, which the specification and model of tg_foe would have to follow.
    * - tg_tr
      - ``u_determinant.smooth_prev_reg[0][10]`` to ``u_determinant.high20_reg[3][22]``
      - -144

@@ -312,9 +312,10 @@ mcheck-srcmon          independent and identical sources, a partial lag         
 mcheck-foe             QPSK and 16QAM with pilots, bubbles, holds, a coarse rerun,  pass
                        a restart, bubbles of the pre-rotator's input, an estimate
                        below Rs/64 that starts the fine term, a fine term above
-                       Rs/64 that the word takes over, the first fine vector on
-                       live symbols, and the coarse word in every cycle (loads,
-                       estimator hold, transfers)
+                       Rs/64 that the word takes over, the loop shift stepped
+                       every 7 cycles under a running loop, the first fine vector
+                       on live symbols, the coarse word in every cycle (loads,
+                       estimator hold, transfers) and both lock outputs
 mcheck-foe_prerotator  words across the whole range and at its limits, bubbles,     pass
                        suspect vectors, full-scale inputs, restarts and a reset in
                        traffic
@@ -342,7 +343,7 @@ quadrant, the four after it change at most once and its alignment check trusts t
 hunt checks the pilot before the header, its hunt table takes the best-scoring alignment of a vector and decides
 ``3 + log2(4 NSYM)`` steps after the vector, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
 ``fine_lock``, and ``CD_INJECT`` inverts the stored parity of the next accepted coefficient
-write. mcheck-frm (39 checks) and mcheck-foe (24 checks) pass against the designs of those
+write. mcheck-frm (39 checks) and mcheck-foe (28 checks) pass against the designs of those
 documents with seed 1 at NS = 8, and mcheck-frm (47 checks) with seed 2 at NS = 16.
 
 The tg_foe document leaves two points to the reader, which the model settles as follows. The
