@@ -295,12 +295,12 @@ deep behind the clock gates, to the output budget, which no change to the logic 
 budgets of all other unit ports are met.
 
 ``make between-units`` times the same paths end to end in tg_top, synthesized flat at
-``NS = 8`` (2,025,464 cells, 311,264 of them registers, the worst path of the whole missing by
-73 ps by the estimate, in tg_mimo from ``u_centroid.step_reg`` to ``u_grad.block_sum_reg``). The
-synthesis and the reports took 22:55 of wall time with three threads and 7.5 GB. The table gives
-the worst endpoint in each unit that starts at a register of another unit. These figures come
-from the static timing of the netlist, which buffers no large fan-out and is therefore more
-pessimistic than the estimate.
+``NS = 8`` (2,034,095 cells, 312,133 of them registers, the worst path of the whole missing by
+1 ps by the estimate, in tg_mimo from ``u_centroid.step_reg`` to ``u_grad.block_sum_reg``). The
+synthesis and the reports took 35:13 of wall time with three threads, at a machine load of 25 to
+33, and 8.1 GB. The table gives the worst endpoint in each unit that starts at a register of
+another unit. These figures come from the static timing of the netlist, which buffers no large
+fan-out and is therefore more pessimistic than the estimate.
 
 .. list-table:: Worst path into each unit in the flat tg_top at NS = 8 (``make between-units``)
    :header-rows: 1
@@ -308,47 +308,46 @@ pessimistic than the estimate.
    * - Into
      - From
      - Slack (ps)
-   * - tg_foe (``fine_reg``)
-     - tg_csr, the active copy of ``foe_cfg_fine_shift``
-     - -333
    * - tg_mimo (``u_grad.weight_prod_reg``)
      - tg_srcmon, ``corr_reg``
-     - -0.4
+     - +22
    * - tg_ingress (``dc_reg``)
      - tg_csr, an active configuration copy
-     - +2
-   * - tg_frm
-     - tg_cpr, ``out_valid_reg``
-     - +307
+     - +111
+   * - tg_tr (``u_determinant.smoothed_reg``)
+     - tg_seq, ``state_reg``
+     - +236
+   * - tg_foe (``error_avg_reg``)
+     - tg_seq, ``state_reg``
+     - +245
    * - tg_demap (output FIFO)
      - tg_seq, ``state_reg``
-     - +349
-   * - tg_tr
+     - +351
+   * - tg_frm
      - tg_seq, ``state_reg``
-     - +385
+     - +523
    * - tg_cpr
      - tg_csr, an active configuration copy
-     - +535
+     - +590
    * - tg_seq
-     - tg_ingress, ``los_reg``
-     - +595
+     - tg_tr, ``lock_reg``
+     - +674
    * - tg_cdc (coefficient bank)
      - tg_csr, ``captured_reg`` through the coefficient write
-     - +613
+     - +872
    * - tg_srcmon
      - tg_csr, ``quiet_reg``
-     - +862
+     - +972
    * - tg_prerotator
      - tg_seq, ``state_reg``
-     - +1,219
+     - +984
    * - tg_csr
      - tg_foe, ``fine_reg``
-     - +1,326
+     - +1,358
 
-The two misses are the paths that the unit runs report in tg_foe and tg_mimo. The tg_foe path
-is the step of the fine estimator, rounded and shifted by ``cfg_fine_shift`` and added to the
-fine term in one cycle. Its unit layout under the earlier budget met it with 18.4 ps to spare,
-so the flat figure, without repair, may overstate it. The target fails on both.
+No path between units misses, and the target passes. tg_foe registers ``cfg_fine_shift`` as it
+enters the unit, so tg_csr's active copy reaches only that register and not the fine step's
+shifter.
 
 The pre-rotator (``tg_foe_prerotator``) sits in tg_top between tg_ingress and tg_cdc and is
 synthesized on its own, as its row above shows. At NS = 128 with the kept phase sum and the
