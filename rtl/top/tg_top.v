@@ -131,7 +131,7 @@ module tg_top #(
   wire                                 tr_repack_overflow;
   wire                                 tr_repack_underflow;
   wire [                          8:0] tr_repack_fill;
-  wire [                         31:0] tr_freq;
+  wire [                         15:0] tr_freq;
   wire                                 mimo_lock;
   wire signed [                   7:0] mimo_centroid;
   wire                                 mimo_tap_saturated;
@@ -140,6 +140,7 @@ module tg_top #(
   wire [     `TG_SRC_LAGS*2*16-1:0]    mucma_corr;
   wire                                 foe_coarse_done;
   wire                                 foe_fine_lock;
+  wire                                 foe_fine_loop_lock;
   wire                                 foe_disagree;
   wire [                         31:0] foe_freq;
   wire                                 cpr_lock;
@@ -391,6 +392,7 @@ module tg_top #(
       .out_y_data         (foe_y_data),
       .coarse_done        (foe_coarse_done),
       .fine_lock          (foe_fine_lock),
+      .fine_loop_lock     (foe_fine_loop_lock),
       .disagree           (foe_disagree),
       .foe_freq           (foe_freq)
   );
@@ -491,7 +493,7 @@ module tg_top #(
       .mimo_lock         (mimo_lock),
       .src_ok            (src_ok),
       .coarse_done       (foe_coarse_done),
-      .fine_lock         (foe_fine_lock),
+      .fine_lock         (foe_fine_loop_lock),
       .disagree          (foe_disagree),
       .cpr_lock          (cpr_lock),
       .frm_lock          (frm_lock),
@@ -591,7 +593,7 @@ module tg_top #(
       .tr_repack_overflow       (tr_repack_overflow),
       .tr_repack_underflow      (tr_repack_underflow),
       .tr_repack_fill           (tr_repack_fill),
-      .tr_freq                  (tr_freq),
+      .tr_freq                  ({{16{tr_freq[15]}}, tr_freq}),
       .mimo_lock                (mimo_lock),
       .mimo_centroid            (mimo_centroid),
       .mimo_tap_saturated       (mimo_tap_saturated),
