@@ -1267,6 +1267,9 @@ pmd                first-order PMD on the sampled field: the fast principal stat
                    symbols (``dgd_symbols``) and the PDL of the slow state (``pdl_db``)
 payload_force      the payload bits of one data symbol position set in every superframe, given
                    by polarization, block, data symbol (-1 is the last) and bits
+pol_seed           seed of the random polarization state alone, so that cases run with one
+                   seed still differ in their state. The power of sent X left in received X
+                   (``x_to_x_power``, ``|M11|^2`` of the two rotations) goes to ``channel.json``
 ================== ==========================================================================
 
 The ``pmd`` element works in the receiver's basis, unlike the static rotation ahead of ``dgd_ps``.
@@ -1315,6 +1318,11 @@ qam16_state_*       16QAM 17 dB operating, 0 ppm, +1.5 GHz, a fixed   BER, monit
                     degrees, 60 degrees)
 qpsk_state_45       QPSK 12 dB operating, 0 ppm, linear at 45         BER, monitors                          Q 0.5 dB
                     degrees
+qam16_drawn_*       16QAM 17 dB operating, eight offsets from -4.6   BER, monitors                          Q 0.5 dB
+                    to +4.8 GHz, three with +80, -80 and +60 ppm,
+                    each in a random state of its own (``pol_seed``)
+                    with ``|M11|^2`` from 0.005 to 1, three of them
+                    at 0.43 to 0.54
 edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
                     ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
                     (fine loop alone)

@@ -47,7 +47,11 @@ DEFAULTS = {
     "mode_switch": [],
     "cd_alt_ps_nm": None,
     "pmd": None,
+    "pol_seed": None,
 }
+
+# A case's own polarization draw ("pol_seed") comes from a stream apart from the run seed's
+POL_STREAM = 2
 
 
 def cd_phase(freq, cd_ps_nm):
@@ -366,8 +370,9 @@ def generate(channel, out_dir):
     spectra = [np.fft.fft(component) for component in field]
     dispersion = np.exp(1j * cd_phase(freq, float(channel["cd_ps_nm"])))
     if channel["rotation"] == "random":
-        rotation_in = haar_unitary(rng)
-        rotation_out = haar_unitary(rng)
+        draw = rng if channel["pol_seed"] is None else np.random.default_rng((int(channel["pol_seed"]), POL_STREAM))
+        rotation_in = haar_unitary(draw)
+        rotation_out = haar_unitary(draw)
     else:
         rotation_in = rotation(float(channel["rotation_deg"]), float(channel["rotation_phase_deg"]))
         rotation_out = np.eye(2, dtype=complex)
@@ -440,6 +445,7 @@ def generate(channel, out_dir):
         "first_superframe": superframe_first,
         "rotation_in": [[str(value) for value in row] for row in rotation_in],
         "rotation_out": [[str(value) for value in row] for row in rotation_out],
+        "x_to_x_power": float(np.abs((rotation_out @ rotation_in)[0, 0]) ** 2),
         "clip_fraction": float(np.mean(np.abs(np.concatenate([code.astype(int) for code in codes])) >= 127)),
     })
     with open(os.path.join(out_dir, "channel.json"), "w") as handle:

@@ -229,6 +229,25 @@ for name, sweep in SWEEP.items():
     for mhz in (-5000, -2500, 0, 2500, 5000):
         label = f"{'m' if mhz < 0 else 'p'}{abs(mhz)}" if mhz else "0"
         CASES[f"freq_{name}_{label}"] = dict(sweep, freq_offset_hz=mhz * 1e6, bench="link_operating", model=True)
+# DP-16QAM at the operating point, each case in a polarization state of its own that the generator
+# draws from the case's pol_seed. The seeds were picked for a spread of the power of sent X left in
+# received X (|M11|^2, given below and written to channel.json), three of them near an even split.
+DRAWN_QAM16 = [
+    # offset in MHz, clock offset in ppm, pol_seed, |M11|^2
+    (-4600, 0.0, 3, 0.005),
+    (-3300, 80.0, 17, 0.425),
+    (-1900, 0.0, 9, 0.677),
+    (-600, 0.0, 2, 0.493),
+    (800, -80.0, 5, 0.280),
+    (2200, 0.0, 15, 0.544),
+    (3600, 60.0, 4, 0.851),
+    (4800, 0.0, 1, 1.000),
+]
+for mhz, ppm, pol_seed, _ in DRAWN_QAM16:
+    label = f"{'m' if mhz < 0 else 'p'}{abs(mhz):04d}"
+    CASES[f"qam16_drawn_{label}"] = dict(SWEEP["qam16"], freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
+                                         bench="link_operating")
+
 # Acceptance cases. Per-run choices (offsets, clock, the sweep point) come from accept_runs.tsv,
 # which dv/accept/draw.py writes. At NS = 8 every bound and event keeps its length in symbols, so
 # the NS = 8 stimulus of the acquisition and sweep runs covers only the lock times seen so far and
