@@ -1323,6 +1323,10 @@ qam16_drawn_*       16QAM 17 dB operating, eight offsets from -4.6   BER, monito
                     each in a random state of its own (``pol_seed``)
                     with ``|M11|^2`` from 0.005 to 1, three of them
                     at 0.43 to 0.54
+qam16_drawn_26db_*  the same at 26 dB, -1.2 and +3.1 GHz, 0 ppm,       BER, monitors                          Q 0.5 dB
+                    ``|M11|^2`` 0.48 and 0.53
+qpsk_drawn_*        QPSK 12 dB operating, -3.8 GHz at -60 ppm and     BER, monitors                          Q 0.5 dB
+                    +2.6 GHz at 0 ppm, ``|M11|^2`` 0.47 and 0.49
 edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
                     ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
                     (fine loop alone)

@@ -243,10 +243,16 @@ DRAWN_QAM16 = [
     (3600, 60.0, 4, 0.851),
     (4800, 0.0, 1, 1.000),
 ]
-for mhz, ppm, pol_seed, _ in DRAWN_QAM16:
-    label = f"{'m' if mhz < 0 else 'p'}{abs(mhz):04d}"
-    CASES[f"qam16_drawn_{label}"] = dict(SWEEP["qam16"], freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
-                                         bench="link_operating")
+# The same at 26 dB and in DP-QPSK at 12 dB, each in two states near the even split
+DRAWN_QAM16_26DB = [(-1200, 0.0, 41, 0.484), (3100, 0.0, 60, 0.527)]
+DRAWN_QPSK = [(-3800, -60.0, 58, 0.472), (2600, 0.0, 83, 0.485)]
+for prefix, sweep, draws in (("qam16_drawn", SWEEP["qam16"], DRAWN_QAM16),
+                             ("qam16_drawn_26db", dict(SWEEP["qam16"], snr_db=26.0), DRAWN_QAM16_26DB),
+                             ("qpsk_drawn", SWEEP["qpsk"], DRAWN_QPSK)):
+    for mhz, ppm, pol_seed, _ in draws:
+        label = f"{'m' if mhz < 0 else 'p'}{abs(mhz):04d}"
+        CASES[f"{prefix}_{label}"] = dict(sweep, freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
+                                          bench="link_operating")
 
 # Acceptance cases. Per-run choices (offsets, clock, the sweep point) come from accept_runs.tsv,
 # which dv/accept/draw.py writes. At NS = 8 every bound and event keeps its length in symbols, so
