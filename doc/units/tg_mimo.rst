@@ -523,14 +523,11 @@ clear the lock. ``mimo_lock`` also sets the acquisition gear of the fixed
 step (see the adaptation above).
 
 The smallest phase is left out because of the pilots. At NS = 8 they fill one lane of every
-block, and on the pilot lane the ring error stays small even on a mixed output. With one average
-over all blocks and the lane stepped in every state, the pilots lowered ``M`` by about a fifth
-during acquisition, and 16QAM then locked on outputs that were not yet separated.
-``qam16_operating_pos`` timed out in FINE on every cold attempt and ``qam16_operating_neg`` and
-``qam16_state_circular`` tracked 0.5 to 0.8 dB below the model
-(``make top-test NS=8 TEST=<case> SEED=1``). Leaving out the smallest phase keeps the decision on
-the data lanes. At NS = 16 and above the pilots are a smaller part of each phase, and the rule
-costs little there because a converged output gives four phases of nearly equal error.
+block, and on the pilot lane the ring error stays small even on a mixed output, so an average over
+all lanes reads low before the sources are separated and lets 16QAM lock too early. At NS = 16
+and above the pilots are a smaller part of each phase, and the rule costs little there because a
+converged output gives four phases of nearly equal error. The double-precision model uses the
+same rule.
 
 The first lock after a restart of the taps must come early. An acquisition count ``a`` (14 bits)
 and an acquired flag are cleared by a reset, in every cycle with ``seq_taps_reset`` high and by

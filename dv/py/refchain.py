@@ -565,6 +565,7 @@ class Mimo:
         self.acquired_before = {}
         self.settled_before = {}
         self.metric = LOCK_MAX
+        self.phase_metric = [LOCK_MAX] * LANE_STRIDE
         self.locked = False
         self.acquired = False
         self.settled = False
@@ -674,8 +675,8 @@ class Mimo:
                 key = number // self.period
                 self.totals[key] = self.totals.get(key, 0) + value
 
-        # Lock metric with its hysteresis per block, the first lock within the window, and the gear
-        # on the lock from before the block
+        # Lock metric per lane phase with its hysteresis on the three largest, the first lock within
+        # the window, and the gear on the lock from before the block
         scale = LOCK_SCALE_RDE if self.qam else LOCK_SCALE_CMA
         for number, value in zip(relative.tolist(), np.mean(error ** 2, axis=(0, 2)).tolist()):
             settles = self.locked and (self.gear == 0 or self.shift <= self.floor or not self.qam)
@@ -683,8 +684,11 @@ class Mimo:
             may_lock = self.acquired or number < LOCK_WINDOW
             self.acquired = self.acquired or self.locked
             self.settled = self.settled or settles
-            self.locked = (self.metric < LOCK_THRESHOLD and may_lock) or (self.locked and self.metric < LOCK_RELEASE)
-            self.metric += self.average * (min(LOCK_MAX, scale * value) - self.metric)
+            total = sum(self.phase_metric) - min(self.phase_metric)
+            self.locked = (total < 3 * LOCK_THRESHOLD and may_lock) or (self.locked and total < 3 * LOCK_RELEASE)
+            phase = number % LANE_STRIDE
+            self.phase_metric[phase] += LANE_STRIDE * self.average * (min(LOCK_MAX, scale * value) - self.phase_metric[phase])
+            self.metric = total / 3
 
         # Updates whose blocks are complete wait for the loop delay
         last = relative[-1]

@@ -3,9 +3,9 @@
 // Quadrant correction on aligned blocks. Each block is held for four steps, so the known lane-0
 // symbols of the block before it, its own and the four after it are all at hand. A data block
 // leaves rotated by its own offset and is clean only when the offsets from the block before it
-// to the second one after it agree and the offsets after it change at most once. The pairs of neighboring offsets over the last
-// eight blocks show whether the frame is still aligned, and most of them differing in both
-// polarizations drops the lock.
+// to the second one after it agree and the offsets after it change at most once. The pairs of
+// neighboring offsets over the last eight blocks show whether the frame is still aligned, and
+// most of them differing in both polarizations drops the lock.
 module tg_frm_pilot #(
     parameter NS = 128
 ) (
