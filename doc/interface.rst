@@ -637,6 +637,12 @@ keeps the old value until its own next boundary, and a setting that its specific
 only change while the unit is idle (for example ``cfg_coarse_avg_log2`` of tg_foe) should be
 committed while ``ENABLE`` is 0.
 
+A commit that changes ``MODE`` on a running link drops the output for 2,047 cycles, because the
+blocks in the chain at that moment were sent in the old format. The superframe open at the commit
+is closed with ``tlast`` and ``tuser``, and the beats that follow belong to the new format. The
+transmitter should change format at the same symbol, within a few superframes, because any
+superframe that still arrives in the old format after the flush is decided in the new one.
+
 Unit configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -196,6 +196,15 @@ block starts a new superframe and block 63 returns to WAIT. A header in WAIT or 
 RUN if ``out_enable`` is high and stays in or moves to WAIT otherwise. Data beats enter the FIFO
 only while ``out_enable`` is high.
 
+A change of ``cfg_mode`` closes the write side for the next 2,047 cycles, as if ``out_enable`` were
+low. ``MODE`` switches every unit of the chain at the same commit, so the blocks already on their
+way from the ADC lanes were received in the old format and would be decided in the new one. The
+latency of the chain in cycles is largest at NS = 8, where the last superframe of the old format
+reaches the write about 450 cycles after the commit (``make top-test NS=8 TEST=mode_change
+ARGS=+strict_commit``), so 2,047 cycles leave a wide margin at every NS. The superframe open at the
+commit is closed, its remaining blocks are dropped and counted in ``drop``, and the first full
+superframe after the flush leaves in the new format.
+
 Suspect flag
 ~~~~~~~~~~~~
 

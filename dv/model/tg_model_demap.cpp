@@ -73,7 +73,8 @@ int db_fixed(uint64_t numerator, uint64_t denominator) {
   return static_cast<int>(saturate(floor_shift(difference * 3083 + 512, 10), 16));
 }
 
-DemapModel::DemapModel(int ns, const DemapConfig& config) : nsym_(ns / 2), config_(config) {
+DemapModel::DemapModel(int ns, const DemapConfig& config)
+    : nsym_(ns / 2), config_(config), mode_seen_(config.mode) {
   pipe_.assign(3, Pending{});
 }
 
@@ -240,7 +241,7 @@ DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
       close_superframe();
       reopen_close_ = false;
     }
-    write_stage(stage, in.out_enable, drop);
+    write_stage(stage, in.out_enable && flush_ == 0, drop);
     if (drop) ++drops_;
     out.drop = drop;
 
@@ -286,6 +287,13 @@ DemapCycleOutput DemapModel::cycle(const DemapCycleInput& in) {
       }
     }
   }
+
+  if (config_.mode != mode_seen_) {
+    flush_ = kFlushCycles;
+  } else if (flush_) {
+    --flush_;
+  }
+  mode_seen_ = config_.mode;
 
   while (!monitor_events_.empty() && monitor_events_.front().cycle < cycle_) monitor_events_.pop_front();
   if (!monitor_events_.empty() && monitor_events_.front().cycle == cycle_) {

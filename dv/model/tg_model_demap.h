@@ -131,6 +131,11 @@ class DemapModel {
   long drops_ = 0;
   long closes_ = 0;
 
+  // Format change: the write side stays closed for kFlushCycles after the mode changes
+  static constexpr int kFlushCycles = 2047;
+  Mode mode_seen_;
+  int flush_ = 0;
+
   void write_stage(const Pending& p, bool out_enable, bool& drop);
   void close_superframe();
   void accumulate(const DemapBlock& block);

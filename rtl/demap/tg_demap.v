@@ -170,6 +170,36 @@ module tg_demap #(
   wire block_data = block_valid && !header_pipe_reg[2];
   wire block_last = last_pipe_reg[2];
 
+  // Format change
+  // A MODE commit switches every unit at once, so the blocks already in the chain were received
+  // in the old format and would be demapped in the new one. The write side stays closed for
+  // FLUSH_CYCLES after a change, longer than the chain's latency at every NS, so they are dropped.
+  localparam FLUSH_W = 11;
+  localparam [FLUSH_W-1:0] FLUSH_CYCLES = {FLUSH_W{1'b1}};
+
+  reg               mode_seen_reg;
+  reg [FLUSH_W-1:0] flush_reg;
+  reg               flush_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_seen_reg  <= cfg_mode;
+      flush_reg      <= {FLUSH_W{1'b0}};
+      flush_idle_reg <= 1'b1;
+    end else begin
+      mode_seen_reg <= cfg_mode;
+      if (cfg_mode != mode_seen_reg) begin
+        flush_reg      <= FLUSH_CYCLES;
+        flush_idle_reg <= 1'b0;
+      end else if (flush_reg != {FLUSH_W{1'b0}}) begin
+        flush_reg      <= flush_reg - 1'b1;
+        flush_idle_reg <= (flush_reg == {{(FLUSH_W - 1) {1'b0}}, 1'b1});
+      end
+    end
+  end
+
+  wire write_enable = out_enable && flush_idle_reg;
+
   // Superframe state
   reg [1:0] state_reg;
   reg written_reg;
@@ -197,8 +227,8 @@ module tg_demap #(
         if (block_header) begin
           write_close  = written_reg;
           written_next = 1'b0;
-          state_next   = out_enable ? STATE_RUN : STATE_WAIT;
-        end else if (!out_enable) begin
+          state_next   = write_enable ? STATE_RUN : STATE_WAIT;
+        end else if (!write_enable) begin
           write_close  = written_reg;
           written_next = 1'b0;
           dropping     = block_data;
@@ -216,14 +246,14 @@ module tg_demap #(
       end
       STATE_DROP: begin
         if (block_header) begin
-          state_next = out_enable ? STATE_RUN : STATE_WAIT;
+          state_next = write_enable ? STATE_RUN : STATE_WAIT;
         end else if (block_data) begin
           dropping   = 1'b1;
           state_next = block_last ? STATE_WAIT : STATE_DROP;
         end
       end
       default: begin
-        if (block_header && out_enable) begin
+        if (block_header && write_enable) begin
           state_next = STATE_RUN;
         end
       end
