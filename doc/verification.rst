@@ -1389,14 +1389,13 @@ both runs and different equalizer outputs (a hash of every beat), which shows th
 adapt at all. The equalizer lock cycle of each run is printed.
 
 In ``mode_change`` ``MODE`` and ``COMMIT`` are written in the cycle at which the first symbol of
-the new format enters the ADC. No document says how a running link takes a format change, so the
-superframes that end within 264 cycles of a commit are counted apart and may carry errors, and
-every other unflagged bit must be right. The placement of unflagged beats (see Testbench) places
-every other beat with the format of its transmitted superframe and excuses the beats of the 264
-cycles after each commit. With ``+strict_commit`` (row ``mode_change_strict``) it excuses none,
-and then fails: the blocks in flight at a commit are demapped in the new format without
-``tuser``, 92 unflagged beats of no sent block from 5 to 109 cycles after the commit. Each format
-must deliver a complete superframe within the lock limit of its change.
+the new format enters the ADC. tg_demap drops the output for 2,047 cycles after a change of
+``MODE`` (interface specification, "Shadowed configuration and commit"), so every unflagged beat
+must be right in its own format. The superframes that end within 264 cycles of a commit are still
+counted apart, and the placement of unflagged beats (see Testbench) excuses the beats of those
+264 cycles. With ``+strict_commit`` (row ``mode_change_strict``) it excuses none. After a gap of
+more than three superframes in the output the next superframe is searched for over the whole
+stimulus. Each format must deliver a complete superframe within the lock limit of its change.
 
 Open points in the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1419,8 +1418,6 @@ take the reading given here:
   while the tg_mimo specification adapts the steps whenever the minimum is below the maximum,
   which the reset values (2 and 12) already are. We follow tg_mimo. Neither gives a figure that
   adaptation must reach at the top level.
-* Nothing says how a format change on a running link is taken (when to commit, what happens to
-  the blocks in flight, whether they are flagged).
 
 Results
 ~~~~~~~

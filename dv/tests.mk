@@ -24,7 +24,9 @@ TOP_TESTS := clean operating_pos operating_neg resets registers backpressure_in 
 case_field = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1])).get(sys.argv[2], sys.argv[3]))'
 
 TEST ?= clean
-TOP_RUN := $(TOP_DIR)/$(TEST)_s$(SEED)
+# Rows that run the same case with other testbench options name their own run folder
+RUN_TAG ?=
+TOP_RUN := $(TOP_DIR)/$(TEST)_s$(SEED)$(RUN_TAG)
 TOP_CASE := dv/tests/cases/$(TEST).json
 
 .PHONY: top-build top-test top-tests top-rate model-check full-top full-rate

@@ -504,6 +504,11 @@ class MixedBoard {
     int best = -1;
     uint64_t best_errors = 0;
     uint64_t best_bits = 0;
+    // After a gap of several superframes (a lock loss or the flush of a format change) the next
+    // one is searched for in the whole stimulus
+    uint64_t end = current_.back().cycle;
+    if (last_end_ && end - last_end_ > 3 * (end - current_.front().cycle)) expected_ = -1;
+    last_end_ = end;
     int first = expected_ < 0 ? 0 : std::max(0, expected_ - 1);
     int last = expected_ < 0 ? static_cast<int>(modes_.size()) - 1 : std::min(static_cast<int>(modes_.size()) - 1, expected_ + 3);
     for (int candidate = first; candidate <= last; candidate++) {
@@ -516,7 +521,6 @@ class MixedBoard {
       }
     }
     if (best < 0) return;
-    uint64_t end = current_.back().cycle;
     for (uint64_t commit : commits) {
       if (end >= commit && end < commit + settle_cycles) {
         transition_superframes++;
@@ -553,6 +557,7 @@ class MixedBoard {
   const Stimulus& stim_;
   int nsym_;
   int expected_ = -1;
+  uint64_t last_end_ = 0;
   std::vector<Beat> current_;
 };
 
