@@ -43,7 +43,8 @@ between-units: flow-home $(GATE_NETLIST)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_RUN := $(GATE_DIR)/clean_s$(SEED)
-GATE_TIMEOUT ?= 10800
+# The clean case has 40,000 cycles, and the netlist ran its first 1,182 in up to 316 s
+GATE_TIMEOUT ?= 21600
 GATE_SIM_THREADS ?= 2
 
 .PHONY: gate-reset gate-clean gate-bridge
