@@ -79,6 +79,11 @@ EQ_DIR ?= $(UNIT_DIR)/eqcheck
 EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
 EQ_WALL ?= 1800
 EQ_RSS ?=
+# The reset that the check applies, as name: value pairs. tg_cdc needs its two: without them no
+# relation between its registers was found in an hour, because the candidate may power up in a
+# state that the golden lacks.
+EQ_RESET ?= $(if $(filter tg_cdc,$(DESIGN)),rst_n: 0$(comma) csr_rst_n: 0)
+EQ_RESET_CYCLES ?= 2
 empty :=
 space := $(empty) $(empty)
 comma := ,
@@ -111,6 +116,7 @@ eqcheck-unit:
 		"threads: $(IMPL_THREADS)" \
 		"budget_wall_s: $(EQ_WALL)" \
 		$(if $(EQ_RSS),"budget_rss_gb: $(EQ_RSS)") \
+		$(if $(EQ_RESET),"reset: {$(EQ_RESET)}" "reset_cycles: $(EQ_RESET_CYCLES)") \
 		"report_json: report.json" \
 		"log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && /usr/bin/time -f "eqcheck wall %e s, peak %M KB" $(EQCHECK) --config job.yaml > run.log 2>&1; \
