@@ -343,18 +343,17 @@ Where no test covers a case yet, the table says so.
        MUCMA the gradient and the metric kept lane 0, so on an attempt with the pilots there
        ``mimo_lock`` rose on the unseparated spike output (``qam16_state_40``). The lane now
        steps under MUCMA too, and the lock watches the three largest of four lane-phase averages,
-       which keeps the pilots out of the decision. The bit-true model follows it.
-       ``qam16_state_elliptic`` and ``qam16_state_40`` lock in their first attempt but read 1.7
-       and 0.7 dB above the double-precision model, whose own equalizer keeps 3% and 1% of the
-       other source. On
+       which keeps the pilots out of the decision. Both models follow it. Cold starts in drawn
+       states near an even split still fail in three of eight 17 dB cases (``qam16_drawn_m3300``,
+       ``_p0800``, ``_p3600``), where EQUALIZE times out or the lock falls in SOURCE while the
+       double-precision model locks. On
        ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency
        still pulled in after the coarse word load and was lost in SOURCE, so TIMING now waits
        until ``tr_lock`` has stood for 192 cycles.
      - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
        ``qam16_state_*``, ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``, and
-       the tg_mimo testbench ``lock_lane``; ``qam16_state_elliptic``, ``qam16_state_40`` and
-       ``qam16_operating_neg`` (one unflagged block a quadrant off after a phase slip) fail and are
-       listed
+       the tg_mimo testbench ``lock_lane``, and the drawn-state tests ``qam16_drawn_*``;
+       ``qam16_drawn_m3300``, ``_p0800`` and ``_p3600`` fail and are listed
    * - R23
      - Cold start at -5 GHz. tg_tr raises timing lock on a steady but tiny contrast before the
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,
@@ -452,6 +451,13 @@ loss moves Y alone and stays tg_srcmon's). About 6e-4 of the jumps still
        A phase excursion that never moves a pilot out of its quadrant stays invisible to tg_frm.
      - tg_frm testbench ``smear_late`` and ``smear_early``; top-level tests
        ``freq_qam16_m5000`` and ``slip_*``
+   * - R32
+     - A ``MODE`` commit on a running link switches every unit at once, so the blocks already in
+       the chain, received in the old format, were decided in the new one and left unflagged.
+     - high
+     - tg_demap keeps its write side closed for 2,047 cycles after ``cfg_mode`` changes, longer
+       than the chain's latency at every NS, and the superframe open at the commit is closed.
+     - top-level tests ``mode_change`` and ``mode_change_strict``
    * - D1
      - A DGD between T/3 and 0.40T at 45 degrees while tracking: with a choice among the summed
        and projected Gardner detectors, the sum and a projection tie where their zeros lie T/6
