@@ -119,6 +119,8 @@ CASES.update({
                               pmd={"angle_deg": 0.0, "ellipticity_deg": 45.0, "dgd_symbols": 0.5}),
     "pol_cold_45_pdl6": dict(QUIET, cycles=66000, bench="pol_cold",
                              pmd={"angle_deg": 45.0, "dgd_symbols": 0.5, "pdl_db": 6.0}),
+    "pol_cold_45_pdl02": dict(QUIET, cycles=66000, bench="pol_cold",
+                              pmd={"angle_deg": 45.0, "dgd_symbols": 0.5, "pdl_db": 0.2}),
     "pol_rotation_045": rotation_sweep(0.45),
     "pol_rotation_050": rotation_sweep(0.5),
     "pol_dgd_sweep": recovery(60000, {"type": "pmd_sweep", "symbols": 120000, "dgd_symbols": 0.45},
@@ -161,14 +163,16 @@ CASES.update({
 
 # Warm restart at 0.45T of DGD with the principal states at 45 degrees to the transmitted
 # polarizations and a static rotation after the DGD. The loss of signal lasts 5,333 cycles at
-# NS = 8 (21,332 symbols) and starts after the acquisition limit. The fiber's axes carry the DGD
-# here, so a rotation of 45 degrees plus the angle places the principal states at 45 degrees in
-# the receiver's basis before the angle is applied (the "pmd" case).
+# every NS (21,332 symbols at NS = 8, 341,312 at NS = 128) and starts after the acquisition limit.
+# The fiber's axes carry the DGD here, so a rotation of 45 degrees plus the angle places the
+# principal states at 45 degrees in the receiver's basis before the angle is applied (the "pmd"
+# case).
 HALF_DGD_ROTATIONS = {"m037": -0.37, "0": 0.0, "p037": 0.37, "pmd_m037": math.radians(45.0) - 0.37}
 for label, radians in HALF_DGD_ROTATIONS.items():
     CASES[f"los_warm_dgd_{label}"] = recovery(
         104000, {"type": "los", "at": 62000, "symbols": 21332}, bench="los_warm_dgd", rotation="angle",
-        rotation_deg=45.0, dgd_ps=0.9 * HALF_SYMBOL_DGD_PS, rotation_after_deg=math.degrees(radians))
+        rotation_deg=45.0, dgd_ps=0.9 * HALF_SYMBOL_DGD_PS, rotation_after_deg=math.degrees(radians),
+        ns128={"events": [{"type": "los", "at": 62000, "symbols": 341312}]})
 
 # ADC samples at the limits in chosen vectors, at a loading that clips nothing else: before the
 # idle cycles numbered 0, 1, 3 and 6 and in vectors that a valid vector follows
