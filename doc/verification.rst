@@ -1003,6 +1003,7 @@ pol_cold_45          fast state linear at 45 degrees, 0.5T, 66,000 cycles      `
 pol_cold_67          linear at 67.5 degrees, 0.5T                              ``pol_cold``
 pol_cold_circular    circular (ellipticity 45 degrees), 0.5T                   ``pol_cold``
 pol_cold_45_pdl6     45 degrees, 0.5T, 6 dB PDL on the slow state              ``pol_cold``
+pol_cold_45_pdl02    45 degrees, 0.5T, 0.2 dB PDL on the slow state            ``pol_cold``
 pol_rotation_045     22.5 degrees and 0.25T, DGD to 0.45T over 40,000 symbols  ``pol_track``
                      from cycle 20,000, then the state turned to 112.5 degrees
                      over 180,000 symbols from cycle 32,000, 82,000 cycles
@@ -1140,8 +1141,8 @@ tr_tone_los_noise     as tr_tone_los at 0.7 GHz with 1 LSB of Gaussian noise    
 los_warm_dgd_<r>      0.45T of DGD with the transmitted polarizations at 45      ``los_warm_dgd``
                       degrees to its axes, rotation r after it (-0.37, 0 or
                       +0.37 rad, or 45 degrees - 0.37 rad for pmd_m037), loss
-                      of signal from cycle 62,000 for 21,332 symbols (5,333
-                      cycles)
+                      of signal from cycle 62,000 for 5,333 cycles (21,332
+                      symbols at NS = 8, 341,312 at NS = 128)
 clip_count            loading of 20 LSB, 3, 5, 7 and 4 limit samples before      ``clip_count``
                       idle cycles 0, 1, 3 and 6, 6 and 4 at cycles 2,600 and
                       4,500
