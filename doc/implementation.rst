@@ -201,9 +201,10 @@ a longer period than the SDC's.
    * - tg_mimo
      - 799,327
      - 97,723
-     - -365
-     - a filter window register ``u_fir.g_group[0].u_group.win_x_reg`` to a tap product
-       (``g_symbol[3].u_symbol.prod_im_reg``)
+     - -159
+     - a filter window register ``u_fir...win_y_reg`` to a tap product
+       (``g_symbol[1].u_symbol.prod_re_reg``); the static timing before repair gives -365 on a
+       neighbouring product
    * - tg_srcmon
      - 68,346
      - 9,731
@@ -227,11 +228,10 @@ a longer period than the SDC's.
      - the X offset ``u_lock.offset_x_reg`` to a count of the Y hunt table
        (``u_lock.u_table_y.entry_count_reg``)
    * - tg_demap
-     - 29,781
-     - 7,139
-     - +8
-     - the monitor's ``u_mon.second_3_reg`` to the log2 of the variance
-       (``u_mon.u_log_var.fraction_reg``)
+     - 29,995
+     - 7,151
+     - +24
+     - the monitor's accumulator ``u_mon.acc_s1_reg`` within itself
    * - tg_seq
      - 644
      - 79

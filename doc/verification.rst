@@ -1428,7 +1428,8 @@ wall-clock including the generator and the model. Every row except ``mode_change
 model) is from the run after the model took up the ingress DC removal, the pre-rotator, the
 erasures of zero LLRs and the skipping of slip blocks, with the header and pilot bounds above
 (``python3 dv/regress.py --only <test>``). The runs took two at a time and about 40 minutes in
-all, most of it in the model and the generator. The failures are listed as known issues.
+all, most of it in the model and the generator. The two ``mode_change`` rows are from the whole
+regression on the present tree. The failures are listed as known issues.
 
 =================== ====== ===== ================================================================================================================
 Test                Result Time  Seen
@@ -1437,8 +1438,8 @@ qam16_clean         pass   33 s  every bit right, SNR 23.38 dB against the model
 qam16_operating_pos fail   ..    no frame lock, timing lock keeps dropping (TIMING to HOLDOVER), not rerun
 qam16_operating_neg fail   ..    as qam16_operating_pos, not rerun
 qpsk_monitors       pass   86 s  71 counted errors, 223 allowed, SNR 12.05 dB against the model's 11.96 dB
-mode_change         pass   36 s  the beats of the 264 cycles after each commit excused from the placement (390)
-mode_change_strict  fail   36 s  92 unflagged beats of no sent block after the two commits, the blocks in flight demapped in the new format
+mode_change         pass   20 s  output dropped for 2,047 cycles after each commit, 0 errors in 786,240 bits, 6 beats excused
+mode_change_strict  pass   21 s  no beat excused, 0 unflagged beats of no sent block, first new-format superframe 2,304 cycles after each commit
 freq_qpsk_m5000     pass   140 s 90 counted errors, 375 allowed, 1 pilot bit error, 5 allowed
 freq_qpsk_m2500     pass   145 s 115 counted errors, 357 allowed, 4 header bit errors, 20 allowed
 freq_qpsk_0         pass   97 s  79 counted errors, 204 allowed, 8 header bit errors, 25 allowed

@@ -37,7 +37,8 @@ The status of each feature is kept in the known-issues list below.
   estimation (fourth power for QPSK, blind phase search with 32 test phases for 16QAM) with
   window sums shared across lanes and a parallel unwrap.
 - Header hunt per polarization on the best-matching alignment, X/Y swap and conjugation, pilot quadrant and slip correction.
-- Max-log LLRs, SNR, EVM and Q-factor monitors, AXI4-Stream output with a suspect flag.
+- Max-log LLRs, SNR, EVM and Q-factor monitors, AXI4-Stream output with a suspect flag, and a
+  flush of the blocks in flight when a commit changes the format.
 - Acquisition sequencer with per-state timeouts and escalating fallbacks, and an APB4 register
   block with sticky flags, counters and an event log.
 
@@ -93,18 +94,19 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 233 cycles/s in the clean run above | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 87 of 101 pass; the 14 that fail are listed with their causes, 11 of them 16QAM or QPSK cold starts in unfavourable polarization states. Every test places each unflagged beat of its run against the sent payload | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 105 of 113 pass; the 8 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states, two runs with one unflagged stray beat each, the cold start at 6 dB PDL and the two held-edge runs. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
+| format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
-| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8, with no unflagged block a quadrant off, in the random polarization state of each run; cold starts in fixed unfavourable states do not acquire (see the known issues) | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `edge_qam16_*_run` |
+| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) four pass, three cold starts fail, and `qam16_drawn_m4600`, like `qam16_state_40`, lets one unflagged beat out that is not a quadrant off (see the known issues); 2.3% to 5.1% of the beats after the first one flagged, and 0 unflagged blocks a quadrant off in every run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,444 of 2,461) and 97.8% of branch points (1,130 of 1,156) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
 | acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (13,809 and 15,521 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,598 cycles after the signal returns | `make accept-ci` |
-| Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings, on the determinant detector and the best-count hunt: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
-| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | on the determinant detector and the best-count hunt: 15 of 16 seeds reach TRACK 11,809 to 15,521 cycles after ENABLE, seed 7 none in 100,000 cycles; 29 of 40 sweep cases run, no source loss, 26 separated, cases 9, 14 and 28 no TRACK because tg_mimo converges after its first-lock window or not at all (design review R24), case 35 separated but apart from the bit-true model | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
+| Q-factor set at NS = 8 (LLR scale 128, not product figures) | on the tree before the CMA acquisition of tg_mimo (not run since), against the double-precision model that runs the design's algorithms and settings: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
+| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | with the CMA acquisition and the lane-phase lock metric of tg_mimo, before the timing mends and the four-pilot rule of tg_frm (not run since): 16 of 16 seeds reach TRACK 11,745 to 23,625 cycles after ENABLE; 40 of 40 sweep cases made, no source loss, all 40 separated, 39 pass every check and `sweep_35` fails its bit-true comparison (tg_mimo parts from its model by 1 to 2 LSB from cycle 9,013) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
@@ -136,63 +138,69 @@ misses by 32 ps in a lane product.
 
 Unit synthesis at NS = 8, slow corner, by the layout estimate (`make synth-unit DESIGN=<unit> NS=8`),
 with port budgets between units that add up to the period (the implementation document gives
-them and the unit ports that miss them).
+them and the unit ports that miss them). The estimate of tg_mimo and tg_tr moves by 50 to 80 ps
+between runs of nearly the same RTL.
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
 | tg_ingress | 39,179 | 6,445 | 0 |
-| tg_foe_prerotator | 43,416 | 4,186 | -21 |
+| tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc | 442,217 | 69,584 | +28 |
-| tg_tr | 196,785 | 36,970 | -50 (on the RTL before the tone floor and the freewheel mean, which gave -24 with 195,915 cells under the earlier port budgets) |
-| tg_mimo | 782,567 | 97,113 | -389 (`mucma_corr` to the MUCMA weight product) |
+| tg_tr | 195,935 | 37,080 | -104 (the register output `repack_fill`; every path inside the unit meets, the latest by 11 ps) |
+| tg_mimo | 799,327 | 97,723 | -159 (a FIR tap product; -365 by the static timing before repair) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
-| tg_foe | 70,334 | 10,144 | -156 (`in_valid` to the phase register) |
-| tg_cpr | 307,483 | 63,106 | -77 (`lock_reg` to `out_suspect`) |
-| tg_frm | 14,886 | 3,503 | +80 (with the alignment check, under the earlier port budgets) |
-| tg_demap | 32,856 | 7,084 | -17 |
-| tg_seq | 600 | 70 | 0 |
+| tg_foe | 70,078 | 10,157 | +7 |
+| tg_cpr | 307,571 | 63,106 | -39 (the register output `out_y_data` behind the clock gate) |
+| tg_frm | 14,886 | 3,503 | +80 (with the alignment check, before the four-pilot rule, under the earlier port budgets) |
+| tg_demap | 29,995 | 7,151 | +24 |
+| tg_seq | 644 | 79 | +2 (before the timing dwell) |
 | tg_csr | 14,713 | 3,845 | 0 |
 
-Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, 2,025,464
-cells): the worst endpoint in each unit that starts in another is met in ten units and missed
-in two, tg_foe by 333 ps (the fine estimator's step from the `FOE_CFG` shift) and tg_mimo by
-0.4 ps (the MUCMA weight product from tg_srcmon's correlations), by the static timing of the netlist
-without repair.
+At NS = 128 (`make synth-block DESIGN=tg_demap`), tg_demap now meets by 22 ps, where the output
+gate's path from tg_foe through tg_seq missed by 80 ps: tg_foe exports its lock from a register
+and tg_seq gates it with its own state.
+
+Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, by the static
+timing of the netlist without repair): on the tree with the tg_foe, tg_tr and tg_demap timing
+changes but before those of tg_mimo (2,034,095 cells), no path between units misses, the
+tightest ending in tg_mimo (+22 ps) and tg_ingress (+111 ps), and the whole misses by 1 ps inside
+tg_mimo. tg_top with every change of this tree has not been synthesized flat.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
-router violation, and the routed netlist is proved equal to the RTL in every run but those of
-tg_cdc and tg_tr. `make pnr` now fails on an open net, a router violation, a negative slack or a
-figure it cannot read. tg_seq and tg_csr were laid out again, and the pre-rotator for the first
-time, with the present port budgets, and all three pass; every other row is from the earlier SDC
-and from before `make pnr` checked the figures.
+router violation in every row. `make pnr` fails on an open net, a router violation, a negative
+slack or a figure it cannot read. tg_ingress, tg_srcmon and tg_foe were laid out on their present
+RTL under the present port budgets and pass, with the routed netlist proved equal to the RTL.
+tg_tr on its present RTL fails on setup at the slow corner (see below). tg_csr and the
+pre-rotator passed on their present RTL and budgets earlier, and tg_seq on its RTL before the
+timing dwell and the output gate. The other rows are from the earlier SDC and from before
+`make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
-| tg_seq | +48.8 | +54.5 | +86.1 | +7.9 |
-| tg_frm | +573.7 | +60.4 | +987.3 | +2.7 |
+| tg_ingress | +47.5 | +57.0 | +417.0 | +1.0 |
+| tg_srcmon | +72.2 | +68.4 | +335.1 | +4.3 |
+| tg_foe | +41.2 | +55.0 | +114.3 | +5.7 |
+| tg_tr (fails setup, see below) | -27.9 | +40.7 | +334.5 | +2.5 |
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
-| tg_demap | +50.7 | +65.2 | +661.5 | +5.6 |
-| tg_ingress | +75.2 | +63.0 | +737.9 | +3.6 |
-| tg_foe | +18.4 | +58.9 | +623.8 | +2.4 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
-| tg_srcmon | +70.8 | +59.1 | +807.9 | +4.8 |
-| tg_cpr | +73.5 | +41.9 | +773.2 | +1.1 |
-| tg_tr (misses hold, equivalence not run, see below) | +54.4 | +45.8 | +751.1 | -0.2 |
-| tg_cdc (equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
+| tg_seq (before the timing dwell and the output gate) | +48.8 | +54.5 | +86.1 | +7.9 |
+| tg_frm (earlier SDC, before the four-pilot rule) | +573.7 | +60.4 | +987.3 | +2.7 |
+| tg_demap (earlier SDC and RTL) | +50.7 | +65.2 | +661.5 | +5.6 |
+| tg_cpr (earlier SDC and RTL) | +73.5 | +41.9 | +773.2 | +1.1 |
+| tg_cdc (earlier SDC, equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
-tg_cpr (431,881 cells after layout) needed a hold margin of 15 ps, because routing took about
-11 ps from the 5 ps margin of the first attempt. tg_frm is laid out with the alignment check
-and the pilot term of its hunt, and tg_tr with the determinant detector, before its smoothed tones were registered a vector
-ahead. tg_tr misses hold at the fast corner by 0.2 ps, because routing took 5.8 ps of its 5 ps
-margin; it is being laid out again with 15 ps, and its equivalence check was stopped for want
-of memory. The tg_ingress layout is from the RTL before the settle flag, and the tg_cpr layout
-from the RTL before its window base waited for data of the current reset and before its unwrap
-start moved past the leftovers. tg_cdc (542,482 cells after layout, 68,963 of them hold
-buffers) routed, and the equivalence check in two steps proves its routed netlist equal to the
-synthesized one register by register, but the synthesized netlist against the RTL had no
-verdict in 4,000 s on the loaded machine, so it is not signed off. The tg_mimo layout (784,855
-cells) was still running at the time of writing, past clock tree synthesis with setup met, and
-is not in the table.
+tg_tr (494,360 cells after layout, routed netlist equivalent to the RTL) now holds at both corners
+with a hold margin of 15 ps, but misses setup at the slow corner by 27.9 ps on paths from its
+inputs `rst_n` and `seq_freewheel`. These start at the 700 ps input budget and carry 8 to 30
+hold buffers, because the SDC's 50 ps minimum input delay is taken against an ideal clock while
+the capturing registers sit behind 315 to 320 ps of clock tree. A register on those inputs at
+the unit boundary, or a minimum input delay that counts the sending unit's clock tree, would
+remove the buffers. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,482 cells after
+layout) routed, and its routed netlist is proved equal to the synthesized one register by
+register, but the synthesized netlist against the RTL has no verdict: without a named reset the
+checker found no relation between the registers, and the job that names tg_cdc's two resets
+(about an hour and 5 GB) has not been run. tg_mimo, tg_cpr and tg_demap have not been laid out on
+their present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
 
 ## Known issues
 
@@ -217,22 +225,23 @@ regression reads, each with its reason. The main causes behind them are these.
   clock. The pre-rotator misses by 32 ps in a lane's 12 x 14 product. These
   full-size figures predate the determinant detector, the latest tg_mimo changes and the
   present port budgets.
-- Timing at NS = 8 by the synthesis estimate: the SDC now gives the ports between units budgets
+- Timing at NS = 8 by the synthesis estimate: the SDC gives the ports between units budgets
   that add up to the period (an output settles 600 ps after the clock, the reading unit starts at
-  700 ps), so every path between units is timed in its two parts. Under them tg_mimo misses by
-  389 ps on `mucma_corr` into the MUCMA weight product and by 215 ps on its `tap_saturated`
-  output, tg_foe by 156 ps on `in_valid` into the phase register (the pre-rotator's copy of that
-  path is fixed), tg_cpr by 77 ps on `out_suspect`, and tg_tr by 48 ps on its register outputs
-  and by 50 ps in the determinant detector. tg_demap misses by 17 ps inside its monitor and the
-  pre-rotator by 21 ps in a lane product. None of these has been fixed.
-  The flat tg_top misses between units in tg_foe (333 ps, the fine estimator's step from
-  `cfg_fine_shift`) and tg_mimo (0.4 ps), by the static timing of the netlist without repair. Hold between units
-  is not budgeted, because it rests on the skew between clock trees that only a layout of tg_top
-  gives. At NS = 128 under these budgets (`make synth-block`, run for tg_seq, tg_csr, tg_demap,
-  tg_cdc and the pre-rotator only), tg_demap misses by 80 ps from `out_enable` into its output
-  FIFO count, at the end of the output gate's path from tg_foe's `fine_lock` through tg_seq,
-  which crosses both units without a register. The rest of `make synth` and every layout but
-  those of tg_seq, tg_csr and the pre-rotator predate these budgets.
+  700 ps), so every path between units is timed in its two parts. The misses on `mucma_corr` and
+  `tap_saturated` (tg_mimo), `in_valid` and `cfg_fine_shift` (tg_foe), `out_suspect` (tg_cpr),
+  the determinant detector (tg_tr) and the monitor (tg_demap) are fixed in the RTL. Still missed:
+  tg_mimo by 159 ps in a FIR tap product and on its register outputs `mimo_lock` (93 ps),
+  `mimo_centroid` (76 ps) and `out_suspect` (58 ps); tg_tr on its register outputs
+  `repack_fill`, `tr_lock` and `tr_freq` (104, 46 and 23 ps); tg_cpr on its register outputs
+  (39 ps); the pre-rotator by 21 ps in a lane product. The register outputs miss because the
+  estimate charges the clock trees behind the clock gates, 450 to 480 ps deep, to the output
+  budget, which no change of the logic shortens. In tg_mimo the per-tap step update
+  (`u_step.fresh_reg` to `part_reg`) also reached -124 ps in one run, and retiming it would move
+  the step a vector later in the update loop. Hold between units is not budgeted, because it
+  rests on the skew between clock trees that only a layout of tg_top gives, and the same ideal
+  clock makes the minimum input delays pad tg_tr's inputs with hold buffers (see the layout
+  above). At NS = 128 only tg_seq, tg_csr, tg_demap, tg_cdc and the pre-rotator have been
+  synthesized under these budgets.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
   the detector. With it the cold starts at 45 and 67.5 degrees and in circular states, the
@@ -259,10 +268,10 @@ regression reads, each with its reason. The main causes behind them are these.
   number of symbols still lets one block of wrong data out unflagged in about 6e-4 of such
   moves (by a simulation of the rule outside the repository), and lone wrong pilots flag 6.2e-3
   of the blocks of DP-16QAM at 17 dB.
-- A MODE commit on a running link demaps the blocks in flight in the new format without `tuser`
-  (92 unflagged beats of no sent block within 109 cycles of the commits, `top_mode_change_strict`).
-  The specification does not yet say how a running link takes a format change, and
-  `top_mode_change` excuses the 264 cycles after a commit.
+- A commit that changes `MODE` on a running link drops the output for 2,047 cycles, which covers
+  the chain's latency at every NS. A superframe that the transmitter still sends in the old
+  format after that is decided in the new one, so the transmitter must change format within a
+  few superframes of the commit (interface specification, "Shadowed configuration and commit").
 - The placement of unflagged beats is weak on single beats of the noisy NS = 8 links, where its
   per-beat bound is a few bits (a wrong QPSK beat at 12 dB passes with a chance of 7.3e-2), and
   only its sum over the run has strength there. With a clock step on seed 3 two unflagged beats
@@ -273,21 +282,28 @@ regression reads, each with its reason. The main causes behind them are these.
   an RTL run at NS = 128.
 - tg_mimo's per-tap steps sit near their slowest level in tracking, so a fast DGD change is
   followed slowly (design review M3).
-- A 16QAM cold start in an unfavourable polarization state can stall. From a mixed start the
-  RDE ring decisions pull the gain toward the inner ring, the error metric falls below the lock
-  threshold and `mimo_lock` rises on a mixed, low-gain output (`top_qam16_operating_*`,
-  `top_qam16_pol_state`, and the fixed-state cold starts `top_qam16_state_*` and
-  `top_qpsk_state_45`, design review R22). The double-precision model stalls on the same
-  channels, because RDE's cost is lowest at a low gain on the inner ring and an even split of
-  the sources is a saddle of the CMA cost. A CMA acquisition until the first lock, with retries
-  from turned center starts, per-tap levels that wait until the gear has run down, and a
-  192-cycle dwell of TIMING on `tr_lock`, with both models following it, passed eight of these
-  runs on the present tree (`top_qam16_operating_*`, `top_qam16_pol_state`, `top_qam16_state_22`,
-  `_45`, `_67`, `_circular`, `top_qpsk_state_45`) and, on its own branch, acquisition seeds 1 to
-  16 and sweep cases 9, 14 and 28. It is not in the design, because on the present tree
-  `top_freq_qam16_m5000`, which passes without it, let one unflagged beat out with 6 of 24 bits
-  of the wrong sign in TRACK, and `top_qam16_state_40` found no frame lock (design review R22,
-  R24; the work is in the history as a merge and its revert).
+- 16QAM cold starts (design review R22, R24): tg_mimo acquires with CMA until the first lock,
+  retries from turned center starts, keeps the per-tap levels until the gear has run down, and
+  decides its lock on the three largest of four lane-phase averages, which keeps the pilots of
+  NS = 8 out of the decision, with a 192-cycle dwell of TIMING on `tr_lock`. With it the
+  operating points at +-200 ppm, the random state at 40 dB and the fixed states at 22.5, 45 and
+  67.5 degrees, circular and elliptic reach frame lock in their first cold attempt, and so does
+  `top_qpsk_state_45`, as did acquisition seed 7 and sweep cases 9, 14 and 28 before the
+  timing mends. In polarization states
+  drawn near an even split three of eight 17 dB cold starts still fail (`top_qam16_drawn_m3300`,
+  `_p0800`, `_p3600`): EQUALIZE times out, or the lock falls in SOURCE or FINE, while the
+  double-precision model locks within 14,000 cycles. `top_qam16_state_40` reaches frame lock but
+  lets one unflagged beat out with more than a quarter of its bits wrong, and
+  `top_qam16_drawn_m4600` one with its Y data about 45 degrees off after a phase excursion ahead
+  of tg_cpr that leaves every pilot in its quadrant, which tg_frm cannot see. Neither is a
+  quadrant off, and the source of neither is found. With 6 dB of PDL at 45 degrees tg_mimo's
+  metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
+- tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
+  blind phase search can take several symbols and straddle a pilot (design review R31). This
+  flags 2.3% to 5.1% of the beats of DP-16QAM at 17 dB at NS = 8.
+- In sweep case 35 at NS = 8 tg_mimo parts from its bit-true model by 1 to 2 LSB from cycle
+  9,013, 320 cycles into EQUALIZE, so the case fails its bit-true comparison
+  (`accept_sweep_ns8`). The cause is not found.
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz (3 dB on the
   clean 16QAM channel, `ingress_framed_dc_ns8`). Seeds balanced at every NS from 8 to 128
   (`15'h02E3` for X, `15'h0FBB` for Y) fix it, and with the determinant detector
@@ -303,21 +319,22 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: `make pnr` now fails on an open net, a router violation, a negative
-  slack at either corner or a figure it cannot read. tg_frm (on its alignment check, under the
-  earlier port budgets), tg_seq, tg_csr and the pre-rotator were laid out again and pass. The RTL
-  of tg_ingress (clip count), tg_tr (tone floor, freewheel mean) and tg_mimo (level floor) changed
-  and has not been laid out again, and no other unit has been laid out under the present port
-  budgets.
-- tg_cdc is laid out at NS = 8 with every net routed and positive slack at both corners, but
-  its synthesized netlist has no equivalence verdict against the RTL, so that layout is not
-  signed off. tg_tr misses hold at the fast corner by 0.2 ps, and the tg_mimo layout (over 3
-  hours and 11 GB) had not finished. The netlist tests (`make gate-test`) have
-  not run on the present RTL, because the flat synthesis did not finish on the loaded machine.
-  The clean test drives the netlist from the C++ testbench through DPI in the simulator (a
-  Verilator build of the netlist needs about 15 GB). Run on the RTL (`make gate-clean-rtl`) it
-  now passes from a random two-state start, with the same beats as the Verilator test; it had
-  failed because tg_top was built at NS = 128. From four-state X the RTL does not lock, because
-  tg_cpr_vv's window sums stay unknown. The netlist itself has not been simulated.
+- Layout after the mends: tg_ingress, tg_srcmon and tg_foe pass `make pnr` on their present RTL
+  and budgets. tg_tr fails on setup at the slow corner by 27.9 ps on input paths padded with hold
+  buffers (see the layout above). tg_seq (timing dwell, output gate), tg_frm (four-pilot rule),
+  tg_demap (format flush, monitor stages), tg_cpr (suspect register) and tg_mimo (CMA
+  acquisition, lane-phase lock, MUCMA and step-select registers) changed and have not been laid
+  out again, and tg_cdc has not been laid out under the present budgets.
+- tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
+  signed off: without a named reset the checker finds no relation between the registers, and the
+  job that names both resets has not been run. The netlist test (`make gate-test`) synthesized
+  tg_top flat at NS = 8 (2,028,534 cells, 32 minutes, 7.8 GB) on the tree before this tree's
+  timing and framing changes; its reset check passes (every control output known through 266
+  cycles), and the netlist left reset and reached tg_seq's first state change at cycle 1,182 as
+  the RTL does, but the run was stopped there, because the simulator with the C++ testbench
+  attached needs about 3 hours for the 40,000-cycle case. Whether the netlist's beats match the
+  RTL's is not known. The clean test on the RTL (`make gate-clean-rtl`) passes from a random
+  two-state start. From four-state X the RTL does not lock, because tg_cpr_vv's window sums stay
+  unknown.
 - CI on two cores passed in 39 minutes on the present tree, inside the 90-minute budget, but
   with the other six cores busy, so the figure carries the shared machine's memory traffic.
