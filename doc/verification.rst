@@ -1491,7 +1491,7 @@ and +100 ppm at a random frame position fails like ``header_bubble``. Of the 16Q
 channel without a clock offset, keep losing timing lock as ``qam16_operating_neg`` does. Other seeds and NS = 128 were
 not run.
 
-At NS = 128 only the clean channel has been run (``make full-top``, case ``clean_cd``, seed 1:
+At NS = 128 the clean channel was run first (``make full-top``, case ``clean_cd``, seed 1:
 DP-QPSK at 20 dB with 10,000 ps/nm of CD, no offset, no clock error, no rotation, 70,000 cycles,
 0.15% of the ADC samples clipped). Before tg_seq held the adaptive units through SETTLE and before
 the equalizer's step defaults grew with NS, it never locked the frame and is listed as
@@ -2285,17 +2285,16 @@ needs up to 4 GB, so the number of runs side by side is set by memory as much as
 Results
 ~~~~~~~
 
-One NS = 128 run has been made, ``slips_01`` of ``make accept-slips``, with a testbench built
-from the same sources as a flat model. Its figure is 0 of 20 steps corrected, because the link
-never reached TRACK in 31,498 cycles of the clean 20 dB channel. The sequencer went from TIMING
-through EQUALIZE to SOURCE and back to COLD about every 800 cycles, the equalizer lock falling in
-SOURCE, while the double-precision model locked at once. Every step ran: the generator in 61 s
-and the model in 51 s (1.8 GB each), the testbench in 243 s at 130 cycles per second, and the
-bit-true step failed for want of a command. ``q_qpsk_p0`` of ``make accept-q`` (DP-QPSK at 12 dB,
-0 Hz, 10,000 ps/nm) gives no Q-factor: the link reached no TRACK in 69,492 cycles (EQUALIZE until
-its timeout at cycle 40,985, then cold starts), while the model gave Q 11.08 dB. Its generator
-took 120 s and its model 105 s (3.8 GB each), and the testbench 634 s at 110 cycles per second.
-The other 75 runs have not been made.
+Six NS = 128 runs have been made. On an earlier RTL ``slips_01`` never reached TRACK and
+``q_qpsk_p0`` gave no Q-factor. On the RTL with tg_mimo's CMA acquisition, before its lane-phase
+lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,625 cycles after the signal
+returns) and ``slips_01`` (20 of 20 steps corrected) pass with the bit-true model giving the same
+beats, and ``q_qam16_m2500`` and ``q_qam16_p2500`` reach TRACK about 13,100 cycles after ENABLE
+with BER 3.5e-3 and 3.8e-3 but fail. The double-precision model's timing loop leaves the tg_tr
+specification's bounds at vector 50 of both, so the model counts no bits and the Q-factor cannot
+be judged, and ``q_qam16_m2500`` leaves block 43 of Y unflagged a quadrant off at cycle 16,210.
+The testbench build took 91 minutes at a load of 20 to 30 and 6.9 GB. The other 71 runs have not
+been made.
 
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not

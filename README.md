@@ -88,12 +88,13 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,365; 14,526,540 payload bits with no error; 915 superframes with tlast every 63 beats; no suspect beat after lock, every unflagged beat placed against the sent payload; 233 cycles/s. Run on the RTL with the tone floor and freewheel mean of tg_tr, the alignment check of tg_frm and the level floor of tg_mimo | `make full-top` |
-| static clean DP-QPSK channels at NS = 128 in the whole-block bit-true model alone (22 dB, unit CD coefficients, rotations up to 0.5 rad, 12 seeds of 40,000 cycles) | 12 of 12 cold starts reach TRACK 8,719 to 9,445 cycles after ENABLE and hold it with `mimo_lock` high, mean tg_mimo metric 289 to 380 in TRACK; with the per-tap levels allowed down to 48 one run bursts and goes cold | `make link-model` |
+| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,557; 14,478,912 payload bits with no error; 912 superframes; no suspect beat after lock, every unflagged beat placed against the sent payload. Run on the RTL with tg_mimo's CMA acquisition, before its lane-phase lock metric and this tree's timing and framing mends (the landed RTL before it gave 11,365) | `make full-top` |
+| static clean DP-QPSK channels at NS = 128 in the whole-block bit-true model alone (22 dB, unit CD coefficients, rotations up to 0.5 rad, 12 seeds of 40,000 cycles) | 12 of 12 cold starts reach TRACK 8,867 to 10,214 cycles after ENABLE and hold it with `mimo_lock` high, mean tg_mimo metric 292 to 402 in TRACK, on the same RTL as the row above | `make link-model` |
 | testbench build at NS = 128 (flat, three compilers) | 20 min wall, peak 6.9 GB, on 6 of 8 cores beside other builds (earlier RTL: 61 to 65 min at a load of 20 to 32) | `make top-build NS=128` |
 | simulation rate at NS = 128 | 233 cycles/s in the clean run above | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
-| acceptance targets at NS = 128 | 2 of 77 runs made, both on the RTL before the clean run passed, and both without TRACK; the budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
+| half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
+| acceptance targets at NS = 128 | 6 of 77 runs made, 4 on the same RTL as the clean run: the loss of signal (TRACK 2,625 cycles after the signal returns) and 20 phase steps (20 of 20 corrected) pass with the bit-true model giving the same beats; DP-16QAM at 17 dB at +-2.5 GHz reaches TRACK about 13,100 cycles after ENABLE with BER 3.5e-3 and 3.8e-3, but the double-precision model's timing loop runs away at NS = 128, so the Q-factor cannot be judged, and at -2.5 GHz one Y block leaves unflagged a quadrant off (see the known issues). The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
 | top-level tests, NS = 8 | 105 of 113 pass; the 8 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states, two runs with one unflagged stray beat each, the cold start at 6 dB PDL and the two held-edge runs. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
@@ -207,12 +208,18 @@ their present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- Full size: the clean 10,000 ps/nm run passes on the present RTL (`make full-top`), with the
-  determinant detector, the best-count hunt and the alignment check. Only 2 of the 77 acceptance
-  runs at NS = 128 have been made, both on an earlier RTL, so no system target of the
-  requirements is measured at the product size yet, and neither the warm restart at half-symbol
-  DGD nor a 16QAM run has been made at NS = 128 on the top level. The testbench build needs
-  about 7 GB for its first 15 minutes.
+- Full size: on the RTL with tg_mimo's CMA acquisition but before its lane-phase lock metric and
+  this tree's timing and framing mends, the clean 10,000 ps/nm run, the warm restart at 0.45T of
+  DGD at 45 degrees, the cold starts at 0.5T (no PDL and 0.2 dB), the bit-true cold starts on
+  twelve static channels, the loss of signal and the phase steps pass at NS = 128. In the
+  DP-16QAM accuracy run at -2.5 GHz one Y block leaves unflagged a quadrant off at cycle 16,210
+  (56 of 63 symbols turned by a quarter), and a 16QAM cold start at 45 degrees and -2.5 GHz did
+  the same once. Neither has been run with tg_frm's four-pilot rule. The double-precision model's
+  timing loop leaves the bounds that the tg_tr specification gives the loop (its period jumps
+  from 2.0 to 1.74 or 2.20 samples per symbol at vector 50), so at NS = 128 the model counts no
+  bits on the 16QAM accuracy runs and on the QPSK operating point, and no Q-factor target is
+  judged at the product size. The remaining 71 acceptance runs have not been made. The testbench
+  build at NS = 128 needs about 7 GB and took 91 minutes on a loaded machine.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
   design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
