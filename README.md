@@ -72,8 +72,10 @@ CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` a
 build folder, and the regression builds the bit-true model once beside the testbench. `.ci/run`
 prints the wall and CPU time of each stage, and the regression those of each row, sorted by CPU
 time. On a clean clone of the present tree with an empty HOME and pinned to two cores
-(`taskset -c 6,7`, the other six cores busy), `.ci/run` passed in 39 minutes and 4,589 s of CPU,
-31 minutes of it in the regression. The
+(`taskset -c 6,7`, the other six cores busy), lint, elab, the regression, coverage and the
+proofs passed in 46 minutes, 41 of them in the regression (4,926 s of CPU); the mutant stage of
+that run was cut off when the machine's disk filled, and on the previous tree it took under
+4 minutes on two cores. The
 commands of the team's synthesis, simulation, layout and equivalence tools are kept in
 [tools/](tools/README.rst).
 
@@ -100,7 +102,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) four pass, three cold starts fail, and `qam16_drawn_m4600`, like `qam16_state_40`, lets one unflagged beat out that is not a quadrant off (see the known issues); 2.3% to 5.1% of the beats after the first one flagged, and 0 unflagged blocks a quadrant off in every run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
-| regression coverage at NS = 8 | 99.3% of line points (2,444 of 2,461) and 97.8% of branch points (1,130 of 1,156) of the RTL, every unit above 90%, 21 of 21 cover points | `make test` then `make coverage` |
+| regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
@@ -343,5 +345,6 @@ regression reads, each with its reason. The main causes behind them are these.
   RTL's is not known. The clean test on the RTL (`make gate-clean-rtl`) passes from a random
   two-state start. From four-state X the RTL does not lock, because tg_cpr_vv's window sums stay
   unknown.
-- CI on two cores passed in 39 minutes on the present tree, inside the 90-minute budget, but
-  with the other six cores busy, so the figure carries the shared machine's memory traffic.
+- CI pinned to two cores ran lint through the proofs in 46 minutes on the present tree, inside
+  the 90-minute budget, with the other six cores busy; its mutant stage was cut off by a full
+  disk and has not been timed on two cores on this tree.
