@@ -1110,6 +1110,108 @@ los_cold             pass   the warm TIMING leaves to COLD after 129 cycles, TRA
 los_dgd              pass   TRACK 2,604 cycles after the signal returned
 ==================== ====== =========================================================================
 
+Timing lock across polarization states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``pol_timing`` bench starts cold on a static channel (0 ppm, no CD, no carrier offset or
+linewidth) and judges timing acquisition on its own, apart from the later stages. The principal
+states are set by the case key ``pmd`` (linear at an azimuth, or elliptic with an ellipticity),
+and a drawn case also sends the signal through a random unitary of its own (``rotation`` random
+with ``pol_seed``) ahead of the PMD. The bench programs the LLR scale of 128, as the link tests
+do, so that the noisy cases can be placed against the double-precision model.
+
+The tg_tr specification gives no acquisition time, so the bound is the TIMING time of the
+interface specification (``SEQ_TIMEOUT1`` at reset, 16,384 cycles). A run passes when:
+
+* every TIMING visit sees ``STATUS.TR_LOCK`` and is left within that time by the lock, which
+  tg_seq takes once it has stood for 192 cycles, and not by a cold start;
+* from the first timing lock to the end, every STATUS sample shows ``TR_LOCK``, no timing-loss
+  event is logged and HOLDOVER is never entered. A cold start restarts tg_tr, so the samples from
+  COLD to the next lock in TIMING and the loss event logged as COLD begins are left out, and the
+  cold starts are counted;
+* TRACK comes within the lock limit of 60,000 cycles and is held to the end, every state is left
+  within its time, no beat leaves unflagged while a lock is down, and the common checks pass,
+  with every unflagged beat placed against the sent payload.
+
+The states were chosen around those that the rows above already hold (fast state linear at 45 and
+67.5 degrees and circular at 0.5T, 45 degrees with 0.2 and 6 dB of PDL, the ``qam16_state_*``
+rotations without DGD and the drawn link states), so that linear states at 0, 22.5, 45, 67.5 and
+90 degrees, circular and elliptic states, DGD from 0 to 0.5T and PDL up to 3 dB each occur in at
+least one new case. Every case runs 66,000 cycles.
+
+================================== ======================================================== =======
+Test                               Channel                                                  Model
+================================== ======================================================== =======
+tr_pol_lin0_dgd50                  QPSK 20 dB, linear at 0 degrees, 0.5T                    no
+tr_pol_lin22_dgd50                 QPSK 20 dB, linear at 22.5 degrees, 0.5T                 no
+tr_pol_lin90_dgd25                 QPSK 20 dB, linear at 90 degrees, 0.25T                  no
+tr_pol_lin45_dgd10                 QPSK 20 dB, linear at 45 degrees, 0.1T                   no
+tr_pol_lin45_dgd33                 QPSK 20 dB, linear at 45 degrees, T/3 (where the         no
+                                   half-symbol test of tg_tr stops firing)
+tr_pol_lin45_pdl3                  QPSK 20 dB, no DGD, 3 dB PDL on an axis at 45 degrees    no
+tr_pol_lin45_dgd40_pdl3            QPSK 20 dB, linear at 45 degrees, 0.4T, 3 dB PDL         no
+tr_pol_lin67_dgd50_pdl3            QPSK 20 dB, linear at 67.5 degrees, 0.5T, 3 dB PDL       no
+tr_pol_circular_dgd25              QPSK 20 dB, circular, 0.25T                              no
+tr_pol_elliptic_dgd50              QPSK 20 dB, azimuth 30 and ellipticity 20 degrees, 0.5T  no
+tr_pol_drawn_dgd45                 QPSK 20 dB, drawn state (``pol_seed`` 7), then linear    no
+                                   at 45 degrees and 0.45T
+tr_pol_drawn_dgd20_pdl2            QPSK 20 dB, drawn state (``pol_seed`` 11), then linear   no
+                                   at 10 degrees, 0.2T, 2 dB PDL
+tr_pol_qpsk12_lin45_dgd50          QPSK 12 dB, linear at 45 degrees, 0.5T                   yes
+tr_pol_qpsk16_circular_dgd40_pdl1  QPSK 16 dB, circular, 0.4T, 1 dB PDL                     yes
+tr_pol_qam16_lin45_dgd50           16QAM 17 dB, linear at 45 degrees, 0.5T                  yes
+tr_pol_qam16_lin22_dgd25           16QAM 17 dB, linear at 22.5 degrees, 0.25T               yes
+tr_pol_qam16_lin0_dgd25_pdl3       16QAM 17 dB, linear at 0 degrees, 0.25T, 3 dB PDL        yes
+================================== ======================================================== =======
+
+Results at NS = 8 with seed 1 on the tree of "README: the two-core CI run and the regression
+coverage of the present tree" (``python3 dv/regress.py --only top_tr_pol_``). They are not product
+figures. The CPU time is that of the row with its generator and model, in a build without
+coverage counters, on the shared machine. The 17 rows took 226 s of CPU together, which adds
+about 2 minutes to CI on two cores without coverage counters. The cycles count from reset, and
+TIMING begins at cycle 8,217 in every run, after the GSOP settling of SETTLE.
+
+================================== ====== ======= ======================================================
+Test                               Result CPU     Seen
+================================== ====== ======= ======================================================
+tr_pol_lin0_dgd50                  pass   12.0 s  tr_lock 286 cycles into TIMING, TRACK at 12,305,
+                                                  626,724 bits with no error
+tr_pol_lin22_dgd50                 pass   11.4 s  286 cycles, TRACK at 13,329, no error
+tr_pol_lin90_dgd25                 pass   11.1 s  286 cycles, TRACK at 11,985, no error
+tr_pol_lin45_dgd10                 pass   11.6 s  342 cycles, TRACK at 11,921, no error
+tr_pol_lin45_dgd33                 pass   11.1 s  286 cycles, TRACK at 24,221, no error
+tr_pol_lin45_pdl3                  pass   11.6 s  286 cycles, TRACK at 12,049, no error
+tr_pol_lin45_dgd40_pdl3            pass   11.2 s  286 cycles, TRACK at 25,181, no error
+tr_pol_lin67_dgd50_pdl3            pass   12.0 s  286 cycles, TRACK at 13,525, no error
+tr_pol_circular_dgd25              pass   11.9 s  286 cycles, TRACK at 11,985, no error
+tr_pol_elliptic_dgd50              pass   12.0 s  286 cycles, TRACK at 14,743, no error
+tr_pol_drawn_dgd45                 pass   11.1 s  286 cycles, TRACK at 16,533, no error
+tr_pol_drawn_dgd20_pdl2            pass   11.4 s  286 cycles, TRACK at 13,393, no error
+tr_pol_qpsk12_lin45_dgd50          pass   17.7 s  286 cycles, TRACK at 25,949, 276 of 460,572 bits
+                                                  wrong (per-beat bound 3, model BER 5.9e-4)
+tr_pol_qpsk16_circular_dgd40_pdl1  pass   16.8 s  286 cycles, TRACK at 32,933, 2 of 383,232 bits wrong
+tr_pol_qam16_lin22_dgd25           pass   18.5 s  284 cycles, tg_mimo's lock falls in SOURCE and the
+                                                  cold start locks timing again after 284 cycles,
+                                                  TRACK at 24,029, 5,179 of 904,560 placed bits wrong
+                                                  (bound 6, model BER 4.8e-3)
+tr_pol_qam16_lin45_dgd50           fail   17.3 s  286 cycles and held, but EQUALIZE times out after
+                                                  32,768 cycles and again after the cold start, no
+                                                  frame lock. The model's equalizer does not lock
+tr_pol_qam16_lin0_dgd25_pdl3       fail   17.5 s  432 cycles and held, then as above (model BER 4.7e-2)
+================================== ====== ======= ======================================================
+
+The checks were tried on a timing loss as well. The stimulus of ``timing_loss`` (a clock step of
+-5,000 ppm at cycle 20,000) run with the ``pol_timing`` bench fails the TIMING check, the
+timing-loss check and the held TRACK. The lock drops in HUNT at cycle 20,213, HOLDOVER follows, and
+three TIMING visits run out without a lock.
+
+Timing locked in every TIMING visit of every case, in 284 to 432 cycles, close to the 256
+decisions that the lock detector waits after a restart, and no case lost it afterwards other
+than through a cold start. Across
+the 17 rows ``MON_TR_FREQ`` stayed within -4,716 to +5,511 and the tap centroid within -1 to 0.
+The two failures are equalizer acquisitions of 16QAM behind DGD, where the double-precision model
+does not converge either, and they are listed in the known issues.
+
 Inputs without a symbol clock, warm restart at half-symbol DGD, clip count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2933,3 +3035,91 @@ Flags and LLRs against the model
 Against the runs above, ``acquire_04`` (framing) and ``sweep_22`` (timing lock lost in TRACK) now
 pass with every check, ``q_qpsk_m5000`` reaches TRACK 12,081 cycles after ``CTRL.ENABLE`` and
 meets its figure with no bit-true difference, and every DP-16QAM run meets the figure.
+
+The acquisition and sweep sets were run again at NS = 8 on the tree of "README: the two-core CI
+run and the regression coverage of the present tree", which holds the timing mends of tg_tr and
+the four-pilot rule of tg_frm (``make -j3 JOBS=3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire
+accept-summary``, then ``ACCEPT_ONLY=sweep``, three runs at a time on the shared machine). The
+testbench and the bit-true model were built from that tree. These are NS = 8 figures with the
+bounds scaled in symbols, and they do not stand for the product.
+
+Every seed reaches TRACK in its first cold attempt and passes every check, with the bit-true
+model giving the same beats, so the acquisition target passes. The range of TRACK cycles is
+the one the previous run of the set gave, with seed 7 again the latest. The TRACK columns count cycles
+from ``CTRL.ENABLE``, against a bound of 960,000. The TIMING column is the time from
+the entry to TIMING to the entry to EQUALIZE in the event log, which includes the 192 cycles for
+which tg_seq holds the lock before it moves on. The unflagged bits wrong are noise errors of the
+complete superframes after TRACK, within the placement bound of each run.
+
+==== ============ =========== =============== ============== ==================== ==================== ======
+Seed Offset (GHz) Clock (ppm) TIMING (cycles) TRACK (cycles) Unflagged bits wrong Bit-true differences Result
+==== ============ =========== =============== ============== ==================== ==================== ======
+1    +2.30        +77.4       945             15,543         7 of 23,376          0                    pass
+2    +4.42        -176.1      1,802           18,597         7 of 23,256          0                    pass
+3    +1.91        +169.0      1,041           12,949         3 of 23,436          0                    pass
+4    -0.24        -64.6       560             13,359         5 of 23,436          0                    pass
+5    +1.02        +92.3       643             14,177         4 of 23,376          0                    pass
+6    -3.88        -156.5      1,623           16,971         7 of 23,436          0                    pass
+7    +1.37        -183.1      1,338           23,625         1 of 23,436          0                    pass
+8    -4.52        -72.3       1,022           14,293         6 of 23,436          0                    pass
+9    -2.89        +110.5      1,017           14,501         4 of 23,436          0                    pass
+10   +2.97        -131.3      1,252           15,253         3 of 23,316          0                    pass
+11   -3.60        -52.0       1,138           12,467         2 of 23,388          0                    pass
+12   +0.30        +16.9       547             11,745         2 of 23,436          0                    pass
+13   -1.20        -27.3       725             13,741         8 of 23,376          0                    pass
+14   -1.39        -90.2       773             11,961         8 of 23,436          0                    pass
+15   +1.21        -92.3       665             16,121         8 of 23,256          0                    pass
+16   -0.81        +5.0        729             12,717         2 of 23,376          0                    pass
+==== ============ =========== =============== ============== ==================== ==================== ======
+
+Every sweep case reaches TRACK in its first cold attempt with no Y restart, so no case has a
+source loss and all 40 are separated. TIMING lasts 479 to 1,919 cycles across the 56 runs of both
+sets, and no run enters HOLDOVER. ``sweep_35`` fails its bit-true comparison alone, as listed in
+the known issues (17,948 of 23,970 symbols differ, first at cycle 15,630). The sweep target
+counts it as failed, so the set reads no source loss in 40 of 40 cases with 39 passing every
+check. The two sets simulated 273,782 and 829,860 cycles in 84 s and 135 s of testbench time.
+
+==== ============== ======== ======== ============== ========= ==================== ==================== ======
+Case Rotation (deg) PDL (dB) DGD (ps) TRACK (cycles) Outcome   Unflagged bits wrong Bit-true differences Result
+==== ============== ======== ======== ============== ========= ==================== ==================== ======
+1    53             2        60       13,621         separated 0 of 47,628          0                    pass
+2    49             2        80       17,669         separated 0 of 47,628          0                    pass
+3    36             2        20       15,203         separated 0 of 47,628          0                    pass
+4    54             3        70       16,077         separated 0 of 47,628          0                    pass
+5    44             3        60       18,601         separated 0 of 47,628          0                    pass
+6    50             3        10       14,859         separated 0 of 47,628          0                    pass
+7    50             2        50       16,815         separated 0 of 47,628          0                    pass
+8    38             2        70       14,821         separated 0 of 47,628          0                    pass
+9    43             2        10       17,873         separated 0 of 47,628          0                    pass
+10   51             2        20       15,225         separated 0 of 47,628          0                    pass
+11   37             2        50       14,453         separated 0 of 47,628          0                    pass
+12   49             2        60       15,991         separated 0 of 47,628          0                    pass
+13   36             2        10       14,455         separated 0 of 47,628          0                    pass
+14   45             2        20       24,757         separated 0 of 47,628          0                    pass
+15   46             3        10       19,033         separated 0 of 47,628          0                    pass
+16   38             3        50       14,599         separated 0 of 47,628          0                    pass
+17   47             3        20       18,517         separated 0 of 47,628          0                    pass
+18   44             3        40       26,117         separated 0 of 47,628          0                    pass
+19   39             3        20       16,061         separated 0 of 47,628          0                    pass
+20   41             3        30       15,765         separated 0 of 47,628          0                    pass
+21   46             3        40       17,805         separated 0 of 47,628          0                    pass
+22   40             3        70       17,437         separated 0 of 47,628          0                    pass
+23   39             2        50       15,299         separated 0 of 47,628          0                    pass
+24   48             3        30       16,179         separated 0 of 47,628          0                    pass
+25   41             3        10       16,157         separated 0 of 47,628          0                    pass
+26   48             2        50       15,651         separated 0 of 47,628          0                    pass
+27   54             2        40       15,357         separated 0 of 47,628          0                    pass
+28   46             2        80       18,425         separated 0 of 47,628          0                    pass
+29   55             3        40       14,101         separated 0 of 47,628          0                    pass
+30   40             2        10       16,013         separated 0 of 47,628          0                    pass
+31   42             2        10       16,977         separated 0 of 47,628          0                    pass
+32   54             2        50       14,489         separated 0 of 47,628          0                    pass
+33   47             3        40       17,445         separated 0 of 47,628          0                    pass
+34   39             2        60       14,537         separated 0 of 47,628          0                    pass
+35   41             2        50       15,405         separated 0 of 47,628          17,948               pass
+36   47             2        30       16,765         separated 0 of 47,628          0                    pass
+37   50             2        10       15,509         separated 0 of 47,628          0                    pass
+38   40             3        30       14,517         separated 0 of 47,628          0                    pass
+39   37             3        60       14,321         separated 0 of 47,628          0                    pass
+40   41             2        40       15,483         separated 0 of 47,628          0                    pass
+==== ============== ======== ======== ============== ========= ==================== ==================== ======
