@@ -1162,14 +1162,16 @@ tr_pol_qpsk16_circular_dgd40_pdl1  QPSK 16 dB, circular, 0.4T, 1 dB PDL         
 tr_pol_qam16_lin45_dgd50           16QAM 17 dB, linear at 45 degrees, 0.5T                  yes
 tr_pol_qam16_lin22_dgd25           16QAM 17 dB, linear at 22.5 degrees, 0.25T               yes
 tr_pol_qam16_lin0_dgd25_pdl3       16QAM 17 dB, linear at 0 degrees, 0.25T, 3 dB PDL        yes
+tr_pol_qam16_lin0_pdl3             16QAM 17 dB, no DGD, 3 dB PDL on X and Y                 yes
 ================================== ======================================================== =======
 
 Results at NS = 8 with seed 1 on the tree of "README: the two-core CI run and the regression
-coverage of the present tree" (``python3 dv/regress.py --only top_tr_pol_``). They are not product
-figures. The CPU time is that of the row with its generator and model, in a build without
-coverage counters, on the shared machine. The 17 rows took 226 s of CPU together, which adds
-about 2 minutes to CI on two cores without coverage counters. The cycles count from reset, and
-TIMING begins at cycle 8,217 in every run, after the GSOP settling of SETTLE.
+coverage of the present tree" (``python3 dv/regress.py --only top_tr_pol_``, the last row with
+``make top-test``). They are not product figures. The CPU time is that of the row with its
+generator and model, in a build without coverage counters, on the shared machine. The 18 rows
+take 246 s of CPU together, about 2 minutes of CI on two cores before the cost of the coverage
+counters. The cycles count from reset, and TIMING begins at cycle 8,217 in every run, after the
+GSOP settling of SETTLE.
 
 ================================== ====== ======= ======================================================
 Test                               Result CPU     Seen
@@ -1195,9 +1197,16 @@ tr_pol_qam16_lin22_dgd25           pass   18.5 s  284 cycles, tg_mimo's lock fal
                                                   TRACK at 24,029, 5,179 of 904,560 placed bits wrong
                                                   (bound 6, model BER 4.8e-3)
 tr_pol_qam16_lin45_dgd50           fail   17.3 s  286 cycles and held, but EQUALIZE times out after
-                                                  32,768 cycles and again after the cold start, no
-                                                  frame lock. The model's equalizer does not lock
+                                                  32,768 cycles, the second attempt is still in
+                                                  EQUALIZE at the end, and no beat leaves. The
+                                                  model's equalizer does not lock
 tr_pol_qam16_lin0_dgd25_pdl3       fail   17.5 s  432 cycles and held, then as above (model BER 4.7e-2)
+tr_pol_qam16_lin0_pdl3             fail   19.6 s  286 cycles and never lost, TRACK at 15,637, but 552
+                                                  slips follow, 83 unflagged blocks have more than a
+                                                  quarter of their bits wrong, and the frame is lost
+                                                  and found again at cycle 39,723 (REHUNT). The
+                                                  model's BER of 1.8e-2 is above the rate that the
+                                                  placement takes, so no beat can be placed
 ================================== ====== ======= ======================================================
 
 The checks were tried on a timing loss as well. The stimulus of ``timing_loss`` (a clock step of
@@ -1205,12 +1214,15 @@ The checks were tried on a timing loss as well. The stimulus of ``timing_loss`` 
 timing-loss check and the held TRACK. The lock drops in HUNT at cycle 20,213, HOLDOVER follows, and
 three TIMING visits run out without a lock.
 
-Timing locked in every TIMING visit of every case, in 284 to 432 cycles, close to the 256
-decisions that the lock detector waits after a restart, and no case lost it afterwards other
-than through a cold start. Across
-the 17 rows ``MON_TR_FREQ`` stayed within -4,716 to +5,511 and the tap centroid within -1 to 0.
-The two failures are equalizer acquisitions of 16QAM behind DGD, where the double-precision model
-does not converge either, and they are listed in the known issues.
+Timing locked in every TIMING visit of every case, in 284 to 432 cycles, close to the 256 decisions
+that the lock detector waits after a restart, and no case lost it afterwards other than through a
+cold start. Across the 18 rows ``MON_TR_FREQ`` stayed within -4,716 to +5,511 and the tap centroid
+within -1 to 0. Two failures are equalizer acquisitions of 16QAM behind DGD, where the
+double-precision model does not converge either. The third, 16QAM with the weaker polarization at
+14 dB, fails after TRACK on its slips and a frame loss, and not in timing. All three are listed in
+the known issues. Probes of the same 16QAM channel (not in the regression) reach TRACK at cycle
+18,715 at 0.25T with the principal states at 0 and at 45 degrees, and fail like
+``tr_pol_qam16_lin45_dgd50`` at 0.4T and 45 degrees.
 
 Inputs without a symbol clock, warm restart at half-symbol DGD, clip count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
