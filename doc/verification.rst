@@ -1166,10 +1166,10 @@ tr_pol_qam16_lin0_pdl3             16QAM 17 dB, no DGD, 3 dB PDL on X and Y     
 ================================== ======================================================== =======
 
 Results at NS = 8 with seed 1 on the tree of "README: the two-core CI run and the regression
-coverage of the present tree" (``python3 dv/regress.py --only top_tr_pol_``, the last row with
-``make top-test``). They are not product figures. The CPU time is that of the row with its
+coverage of the present tree" (``python3 dv/regress.py --only top_tr_pol_``, the last row in a
+run of its own). They are not product figures. The CPU time is that of the row with its
 generator and model, in a build without coverage counters, on the shared machine. The 18 rows
-take 246 s of CPU together, about 2 minutes of CI on two cores before the cost of the coverage
+take 252 s of CPU together, about 2 minutes of CI on two cores before the cost of the coverage
 counters. The cycles count from reset, and TIMING begins at cycle 8,217 in every run, after the
 GSOP settling of SETTLE.
 
@@ -1201,7 +1201,7 @@ tr_pol_qam16_lin45_dgd50           fail   17.3 s  286 cycles and held, but EQUAL
                                                   EQUALIZE at the end, and no beat leaves. The
                                                   model's equalizer does not lock
 tr_pol_qam16_lin0_dgd25_pdl3       fail   17.5 s  432 cycles and held, then as above (model BER 4.7e-2)
-tr_pol_qam16_lin0_pdl3             fail   19.6 s  286 cycles and never lost, TRACK at 15,637, but 552
+tr_pol_qam16_lin0_pdl3             fail   26.1 s  286 cycles and never lost, TRACK at 15,637, but 552
                                                   slips follow, 83 unflagged blocks have more than a
                                                   quarter of their bits wrong, and the frame is lost
                                                   and found again at cycle 39,723 (REHUNT). The
