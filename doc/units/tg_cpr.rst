@@ -258,10 +258,13 @@ during the first ``C`` valid vectors afterwards (49 at ``NS = 8``, 47 at ``NS = 
 Latency and timing
 ------------------
 
-All registers but the two output flags sit on a clock gated by ``in_valid`` (control registers
+All registers but the output registers sit on a clock gated by ``in_valid`` (control registers
 also by reset and ``seq_restart``), so the unit advances one stage per valid input vector and
-bubbles reappear at the output one cycle later. ``out_valid`` and ``out_suspect`` are registers on
-the free-running clock, so that the clock tree behind the gate does not delay them at the port. Output vector ``n`` is input vector ``n - D`` derotated, with
+bubbles reappear at the output one cycle later. ``out_valid``, ``out_suspect`` and the last stage
+of the derotation, which drives ``out_x_data`` and ``out_y_data``, are registers on the
+free-running clock. The data and flag registers load on a valid input vector, so they behave
+exactly as behind the gate, but the clock tree behind the gate does not delay them at the port.
+Output vector ``n`` is input vector ``n - D`` derotated, with
 
 ================= ========= =========================================
 Stage             Vectors   Note

@@ -204,15 +204,19 @@ module tg_cpr #(
   genvar k;
   generate
     for (k = 0; k < NSYM; k = k + 1) begin : g_lane
-      tg_derotate u_derotate_x (
-          .clk     (data_clk),
+      tg_cpr_derotate u_derotate_x (
+          .clk     (clk),
+          .data_clk(data_clk),
+          .in_valid(in_valid),
           .in_data (delay_x_reg[ESTIMATE_STAGES-1][k*CW+:CW]),
           .phase   (unwrapped_x[k*PH_W+:PH_W]),
           .out_data(out_x_data[k*CW+:CW])
       );
 
-      tg_derotate u_derotate_y (
-          .clk     (data_clk),
+      tg_cpr_derotate u_derotate_y (
+          .clk     (clk),
+          .data_clk(data_clk),
+          .in_valid(in_valid),
           .in_data (delay_y_reg[ESTIMATE_STAGES-1][k*CW+:CW]),
           .phase   (unwrapped_y[k*PH_W+:PH_W]),
           .out_data(out_y_data[k*CW+:CW])
