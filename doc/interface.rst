@@ -175,8 +175,12 @@ complete superframe is 63 beats and the 63rd has ``tlast`` high. ``tuser`` is hi
 holds any symbol processed while a lock of the chain was down or in error, and on every beat first
 presented in a cycle in which any lock is down (``STATUS.LOCK_DOWN``), the cycle in which the lock
 falls included. A beat that waits for ``tready`` keeps the ``tuser`` of its first cycle, so a lock
-that falls while it waits flags the next beat instead. ``tuser`` marks beats processed while a
-lock was down. An unflagged beat carries the decision errors of the link's pre-FEC error rate,
+that falls while it waits flags the next beat instead. ``tuser`` is also high on a beat with a
+symbol whose carrier phase estimate is in doubt, although every lock holds. The phase recovery
+marks a symbol vector when the window of its estimate, or of a neighbouring vector's, does not
+agree on one phase (the ratio test of ``CPR_CFG.cpr_cfg_lock_thresh`` fails for that vector
+alone), and the frame unit flags every block that takes a symbol from a marked vector. An
+unflagged beat carries the decision errors of the link's pre-FEC error rate,
 which the Q-factor figures bound.
 
 No beat leaves before the sequencer reaches TRACK (frame lock). When a superframe is cut short

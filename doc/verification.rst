@@ -320,7 +320,9 @@ mcheck-foe_prerotator  words across the whole range and at its limits, bubbles, 
                        suspect vectors, full-scale inputs, restarts and a reset in
                        traffic
 mcheck-cpr             QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
-                       16QAM blind phase search with ``W = 12``, noise only
+                       16QAM blind phase search with ``W = 12``, 16QAM with ``W = 8``
+                       and Y turned by 45 degrees over 8 symbols every 97 vectors,
+                       noise only
 mcheck-frm             straight, swap and conjugation, late polarizations, slips,   pass
                        echoed headers, loss and relock, noise, known symbols
                        turned by a quarter alone and two in a row, and a hunt

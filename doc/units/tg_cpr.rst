@@ -251,6 +251,16 @@ recovered constellation well below 0.5 (``cfg_lock_thresh = 8192``).
 
 A vector is good when both polarizations are.
 
+The same test also flags single vectors while the lock holds. A window whose symbols do not
+agree on one phase, because the phase at the input moved by a large part of a quarter turn within
+the window, gives a ratio near 1 in either mode, and its estimate can land up to ``pi/4`` away
+from the phase of the symbols it serves. Such symbols can be decided wrong in every position
+without any pilot leaving its quadrant, so tg_frm cannot see them. Output vector ``n`` is
+therefore flagged suspect when centre vector ``n - 1``, ``n`` or ``n + 1`` is not good. In 16QAM
+at 17 dB this adds about 0.5% to 0.7% of the output beats to those flagged for other reasons
+(``make top-test NS=8 SEED=1 TEST=qam16_drawn_m4600`` and ``TEST=qam16_state_40``, 2.9% to 3.4%
+and 3.2% to 3.9%).
+
 ``cpr_lock`` sets after 8 consecutive good vectors and clears after 8 consecutive vectors that are
 not good. It and its counter are cleared by reset and by ``seq_restart``, and they do not move
 during the first ``C`` valid vectors afterwards (49 at ``NS = 8``, 47 at ``NS = 128``).
@@ -285,7 +295,8 @@ multiply) and enters the counter on input vector ``c + V + L + 23``. The lock st
 output vector ``n`` therefore includes the decisions of centre vectors up to ``n + 1 + P``.
 
 ``out_valid`` is ``in_valid`` delayed by one cycle. ``out_suspect`` is the input suspect flag of
-the same vector OR not ``cpr_lock``.
+the same vector OR not ``cpr_lock`` OR a failed test of centre vector ``n - 1``, ``n`` or
+``n + 1`` (see Lock).
 
 Ports
 -----
@@ -331,6 +342,8 @@ Test                Check
                     lock, lock spans of exactly 8 and 24 vectors for 8 good then 8 bad and
                     for 8 good, two runs of 7 bad, then 8 bad
 ``noise``           Gaussian noise never locks, in both modes
+``excursion``       the ``qam17`` stream with 8 Y symbols turned by 45 degrees at vector 600:
+                    the lock holds and every output vector with a turned symbol is flagged
 =================== =====================================================================
 
 The bound checker asserts the unwrap step bound on every vector, the valid delay, the freeze on

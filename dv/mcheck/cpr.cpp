@@ -24,6 +24,8 @@ struct Scenario {
   double frequency = 0.0;     // residual, radians per symbol
   bool noise_only = false;
   long restart_at = -1;
+  long excursion_period = 0;  // vectors between excursions of Y, none at 0
+  double excursion = 0.0;     // extra phase of Y over 8 symbols, radians
 };
 
 void run(Bench<Vtg_cpr>& bench, const Args& args, const Scenario& sc, uint64_t seed, Score& score) {
@@ -45,7 +47,7 @@ void run(Bench<Vtg_cpr>& bench, const Args& args, const Scenario& sc, uint64_t s
   double phase[2] = {0.3 + 6.0 * (rng() % 1000) / 1000.0, -1.0 + 6.0 * (rng() % 1000) / 1000.0};
 
   Reporter data, flags;
-  long data_compared = 0, flag_compared = 0, locked = 0;
+  long data_compared = 0, flag_compared = 0, locked = 0, doubtful = 0;
   bool restart = false;
 
   for (long sent = 0; sent < sc.vectors;) {
@@ -64,7 +66,11 @@ void run(Bench<Vtg_cpr>& bench, const Args& args, const Scenario& sc, uint64_t s
         for (auto& b : bits) b = static_cast<uint8_t>(rng() & 1);
         tgm::Sample s = sc.config.mode == tgm::Mode::qpsk ? tgm::qpsk_symbol(bits[0], bits[1]) : tgm::qam16_symbol(bits);
         phase[p] += sc.linewidth * gauss(rng) + sc.frequency;
-        double c = std::cos(phase[p]), sn = std::sin(phase[p]);
+        double turn = phase[p];
+        if (p == 1 && sc.excursion_period > 0 && sent > 100 && sent % sc.excursion_period == 0 && k < 8) turn += sc.excursion;
+        if (p == 1 && sc.excursion_period > 0 && sent > 100 && sent % sc.excursion_period == 1 && k + nsym < 8)
+          turn += sc.excursion;
+        double c = std::cos(turn), sn = std::sin(turn);
         double re = c * s.i - sn * s.q + sc.snr_noise * gauss(rng);
         double im = sn * s.i + c * s.q + sc.snr_noise * gauss(rng);
         if (sc.noise_only) {
@@ -90,6 +96,7 @@ void run(Bench<Vtg_cpr>& bench, const Args& args, const Scenario& sc, uint64_t s
 
     ++flag_compared;
     if (exp.lock) ++locked;
+    if (exp.lock && exp.suspect) ++doubtful;
     if (!dut.out_valid) {
       flags.mismatch("vector %ld: out_valid missing", sent - 1);
       continue;
@@ -113,8 +120,9 @@ void run(Bench<Vtg_cpr>& bench, const Args& args, const Scenario& sc, uint64_t s
     }
   }
 
-  char note[64];
-  std::snprintf(note, sizeof(note), "(%ld locked vectors in the model)", locked);
+  if (sc.excursion_period > 0 && doubtful == 0) flags.mismatch("no vector flagged while the model is locked");
+  char note[96];
+  std::snprintf(note, sizeof(note), "(%ld locked vectors in the model, %ld of them flagged)", locked, doubtful);
   score.group(sc.name + " data", data_compared, data.count(), note);
   score.group(sc.name + " lock/suspect", flag_compared, flags.count());
 }
@@ -163,6 +171,16 @@ int main(int argc, char** argv) {
   qam.vectors = vectors;
   qam.bubble_gap = 5;
   run(bench, args, qam, args.seed * 7 + 5, score);
+
+  // Eight Y symbols turned by 45 degrees every 97 vectors flag vectors while the lock holds
+  Scenario excursion = qam;
+  excursion.name = "qam16_excursions";
+  excursion.config.window = 8;
+  excursion.config.lock_thresh = 13491;
+  excursion.snr_noise = 50.0;
+  excursion.excursion_period = 97;
+  excursion.excursion = M_PI / 4;
+  run(bench, args, excursion, args.seed * 7 + 7, score);
 
   Scenario noise = ref;
   noise.name = "noise";

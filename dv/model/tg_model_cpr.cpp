@@ -225,8 +225,14 @@ CprOutput CprModel::step(const CprInput& in) {
       for (int k = 0; k < nsym_; ++k) dest.push_back(derotate16(d.symbol[p][k], psi_[p][leaving][k]));
     }
   }
+  // A failed ratio test on the centre vector or a neighbour flags the vector as well
+  bool doubtful = false;
+  for (long c = leaving - 1; c <= leaving + 1; ++c) {
+    auto e = estimates_.find(c);
+    if (e != estimates_.end() && !e->second.good) doubtful = true;
+  }
   auto it = vectors_.find(leaving);
-  out.suspect = (it != vectors_.end() && it->second.suspect) || !lock_;
+  out.suspect = (it != vectors_.end() && (it->second.suspect || doubtful)) || !lock_;
   out.lock = lock_;
 
   // Trim history

@@ -286,6 +286,20 @@ module tg_cpr #(
     end
   end
 
+  // Failed ratio tests of the last centre vectors. At the edge that loads the flag of output
+  // vector n, entry i holds the test of centre vector n + PREFIX_STAGES - i.
+  reg [PREFIX_STAGES+1:0] fail_reg;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || seq_restart) begin
+      fail_reg <= {(PREFIX_STAGES + 2) {1'b0}};
+    end else if (in_valid) begin
+      fail_reg <= {fail_reg[PREFIX_STAGES:0], !good};
+    end
+  end
+
+  wire doubtful = |fail_reg[PREFIX_STAGES+1:PREFIX_STAGES-1];
+
   // valid and suspect
   reg out_valid_reg;
   reg out_suspect_reg;
@@ -311,7 +325,7 @@ module tg_cpr #(
     if (!rst_n) begin
       out_suspect_reg <= 1'b1;
     end else if (in_valid || seq_restart) begin
-      out_suspect_reg <= (in_valid && suspect_pipe_reg[OUT_STAGES-2]) || !lock_next;
+      out_suspect_reg <= (in_valid && (suspect_pipe_reg[OUT_STAGES-2] || doubtful)) || !lock_next;
     end
   end
 

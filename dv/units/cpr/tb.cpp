@@ -401,6 +401,40 @@ void test_lock_runs() {
   report("lock run lengths", run == 0 && spans == std::vector<int>{8, 24}, detail + ", expected 8 24");
 }
 
+// Eight Y symbols of the qam17 stream turned by 45 degrees at input vector 600, as an excursion of
+// the phase ahead of the unit that moves no pilot out of its quadrant. The lock must hold, and
+// every output vector that holds a turned symbol must be flagged.
+void test_excursion() {
+  Case c;
+  if (!load_case("qam17", c)) {
+    report("excursion", false, "missing stimulus");
+    return;
+  }
+  const int first = 600;
+  const int turned = 8;
+  const int last = first + (turned - 1) / g_nsym;
+  for (int j = 0; j < turned; ++j) {
+    Symbol& s = c.in[1][first + j / g_nsym][j % g_nsym];
+    // exp(j pi/4) with 1/sqrt(2) as 181/256
+    int re = (181 * (s.re - s.im) + 128) >> 8;
+    int im = (181 * (s.re + s.im) + 128) >> 8;
+    s = {re, im};
+  }
+  auto out = run_case(c, 0.0, 7, latency() + 2);
+  int unlocked = 0;
+  int flagged = 0;
+  int missed = 0;
+  for (int n = c.start + 48; n < c.vectors && n < int(out.size()); ++n) {
+    unlocked += !out[n].lock;
+    flagged += out[n].suspect;
+    if (n >= first && n <= last) missed += !out[n].suspect;
+  }
+  report("excursion flagged", unlocked == 0 && missed == 0,
+         std::to_string(missed) + " of " + std::to_string(last - first + 1) +
+             " turned vectors unflagged, " + std::to_string(unlocked) + " unlocked, " +
+             std::to_string(flagged) + " flagged in all");
+}
+
 void test_noise_unlocked(int mode) {
   // Gaussian noise carries no phase, so lock must stay low and every vector flagged
   Bench bench;
@@ -454,6 +488,7 @@ int main(int argc, char** argv) {
     test_noise_unlocked(1);
   }
   if (test == "all" || test == "lock") test_lock_runs();
+  if (test == "all" || test == "excursion") test_excursion();
 
   return unit::summary("tg_cpr");
 }
