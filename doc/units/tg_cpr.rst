@@ -257,9 +257,9 @@ the window, gives a ratio near 1 in either mode, and its estimate can land up to
 from the phase of the symbols it serves. Such symbols can be decided wrong in every position
 without any pilot leaving its quadrant, so tg_frm cannot see them. Output vector ``n`` is
 therefore flagged suspect when centre vector ``n - 1``, ``n`` or ``n + 1`` is not good. In 16QAM
-at 17 dB this adds about 0.5% to 0.7% of the output beats to those flagged for other reasons
-(``make top-test NS=8 SEED=1 TEST=qam16_drawn_m4600`` and ``TEST=qam16_state_40``, 2.9% to 3.4%
-and 3.2% to 3.9%).
+at 17 dB this adds 0.3% to 1.8% of the output beats to those that tg_frm flags, which makes 2.6%
+to 6.7% in all (``make top-test NS=8 SEED=1 TEST=<row>`` for the 18 passing rows
+``freq_qam16_*``, ``qam16_state_*``, ``qam16_operating_*`` and ``qam16_drawn_*`` at 17 dB).
 
 ``cpr_lock`` sets after 8 consecutive good vectors and clears after 8 consecutive vectors that are
 not good. It and its counter are cleared by reset and by ``seq_restart``, and they do not move

@@ -101,7 +101,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
-| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) four pass, three cold starts fail, and `qam16_drawn_m4600`, like `qam16_state_40`, lets one unflagged beat out that is not a quadrant off (see the known issues); 2.3% to 5.1% of the beats after the first one flagged, and 0 unflagged blocks a quadrant off in every run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
+| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) five pass and three cold starts fail (see the known issues); 2.6% to 6.7% of the beats flagged, and no unflagged block a quadrant off or of no sent block in any run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
@@ -301,15 +301,17 @@ regression reads, each with its reason. The main causes behind them are these.
   timing mends. In polarization states
   drawn near an even split three of eight 17 dB cold starts still fail (`top_qam16_drawn_m3300`,
   `_p0800`, `_p3600`): EQUALIZE times out, or the lock falls in SOURCE or FINE, while the
-  double-precision model locks within 14,000 cycles. `top_qam16_state_40` reaches frame lock but
-  lets one unflagged beat out with more than a quarter of its bits wrong, and
-  `top_qam16_drawn_m4600` one with its Y data about 45 degrees off after a phase excursion ahead
-  of tg_cpr that leaves every pilot in its quadrant, which tg_frm cannot see. Neither is a
-  quadrant off, and the source of neither is found. With 6 dB of PDL at 45 degrees tg_mimo's
+  double-precision model locks within 14,000 cycles. With 6 dB of PDL at 45 degrees tg_mimo's
   metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
 - tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
-  blind phase search can take several symbols and straddle a pilot (design review R31). This
-  flags 2.3% to 5.1% of the beats of DP-16QAM at 17 dB at NS = 8.
+  blind phase search can take several symbols and straddle a pilot (design review R31). tg_cpr
+  also flags every vector next to a window whose blind phase search finds no clear phase, because
+  the estimate of such a window can be up to 45 degrees off while every pilot stays in its
+  quadrant. In `top_qam16_state_40` and `top_qam16_drawn_m4600` such a window let one beat out
+  unflagged with 6 of its 24 bits wrong. Its cause lies ahead of tg_cpr, at tg_mimo's output, and
+  is not found. Together these rules flag 2.6% to 6.7% of the beats of DP-16QAM at 17 dB at
+  NS = 8 (2.3% to 5.1% from tg_frm's rule alone), by the rows `top_freq_qam16_*`,
+  `top_qam16_state_*`, `top_qam16_operating_*` and the passing `top_qam16_drawn_*`.
 - In sweep case 35 at NS = 8 tg_mimo parts from its bit-true model by 1 to 2 LSB from cycle
   9,013, 320 cycles into EQUALIZE, so the case fails its bit-true comparison
   (`accept_sweep_ns8`). The cause is not found.
