@@ -270,10 +270,11 @@ Latency and timing
 
 All registers but the output registers sit on a clock gated by ``in_valid`` (control registers
 also by reset and ``seq_restart``), so the unit advances one stage per valid input vector and
-bubbles reappear at the output one cycle later. ``out_valid``, ``out_suspect`` and the last stage
-of the derotation, which drives ``out_x_data`` and ``out_y_data``, are registers on the
-free-running clock. The data and flag registers load on a valid input vector, so they behave
-exactly as behind the gate, but the clock tree behind the gate does not delay them at the port.
+bubbles reappear at the output one cycle later. ``out_valid``, ``out_suspect``, the lock state
+and its run counter, and the last stage of the derotation, which drives ``out_x_data`` and
+``out_y_data``, are registers on the free-running clock. They only load when the gate would let
+the clock through, so they behave exactly as behind the gate, but the clock trees behind the
+gates do not delay them at the ports.
 Output vector ``n`` is input vector ``n - D`` derotated, with
 
 ================= ========= =========================================

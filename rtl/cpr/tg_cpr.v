@@ -265,12 +265,13 @@ module tg_cpr #(
   wire              good_y = qam_reg[2] ? (scaled_y < limit_y_reg[1]) : (scaled_y > limit_y_reg[1]);
   wire              good = good_x && good_y;
 
-  // hysteresis
+  // Hysteresis on the free-running clock, because lock_reg drives cpr_lock and behind the control
+  // clock gate its clock tree would use up the output budget. It only moves on the gate's enable.
   reg               lock_reg;
   reg  [ RUN_W-1:0] run_reg;
   wire [ RUN_W-1:0] run_next = run_reg + 1'b1;
 
-  always @(posedge ctrl_clk) begin
+  always @(posedge clk) begin
     if (!rst_n || seq_restart) begin
       lock_reg <= 1'b0;
       run_reg  <= {RUN_W{1'b0}};
