@@ -159,8 +159,7 @@ Synthesis of the units
 ----------------------
 
 The figures below are from ``make synth-unit DESIGN=<unit> NS=8`` on each unit's present RTL
-with the port budgets of the SDC above, except tg_frm, whose row is from the synthesis step of its
-``make pnr`` run on the alignment check (commit ae200df) under the earlier budgets. The slack is
+with the port budgets of the SDC above. The slack is
 synthesis's estimate of the layout (wires, clock tree and port buffers) at the slow corner, so it
 can differ from the layout's own result by some tens of picoseconds either way. Where a path
 misses, synthesis relaxes the whole clock, so the other paths of that unit are then timed against
@@ -216,17 +215,15 @@ a longer period than the SDC's.
      - +7
      - ``seq_fine_en`` (input) to the output ``out_suspect``, a path that crosses the unit
    * - tg_cpr
-     - 307,571
-     - 63,106
-     - -39
-     - the derotator's output register ``out_im_reg`` to the output ``out_y_data`` (see "Paths
-       between units")
+     - 306,170
+     - 63,107
+     - -5
+     - the register ``out_valid_reg`` to the output ``out_valid`` (see "Paths between units")
    * - tg_frm
-     - 14,886
+     - 14,852
      - 3,503
-     - +80
-     - the X offset ``u_lock.offset_x_reg`` to a count of the Y hunt table
-       (``u_lock.u_table_y.entry_count_reg``)
+     - +4
+     - the Y offset ``u_lock.offset_y_reg`` to the output ``pilot_lane_y``
    * - tg_demap
      - 29,995
      - 7,151
@@ -268,10 +265,12 @@ output budget with 65 ps to spare.
      - plain register outputs behind the control and datapath clock gates, whose clock trees
        the estimate charges to the output budget
    * - tg_cpr
-     - plain register outputs such as ``out_y_data``
-     - -39
-     - the derotators' output registers behind tg_cpr's clock gate. ``out_suspect`` comes from a
-       register on the free-running clock and meets its budget
+     - ``out_valid_reg``, ``lock_reg``, ``out_suspect_reg`` and the derotators' ``out_im_reg``
+       to ``out_valid``, ``cpr_lock``, ``out_suspect`` and ``out_y_data``
+     - -4.9, -4.3, -4.1, -2.8
+     - plain register outputs on the free-running clock. The estimate charges that tree 49 ps
+       for up to 35 registers and 40% more for each doubling, and it now carries the 192 output
+       data registers. Behind the clock gate the same outputs missed by 39 ps
    * - tg_tr
      - ``u_repack.fill_reg`` to ``repack_fill``, ``lock_reg`` to ``tr_lock``, ``freq_reg`` to
        ``tr_freq``
@@ -770,7 +769,11 @@ two threads under a load of 17 to 40, and that of tg_frm from the RTL of commit 
 alignment check), with two threads, under the earlier SDC. The rows of tg_seq and tg_csr are from
 runs with the present port budgets, three threads (``IMPL_THREADS=3``) at a load of about 20, in
 which ``make pnr`` checked the figures and passed, and so is the first layout of the pre-rotator,
-with its kept phase sum. Every other row is from the earlier SDC, which gave each unit port the
+with its kept phase sum. tg_frm, tg_demap and tg_cpr were laid out on their present RTL and
+budgets in the same way, and tg_frm and tg_demap pass. tg_cpr misses setup at the slow corner by
+64.2 ps from its input ``cfg_mode`` into the unwrap's ``diff_reg``, a path that starts at the
+700 ps input budget and carries about 35 hold buffers against 389 ps of clock tree, as in
+tg_tr. Every other row is from the earlier SDC, which gave each unit port the
 chip budgets, and none of those units has been laid out again with the present ones. tg_seq's
 worst setup path at both corners is now the output gate from ``fine_lock`` to ``out_enable``
 under its share of the period, which is why its setup slack fell from +484.6 and +740.5 ps.
@@ -812,14 +815,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - equivalent
      - 48 s and 4 s
    * - tg_frm
-     - 0 of 21,579
+     - 0 of 21,550
      - 0
-     - +573.7
-     - +60.4
-     - +987.3
-     - +2.7
+     - +271.6
+     - +64.7
+     - +426.0
+     - +3.4
      - equivalent
-     - 165 s and 8 s
+     - 57 s and 5 s
    * - tg_csr
      - 0 of 22,451
      - 0
@@ -848,14 +851,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - equivalent
      - 548 s and 140 s
    * - tg_demap
-     - 0 of 47,725
+     - 0 of 47,746
      - 0
-     - +50.7
-     - +65.2
-     - +661.5
-     - +5.6
+     - +117.4
+     - +58.8
+     - +259.4
+     - +4.5
      - equivalent
-     - 356 s and 116 s
+     - 124 s and 38 s
    * - tg_ingress
      - 0 of 55,697
      - 0
@@ -875,14 +878,14 @@ of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +
      - equivalent
      - 428 s and 229 s
    * - tg_cpr
-     - 0 of 457,188
+     - 0 of 465,998
      - 0
-     - +73.5
-     - +41.9
-     - +773.2
-     - +1.1
-     - equivalent
-     - 1,413 s and 897 s
+     - -64.2
+     - +58.5
+     - +306.6
+     - +7.9
+     - not run, the layout check failed
+     - 771 s
    * - tg_tr
      - 0 of 298,098
      - 0

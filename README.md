@@ -153,8 +153,8 @@ between runs of nearly the same RTL.
 | tg_mimo | 799,327 | 97,723 | -159 (a FIR tap product; -365 by the static timing before repair) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
-| tg_cpr | 307,571 | 63,106 | -39 (the register output `out_y_data` behind the clock gate) |
-| tg_frm | 14,886 | 3,503 | +80 (with the alignment check, before the four-pilot rule, under the earlier port budgets) |
+| tg_cpr | 306,170 | 63,107 | -5 (the register outputs on the free-running clock, `out_valid` -4.9, `cpr_lock` -4.3, `out_suspect` -4.1, `out_y_data` -2.8) |
+| tg_frm | 14,852 | 3,503 | +4 (the register output `pilot_lane_y`) |
 | tg_demap | 29,995 | 7,151 | +24 |
 | tg_seq | 644 | 79 | +2 (before the timing dwell) |
 | tg_csr | 14,713 | 3,845 | 0 |
@@ -171,8 +171,9 @@ tg_mimo. tg_top with every change of this tree has not been synthesized flat.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
-slack or a figure it cannot read. tg_ingress, tg_srcmon and tg_foe were laid out on their present
-RTL under the present port budgets and pass, with the routed netlist proved equal to the RTL.
+slack or a figure it cannot read. tg_ingress, tg_srcmon, tg_foe, tg_frm (22,013 cells after
+layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
+under the present port budgets and pass, with the routed netlist proved equal to the RTL.
 tg_tr on its present RTL fails on setup at the slow corner (see below). tg_csr and the
 pre-rotator passed on their present RTL and budgets earlier, and tg_seq on its RTL before the
 timing dwell and the output gate. The other rows are from the earlier SDC and from before
@@ -187,9 +188,9 @@ timing dwell and the output gate. The other rows are from the earlier SDC and fr
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
 | tg_seq (before the timing dwell and the output gate) | +48.8 | +54.5 | +86.1 | +7.9 |
-| tg_frm (earlier SDC, before the four-pilot rule) | +573.7 | +60.4 | +987.3 | +2.7 |
-| tg_demap (earlier SDC and RTL) | +50.7 | +65.2 | +661.5 | +5.6 |
-| tg_cpr (earlier SDC and RTL) | +73.5 | +41.9 | +773.2 | +1.1 |
+| tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
+| tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
+| tg_cpr (fails setup, see below) | -64.2 | +58.5 | +306.6 | +7.9 |
 | tg_cdc (earlier SDC, equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
 tg_tr (494,360 cells after layout, routed netlist equivalent to the RTL) now holds at both corners
@@ -202,8 +203,13 @@ remove the buffers. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,4
 layout) routed, and its routed netlist is proved equal to the synthesized one register by
 register, but the synthesized netlist against the RTL has no verdict: without a named reset the
 checker found no relation between the registers, and the job that names tg_cdc's two resets
-(about an hour and 5 GB) has not been run. tg_mimo, tg_cpr and tg_demap have not been laid out on
-their present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
+(about an hour and 5 GB) has not been run. tg_cpr (448,823 cells after layout, 465,998 nets, all
+routed with no router violation) holds at both corners but misses setup at the slow corner by
+64.2 ps on paths from its input `cfg_mode` into the unwrap's difference registers
+(`u_unwrap_y.diff_reg`). As in tg_tr these start at the 700 ps input budget and carry about 35
+hold buffers against 389 ps of clock tree. A register on `cfg_mode` at the unit boundary would
+remove them. Its routed netlist was not compared with the RTL, because `make pnr` stops at the
+failed check. tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
 
 ## Known issues
 
@@ -242,7 +248,8 @@ regression reads, each with its reason. The main causes behind them are these.
   tg_mimo by 159 ps in a FIR tap product and on its register outputs `mimo_lock` (93 ps),
   `mimo_centroid` (76 ps) and `out_suspect` (58 ps); tg_tr on its register outputs
   `repack_fill`, `tr_lock` and `tr_freq` (104, 46 and 23 ps); tg_cpr on its register outputs
-  (39 ps); the pre-rotator by 21 ps in a lane product. The register outputs miss because the
+  (5 ps), which now sit on the free-running clock, whose tree the estimate makes deeper for the
+  192 output data registers; the pre-rotator by 21 ps in a lane product. The register outputs miss because the
   estimate charges the clock trees behind the clock gates, 450 to 480 ps deep, to the output
   budget, which no change of the logic shortens. In tg_mimo the per-tap step update
   (`u_step.fresh_reg` to `part_reg`) also reached -124 ps in one run, and retiming it would move
@@ -330,10 +337,10 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_ingress, tg_srcmon and tg_foe pass `make pnr` on their present RTL
-  and budgets. tg_tr fails on setup at the slow corner by 27.9 ps on input paths padded with hold
-  buffers (see the layout above). tg_seq (timing dwell, output gate), tg_frm (four-pilot rule),
-  tg_demap (format flush, monitor stages), tg_cpr (suspect register) and tg_mimo (CMA
+- Layout after the mends: tg_ingress, tg_srcmon, tg_foe, tg_frm and tg_demap pass `make pnr` on
+  their present RTL and budgets. tg_cpr fails on setup at the slow corner by 64.2 ps on input
+  paths from `cfg_mode` padded with hold buffers, and tg_tr by 27.9 ps on input paths padded
+  in the same way (see the layout above). tg_seq (timing dwell, output gate) and tg_mimo (CMA
   acquisition, lane-phase lock, MUCMA and step-select registers) changed and have not been laid
   out again, and tg_cdc has not been laid out under the present budgets.
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
