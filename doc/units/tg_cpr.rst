@@ -251,6 +251,16 @@ recovered constellation well below 0.5 (``cfg_lock_thresh = 8192``).
 
 A vector is good when both polarizations are.
 
+The same test also flags single vectors while the lock holds. A window whose symbols do not
+agree on one phase, because the phase at the input moved by a large part of a quarter turn within
+the window, gives a ratio near 1 in either mode, and its estimate can land up to ``pi/4`` away
+from the phase of the symbols it serves. Such symbols can be decided wrong in every position
+without any pilot leaving its quadrant, so tg_frm cannot see them. Output vector ``n`` is
+therefore flagged suspect when centre vector ``n - 1``, ``n`` or ``n + 1`` is not good. In 16QAM
+at 17 dB this adds 0.3% to 1.8% of the output beats to those that tg_frm flags, which makes 2.6%
+to 6.7% in all (``make top-test NS=8 SEED=1 TEST=<row>`` for the 18 passing rows
+``freq_qam16_*``, ``qam16_state_*``, ``qam16_operating_*`` and ``qam16_drawn_*`` at 17 dB).
+
 ``cpr_lock`` sets after 8 consecutive good vectors and clears after 8 consecutive vectors that are
 not good. It and its counter are cleared by reset and by ``seq_restart``, and they do not move
 during the first ``C`` valid vectors afterwards (49 at ``NS = 8``, 47 at ``NS = 128``).
@@ -258,10 +268,14 @@ during the first ``C`` valid vectors afterwards (49 at ``NS = 8``, 47 at ``NS = 
 Latency and timing
 ------------------
 
-All registers but the two output flags sit on a clock gated by ``in_valid`` (control registers
+All registers but the output registers sit on a clock gated by ``in_valid`` (control registers
 also by reset and ``seq_restart``), so the unit advances one stage per valid input vector and
-bubbles reappear at the output one cycle later. ``out_valid`` and ``out_suspect`` are registers on
-the free-running clock, so that the clock tree behind the gate does not delay them at the port. Output vector ``n`` is input vector ``n - D`` derotated, with
+bubbles reappear at the output one cycle later. ``out_valid``, ``out_suspect``, the lock state
+and its run counter, and the last stage of the derotation, which drives ``out_x_data`` and
+``out_y_data``, are registers on the free-running clock. They only load when the gate would let
+the clock through, so they behave exactly as behind the gate, but the clock trees behind the
+gates do not delay them at the ports.
+Output vector ``n`` is input vector ``n - D`` derotated, with
 
 ================= ========= =========================================
 Stage             Vectors   Note
@@ -282,7 +296,8 @@ multiply) and enters the counter on input vector ``c + V + L + 23``. The lock st
 output vector ``n`` therefore includes the decisions of centre vectors up to ``n + 1 + P``.
 
 ``out_valid`` is ``in_valid`` delayed by one cycle. ``out_suspect`` is the input suspect flag of
-the same vector OR not ``cpr_lock``.
+the same vector OR not ``cpr_lock`` OR a failed test of centre vector ``n - 1``, ``n`` or
+``n + 1`` (see Lock).
 
 Ports
 -----
@@ -328,6 +343,8 @@ Test                Check
                     lock, lock spans of exactly 8 and 24 vectors for 8 good then 8 bad and
                     for 8 good, two runs of 7 bad, then 8 bad
 ``noise``           Gaussian noise never locks, in both modes
+``excursion``       the ``qam17`` stream with 8 Y symbols turned by 45 degrees at vector 600:
+                    the lock holds and every output vector with a turned symbol is flagged
 =================== =====================================================================
 
 The bound checker asserts the unwrap step bound on every vector, the valid delay, the freeze on

@@ -204,15 +204,19 @@ module tg_cpr #(
   genvar k;
   generate
     for (k = 0; k < NSYM; k = k + 1) begin : g_lane
-      tg_derotate u_derotate_x (
-          .clk     (data_clk),
+      tg_cpr_derotate u_derotate_x (
+          .clk     (clk),
+          .data_clk(data_clk),
+          .in_valid(in_valid),
           .in_data (delay_x_reg[ESTIMATE_STAGES-1][k*CW+:CW]),
           .phase   (unwrapped_x[k*PH_W+:PH_W]),
           .out_data(out_x_data[k*CW+:CW])
       );
 
-      tg_derotate u_derotate_y (
-          .clk     (data_clk),
+      tg_cpr_derotate u_derotate_y (
+          .clk     (clk),
+          .data_clk(data_clk),
+          .in_valid(in_valid),
           .in_data (delay_y_reg[ESTIMATE_STAGES-1][k*CW+:CW]),
           .phase   (unwrapped_y[k*PH_W+:PH_W]),
           .out_data(out_y_data[k*CW+:CW])
@@ -261,12 +265,13 @@ module tg_cpr #(
   wire              good_y = qam_reg[2] ? (scaled_y < limit_y_reg[1]) : (scaled_y > limit_y_reg[1]);
   wire              good = good_x && good_y;
 
-  // hysteresis
+  // Hysteresis on the free-running clock, because lock_reg drives cpr_lock and behind the control
+  // clock gate its clock tree would use up the output budget. It only moves on the gate's enable.
   reg               lock_reg;
   reg  [ RUN_W-1:0] run_reg;
   wire [ RUN_W-1:0] run_next = run_reg + 1'b1;
 
-  always @(posedge ctrl_clk) begin
+  always @(posedge clk) begin
     if (!rst_n || seq_restart) begin
       lock_reg <= 1'b0;
       run_reg  <= {RUN_W{1'b0}};
@@ -281,6 +286,20 @@ module tg_cpr #(
       end
     end
   end
+
+  // Failed ratio tests of the last centre vectors. At the edge that loads the flag of output
+  // vector n, entry i holds the test of centre vector n + PREFIX_STAGES - i.
+  reg [PREFIX_STAGES+1:0] fail_reg;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || seq_restart) begin
+      fail_reg <= {(PREFIX_STAGES + 2) {1'b0}};
+    end else if (in_valid) begin
+      fail_reg <= {fail_reg[PREFIX_STAGES:0], !good};
+    end
+  end
+
+  wire doubtful = |fail_reg[PREFIX_STAGES+1:PREFIX_STAGES-1];
 
   // valid and suspect
   reg out_valid_reg;
@@ -307,7 +326,7 @@ module tg_cpr #(
     if (!rst_n) begin
       out_suspect_reg <= 1'b1;
     end else if (in_valid || seq_restart) begin
-      out_suspect_reg <= (in_valid && suspect_pipe_reg[OUT_STAGES-2]) || !lock_next;
+      out_suspect_reg <= (in_valid && (suspect_pipe_reg[OUT_STAGES-2] || doubtful)) || !lock_next;
     end
   end
 

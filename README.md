@@ -102,7 +102,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 15 reach TRACK (11,921 to 32,933 cycles) and pass with every unflagged beat placed against the sent payload; of the three DP-16QAM cases that fail, two (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because EQUALIZE times out, where the double-precision model's equalizer does not lock either, and one (3 dB PDL on X and Y) reaches TRACK but slips and loses the frame once (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
-| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) four pass, three cold starts fail, and `qam16_drawn_m4600`, like `qam16_state_40`, lets one unflagged beat out that is not a quadrant off (see the known issues); 2.3% to 5.1% of the beats after the first one flagged, and 0 unflagged blocks a quadrant off in every run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
+| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) five pass and three cold starts fail (see the known issues); 2.6% to 6.7% of the beats flagged, and no unflagged block a quadrant off or of no sent block in any run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
@@ -154,8 +154,8 @@ between runs of nearly the same RTL.
 | tg_mimo | 799,327 | 97,723 | -159 (a FIR tap product; -365 by the static timing before repair) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
-| tg_cpr | 307,571 | 63,106 | -39 (the register output `out_y_data` behind the clock gate) |
-| tg_frm | 14,886 | 3,503 | +80 (with the alignment check, before the four-pilot rule, under the earlier port budgets) |
+| tg_cpr | 306,170 | 63,107 | -5 (the register outputs on the free-running clock, `out_valid` -4.9, `cpr_lock` -4.3, `out_suspect` -4.1, `out_y_data` -2.8) |
+| tg_frm | 14,852 | 3,503 | +4 (the register output `pilot_lane_y`) |
 | tg_demap | 29,995 | 7,151 | +24 |
 | tg_seq | 644 | 79 | +2 (before the timing dwell) |
 | tg_csr | 14,713 | 3,845 | 0 |
@@ -172,8 +172,9 @@ tg_mimo. tg_top with every change of this tree has not been synthesized flat.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
-slack or a figure it cannot read. tg_ingress, tg_srcmon and tg_foe were laid out on their present
-RTL under the present port budgets and pass, with the routed netlist proved equal to the RTL.
+slack or a figure it cannot read. tg_ingress, tg_srcmon, tg_foe, tg_frm (22,013 cells after
+layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
+under the present port budgets and pass, with the routed netlist proved equal to the RTL.
 tg_tr on its present RTL fails on setup at the slow corner (see below). tg_csr and the
 pre-rotator passed on their present RTL and budgets earlier, and tg_seq on its RTL before the
 timing dwell and the output gate. The other rows are from the earlier SDC and from before
@@ -188,9 +189,9 @@ timing dwell and the output gate. The other rows are from the earlier SDC and fr
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
 | tg_seq (before the timing dwell and the output gate) | +48.8 | +54.5 | +86.1 | +7.9 |
-| tg_frm (earlier SDC, before the four-pilot rule) | +573.7 | +60.4 | +987.3 | +2.7 |
-| tg_demap (earlier SDC and RTL) | +50.7 | +65.2 | +661.5 | +5.6 |
-| tg_cpr (earlier SDC and RTL) | +73.5 | +41.9 | +773.2 | +1.1 |
+| tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
+| tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
+| tg_cpr (fails setup, see below) | -64.2 | +58.5 | +306.6 | +7.9 |
 | tg_cdc (earlier SDC, equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
 tg_tr (494,360 cells after layout, routed netlist equivalent to the RTL) now holds at both corners
@@ -203,8 +204,13 @@ remove the buffers. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,4
 layout) routed, and its routed netlist is proved equal to the synthesized one register by
 register, but the synthesized netlist against the RTL has no verdict: without a named reset the
 checker found no relation between the registers, and the job that names tg_cdc's two resets
-(about an hour and 5 GB) has not been run. tg_mimo, tg_cpr and tg_demap have not been laid out on
-their present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
+(about an hour and 5 GB) has not been run. tg_cpr (448,823 cells after layout, 465,998 nets, all
+routed with no router violation) holds at both corners but misses setup at the slow corner by
+64.2 ps on paths from its input `cfg_mode` into the unwrap's difference registers
+(`u_unwrap_y.diff_reg`). As in tg_tr these start at the 700 ps input budget and carry about 35
+hold buffers against 389 ps of clock tree. A register on `cfg_mode` at the unit boundary would
+remove them. Its routed netlist was not compared with the RTL, because `make pnr` stops at the
+failed check. tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
 
 ## Known issues
 
@@ -243,7 +249,8 @@ regression reads, each with its reason. The main causes behind them are these.
   tg_mimo by 159 ps in a FIR tap product and on its register outputs `mimo_lock` (93 ps),
   `mimo_centroid` (76 ps) and `out_suspect` (58 ps); tg_tr on its register outputs
   `repack_fill`, `tr_lock` and `tr_freq` (104, 46 and 23 ps); tg_cpr on its register outputs
-  (39 ps); the pre-rotator by 21 ps in a lane product. The register outputs miss because the
+  (5 ps), which now sit on the free-running clock, whose tree the estimate makes deeper for the
+  192 output data registers; the pre-rotator by 21 ps in a lane product. The register outputs miss because the
   estimate charges the clock trees behind the clock gates, 450 to 480 ps deep, to the output
   budget, which no change of the logic shortens. In tg_mimo the per-tap step update
   (`u_step.fresh_reg` to `part_reg`) also reached -124 ps in one run, and retiming it would move
@@ -302,15 +309,17 @@ regression reads, each with its reason. The main causes behind them are these.
   timing mends. In polarization states
   drawn near an even split three of eight 17 dB cold starts still fail (`top_qam16_drawn_m3300`,
   `_p0800`, `_p3600`): EQUALIZE times out, or the lock falls in SOURCE or FINE, while the
-  double-precision model locks within 14,000 cycles. `top_qam16_state_40` reaches frame lock but
-  lets one unflagged beat out with more than a quarter of its bits wrong, and
-  `top_qam16_drawn_m4600` one with its Y data about 45 degrees off after a phase excursion ahead
-  of tg_cpr that leaves every pilot in its quadrant, which tg_frm cannot see. Neither is a
-  quadrant off, and the source of neither is found. With 6 dB of PDL at 45 degrees tg_mimo's
+  double-precision model locks within 14,000 cycles. With 6 dB of PDL at 45 degrees tg_mimo's
   metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
 - tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
-  blind phase search can take several symbols and straddle a pilot (design review R31). This
-  flags 2.3% to 5.1% of the beats of DP-16QAM at 17 dB at NS = 8.
+  blind phase search can take several symbols and straddle a pilot (design review R31). tg_cpr
+  also flags every vector next to a window whose blind phase search finds no clear phase, because
+  the estimate of such a window can be up to 45 degrees off while every pilot stays in its
+  quadrant. In `top_qam16_state_40` and `top_qam16_drawn_m4600` such a window let one beat out
+  unflagged with 6 of its 24 bits wrong. Its cause lies ahead of tg_cpr, at tg_mimo's output, and
+  is not found. Together these rules flag 2.6% to 6.7% of the beats of DP-16QAM at 17 dB at
+  NS = 8 (2.3% to 5.1% from tg_frm's rule alone), by the rows `top_freq_qam16_*`,
+  `top_qam16_state_*`, `top_qam16_operating_*` and the passing `top_qam16_drawn_*`.
 - In sweep case 35 at NS = 8 tg_mimo parts from its bit-true model by 1 to 2 LSB from cycle
   9,013, 320 cycles into EQUALIZE, so the case fails its bit-true comparison
   (`accept_sweep_ns8`). The cause is not found.
@@ -329,10 +338,10 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_ingress, tg_srcmon and tg_foe pass `make pnr` on their present RTL
-  and budgets. tg_tr fails on setup at the slow corner by 27.9 ps on input paths padded with hold
-  buffers (see the layout above). tg_seq (timing dwell, output gate), tg_frm (four-pilot rule),
-  tg_demap (format flush, monitor stages), tg_cpr (suspect register) and tg_mimo (CMA
+- Layout after the mends: tg_ingress, tg_srcmon, tg_foe, tg_frm and tg_demap pass `make pnr` on
+  their present RTL and budgets. tg_cpr fails on setup at the slow corner by 64.2 ps on input
+  paths from `cfg_mode` padded with hold buffers, and tg_tr by 27.9 ps on input paths padded
+  in the same way (see the layout above). tg_seq (timing dwell, output gate) and tg_mimo (CMA
   acquisition, lane-phase lock, MUCMA and step-select registers) changed and have not been laid
   out again, and tg_cdc has not been laid out under the present budgets.
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
