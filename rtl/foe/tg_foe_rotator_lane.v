@@ -1,8 +1,8 @@
 `include "tg_defs.vh"
 
 // One lane of either rotator: an X and a Y sample turned back by the same rounded table index.
-// The two polarizations share one sine table, and the products and rounding are shared with
-// tg_derotate.
+// The two polarizations share one sine table, and the products and rounding are the same
+// as in tg_cpr_derotate.
 module tg_foe_rotator_lane (
     input  wire              clk,
     input  wire [      11:0] index,
