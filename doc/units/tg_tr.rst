@@ -420,8 +420,9 @@ T/3. For every vector we test
    wrong = u_0 < 0  &&  u_0^2 >= (M >> 2) >> 2
 
 with ``u_0`` the in-phase sum tone that vector v's products used and ``M`` as it is when vector
-v + 25 arrives. While ``tr_lock`` is high and the registered ``mimo_lock`` is low, a run of 64 lock
-decisions at which ``wrong`` holds steps the NCO by one sample, and the run starts again. The
+v + 25 arrives, before that vector adds a completed block to it. While ``tr_lock`` is high and
+the registered ``mimo_lock`` is low, a run of 64 lock decisions at which ``wrong`` holds steps
+the NCO by one sample, and the run starts again. The
 step is made in the NCO update two vectors after the decision (``half_v``): the new ``pos`` from
 the NCO equations gets ``-2^24`` added when it is at least one sample and ``+2^24`` otherwise.
 The step turns every tone by half a cycle, and the smoothers are negated with the first vector

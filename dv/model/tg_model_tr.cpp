@@ -287,6 +287,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   }
 
   // Normalization, block magnitude and the lock ratio
+  const int64_t magnitude_before = magnitude_;
   if (n >= kNormalizeStage) {
     long v = n - kNormalizeStage;
     Stage& st = stage_.at(v);
@@ -329,10 +330,11 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     error_[v] = clamp(st.det + centroid, -((1 << 23) - 1), (1 << 23) - 1);
   }
 
-  // Half-symbol test with the block magnitude as it is one vector later
+  // Half-symbol test with the block magnitude as it is when this vector arrives, before the block
+  // that the vector before completed reaches it
   if (n >= kHalfStage) {
     Stage& st = stage_.at(n - kHalfStage);
-    st.wrong = st.u0 < 0 && st.u0 * st.u0 >= ((magnitude_ >> 2) >> 2);
+    st.wrong = st.u0 < 0 && st.u0 * st.u0 >= ((magnitude_before >> 2) >> 2);
   }
 
   // Lock thresholds as they are when vector v + 26 arrives

@@ -285,6 +285,11 @@ CASES.update({
                            ns128={"cd_ps_nm": 10000.0, "cycles": 66000}),
     "accept_sweep": dict(QUIET, freq_offset_hz=1e9, linewidth_hz=1e6, rotation="angle", bench="accept_sweep",
                          cycles=100000, model=True, ns128={"cycles": 64000}),
+    # Sweep case 35 (41 degrees, 2 dB of PDL, 50 ps of DGD, seed 135), whose timing loop steps by
+    # half a symbol 320 cycles into EQUALIZE, with a run of half-symbol tests that a block of the
+    # magnitude M broke: make bittrue-top NS=8 SEED=135 TEST=half_step_equalize
+    "half_step_equalize": dict(QUIET, freq_offset_hz=1e9, linewidth_hz=1e6, rotation="angle", rotation_deg=41.0,
+                               pdl_db=2.0, dgd_ps=50.0, bench="accept_sweep", cycles=100000, model=True),
     "accept_slips": dict(QUIET, cycles=32000, events=PHASE_STEPS, bench="accept_slips", model=True),
     "accept_los": dict(QUIET, cycles=268000, events=[{"type": "los", "at": EVENT_AT, "symbols": 341312}],
                        bench="accept_los", model=True, ns128={"cycles": 38000}),
