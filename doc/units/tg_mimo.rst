@@ -696,7 +696,15 @@ The gear and its fall counter sit beside the lock register on the control clock,
 exponent is registered beside ``cfg_mu_shift`` from the values that both take at the same edge,
 so the shifters of the fixed-step update are driven by a register as before. Saturation is flagged in 15 groups of eight accumulator components, each with its own
 toggle register, and a register on the free-running clock takes the OR of the groups' edges to
-``tap_saturated``. None of this changes a result.
+``tap_saturated``. ``mimo_lock``, ``mimo_centroid`` and ``out_suspect`` come from registers on the
+free-running clock as well. The copies of the lock and the centroid load the value that their
+registers behind the control clock gate take at the same edge, and ``out_suspect`` loads on the
+valid vectors (it is set by a reset), because the clock tree behind a gate alone used up most of
+the output budget. The smoothed gradient of the per-tap steps is formed as
+``(3 gbar + S) >>> 2``, one sum of three terms, which equals the update written above. Both
+step paths clamp their rounded update to ``+-2^24`` before its register, so the accumulator adds
+26 bits. An update of that size saturates every 24-bit accumulator in its own direction with or
+without the clamp, so ``acc`` and ``tap_saturated`` are the same. None of this changes a result.
 
 Verification
 ------------

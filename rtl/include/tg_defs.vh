@@ -33,6 +33,8 @@
 `define TG_NTAP 15
 `define TG_CENTER_TAP 7
 `define TG_SRC_LAGS 7
+// Tap update per accumulator component, clamped to +-2^24 (any larger one saturates alike)
+`define TG_UPDATE_W 26
 
 // Framing
 `define TG_BLOCKS 64

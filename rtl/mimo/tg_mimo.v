@@ -213,14 +213,23 @@ module tg_mimo #(
       .grad_y    (fir_grad_y)
   );
 
-  // Suspect flag beside the filter pipeline
+  // Suspect flag beside the filter pipeline. The output flag sits on the free-running clock and
+  // loads on the valid vectors, because behind the datapath clock gate its clock tree alone would
+  // use up the output budget.
   reg [3:0] suspect_pipe_reg;
   reg       out_suspect_reg;
   reg       lock_reg;
 
   always @(posedge data_clk) begin
     suspect_pipe_reg <= {suspect_pipe_reg[2:0], |suspect_win_reg};
-    out_suspect_reg  <= suspect_pipe_reg[3] | !lock_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_suspect_reg <= 1'b1;
+    end else if (valid_q) begin
+      out_suspect_reg <= suspect_pipe_reg[3] | !lock_reg;
+    end
   end
 
   // Restart counter. A retry restarts the taps like seq_taps_reset, from the next center start.
@@ -355,7 +364,8 @@ module tg_mimo #(
   end
 
   // Gradients
-  wire [NCOEF*32-1:0] delta;
+  localparam UW = `TG_UPDATE_W;
+  wire [NCOEF*UW-1:0] delta;
   wire [        31:0] err_power;
   wire [NCOEF*32-1:0] block_sum;
 
@@ -386,7 +396,7 @@ module tg_mimo #(
   // The levels wait for the end of the gear and not just for the first lock. A 16QAM lock under
   // CMA can come with M just below the threshold, and levels started then let M rise to the
   // release in SOURCE. A step that takes no gear starts the levels at the lock.
-  wire [NCOEF*32-1:0] delta_step;
+  wire [NCOEF*UW-1:0] delta_step;
 
   tg_mimo_step #(
       .NS(NS)
@@ -424,7 +434,7 @@ module tg_mimo #(
   // Step source select. Each component takes its own copy of the step enable, because a single
   // flag ahead of every tap sum is late.
   (* keep *) reg [NCOEF-1:0] step_select_q;
-  reg [NCOEF*32-1:0] delta_select;
+  reg [NCOEF*UW-1:0] delta_select;
   integer coef;
 
   always @(posedge clk) begin
@@ -437,7 +447,7 @@ module tg_mimo #(
 
   always @* begin
     for (coef = 0; coef < NCOEF; coef = coef + 1) begin
-      delta_select[coef*32+:32] = step_select_q[coef] ? delta_step[coef*32+:32] : delta[coef*32+:32];
+      delta_select[coef*UW+:UW] = step_select_q[coef] ? delta_step[coef*UW+:UW] : delta[coef*UW+:UW];
     end
   end
 
@@ -460,6 +470,8 @@ module tg_mimo #(
   );
 
   // Centroid and centering
+  wire signed [7:0] centroid_next;
+
   tg_mimo_centroid u_centroid (
       .clk              (ctrl_clk),
       .rst_n            (rst_n),
@@ -468,7 +480,7 @@ module tg_mimo #(
       .center_en        (center_en_q),
       .cfg_center_thresh(center_thresh_q),
       .taps             (taps),
-      .centroid         (mimo_centroid),
+      .centroid_next    (centroid_next),
       .shift_late       (shift_late),
       .shift_early      (shift_early)
   );
@@ -525,6 +537,10 @@ module tg_mimo #(
   end
 
   // The sum of the three largest phases is registered at every vector and decided on at the next
+  wire lock_set = !lock_reg && metric_sum_reg < lock_level3 && lock_allowed;
+  wire lock_clear = lock_reg && metric_sum_reg >= unlock_level3;
+  wire lock_flip = valid_q && (lock_set || lock_clear);
+  wire lock_next = rst_n && !taps_restart && (lock_reg != lock_flip);
   integer phase;
 
   always @(posedge ctrl_clk) begin
@@ -540,12 +556,19 @@ module tg_mimo #(
             {{PHASE_SHIFT{1'b0}}, power_block} - {{PHASE_SHIFT{1'b0}}, phase_metric[metric_phase]};
       end
       metric_sum_reg <= phase_total - {2'd0, phase_low};
-      if (!lock_reg && metric_sum_reg < lock_level3 && lock_allowed) begin
-        lock_reg <= 1'b1;
-      end else if (lock_reg && metric_sum_reg >= unlock_level3) begin
-        lock_reg <= 1'b0;
-      end
+      lock_reg       <= lock_next;
     end
+  end
+
+  // Register outputs on the free-running clock. Each copy loads the value that its register
+  // behind the control clock gate takes at the same edge, so the ports do not change, and the
+  // gate's clock tree stays out of the output budget.
+  (* keep *) reg lock_out_reg;
+  (* keep *) reg signed [7:0] centroid_out_reg;
+
+  always @(posedge clk) begin
+    lock_out_reg     <= lock_next;
+    centroid_out_reg <= centroid_next;
   end
 
   // The groups' edges are ORed ahead of a register, because the output budget leaves no room
@@ -564,7 +587,8 @@ module tg_mimo #(
   assign out_suspect   = out_suspect_reg;
   assign out_x_data    = fir_x;
   assign out_y_data    = fir_y;
-  assign mimo_lock     = lock_reg;
+  assign mimo_lock     = lock_out_reg;
+  assign mimo_centroid = centroid_out_reg;
   assign tap_saturated = tap_saturated_reg;
 
 endmodule

@@ -12,7 +12,7 @@ module tg_mimo_centroid (
     input  wire                                  center_en,
     input  wire        [                    7:0] cfg_center_thresh,
     input  wire        [4*`TG_NTAP*2*`TG_TW-1:0] taps,
-    output wire signed [                    7:0] centroid,
+    output wire signed [                    7:0] centroid_next,
     output wire                                  shift_late,
     output wire                                  shift_early
 );
@@ -115,12 +115,20 @@ module tg_mimo_centroid (
     quotient_bit = 7'd1 << div_bit;
   end
 
+  // The value of the centroid after this edge, also for the unit's copy on the free-running clock
+  wire signed [7:0] quotient_signed = {1'b0, quotient_reg};
+  wire signed [7:0] centroid_new = negative_reg ? -quotient_signed : quotient_signed;
+  wire result = rst_n && !restart && valid && step_reg == STEP_RESULT;
+
+  assign centroid_next = !rst_n ? 8'sd0 : result ? centroid_new : centroid_reg;
+
+  always @(posedge clk) begin
+    centroid_reg <= centroid_next;
+  end
+
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       step_reg <= 4'd0;
-      if (!rst_n) begin
-        centroid_reg <= 8'sd0;
-      end
     end else if (valid) begin
       step_reg <= step_reg + 4'd1;
 
@@ -164,11 +172,6 @@ module tg_mimo_centroid (
           quotient_reg  <= quotient_reg | quotient_bit;
         end
       end
-
-      if (step_reg == STEP_RESULT) begin
-        centroid_reg <= negative_reg ? -$signed({1'b0, quotient_reg}) :
-            $signed({1'b0, quotient_reg});
-      end
     end
   end
 
@@ -178,6 +181,5 @@ module tg_mimo_centroid (
 
   assign shift_late  = decide && !centroid_reg[7];
   assign shift_early = decide && centroid_reg[7];
-  assign centroid    = centroid_reg;
 
 endmodule

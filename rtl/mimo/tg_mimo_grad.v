@@ -8,24 +8,24 @@
 module tg_mimo_grad #(
     parameter NS = 128
 ) (
-    input  wire                           clk,
-    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] out_x,
-    input  wire [`TG_NSYM(NS)*`TG_CW-1:0] out_y,
-    input  wire [     (NS+13)*`TG_CW-1:0] win_x,
-    input  wire [     (NS+13)*`TG_CW-1:0] win_y,
-    input  wire                           cfg_mode,
-    input  wire                           acquire,
-    input  wire [                   15:0] cfg_cma_r2,
-    input  wire [                   47:0] cfg_rde_r2,
-    input  wire [                    7:0] cfg_mucma_gamma,
-    input  wire [                    4:0] cfg_mu_shift,
-    input  wire [  `TG_SRC_LAGS*2*16-1:0] mucma_corr,
-    input  wire                           mucma_en,
-    input  wire                           block_first,
-    input  wire [                    1:0] vector_phase,
-    output wire [    4*`TG_NTAP*2*32-1:0] delta,
-    output wire [    4*`TG_NTAP*2*32-1:0] block_sum,
-    output wire [                   31:0] err_power
+    input  wire                                 clk,
+    input  wire [      `TG_NSYM(NS)*`TG_CW-1:0] out_x,
+    input  wire [      `TG_NSYM(NS)*`TG_CW-1:0] out_y,
+    input  wire [           (NS+13)*`TG_CW-1:0] win_x,
+    input  wire [           (NS+13)*`TG_CW-1:0] win_y,
+    input  wire                                 cfg_mode,
+    input  wire                                 acquire,
+    input  wire [                         15:0] cfg_cma_r2,
+    input  wire [                         47:0] cfg_rde_r2,
+    input  wire [                          7:0] cfg_mucma_gamma,
+    input  wire [                          4:0] cfg_mu_shift,
+    input  wire [        `TG_SRC_LAGS*2*16-1:0] mucma_corr,
+    input  wire                                 mucma_en,
+    input  wire                                 block_first,
+    input  wire [                          1:0] vector_phase,
+    output wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta,
+    output wire [          4*`TG_NTAP*2*32-1:0] block_sum,
+    output wire [                         31:0] err_power
 );
 
   localparam NSYM = `TG_NSYM(NS);
@@ -38,6 +38,8 @@ module tg_mimo_grad #(
   localparam PW = 24;
   localparam MPW = GW + DW;
   localparam AW = 32;
+  localparam UW = `TG_UPDATE_W;
+  localparam signed [AW:0] UPDATE_MAX = 1 <<< (UW - 2);
   localparam NCOEF = 4 * NTAP * 2;
   localparam DEPTH = 11;
   localparam SUBW = LANES * 2 * NTAP * CW;
@@ -56,6 +58,20 @@ module tg_mimo_grad #(
         clip12 = CLIP12_NEG;
       end else begin
         clip12 = value[DW-1:0];
+      end
+    end
+  endfunction
+
+  // The accumulators hold 24 bits, so an update beyond +-2^24 saturates them like its clamp does
+  function [UW-1:0] clamp_update;
+    input signed [AW:0] value;
+    begin
+      if (value > UPDATE_MAX) begin
+        clamp_update = UPDATE_MAX[UW-1:0];
+      end else if (value < -UPDATE_MAX) begin
+        clamp_update = -UPDATE_MAX[UW-1:0];
+      end else begin
+        clamp_update = value[UW-1:0];
       end
     end
   endfunction
@@ -438,8 +454,8 @@ module tg_mimo_grad #(
   // Block accumulation and step, the imaginary sums carry LANES inverted products
   reg [NCOEF*AW-1:0] block_sum_reg;
   reg [NCOEF*AW-1:0] block_sum_next;
-  reg [NCOEF*AW-1:0] delta_reg;
-  reg [NCOEF*AW-1:0] delta_next;
+  reg [NCOEF*UW-1:0] delta_reg;
+  reg [NCOEF*UW-1:0] delta_next;
   reg signed [AW-1:0] acc_value;
   reg signed [AW:0] rounded;
 
@@ -457,7 +473,7 @@ module tg_mimo_grad #(
         // short incrementer after the shifter instead of a full adder in front of it
         rounded = ((rounded >>> (cfg_mu_shift - 5'd1)) + 1) >>> 1;
       end
-      delta_next[idx*AW+:AW] = rounded[AW-1:0];
+      delta_next[idx*UW+:UW] = clamp_update(rounded);
     end
   end
 

@@ -9,26 +9,28 @@
 module tg_mimo_step #(
     parameter NS = 128
 ) (
-    input  wire                       ctrl_clk,
-    input  wire                       data_clk,
-    input  wire                       rst_n,
-    input  wire                       restart,
-    input  wire                       update,
-    input  wire                       acquire_restart,
-    input  wire                       acquire_done,
-    input  wire [                4:0] acquire_shift,
-    input  wire [                4:0] cfg_step_min,
-    input  wire [                4:0] cfg_step_max,
-    input  wire [4*`TG_NTAP*2*32-1:0] block_sum,
-    output wire [4*`TG_NTAP*2*32-1:0] delta
+    input  wire                                 ctrl_clk,
+    input  wire                                 data_clk,
+    input  wire                                 rst_n,
+    input  wire                                 restart,
+    input  wire                                 update,
+    input  wire                                 acquire_restart,
+    input  wire                                 acquire_done,
+    input  wire [                          4:0] acquire_shift,
+    input  wire [                          4:0] cfg_step_min,
+    input  wire [                          4:0] cfg_step_max,
+    input  wire [          4*`TG_NTAP*2*32-1:0] block_sum,
+    output wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta
 );
 
   localparam NCOEF = 4 * `TG_NTAP * 2;
   localparam AW = 32;
+  localparam UW = `TG_UPDATE_W;
   localparam LW = 8;
   localparam MW = 9;
   localparam HW = 16;
   localparam PW = AW + MW;
+  localparam signed [PW-1:0] UPDATE_MAX = 1 <<< (UW - 2);
   localparam SHW = 6;
   localparam [LW-1:0] STEP_UP = 8'd1;
   localparam [LW-1:0] STEP_DOWN = 8'd2;
@@ -105,7 +107,10 @@ module tg_mimo_step #(
   integer i;
   reg signed [AW-1:0] grad;
   reg signed [AW-1:0] smooth;
-  reg signed [AW:0] diff;
+  // The two low bits of the blend fall below the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [AW+1:0] blend;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Step level and smoothed gradient
   always @* begin
@@ -121,8 +126,10 @@ module tg_mimo_step #(
               level_now[i] + STEP_DOWN;
         end
       end
-      diff = {grad[AW-1], grad} - {smooth[AW-1], smooth};
-      smooth_next[i] = smooth_reg[i] + {diff[AW], diff[AW:2]};
+      // smooth + ((grad - smooth) >>> 2) as one three-term sum, (3 smooth + grad) >>> 2, which is
+      // the same value without two carry chains in a row
+      blend = {{2{smooth[AW-1]}}, smooth} + {smooth[AW-1], smooth, 1'b0} + {{2{grad[AW-1]}}, grad};
+      smooth_next[i] = blend[AW+1:2];
     end
   end
 
@@ -154,8 +161,8 @@ module tg_mimo_step #(
   reg [NCOEF*SHW-1:0] shift_b_reg;
   reg [NCOEF*PW-1:0] product_reg;
   reg [NCOEF*PW-1:0] product_next;
-  reg [NCOEF*AW-1:0] delta_reg;
-  reg [NCOEF*AW-1:0] delta_next;
+  reg [NCOEF*UW-1:0] delta_reg;
+  reg [NCOEF*UW-1:0] delta_next;
   reg signed [HW-1:0] high;
   reg [HW-1:0] low;
   reg [MW-1:0] mant;
@@ -164,10 +171,7 @@ module tg_mimo_step #(
   reg [QW-1:0] round_high;
   reg [QW-1:0] round_low;
   reg signed [PW-1:0] product;
-  // The scaled update never exceeds the block sum, so its top bits are only sign
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed [PW-1:0] shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     for (i = 0; i < NCOEF; i = i + 1) begin
@@ -195,7 +199,14 @@ module tg_mimo_step #(
       product_next[i*PW+:PW] = product;
 
       shifted = $signed(product_reg[i*PW+:PW]) >>> shift_b_reg[i*SHW+:SHW];
-      delta_next[i*AW+:AW] = shifted[AW-1:0];
+      // The accumulators hold 24 bits, so an update beyond +-2^24 saturates them like its clamp
+      if (shifted > UPDATE_MAX) begin
+        delta_next[i*UW+:UW] = UPDATE_MAX[UW-1:0];
+      end else if (shifted < -UPDATE_MAX) begin
+        delta_next[i*UW+:UW] = -UPDATE_MAX[UW-1:0];
+      end else begin
+        delta_next[i*UW+:UW] = shifted[UW-1:0];
+      end
     end
   end
 

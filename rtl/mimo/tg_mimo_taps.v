@@ -7,18 +7,18 @@
 module tg_mimo_taps #(
     parameter SAT_GROUPS = 15
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           taps_reset,
-    input  wire [                    1:0] taps_start,
-    input  wire                           y_restart,
-    input  wire                           apply,
-    input  wire                           shift_late,
-    input  wire                           shift_early,
-    input  wire [    4*`TG_NTAP*2*32-1:0] delta,
-    output wire [4*`TG_NTAP*2*`TG_TW-1:0] taps,
-    output wire [4*`TG_NTAP*2*`TG_TW-1:0] taps_next,
-    output wire [         SAT_GROUPS-1:0] sat_toggle
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 taps_reset,
+    input  wire [                          1:0] taps_start,
+    input  wire                                 y_restart,
+    input  wire                                 apply,
+    input  wire                                 shift_late,
+    input  wire                                 shift_early,
+    input  wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta,
+    output wire [      4*`TG_NTAP*2*`TG_TW-1:0] taps,
+    output wire [      4*`TG_NTAP*2*`TG_TW-1:0] taps_next,
+    output wire [               SAT_GROUPS-1:0] sat_toggle
 );
 
   localparam NTAP = `TG_NTAP;
@@ -26,7 +26,7 @@ module tg_mimo_taps #(
   localparam ACCW = 24;
   localparam FRAC = ACCW - TW;
   localparam NCOEF = 4 * NTAP * 2;
-  localparam DW = 32;
+  localparam DW = `TG_UPDATE_W;
   localparam SW = DW + 1;
   localparam [ACCW-1:0] SPIKE = 24'd4044 << FRAC;
   // Spike turned by 22.5 degrees, 4044 cos and 4044 sin of pi/8
