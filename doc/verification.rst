@@ -2913,13 +2913,19 @@ Equalizer
    that state times out and TRACK comes only on the second attempt, 49,797 cycles after
    ``CTRL.ENABLE``.
 
-tg_mimo against its model
-   ``sweep_35`` is separated with no wrong unflagged bit, but the design and the bit-true model
-   part as EQUALIZE ends (the model enters SOURCE at cycle 10,964, the design at 11,013), and
-   18,274 of 24,372 symbols then differ. A repeat of the run with ``+dump`` shows the tg_mimo
-   output differing first at cycle 9,013, about 510 cycles into EQUALIZE, by one LSB in one X lane
-   (model (266,-295), design (265,-295)). The sequencer paths agree up to then, so the RTL of
-   tg_mimo and its model part there.
+Half-symbol step against the model
+   ``sweep_35`` is separated with no wrong unflagged bit, but on the RTL of that run the design and
+   the bit-true model parted as EQUALIZE ended, with the tg_mimo output differing first at cycle
+   9,013. tg_mimo was not the cause: its ports, recorded in the design run and replayed through
+   its model, give the same outputs on every vector. The first difference is tg_tr's output at
+   cycle 9,007, where the half-symbol step of the NCO fell one vector later in the design. The
+   model took the block magnitude ``M`` of the half-symbol test after the vector that adds a
+   completed block to it, and the design, like the tg_tr specification, before it. The two only
+   disagree on vectors where ``M`` changes, which broke one run of tests in the design and started
+   the next one vector early in the model. With the model mended the whole NS = 8 sweep set
+   passes, ``sweep_35`` with no differing symbol (``make -j3 NS=8 ACCEPT_SET=full
+   ACCEPT_ONLY=sweep accept-summary``), and the channel of ``sweep_35`` is the regression row
+   ``bittrue_half_step`` (``make bittrue-top NS=8 SEED=135 TEST=half_step_equalize``).
 
 Flags and LLRs against the model
    ``q_qpsk_p0`` and ``q_qam16_p5000`` meet their figure, but their first difference is a beat

@@ -109,7 +109,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
 | acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (13,809 and 15,521 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,598 cycles after the signal returns | `make accept-ci` |
 | Q-factor set at NS = 8 (LLR scale 128, not product figures) | on the tree before the CMA acquisition of tg_mimo (not run since), against the double-precision model that runs the design's algorithms and settings: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
-| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | with the CMA acquisition and the lane-phase lock metric of tg_mimo, before the timing mends and the four-pilot rule of tg_frm (not run since): 16 of 16 seeds reach TRACK 11,745 to 23,625 cycles after ENABLE; 40 of 40 sweep cases made, no source loss, all 40 separated, 39 pass every check and `sweep_35` fails its bit-true comparison (tg_mimo parts from its model by 1 to 2 LSB from cycle 9,013) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
+| acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | with the CMA acquisition and the lane-phase lock metric of tg_mimo, before the timing mends and the four-pilot rule of tg_frm (not run since): 16 of 16 seeds reach TRACK 11,745 to 23,625 cycles after ENABLE. The sweep set, run again after the mend of the bit-true model of tg_tr: 40 of 40 cases made, no source loss, all 40 separated and all 40 pass every check, the bit-true comparison included | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
@@ -310,9 +310,6 @@ regression reads, each with its reason. The main causes behind them are these.
 - tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
   blind phase search can take several symbols and straddle a pilot (design review R31). This
   flags 2.3% to 5.1% of the beats of DP-16QAM at 17 dB at NS = 8.
-- In sweep case 35 at NS = 8 tg_mimo parts from its bit-true model by 1 to 2 LSB from cycle
-  9,013, 320 cycles into EQUALIZE, so the case fails its bit-true comparison
-  (`accept_sweep_ns8`). The cause is not found.
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz (3 dB on the
   clean 16QAM channel, `ingress_framed_dc_ns8`). Seeds balanced at every NS from 8 to 128
   (`15'h02E3` for X, `15'h0FBB` for Y) fix it, and with the determinant detector
