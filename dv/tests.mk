@@ -29,7 +29,7 @@ RUN_TAG ?=
 TOP_RUN := $(TOP_DIR)/$(TEST)_s$(SEED)$(RUN_TAG)
 TOP_CASE := dv/tests/cases/$(TEST).json
 
-.PHONY: top-build top-test top-tests top-rate model-check full-top full-rate
+.PHONY: top-build top-test top-tests top-rate model-check model-check-ns128 full-top full-rate
 
 $(TOP_BIN): $(wildcard rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/sva/*.f dv/tb/*.sv dv/tb/*.cpp dv/tb/*.h sw/*.h $(COV_HOOK))
 	@mkdir -p $(@D)
@@ -74,3 +74,13 @@ model-check:
 	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_clean_s$(SEED) --max-ber 1e-5
 	$(PYTHON) dv/py/channel.py --case dv/tests/cases/operating_pos.json --ns 8 --seed $(SEED) --out $(BUILD)/top_ns8/model_operating_pos_s$(SEED)
 	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns8/model_operating_pos_s$(SEED) --max-ber 1e-3
+	$(MAKE) --no-print-directory model-check-ns128 SEED=$(SEED)
+
+# Short records at full size, where the first normalization block of the timing loop is empty and
+# the detector saturates until the next one (up to 0.8 GB). The 16QAM record needs the rotation
+# term to pull the integrator back from that start.
+model-check-ns128:
+	$(PYTHON) dv/py/channel.py --case dv/tests/cases/clean.json --ns 128 --cycles 12000 --seed $(SEED) --out $(BUILD)/top_ns128/model_clean_short_s$(SEED)
+	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns128/model_clean_short_s$(SEED) --max-ber 1e-5
+	$(PYTHON) dv/py/channel.py --case dv/tests/cases/qam16_rot_003.json --ns 128 --cycles 6000 --seed $(SEED) --out $(BUILD)/top_ns128/model_qam16_rot_003_short_s$(SEED)
+	$(PYTHON) dv/py/refchain.py $(BUILD)/top_ns128/model_qam16_rot_003_short_s$(SEED) --max-ber 1e-2

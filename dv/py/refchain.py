@@ -103,6 +103,17 @@ TIMING_SINGLE_DELAY = 3
 TIMING_LOCK_WARM = 256
 TIMING_TONE_FLOOR = 2.0 ** 20
 TIMING_HALF_RUN = 64
+TIMING_ROTATION_DELAY = 26
+TIMING_ROTATION_BOUND = 8192
+
+# tg_tr's clamps in its own units: tones, detector terms and the loop error, the proportional
+# step of 1/16 sample (2^20 at 2^-24 sample) and the integrator's +-2^14 around two samples
+TIMING_TONE_LIMIT = 32767.0
+TIMING_TERM_LIMIT = 32767.0
+TIMING_ERROR_LIMIT = 2.0 ** 23 - 1
+TIMING_STEP_LIMIT = 2.0 ** 20
+PERIOD_LOW = 2.0 - 2.0 ** -10
+PERIOD_HIGH = 2.0 + (2.0 ** 14 - 1) * 2.0 ** -24
 
 # tg_tr sees 512 LSB RMS per component from tg_ingress, and the power-of-two normalization
 # depends on that level, so the tones are formed at it
@@ -182,6 +193,30 @@ def block_contrast(x, y):
     return l1(x[:, 0::2]) + l1(y[:, 0::2]) - l1(x[:, 1::2]) - l1(y[:, 1::2])
 
 
+def clamp(value, limit):
+    return min(max(value, -limit), limit)
+
+
+def clamp_tones(tones):
+    return np.clip(tones.real, -TIMING_TONE_LIMIT, TIMING_TONE_LIMIT) + 1j * np.clip(tones.imag, -TIMING_TONE_LIMIT, TIMING_TONE_LIMIT)
+
+
+def loop_step(position, period, error, rotation, half, locked, held, nsym, proportional, integral):
+    """One NCO and loop filter update in samples. Before the lock the rotation term (in 2^-24 sample)
+    drives the integrator, and only toward the centre once the word is past 250 ppm. In holdover
+    the proportional step is muted and the integrator frozen."""
+    if held:
+        return position + nsym * period + half, period
+    step = clamp(error * proportional, TIMING_STEP_LIMIT * 2.0 ** -24)
+    position += nsym * period - step + half
+    word = (period - 2.0) * 2.0 ** 24
+    outward = (rotation < 0 and word >= TIMING_ROTATION_BOUND) or (rotation >= 0 and word <= -TIMING_ROTATION_BOUND)
+    if not locked and not outward and rotation != 0.0:
+        period = period - rotation * 2.0 ** -24
+    period = min(max(period - integral * error, PERIOD_LOW), PERIOD_HIGH)
+    return position, period
+
+
 class Determinant:
     """tg_tr's determinant detector in double precision: tone smoothers, Q against the smoothed tones
     before the previous vector, the block magnitude and its power-of-two shifts, the single-period
@@ -205,6 +240,7 @@ class Determinant:
         self.contrast_sum = 0.0
         self.contrast_count = 0
         self.lock = False
+        self.hold = False
         self.seen = False
         self.warm = 0
         self.run_on = 0
@@ -220,22 +256,26 @@ class Determinant:
     def vector(self, tones, flip):
         """Detector output of one vector with the half-symbol test and the coherence ratio. flip is
         set for the first vector laid out after a half-symbol step."""
+        tones = clamp_tones(tones)
         reference = self.before / 2.0 ** self.smooth_log2
         if flip:
             reference = -reference
             self.smooth = -self.smooth
         q = np.add.reduce(TONE_SIGN * tones * reference)
+        turn = np.sum(tones * np.conj(reference)).imag
         self.before = self.smooth.copy()
         self.smooth += tones - self.smooth / 2.0 ** self.smooth_log2
         shift, single_shift, started = self.shifts()
         magnitude = 0.0 if self.magnitude is None else self.magnitude
-        quadrature = q.imag / 2.0 ** shift
+        quadrature = clamp(q.imag / 2.0 ** shift, TIMING_TERM_LIMIT)
+        in_phase = clamp(q.real / 2.0 ** shift, TIMING_TERM_LIMIT)
+        rotation = clamp(turn / 2.0 ** shift, TIMING_TERM_LIMIT)
         level = min(magnitude / 4 / 2.0 ** shift, 1023.0)
 
         # Single-period term, joining the determinant three vectors later
-        single = level * tones[0].imag + quadrature * reference[0].real - q.real / 2.0 ** shift * reference[0].imag
+        single = level * tones[0].imag + quadrature * reference[0].real - in_phase * reference[0].imag
         self.single.append(single / 2.0 ** single_shift if started else 0.0)
-        detector = quadrature + self.single.pop(0)
+        detector = clamp(quadrature + self.single.pop(0), TIMING_TERM_LIMIT)
 
         wrong = reference[0].real < 0 and reference[0].real ** 2 >= magnitude / 16
         self.block_sum += q
@@ -248,7 +288,7 @@ class Determinant:
         self.coherence += q.real - self.coherence / 64
         # Below the tone floor there is no clock tone, and the ratio counts as zero
         ratio = self.coherence / 64 / magnitude * 4 if magnitude / 4 >= TIMING_TONE_FLOOR else 0.0
-        return detector, wrong, ratio
+        return detector, wrong, ratio, rotation
 
     def amplitude(self, value):
         """Amplitude contrast of one vector against its smoothed block deviation."""
@@ -267,6 +307,7 @@ class Determinant:
         run = TIMING_CONFIRM_RUN if self.seen else TIMING_LOCK_RUN
         if self.lock and self.run_off >= run and contrast < TIMING_LOCK_OFF:
             self.lock = False
+            self.hold = True
             self.seen = False
             self.warm = 0
         else:
@@ -274,6 +315,7 @@ class Determinant:
                 self.seen = True
             if not self.lock and self.warm >= TIMING_LOCK_WARM and self.run_on == TIMING_LOCK_RUN:
                 self.lock = True
+                self.hold = False
         self.warm = min(self.warm + 1, TIMING_LOCK_WARM)
 
 
@@ -282,12 +324,14 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     detector with the tap-centroid term while the equalizer is locked.
 
     The detector output, the proportional step of (err << 13) >> kp_shift and the integral step of
-    err >> ki_shift are in tg_tr's units (2^-24 sample). The period starts at the channel's clock
-    ratio, in place of tg_tr's acquisition rotation term. Returns the equalizer outputs, the Y
-    restarts and the period per vector."""
+    err >> ki_shift are in tg_tr's units (2^-24 sample), with tg_tr's clamps on the tones, the
+    detector terms, the loop error, the proportional step and the period. A fall of the lock holds
+    the loop (proportional step muted, period frozen) until the lock rises again. The period starts
+    at the channel's clock ratio, and before the lock tg_tr's acquisition rotation term pulls it as
+    well. Returns the equalizer outputs, the Y restarts and the period per vector."""
     nsym = ns // 2
     ki_shift = timing_ki_shift(ns) if ki_shift is None else ki_shift
-    nominal = 2.0 / (1 + ppm * 1e-6)
+    nominal = min(max(2.0 / (1 + ppm * 1e-6), PERIOD_LOW), PERIOD_HIGH)
     proportional = 2.0 ** (13 - kp_shift - 24)
     integral = 2.0 ** (-ki_shift - 24)
     centroid_weight = 4.0 * 16 * CENTROID_WEIGHT
@@ -300,6 +344,8 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     mimo = Mimo(nsym, qam, steps or mimo_steps(ns), int(len(x) * 1.01) + 4 * ns + 64)
     detector = Determinant(nsym)
     pending = [0.0] * TIMING_DELAY
+    rotations = [0.0] * TIMING_ROTATION_DELAY
+    rotation_shift = 2.0 ** max(12 - 2 * int(np.log2(nsym)), 0)
     decisions = [None] * TIMING_DECISION_DELAY
     contrasts = [None] * TIMING_CONTRAST_DELAY
     tests = [False] * TIMING_HALF_TEST_DELAY
@@ -325,10 +371,11 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
                 if speculative_position + slots[-1] * speculative_period + 2 >= limit:
                     break
                 block.append((speculative_position, speculative_period))
-                error = pending[ahead]
                 half = half_steps[0] if ahead == 0 else 0.0
-                speculative_position += nsym * speculative_period - proportional * error + half
-                speculative_period -= integral * error
+                speculative_position, speculative_period = loop_step(
+                    speculative_position, speculative_period, pending[ahead],
+                    rotations[ahead] if ahead < len(rotations) else 0.0, half, detector.lock,
+                    detector.hold, nsym, proportional, integral)
             if not block:
                 break
             starts = np.array([entry[0] for entry in block])
@@ -355,9 +402,10 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
 
         # Slot 0 pairs with the last slot of the previous vector
         tx, ty = level_block_x[row], level_block_y[row]
-        error, wrong, ratio = detector.vector(tones[row], flip)
+        error, wrong, ratio, rotation = detector.vector(tones[row], flip)
+        rotations.append(rotation / rotation_shift)
         previous = (tx[-2], tx[-1], ty[-2], ty[-1])
-        pending.append(error + (centroid_weight * mimo.centroid if mimo.locked else 0.0))
+        pending.append(clamp(error + (centroid_weight * mimo.centroid if mimo.locked else 0.0), TIMING_ERROR_LIMIT))
         decisions.append(ratio)
         tests.append(wrong)
         contrasts.append(detector.amplitude(amplitudes[row]))
@@ -368,6 +416,8 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
         contrast = contrasts.pop(0)
         wrong = tests.pop(0)
         step = 0.0
+        held = detector.hold
+        locked = detector.lock
         if ratio is not None:
             if detector.lock and not mimo.locked and wrong:
                 half_run += 1
@@ -382,10 +432,11 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
 
         # The step of a vector uses the period before its own integrator update
         error = pending.pop(0)
+        rotation = rotations.pop(0)
         half = half_steps.pop(0)
         flip = half != 0.0
-        position += nsym * period - proportional * error + half
-        period -= integral * error
+        position, period = loop_step(position, period, error, rotation, half, locked, held, nsym, proportional,
+                                     integral)
         block.pop(0)
         row += 1
     out, restarts = mimo.result()
