@@ -131,16 +131,21 @@ tg_demap                decisions, zero LLRs and monitors at the fixed nominal l
 
 The model does not share the following:
 
-* Every value is in double precision. No product is rounded and no accumulator saturates.
+* Every value is in double precision and no product is rounded. Only the timing loop keeps
+  tg_tr's clamps (tones and detector terms at 32,767, the loop error, the proportional step of
+  1/16 sample and the frequency word at +-2^14), because at NS = 128 its first normalization
+  block holds no signal, so the shift is zero and the detector saturates for a few vectors. The
+  integrator then stands up to about 150 ppm off, which only the rotation term pulls back.
 * GSOP runs once over the whole record instead of every 2^k cycles on running estimates, and
   the DC removal is the leaky integrator of the tg_ingress specification on vector means.
 * The coarse estimate averages the whole record instead of 64 blocks.
 * The word transfer is applied as its end state from the start of a second pass, when the
   first pass ends with a fine term of Rs/64 or more (see below).
 * There is no sequencer. Timing, the equalizer and the fine loop run from the first vector,
-  with no hold, restart or timeout. The timing loop's period starts at the channel's clock
-  ratio in place of the acquisition rotation term, tg_tr's lock only gates the half-symbol test
-  (there is no holdover), and tap centering and MUCMA are not modelled.
+  with no restart or timeout. The timing loop's period starts at the channel's clock ratio
+  instead of at zero, and the acquisition rotation term of tg_tr acts until the lock rises.
+  tg_tr's lock gates the half-symbol test, and a fall of the lock holds the loop until it rises
+  again, as tg_tr's own holdover does. Tap centering and MUCMA are not modelled.
 * The timing loop takes a fixed number of NSYM slots per vector with the midpoint one sample
   after the symbol, so it has no re-packer, and its interpolator is the exact cubic at the exact
   fractional position.
@@ -1581,8 +1586,13 @@ no suspect beat after lock, and prints the cycle of the first beat as the lock t
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``make model-check`` runs it on
 the clean channel, where its hard-decision BER must stay at or below 1e-5, and on the
 ``operating_pos`` channel, where it must stay at or below 1e-3. With seed 1 at NS = 8 it counts
-0 hard errors in 352,296 bits and 40 in 528,804 with the determinant timing loop (84 in 528,432
-with the former summed Gardner loop).
+0 hard errors in 352,284 bits and 47 in 527,964 with the determinant timing loop (84 in 528,432
+with the former summed Gardner loop). It then runs the model at NS = 128 (``make
+model-check-ns128``, up to 0.8 GB) on 12,000 cycles of the clean channel, where it counts 0
+errors in 2,190,636 bits with seed 1, and on 6,000 cycles of ``qam16_rot_003``, where the
+hard-decision BER must stay at or below 1e-2 and reads 2.0e-3 (4,217 errors in 2,060,856 bits).
+That record starts the timing loop far enough off that only the rotation term brings it to
+lock.
 
 ``python3 dv/py/mimo_trace.py <run folder>`` runs the model's timing loop and equalizer alone and
 prints, every 2,048 blocks, the share of the first source in each output's power (from the
@@ -1786,8 +1796,8 @@ Limitations
 * At NS = 8 and without a frequency offset, the DC removal costs X about 3 dB at 28 dB SNR, in the
   model as in the design, so the clean channels measure the chain with that loss. At NS = 128
   the mean of the known symbols is 0.017 of the amplitude against 0.21 at NS = 8.
-* The model's timing loop gains are set by hand for NS = 8. It has no tap centering, so a long
-  run with many timing slips in one direction can walk its equalizer off the taps.
+* The model's timing loop has no tap centering, so a long run with many timing slips in one
+  direction can walk its equalizer off the taps.
 * The model takes the pre-rotator's settled word from the first sample, so neither the settling
   of the coarse estimate nor the word transfer shows in its lock times.
 * In 16QAM the model's timing loop takes the clock ratio from the channel, which the design must
@@ -2290,11 +2300,26 @@ Six NS = 128 runs have been made. On an earlier RTL ``slips_01`` never reached T
 lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,625 cycles after the signal
 returns) and ``slips_01`` (20 of 20 steps corrected) pass with the bit-true model giving the same
 beats, and ``q_qam16_m2500`` and ``q_qam16_p2500`` reach TRACK about 13,100 cycles after ENABLE
-with BER 3.5e-3 and 3.8e-3 but fail. The double-precision model's timing loop leaves the tg_tr
-specification's bounds at vector 50 of both, so the model counts no bits and the Q-factor cannot
-be judged, and ``q_qam16_m2500`` leaves block 43 of Y unflagged a quadrant off at cycle 16,210.
+with BER 3.5e-3 and 3.8e-3 but fail. ``q_qam16_m2500`` leaves block 43 of Y unflagged a quadrant
+off at cycle 16,210, and the double-precision model has not been run on either with its present
+timing loop (``make NS=128 build/accept/ns128/<run>/prepared``), so their Q-factor is not judged.
 The testbench build took 91 minutes at a load of 20 to 30 and 6.9 GB. The other 71 runs have not
 been made.
+
+The double-precision model was run alone at NS = 128 on the two static rotations of
+``qam16_rot_003`` and ``qam16_rot_022`` (DP-16QAM at 17 dB, +2.22 GHz, 500 kHz per laser, 10,000
+ps/nm with the matched filter in the coefficients, a real rotation of 0.03 and 0.22 rad), on
+records of 30,000 cycles with seed 1 (``python3 dv/py/channel.py --case
+dv/tests/cases/qam16_rot_<angle>.json --ns 128 --seed 1 --cycles 30000``, then ``python3
+dv/py/refchain.py`` on the folder). The full 70,000-cycle records were not run. A lossless
+rotation costs the model 0.14 to 0.18 dB, and its equalizer converges later at 0.22 rad.
+
+========== ============ ============ ============ ====== ======= ============== ================
+Rotation   Q (from BER) ``MON_SNR``  ``MON_Q``    BER    Flagged Equalizer lock Bits counted
+========== ============ ============ ============ ====== ======= ============== ================
+0.03 rad   9.09 dB      16.75 dB     9.50 dB      2.2e-3 2.8%    cycle 677      10,745,784
+0.22 rad   8.92 dB      16.61 dB     9.35 dB      2.6e-3 2.9%    cycle 9,342    9,892,512
+========== ============ ============ ============ ====== ======= ============== ================
 
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not
@@ -2933,3 +2958,34 @@ Flags and LLRs against the model
 Against the runs above, ``acquire_04`` (framing) and ``sweep_22`` (timing lock lost in TRACK) now
 pass with every check, ``q_qpsk_m5000`` reaches TRACK 12,081 cycles after ``CTRL.ENABLE`` and
 meets its figure with no bit-true difference, and every DP-16QAM run meets the figure.
+
+The accuracy set was run again at NS = 8 on the tree with tg_mimo's CMA acquisition, its
+lane-phase lock metric and the four-pilot rule of tg_frm, against the double-precision model with
+tg_tr's clamps, holdover and rotation term in its timing loop (``make -j3 NS=8 ACCEPT_SET=full
+ACCEPT_ONLY=q accept-summary``). Every run meets the figure and the bit-true model gives the same
+beats in all ten, with no symbol and no register reading apart. Three runs fail because the
+design flags more blocks than the model's share allows.
+
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+Run           Design Q Model Q  Figure   TRACK (cycles) Unflagged blocks Needed Bit-true differences Result
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+q_qam16_m5000 8.92 dB  9.04 dB  -0.11 dB 14,391         42,579 of 43,722 42,592 0                    fail
+q_qam16_m2500 8.90 dB  9.06 dB  -0.16 dB 14,129         42,608 of 43,722 42,676 0                    fail
+q_qam16_p0    8.54 dB  8.54 dB  +0.00 dB 14,001         41,733 of 43,722 41,327 0                    pass
+q_qam16_p2500 8.99 dB  9.08 dB  -0.10 dB 14,327         42,705 of 43,722 42,442 0                    pass
+q_qam16_p5000 8.97 dB  9.04 dB  -0.07 dB 14,263         42,674 of 43,722 42,492 0                    pass
+q_qpsk_m5000  11.22 dB 11.32 dB -0.11 dB 12,081         43,658 of 43,722 43,625 0                    pass
+q_qpsk_m2500  11.15 dB 11.24 dB -0.09 dB 12,337         43,679 of 43,722 43,686 0                    fail
+q_qpsk_p0     10.82 dB 10.77 dB +0.05 dB 11,825         43,539 of 43,722 43,525 0                    pass
+q_qpsk_p2500  11.32 dB 11.31 dB +0.00 dB 12,145         43,698 of 43,722 43,687 0                    pass
+q_qpsk_p5000  11.37 dB 11.38 dB -0.01 dB 12,081         43,698 of 43,722 43,659 0                    pass
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+
+In ``q_qam16_m2500`` the design flags 1,127 of its 44,403 beats, mostly in runs of five beats
+spread evenly over the record, where the model flags 2.1% of its blocks. The flags agree with the
+bit-true model beat for beat, so the difference lies between the flag rule of the
+double-precision model and that of the tg_frm specification, or in the pilot decisions that feed
+it. The clamps, holdover and rotation term change the model's results at NS = 8 by little. On
+these ten folders its Q-factor moves by 0.04 dB at most and its flagged blocks by 49 of 44,100 at
+most against the model without them. ``q_qpsk_m2500`` would pass against the model without them
+(21 flagged blocks there against 16, 43,678 needed), and the other two fail against either model.

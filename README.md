@@ -96,7 +96,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | simulation rate at NS = 128 | 233 cycles/s in the clean run above | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
-| acceptance targets at NS = 128 | 6 of 77 runs made, 4 on the same RTL as the clean run: the loss of signal (TRACK 2,625 cycles after the signal returns) and 20 phase steps (20 of 20 corrected) pass with the bit-true model giving the same beats; DP-16QAM at 17 dB at +-2.5 GHz reaches TRACK about 13,100 cycles after ENABLE with BER 3.5e-3 and 3.8e-3, but the double-precision model's timing loop runs away at NS = 128, so the Q-factor cannot be judged, and at -2.5 GHz one Y block leaves unflagged a quadrant off (see the known issues). The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
+| acceptance targets at NS = 128 | 6 of 77 runs made, 4 on the same RTL as the clean run: the loss of signal (TRACK 2,625 cycles after the signal returns) and 20 phase steps (20 of 20 corrected) pass with the bit-true model giving the same beats; DP-16QAM at 17 dB at +-2.5 GHz reaches TRACK about 13,100 cycles after ENABLE with BER 3.5e-3 and 3.8e-3, but the double-precision model has not been run on them with its present timing loop (`make NS=128 build/accept/ns128/<run>/prepared`), so the Q-factor is not judged, and at -2.5 GHz one Y block leaves unflagged a quadrant off (see the known issues). The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
 | top-level tests, NS = 8 | 105 of 113 pass; the 8 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states, two runs with one unflagged stray beat each, the cold start at 6 dB PDL and the two held-edge runs. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
@@ -104,11 +104,11 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) four pass, three cold starts fail, and `qam16_drawn_m4600`, like `qam16_state_40`, lets one unflagged beat out that is not a quadrant off (see the known issues); 2.3% to 5.1% of the beats after the first one flagged, and 0 unflagged blocks a quadrant off in every run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
-| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
+| operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,038, 290 counted errors in 541,284 bits (5.4e-4, 282 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
 | acceptance subset (NS = 8, event lengths scaled, not product figures) | every run passes, with the bit-true model giving the same beats as the design in each: 2 of 2 acquisition seeds in TRACK (13,809 and 15,521 cycles); 0 source losses in 4 sweep cases, all 4 kept apart; 20 of 20 phase steps corrected within 128 symbols; warm restart to TRACK 2,598 cycles after the signal returns | `make accept-ci` |
-| Q-factor set at NS = 8 (LLR scale 128, not product figures) | on the tree before the CMA acquisition of tg_mimo (not run since), against the double-precision model that runs the design's algorithms and settings: DP-QPSK -0.11 to +0.02 dB and DP-16QAM -0.20 to +0.07 dB at -5, -2.5, 0, +2.5 and +5 GHz, each over the unflagged blocks it needs; the bit-true comparison fails in 6 of the 10 runs (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
+| Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings: DP-QPSK -0.11 to +0.05 dB and DP-16QAM -0.16 to +0.00 dB at -5, -2.5, 0, +2.5 and +5 GHz, and the bit-true model gives the same beats in 10 of 10 runs; 7 of 10 pass, because the design flags more blocks than the model's share allows in `q_qam16_m5000`, `q_qam16_m2500` and `q_qpsk_m2500` (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | with the CMA acquisition and the lane-phase lock metric of tg_mimo, before the timing mends and the four-pilot rule of tg_frm (not run since): 16 of 16 seeds reach TRACK 11,745 to 23,625 cycles after ENABLE; 40 of 40 sweep cases made, no source loss, all 40 separated, 39 pass every check and `sweep_35` fails its bit-true comparison (tg_mimo parts from its model by 1 to 2 LSB from cycle 9,013) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
@@ -216,11 +216,12 @@ regression reads, each with its reason. The main causes behind them are these.
   twelve static channels, the loss of signal and the phase steps pass at NS = 128. In the
   DP-16QAM accuracy run at -2.5 GHz one Y block leaves unflagged a quadrant off at cycle 16,210
   (56 of 63 symbols turned by a quarter), and a 16QAM cold start at 45 degrees and -2.5 GHz did
-  the same once. Neither has been run with tg_frm's four-pilot rule. The double-precision model's
-  timing loop leaves the bounds that the tg_tr specification gives the loop (its period jumps
-  from 2.0 to 1.74 or 2.20 samples per symbol at vector 50), so at NS = 128 the model counts no
-  bits on the 16QAM accuracy runs and on the QPSK operating point, and no Q-factor target is
-  judged at the product size. The remaining 71 acceptance runs have not been made. The testbench
+  the same once. Neither has been run with tg_frm's four-pilot rule. The double-precision
+  model's timing loop keeps tg_tr's clamps, holdover and rotation term and locks at NS = 128
+  (`make model-check-ns128`), and on the two static rotations of `qam16_rot_003` and
+  `qam16_rot_022` (16QAM at 17 dB, +2.22 GHz, 0.03 and 0.22 rad) it reads `MON_Q` 9.50 and 9.35
+  dB on 30,000-cycle records. It has not been run on the NS = 128 accuracy runs, so no Q-factor
+  target is judged at the product size. The remaining 71 acceptance runs have not been made. The testbench
   build at NS = 128 needs about 7 GB and took 91 minutes on a loaded machine.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
