@@ -2982,10 +2982,15 @@ q_qpsk_p5000  11.37 dB 11.38 dB -0.01 dB 12,081         43,698 of 43,722 43,659 
 ============= ======== ======== ======== ============== ================ ====== ==================== ======
 
 In ``q_qam16_m2500`` the design flags 1,127 of its 44,403 beats, mostly in runs of five beats
-spread evenly over the record, where the model flags 2.1% of its blocks. The flags agree with the
-bit-true model beat for beat, so the difference lies between the flag rule of the
-double-precision model and that of the tg_frm specification, or in the pilot decisions that feed
-it. The clamps, holdover and rotation term change the model's results at NS = 8 by little. On
+spread evenly over the record, where the model flags 2.1% of its blocks. A run of five is one
+wrong pilot (blocks k-3 to k+1 in the tg_frm specification), and the model's flag rule is the
+same as the specification's. The design shows 230 such runs where the model decides 184 pilots
+wrong, and 233 against 199 in ``q_qam16_m5000``, while ``q_qam16_p2500``, ``q_qam16_p5000`` and
+``q_qam16_p0`` show 210, 212 and 411 against 228, 214 and 430. The two failing 16QAM runs are
+also the two furthest below the model, and at 17 dB a loss of 0.16 dB raises the error rate of
+the inner pilots by about 20%. The needed count allows three standard deviations of the
+model's own count, so in 16QAM it is tighter than the Q-factor margin of 0.5 dB. The flags
+agree with the bit-true model beat for beat. The clamps, holdover and rotation term change the model's results at NS = 8 by little. On
 these ten folders its Q-factor moves by 0.04 dB at most and its flagged blocks by 49 of 44,100 at
 most against the model without them. ``q_qpsk_m2500`` would pass against the model without them
 (21 flagged blocks there against 16, 43,678 needed), and the other two fail against either model.
