@@ -2301,8 +2301,11 @@ lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,625 cycles af
 returns) and ``slips_01`` (20 of 20 steps corrected) pass with the bit-true model giving the same
 beats, and ``q_qam16_m2500`` and ``q_qam16_p2500`` reach TRACK about 13,100 cycles after ENABLE
 with BER 3.5e-3 and 3.8e-3 but fail. ``q_qam16_m2500`` leaves block 43 of Y unflagged a quadrant
-off at cycle 16,210, and the double-precision model has not been run on either with its present
-timing loop (``make NS=128 build/accept/ns128/<run>/prepared``), so their Q-factor is not judged.
+off at cycle 16,210. The double-precision model gives Q 8.74 dB on ``q_qam16_m2500`` and 8.73 dB
+on ``q_qam16_p2500`` (BER 3.13e-3 on both, ``MON_SNR`` 16.41 dB, 4.0% and 4.1% of the blocks
+flagged, ``make NS=128 build/accept/ns128/<run>/prepared``, with 3.9 GB for the generator and
+3.4 GB for the model). The design was not run again on the present RTL, so their Q-factor is not
+judged.
 The testbench build took 91 minutes at a load of 20 to 30 and 6.9 GB. The other 71 runs have not
 been made.
 
