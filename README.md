@@ -146,7 +146,7 @@ between runs of nearly the same RTL.
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 39,179 | 6,445 | 0 |
+| tg_ingress | 39,194 | 6,445 | +13 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc | 442,217 | 69,584 | +28 |
 | tg_tr | 195,935 | 37,080 | -104 (the register output `repack_fill`; every path inside the unit meets, the latest by 11 ps) |
@@ -164,10 +164,15 @@ gate's path from tg_foe through tg_seq missed by 80 ps: tg_foe exports its lock 
 and tg_seq gates it with its own state.
 
 Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, by the static
-timing of the netlist without repair): on the tree with the tg_foe, tg_tr and tg_demap timing
-changes but before those of tg_mimo (2,034,095 cells), no path between units misses, the
-tightest ending in tg_mimo (+22 ps) and tg_ingress (+111 ps), and the whole misses by 1 ps inside
-tg_mimo. tg_top with every change of this tree has not been synthesized flat.
+timing of the netlist without repair), on the present tree with the tg_mimo timing changes
+(1,982,563 cells, 15:39 of wall time, 7.6 GB). The target fails. The worst path into tg_ingress,
+from the active DC shift in tg_csr through the shift of the DC step and its 34-bit add into
+`dc_reg`, misses by 407.7 ps, and tg_ingress synthesized alone misses the same path by 168 ps in
+its own static timing. Every other unit boundary meets, the tightest ending in tg_tr (+170.4 ps,
+from tg_seq's state), tg_demap (+352.0 ps) and tg_cpr (+529.0 ps), and tg_mimo's worst now has
+634.2 ps to spare. By the estimate the whole misses the clock by 432 ps inside tg_mimo (from
+`step_select_q` to `u_taps.sat_toggle_reg`), and synthesis then builds the rest of the netlist
+against the period it can reach. The implementation document gives every boundary.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
