@@ -1189,11 +1189,31 @@ the RTL's ``if`` statements hide, and differences between the RTL and the synthe
      - the test passes as it does on the RTL, no control output is unknown after the first reset
        ends, and no presented beat holds an unknown bit
 
-The netlist of the runs below comes from the RTL of commit 9747749, before tg_demap drove
-``m_axis_tlast`` and ``m_axis_tuser`` low between beats and before the tg_cpr change described
+.. list-table:: Results on the present RTL at NS = 8, seed 1
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make gate-synth``
+     - 1,982,563 cells, 312,723 of them registers, 289,661 um2, missing the clock by 432 ps by
+       the estimate inside tg_mimo (see "Paths between units"). 15:39 of wall time with three
+       threads, peak 7.6 GB
+   * - ``make gate-reset``
+     - passes. Every control output is known from reset through 266 cycles. 27 s of wall time,
+       3.6 GB
+   * - ``make gate-clean``
+     - running when this was written, 2.7 GB. The netlist leaves reset and changes state at
+       cycles 1,182, 8,364, 9,390 and 11,442 and gives its first beat at cycle 11,922, exactly
+       as the RTL does in ``make top-test NS=8 TEST=clean SEED=1``. It reached cycle 11,922
+       after 31 minutes, about 6 cycles a second on average, but only 2.4 to 2.6 cycles a second
+       once the equalizer runs, so the 40,000 cycles need about 3.5 hours in all. Whether its
+       beats match the RTL's is known only from the end of that run
+
+An earlier netlist, from the RTL of commit 9747749, gave the results below. That was before
+tg_demap drove ``m_axis_tlast`` and ``m_axis_tuser`` low between beats and before the tg_cpr change described
 below.
 
-.. list-table:: Results at NS = 8
+.. list-table:: Results of the earlier netlist at NS = 8
    :header-rows: 1
 
    * - Make target

@@ -103,7 +103,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) four pass, three cold starts fail, and `qam16_drawn_m4600`, like `qam16_state_40`, lets one unflagged beat out that is not a quadrant off (see the known issues); 2.3% to 5.1% of the beats after the first one flagged, and 0 unflagged blocks a quadrant off in every run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
-| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
+| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 13,011, 267 counted errors in 553,884 bits (4.8e-4, 260 of them zero LLRs) against 4.9e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
@@ -341,15 +341,14 @@ regression reads, each with its reason. The main causes behind them are these.
   out again, and tg_cdc has not been laid out under the present budgets.
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
   signed off: without a named reset the checker finds no relation between the registers, and the
-  job that names both resets has not been run. The netlist test (`make gate-test`) synthesized
-  tg_top flat at NS = 8 (2,028,534 cells, 32 minutes, 7.8 GB) on the tree before this tree's
-  timing and framing changes; its reset check passes (every control output known through 266
-  cycles), and the netlist left reset and reached tg_seq's first state change at cycle 1,182 as
-  the RTL does, but the run was stopped there, because the simulator with the C++ testbench
-  attached needs about 3 hours for the 40,000-cycle case. Whether the netlist's beats match the
-  RTL's is not known. The clean test on the RTL (`make gate-clean-rtl`) passes from a random
-  two-state start. From four-state X the RTL does not lock, because tg_cpr_vv's window sums stay
-  unknown.
+  job that names both resets has not been run. The netlist test (`make gate-test`) on the present
+  tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
+  (every control output known through 266 cycles). On the clean test the netlist changed state
+  at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, but the
+  run advances 2.4 to 2.6 cycles a second once the equalizer runs and had not finished when this
+  was written, so whether all of the netlist's beats match is not yet known. The clean test on
+  the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
+  RTL does not lock, because tg_cpr_vv's window sums stay unknown.
 - CI pinned to two cores ran lint through the proofs in 46 minutes on the present tree, inside
   the 90-minute budget, with the other six cores busy; its mutant stage was cut off by a full
   disk and has not been timed on two cores on this tree.
