@@ -1010,6 +1010,15 @@ one, and the synthesized netlist is still not proved equal to the RTL. The next 
 the second step the checker's default budget of 7,200 s on a machine with its threads free (the split
 target of tools/ with ``EQ_WALL=7200``).
 
+The second step was run again on the present RTL with both resets named (``rst_n`` and
+``csr_rst_n`` held low for two cycles), on a netlist of 442,217 cells that meets the clock by
+28 ps by the estimate, with ``EQ_WALL=4200``, ``EQ_RSS=7`` and three threads. It gave no verdict
+either. The walk of the synthesis stages passed its share of the budget after about 1,700 s, the
+check started again on the flat netlists without it, and the memory budget ran out after 3,603 s
+of wall time at a peak of 6.2 GB. So naming the resets did not bring the proof within an hour and
+7 GB, and tg_cdc's synthesized netlist is still not proved equal to the RTL. tg_cdc was not laid
+out on its present RTL.
+
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,
 whose D input depends only on unit inputs (``in_x_data`` and the enable ``in_accept``, which is
