@@ -345,7 +345,8 @@ regression reads, each with its reason. The main causes behind them are these.
   DESIGN=tg_cdc NS=8` with `EQ_NETLIST` set to the synthesized netlist, 4,200 s and 7 GB), gave
   no answer: its walk of the synthesis stages passed its share of the budget after about 1,700 s,
   the check started again on the flat netlists, and its memory budget ran out after 3,603 s at a
-  peak of 6.2 GB. tg_cdc has not been laid out on its present RTL and budgets. The netlist test (`make gate-test`) on the present
+  peak of 6.2 GB. tg_cdc's layout on its present RTL and budgets had not finished when this was
+  written. The netlist test (`make gate-test`) on the present
   tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
   (every control output known through 266 cycles). On the clean test the netlist changed state
   at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, but the
