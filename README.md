@@ -341,8 +341,8 @@ regression reads, each with its reason. The main causes behind them are these.
   out again, and tg_cdc has not been laid out under the present budgets.
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
   signed off. Without a named reset the checker found no relation between the registers. The job
-  that holds both resets low for two cycles, on the present RTL (442,217 cells, `make eqcheck-unit
-  DESIGN=tg_cdc NS=8` with `EQ_NETLIST` set to the synthesized netlist, 4,200 s and 7 GB), gave
+  that holds both resets low for two cycles, on the present RTL (442,217 cells, the one-step
+  equivalence target of tools/ with `EQ_NETLIST` set to the synthesized netlist, 4,200 s and 7 GB), gave
   no answer: its walk of the synthesis stages passed its share of the budget after about 1,700 s,
   the check started again on the flat netlists, and its memory budget ran out after 3,603 s at a
   peak of 6.2 GB. tg_cdc's layout on its present RTL and budgets had not finished when this was
