@@ -104,7 +104,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) five pass and three cold starts fail (see the known issues); 2.6% to 6.7% of the beats flagged, and no unflagged block a quadrant off or of no sent block in any run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
-| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,920, 331,128 payload bits with no error, no suspect beat after lock | `make top-test NS=8 TEST=clean SEED=1` |
+| clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,038, 290 counted errors in 541,284 bits (5.4e-4, 282 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
 | whole-block bit-true model against the design, NS = 8 | the same beats (LLRs, tlast, tuser) in 42 top-level tests on the RTL before the latest unit changes; 3 differ in 2 to 12 symbols, where the specification leaves reset contents open (tg_cpr's unwrap start, since fixed, and tg_ingress's deskew history). The regression compares `clean` and `escalation` on every change | `make bittrue-top NS=8 SEED=1 TEST=<test>` |
@@ -147,7 +147,7 @@ between runs of nearly the same RTL.
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 39,179 | 6,445 | 0 |
+| tg_ingress | 39,194 | 6,445 | +13 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc | 442,217 | 69,584 | +28 |
 | tg_tr | 195,935 | 37,080 | -104 (the register output `repack_fill`; every path inside the unit meets, the latest by 11 ps) |
@@ -165,10 +165,15 @@ gate's path from tg_foe through tg_seq missed by 80 ps: tg_foe exports its lock 
 and tg_seq gates it with its own state.
 
 Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, by the static
-timing of the netlist without repair): on the tree with the tg_foe, tg_tr and tg_demap timing
-changes but before those of tg_mimo (2,034,095 cells), no path between units misses, the
-tightest ending in tg_mimo (+22 ps) and tg_ingress (+111 ps), and the whole misses by 1 ps inside
-tg_mimo. tg_top with every change of this tree has not been synthesized flat.
+timing of the netlist without repair), on the present tree with the tg_mimo timing changes
+(1,982,563 cells, 15:39 of wall time, 7.6 GB). The target fails. The worst path into tg_ingress,
+from the active DC shift in tg_csr through the shift of the DC step and its 34-bit add into
+`dc_reg`, misses by 407.7 ps, and tg_ingress synthesized alone misses the same path by 168 ps in
+its own static timing. Every other unit boundary meets, the tightest ending in tg_tr (+170.4 ps,
+from tg_seq's state), tg_demap (+352.0 ps) and tg_cpr (+529.0 ps), and tg_mimo's worst now has
+634.2 ps to spare. By the estimate the whole misses the clock by 432 ps inside tg_mimo (from
+`step_select_q` to `u_taps.sat_toggle_reg`), and synthesis then builds the rest of the netlist
+against the period it can reach. The implementation document gives every boundary.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
@@ -344,16 +349,20 @@ regression reads, each with its reason. The main causes behind them are these.
   acquisition, lane-phase lock, MUCMA and step-select registers) changed and have not been laid
   out again, and tg_cdc has not been laid out under the present budgets.
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
-  signed off: without a named reset the checker finds no relation between the registers, and the
-  job that names both resets has not been run. The netlist test (`make gate-test`) synthesized
-  tg_top flat at NS = 8 (2,028,534 cells, 32 minutes, 7.8 GB) on the tree before this tree's
-  timing and framing changes; its reset check passes (every control output known through 266
-  cycles), and the netlist left reset and reached tg_seq's first state change at cycle 1,182 as
-  the RTL does, but the run was stopped there, because the simulator with the C++ testbench
-  attached needs about 3 hours for the 40,000-cycle case. Whether the netlist's beats match the
-  RTL's is not known. The clean test on the RTL (`make gate-clean-rtl`) passes from a random
-  two-state start. From four-state X the RTL does not lock, because tg_cpr_vv's window sums stay
-  unknown.
+  signed off. Without a named reset the checker found no relation between the registers. The job
+  that holds both resets low for two cycles, on the present RTL (442,217 cells, the one-step
+  equivalence target of tools/ with `EQ_NETLIST` set to the synthesized netlist, 4,200 s and 7 GB), gave
+  no answer: its walk of the synthesis stages passed its share of the budget after about 1,700 s,
+  the check started again on the flat netlists, and its memory budget ran out after 3,603 s at a
+  peak of 6.2 GB. tg_cdc's layout on its present RTL and budgets had not finished when this was
+  written. The netlist test (`make gate-test`) on the present
+  tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
+  (every control output known through 266 cycles). On the clean test the netlist changed state
+  at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, but the
+  run advances 2.4 to 2.6 cycles a second once the equalizer runs and had not finished when this
+  was written, so whether all of the netlist's beats match is not yet known. The clean test on
+  the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
+  RTL does not lock, because tg_cpr_vv's window sums stay unknown.
 - CI pinned to two cores ran lint through the proofs in 46 minutes on the present tree, inside
   the 90-minute budget, with the other six cores busy; its mutant stage was cut off by a full
   disk and has not been timed on two cores on this tree.
