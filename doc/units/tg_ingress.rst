@@ -135,7 +135,8 @@ above it and would settle several LSBs low.
 
 Vector k is corrected with the estimate after vectors 0 to k-1. ``z`` is in quarter ADC LSBs and
 lies in [-1020, 1020]. A shift of 0 subtracts the previous vector's mean, and each step of the
-shift doubles the time constant (about 2^cfg_dc_shift vectors).
+shift doubles the time constant (about 2^cfg_dc_shift vectors). ``cfg_dc_shift`` is registered
+on entry, so a new value is used from the second cycle after it reaches the port.
 
 The estimate cannot tell an ADC offset from a line of the signal itself at 0 Hz. Without a
 carrier offset, known symbols whose mean is not zero put such a line into the signal, and the DC

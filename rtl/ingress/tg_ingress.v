@@ -173,7 +173,14 @@ module tg_ingress #(
     end
   end
 
-  // DC removal
+  // DC removal. The shift is registered on entry, because from tg_csr it arrives too late to
+  // steer the shifter inside the one-cycle estimate loop.
+  reg        [      3:0] dc_shift_reg;
+
+  always @(posedge clk) begin
+    dc_shift_reg <= cfg_dc_shift;
+  end
+
   reg                    valid3_reg;
   reg        [NS*DW-1:0] vec3_reg   [0:LANES-1];
   reg signed [ DC_W-1:0] dc_reg     [0:LANES-1];
@@ -182,7 +189,7 @@ module tg_ingress #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_dc
       wire signed [DIFF_W-1:0] mean_scaled = {{(DIFF_W - SUM_W) {sum2_reg[lane][SUM_W-1]}}, sum2_reg[lane]} <<< (DC_FRAC - LOG_NS);
       wire signed [DIFF_W-1:0] dc_wide = {{(DIFF_W - DC_W) {dc_reg[lane][DC_W-1]}}, dc_reg[lane]};
-      wire signed [DIFF_W-1:0] dc_step = (mean_scaled - dc_wide) >>> cfg_dc_shift;
+      wire signed [DIFF_W-1:0] dc_step = (mean_scaled - dc_wide) >>> dc_shift_reg;
       // The estimate stays between its old value and the vector mean, and the rounded
       // estimate fits 12 bits, so the upper bits of both sums are sign copies
       /* verilator lint_off UNUSEDSIGNAL */
