@@ -226,7 +226,7 @@ to ``P - 1`` after a restart are not used. The exponent ``w`` is formed at the v
 rounding (``P j + P + 16``) from ``sh = cfg_mu_shift`` as presented with that vector and the
 acquisition gear ``g`` as it stands at that vector (see below)::
 
-   F = 8 + log2(NSYM/4)
+   F = 8
    w = sh - g          if sh - g >= F
    w = F               if sh - g <  F < sh
    w = sh              if sh <= F
@@ -234,21 +234,31 @@ acquisition gear ``g`` as it stands at that vector (see below)::
 The update is discarded when ``seq_hold`` is high at vector ``P j + P + 17``, and the Y half of
 it when the Y filters are reloaded at that vector (``seq_y_restart`` or the start of MUCMA).
 
-The gear ``g`` (3 bits) and a fall counter ``t`` (11 bits) are set to 4 and 0 by a reset, in
-every cycle with ``seq_taps_reset`` high, with or without a valid vector, and by a retry. A
-centering shift leaves them alone. At every other valid vector, with ``mimo_lock`` as it stands
-at that vector (the result of the lock decisions of the vectors before it)::
+The gear ``g`` (4 bits) and a fall counter ``t`` (11 bits) are set to ``G = 4 + log2(NSYM/4)``
+(4 at NS = 8, 8 at NS = 128) and 0 by a reset, in every cycle with ``seq_taps_reset`` high, with
+or without a valid vector, and by a retry. A centering shift leaves them alone. At every other
+valid vector, with ``mimo_lock`` as it stands at that vector (the result of the lock decisions of
+the vectors before it)::
 
-   if mimo_lock is low:          g = 4, t = 0
+   if mimo_lock is low:          g = G, t = 0
    else if g != 0:               t = (t + 1) mod 2048, and g = g - 1 when t was 2047
 
-where the rounding of that vector uses ``g`` from before this step. So the fixed step is 16 times
-larger while the equalizer acquires, falls to 8 times larger with the first update rounded 2,048
-vectors after ``mimo_lock`` rises, and returns to ``2^-sh`` in three more octaves of 2,048 vectors
-each. A release of the lock sets the gear back to 4 at the next vector. ``F`` keeps the
-acquisition step at or below the per-vector step of ``2^-8`` at NS = 8, so a step that is already
-that large, such as those of the unit testbench, takes no gear. Per-tap steps (below) take the
-geared exponent until the gear has first reached 0 after the lock and ignore the gear after that.
+where the rounding of that vector uses ``g`` from before this step. With the register defaults
+the fixed step is therefore ``2^-8`` while the equalizer acquires, at every NS, and it falls by one
+octave with the first update rounded 2,048 vectors after ``mimo_lock`` rises and then every 2,048
+vectors until it is back at ``2^-sh``, after four octaves at NS = 8 and eight at NS = 128. A release
+of the lock sets the gear back to ``G`` at the next vector. A step that is already ``2^-8`` or
+larger, such as those of the unit testbench, takes no gear. Per-tap steps (below) take the geared
+exponent until the gear has first reached 0 after the lock and ignore the gear after that.
+
+The acquisition exponent is the same at every NS, rather than scaled with NS like ``sh``, because
+the gradient noise of an update falls as its symbol count grows. At ``w = 8`` every NS has the same
+step per gradient symbol, and so about the same excess error after convergence, while the loop
+gain of an update stays at or below that of the level floor below (``K = lambda/128`` at
+NS = 128). The lock comes at about 2% of the other source in each output at 17 dB (see the lock
+metric below), and the equalizer must remove that share before the link reaches TRACK. With the
+exponent scaled like ``sh`` (12 at NS = 128) that took as many vectors as at NS = 8, several
+thousand, and TRACK at NS = 128 came before it was done.
 
 In normalized units (an amplitude of 1 per component = 512 LSB, a tap of 1.0 = 4096) the update
 is ``h += 2^-(5+w) * sum of e y v*`` over the P * NSYM/4 symbols of the update, with ``e``
@@ -306,8 +316,8 @@ and the settings of that vector. A held update before it takes that start level 
 settings of its own vector and leaves the levels unset. In RDE mode the gear is normally still 0
 then, so the levels start at ``8 cfg_mu_shift`` (``L = 96`` at NS = 8 with the register
 defaults), and the per-tap steps take over from the fixed step where it ends. In CMA mode they
-start with the first lock, normally with the gear still at 4, so at the acquisition step
-(``L = 64``). At input vector ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the
+start with the first lock, normally with the gear still at ``G``, so at the acquisition step
+(``L = 64`` at every NS with the register defaults). At input vector ``P j + P + 16`` of update ``j``, unless ``seq_hold`` is high or the
 settled flag is clear, each component with block sum ``S`` is updated as::
 
    if gbar != 0 and (S < 0) == (gbar < 0):  L = max(Llo, L - 1)

@@ -19,7 +19,6 @@ constexpr int64_t kStartTaps[kStarts][4][2] = {
     {{3736, 0}, {1548, 0}, {-1548, 0}, {3736, 0}},
     {{3736, 0}, {0, 1548}, {0, 1548}, {3736, 0}},
 };
-constexpr int kGearTop = 4;
 constexpr int kGearFall = 2048;
 constexpr int kLockWindow = 8192;
 
@@ -40,7 +39,10 @@ int log2_int(int v) {
 MimoModel::MimoModel(int ns) : ns_(ns), nsym_(ns / 2) {
   // Every update holds at least 16 gradient symbols per polarization
   period_ = nsym_ >= 16 ? 4 : 64 / nsym_;
-  gear_floor_ = 8 + log2_int(nsym_ / 4);
+  // The acquisition gear spans the octaves by which the default exponents grow with NS, so the
+  // acquisition step is 2^-8 per symbol at every NS
+  gear_top_ = 4 + log2_int(nsym_ / 4);
+  gear_floor_ = 8;
 
   // With four blocks per update the per-tap levels stop at a floor
   level_floor_ = nsym_ >= 16 ? 8 * (4 + log2_int(nsym_ / 4)) : 0;
@@ -95,7 +97,7 @@ int MimoModel::level_high() const {
 }
 
 void MimoModel::reset_gear() {
-  gear_ = kGearTop;
+  gear_ = gear_top_;
   gear_count_ = 0;
 }
 

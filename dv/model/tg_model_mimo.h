@@ -97,6 +97,7 @@ class MimoModel {
   int ns_;
   int nsym_;
   int period_;       // blocks per update
+  int gear_top_;     // gear while acquiring
   int gear_floor_;   // smallest geared exponent
   int level_floor_;  // smallest per-tap step level
   std::array<std::array<MimoTap, kTaps>, 4> acc_{};

@@ -428,8 +428,10 @@ SOURCE_WINDOW_LOG2 = 8
 SOURCE_THRESHOLD = 128 / 256
 SOURCE_COUNT = 4
 
-# Acquisition gear of the fixed step: 2^4 larger until the lock, one octave less per 2,048 vectors after it
+# Acquisition gear of the fixed step: 2^(4 + log2(NSYM/4)) larger until the lock, but not below the
+# floor, one octave less per 2,048 vectors after it
 GEAR_TOP = 4
+GEAR_FLOOR = 8
 GEAR_FALL = 2048
 # The first lock must come within this many adapting vectors, or the taps restart from the next start
 LOCK_WINDOW = 8192
@@ -531,7 +533,8 @@ class Mimo:
         self.per_tap = low < high
         self.period = update_blocks(nsym)
         self.delay = self.period + (19 if self.per_tap else 17)
-        self.floor = 8 + int(np.log2(nsym // 4))
+        self.floor = GEAR_FLOOR
+        self.gear_top = GEAR_TOP + int(np.log2(nsym // 4))
         self.levels = StepLevels(low, high, level_floor(nsym)) if self.per_tap else None
         self.samples = np.zeros((2, capacity), dtype=complex)
         self.filled = 0
@@ -559,7 +562,7 @@ class Mimo:
         self.h[:] = 0
         values = np.array(STARTS[start]) / 4096
         self.h[0, 0, CENTER], self.h[0, 1, CENTER], self.h[1, 0, CENTER], self.h[1, 1, CENTER] = values
-        self.gear = GEAR_TOP
+        self.gear = self.gear_top
         self.gear_count = 0
         self.gear_before = {}
         self.acquired_before = {}
@@ -623,7 +626,7 @@ class Mimo:
             self.acquired_before[relative] = self.acquired
             self.settled_before[relative] = self.settled
         if not locked:
-            self.gear, self.gear_count = GEAR_TOP, 0
+            self.gear, self.gear_count = self.gear_top, 0
         elif self.gear:
             if self.gear_count == GEAR_FALL - 1:
                 self.gear -= 1

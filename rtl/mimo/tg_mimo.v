@@ -276,26 +276,27 @@ module tg_mimo #(
   end
 
   // Fixed step: while the equalizer is not locked the exponent is ACQUIRE_GEAR smaller, but not
-  // below GEAR_FLOOR (the per-vector step 2^-8 of NS = 8 at every NS) unless cfg_mu_shift itself
-  // is. After mimo_lock rises the gear falls by one every 2^GEAR_FALL_LOG2 valid vectors, so the
-  // step returns to 2^-cfg_mu_shift in four octaves. Per-tap steps take the geared exponent
-  // until the gear first reaches 0 after the lock and their own levels after it.
-  localparam [2:0] ACQUIRE_GEAR = 3'd4;
+  // below GEAR_FLOOR unless cfg_mu_shift itself is. The gear spans the log2(NSYM/4) octaves by
+  // which the register defaults scale the exponent with NS, so the acquisition step per symbol is
+  // 2^-8 at every NS. After mimo_lock rises the gear falls by one every 2^GEAR_FALL_LOG2 valid
+  // vectors. Per-tap steps take the geared exponent until the gear first reaches 0 after the lock
+  // and their own levels after it.
+  localparam integer ACQUIRE_GEAR_I = 4 + $clog2(NSYM / 4);
+  localparam [3:0] ACQUIRE_GEAR = ACQUIRE_GEAR_I[3:0];
   localparam GEAR_FALL_LOG2 = 11;
-  localparam integer GEAR_FLOOR_I = 8 + $clog2(NSYM / 4);
-  localparam [5:0] GEAR_FLOOR = GEAR_FLOOR_I[5:0];
-  reg [               2:0] gear_reg;
-  reg [               2:0] gear_next;
+  localparam [5:0] GEAR_FLOOR = 6'd8;
+  reg [               3:0] gear_reg;
+  reg [               3:0] gear_next;
   reg [GEAR_FALL_LOG2-1:0] gear_count_reg;
   reg [GEAR_FALL_LOG2-1:0] gear_count_next;
   reg [               4:0] geared_shift_q;
 
   function [4:0] geared;
     input [4:0] shift;
-    input [2:0] gear;
+    input [3:0] gear;
     begin
-      if ({1'b0, shift} >= GEAR_FLOOR + {3'd0, gear}) begin
-        geared = shift - {2'd0, gear};
+      if ({1'b0, shift} >= GEAR_FLOOR + {2'd0, gear}) begin
+        geared = shift - {1'd0, gear};
       end else if ({1'b0, shift} > GEAR_FLOOR) begin
         geared = GEAR_FLOOR[4:0];
       end else begin
@@ -314,10 +315,10 @@ module tg_mimo #(
       if (!lock_reg) begin
         gear_next       = ACQUIRE_GEAR;
         gear_count_next = {GEAR_FALL_LOG2{1'b0}};
-      end else if (gear_reg != 3'd0) begin
+      end else if (gear_reg != 4'd0) begin
         gear_count_next = gear_count_reg + 1'b1;
         if (&gear_count_reg) begin
-          gear_next = gear_reg - 3'd1;
+          gear_next = gear_reg - 4'd1;
         end
       end
     end
@@ -342,7 +343,7 @@ module tg_mimo #(
   // released before that sends 16QAM back to the CMA error, because RDE at the acquisition step
   // from a disturbed start pulls the gain toward the inner ring.
   reg settled_reg;
-  wire geared_out = (gear_reg == 3'd0) || ({1'b0, cfg_mu_shift} <= GEAR_FLOOR) ||
+  wire geared_out = (gear_reg == 4'd0) || ({1'b0, cfg_mu_shift} <= GEAR_FLOOR) ||
       (mode_q == `TG_MODE_QPSK);
   wire acquiring = !acquired_reg || (!settled_reg && !lock_reg);
 

@@ -569,8 +569,8 @@ int main(int argc, char** argv) {
     bench.top()->cfg_step_max = 0;
   }
 
-  // Acquisition gear of the fixed step. Unlocked, the exponent is sh - 4 but not below 8 (plus
-  // log2(NSYM/4)): a run that never locks (threshold 0) at sh = 12 equals one at sh = 8, where the
+  // Acquisition gear of the fixed step. Unlocked, the exponent is sh - 4 - log2(NSYM/4) but not
+  // below 8: a run that never locks (threshold 0) at the default sh equals one at sh = 8, where the
   // floor leaves no gear. After the lock rises the gear falls by one every 2,048 vectors: a run
   // whose threshold opens at vector V equals an unlocked run whose exponent rises by one at
   // V + 2,049, V + 4,097 and V + 6,145. The comparison ends before the unlocked run reaches the
@@ -609,11 +609,11 @@ int main(int argc, char** argv) {
     int lock_a, lock_b, lock_d, lock_e;
     const int short_run = 1600;
     auto a = run_gear(short_run, [&](int) { set(shift, 0); }, &acc_a, &lock_a);
-    auto b = run_gear(short_run, [&](int) { set(shift - 4, 65535); }, &acc_b, &lock_b);
+    auto b = run_gear(short_run, [&](int) { set(8, 65535); }, &acc_b, &lock_b);
     bool same_ab = a == b && acc_a == acc_b;
     report("gear_acquire", same_ab && lock_a < 0 && lock_b >= 0 && lock_b < 40,
            format("unlocked at exponent %d %s locked at %d (lock at vectors %d and %d)", shift,
-                  same_ab ? "equals" : "differs from", shift - 4, lock_a, lock_b));
+                  same_ab ? "equals" : "differs from", 8, lock_a, lock_b));
     auto d = run_gear(vectors, [&](int i) { set(shift, i < open_at ? 0 : 65535); }, &acc_d, &lock_d);
     auto e = run_gear(vectors, [&](int i) {
       int steps = i <= open_at ? 0 : std::min(3, (i - open_at - 1) / fall);
