@@ -344,9 +344,13 @@ Where no test covers a case yet, the table says so.
        ``mimo_lock`` rose on the unseparated spike output (``qam16_state_40``). The lane now
        steps under MUCMA too, and the lock watches the three largest of four lane-phase averages,
        which keeps the pilots out of the decision. Both models follow it. Cold starts in drawn
-       states near an even split still fail in three of eight 17 dB cases (``qam16_drawn_m3300``,
-       ``_p0800``, ``_p3600``), where EQUALIZE times out or the lock falls in SOURCE while the
-       double-precision model locks. On
+       states still fail in three of eight 17 dB cases (``qam16_drawn_m3300``, ``_p0800``,
+       ``_p3600``), although tg_mimo separates the sources in the first attempt (own-source share
+       0.98 to 0.99 at the lock): tg_ingress's GSOP statistics read only lanes 0 and 1 at NS = 8, the
+       16QAM pilots slide across them with the clock offset, and the GSOP gains step by up to 1.26
+       in amplitude after the lock, which drops the lock or leaves the output at 0.6 of its power.
+       At NS = 128 the acquisition gear now spans ``4 + log2(NSYM/4)`` octaves down to an exponent
+       of 8, so the other source's share left at the lock (about 2%) is gone before TRACK. On
        ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency
        still pulled in after the coarse word load and was lost in SOURCE, so TIMING now waits
        until ``tr_lock`` has stood for 192 cycles.
