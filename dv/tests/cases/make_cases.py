@@ -229,6 +229,12 @@ for label, (angle, phase) in STATES.items():
     CASES[f"qam16_state_{label}"] = dict(SWEEP["qam16"], rotation="angle", rotation_deg=angle, rotation_phase_deg=phase,
                                          bench="link_operating")
 CASES["qpsk_state_45"] = dict(SWEEP["qpsk"], rotation="angle", rotation_deg=45.0, bench="link_operating")
+# Two static rotations that differ in nothing else (seed, sampling phase, noise and payload), with
+# |M11|^2 of 0.999 and 0.952. A lossless rotation must leave the Q-factor unchanged.
+for label, radians in (("003", 0.03), ("022", 0.22)):
+    CASES[f"qam16_rot_{label}"] = dict(SWEEP["qam16"], freq_offset_hz=2.22e9, rotation="angle",
+                                       rotation_deg=math.degrees(radians), rotation_phase_deg=0.0,
+                                       bench="link_operating")
 for name, sweep in SWEEP.items():
     for mhz in (-5000, -2500, 0, 2500, 5000):
         label = f"{'m' if mhz < 0 else 'p'}{abs(mhz)}" if mhz else "0"
