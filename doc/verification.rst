@@ -2285,16 +2285,37 @@ needs up to 4 GB, so the number of runs side by side is set by memory as much as
 Results
 ~~~~~~~
 
-Six NS = 128 runs have been made. On an earlier RTL ``slips_01`` never reached TRACK and
-``q_qpsk_p0`` gave no Q-factor. On the RTL with tg_mimo's CMA acquisition, before its lane-phase
-lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,625 cycles after the signal
-returns) and ``slips_01`` (20 of 20 steps corrected) pass with the bit-true model giving the same
-beats, and ``q_qam16_m2500`` and ``q_qam16_p2500`` reach TRACK about 13,100 cycles after ENABLE
-with BER 3.5e-3 and 3.8e-3 but fail. The double-precision model's timing loop leaves the tg_tr
-specification's bounds at vector 50 of both, so the model counts no bits and the Q-factor cannot
-be judged, and ``q_qam16_m2500`` leaves block 43 of Y unflagged a quadrant off at cycle 16,210.
-The testbench build took 91 minutes at a load of 20 to 30 and 6.9 GB. The other 71 runs have not
-been made.
+Six NS = 128 runs were made on earlier RTL. There ``slips_01`` first never reached TRACK and
+``q_qpsk_p0`` gave no Q-factor. Later, on the RTL with tg_mimo's CMA acquisition and before its
+lane-phase lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,625 cycles after the
+signal returns) and ``slips_01`` (20 of 20 steps corrected) passed with the bit-true model giving
+the same beats, and ``q_qam16_m2500`` left block 43 of Y unflagged a quadrant off at cycle 16,210.
+
+On the present RTL ``q_qam16_m2500`` and ``q_qam16_p2500`` were run again (``make NS=128
+build/accept/ns128/<run>.result``). Both reach TRACK, and every unflagged beat carries its sent
+block: the scoreboard finds no unflagged block a quadrant off, and none with more than a quarter of
+the bits of a polarization wrong. The design's beats match the bit-true model in every symbol.
+Both runs still fail. The double-precision model does not lock within the 70,000-cycle record, so
+it counts no bits and the Q-factor cannot be judged. Without the model's error rate the
+testbench's per-beat bound is zero, so its placement check fails on noise alone, and a wrong
+block is then caught only by the scoreboard's quadrant and quarter-of-the-bits rules. The
+accuracy bench does not read the monitors, so the same stimulus was also run with the link test
+(``+test=link_operating`` in a copy of the run folder). It reads them once every 1,024 cycles
+from one superframe after the first beat, and clears the counters there.
+
+============= ================== ============= ============= ======== ======= ======== ====================
+Run           TRACK after ENABLE Unflagged BER Flagged beats MON_SNR  MON_Q   CNT_SLIP Bit-true differences
+============= ================== ============= ============= ======== ======= ======== ====================
+q_qam16_m2500 13,129 cycles      3.89e-3       4.6%          16.26 dB 8.98 dB 90       0 of 6,720,084
+q_qam16_p2500 34,013 cycles      3.83e-3       4.8%          16.26 dB 8.98 dB 54       0 of 4,131,792
+============= ================== ============= ============= ======== ======= ======== ====================
+
+The slip counts cover 836 and 515 superframes, about one slip in ten superframes. The BER counts
+a zero LLR as an error, as the figure does. About 55% of the errors are zero LLRs, so the
+hard-decision BER is 1.8e-3 and 1.7e-3. In ``q_qam16_p2500`` the first cold attempt went from
+SOURCE to COLD at cycle 12,435, and the second timed out in TIMING after 16,384 cycles, so TRACK
+came only in the third. The testbench build took 33 minutes and 6.93 GB. The other 71 runs have
+not been made on the present RTL.
 
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not
