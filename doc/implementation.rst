@@ -1020,7 +1020,7 @@ either. The walk of the synthesis stages passed its share of the budget after ab
 check started again on the flat netlists without it, and the memory budget ran out after 3,603 s
 of wall time at a peak of 6.2 GB. So naming the resets did not bring the proof within an hour and
 7 GB, and tg_cdc's synthesized netlist is still not proved equal to the RTL. The layout of tg_cdc
-on its present RTL had not finished when this was written.
+on its present RTL was started but stopped unfinished, with no figure.
 
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,

@@ -354,13 +354,14 @@ regression reads, each with its reason. The main causes behind them are these.
   equivalence target of tools/ with `EQ_NETLIST` set to the synthesized netlist, 4,200 s and 7 GB), gave
   no answer: its walk of the synthesis stages passed its share of the budget after about 1,700 s,
   the check started again on the flat netlists, and its memory budget ran out after 3,603 s at a
-  peak of 6.2 GB. tg_cdc's layout on its present RTL and budgets had not finished when this was
-  written. The netlist test (`make gate-test`) on the present
+  peak of 6.2 GB. tg_cdc's layout on its present RTL and budgets was started but stopped unfinished, with no
+  figure. The netlist test (`make gate-test`) on the present
   tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
   (every control output known through 266 cycles). On the clean test the netlist changed state
-  at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, but the
-  run advances 2.4 to 2.6 cycles a second once the equalizer runs and had not finished when this
-  was written, so whether all of the netlist's beats match is not yet known. The clean test on
+  at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, and reached
+  TRACK at cycle 12,980, but the run advances 2.4 to 2.6 cycles a second once the equalizer runs
+  (about 3.5 hours for the case) and was stopped unfinished, so whether all of the netlist's beats
+  match is not known. The clean test on
   the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
   RTL does not lock, because tg_cpr_vv's window sums stay unknown.
 - CI pinned to two cores ran lint through the proofs in 46 minutes on the present tree, inside
