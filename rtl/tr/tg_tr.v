@@ -580,6 +580,23 @@ module tg_tr #(
     end
   end
 
+  // Port copies of the lock and the integrator on the free clock, with no reader but the port.
+  // Behind the loop's fan-out or the clock gate the clock tree alone would use up the output
+  // budget, and the keep stops synthesis from joining them with their twins.
+  wire lock_next = !clear && !repack_error &&
+      (decide ? (lock_reg ? !lock_fall : lock_rise) : lock_reg);
+  (* keep *) reg lock_out_reg;
+  (* keep *) reg signed [F_W-1:0] freq_out_reg;
+
+  always @(posedge clk) begin
+    lock_out_reg <= lock_next;
+    if (clear) begin
+      freq_out_reg <= {F_W{1'b0}};
+    end else if (in_valid) begin
+      freq_out_reg <= freq_next;
+    end
+  end
+
   // Re-packer
   wire pairs_suspect = susp_reg[11] || !lock_reg || freewheel;
 
@@ -602,8 +619,8 @@ module tg_tr #(
   );
 
   assign repack_error = repack_overflow || repack_underflow;
-  assign tr_lock = lock_reg;
-  assign tr_freq = freq_reg;
+  assign tr_lock = lock_out_reg;
+  assign tr_freq = freq_out_reg;
 
 endmodule
 

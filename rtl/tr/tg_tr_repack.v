@@ -129,6 +129,18 @@ module tg_tr_repack #(
   wire [FILL_W-1:0] fill_next = too_many ? DEPTH_WIDE[FILL_W-1:0] : wanted[FILL_W-1:0];
   wire              read_next = fill_next >= NSYM_FILL;
 
+  // The port takes a copy of the fill that nothing else reads, because synthesis shares fill_reg
+  // with the read base, and its fan-out inside the unit would use up the output budget.
+  (* keep *) reg [FILL_W-1:0] fill_out_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      fill_out_reg <= {FILL_W{1'b0}};
+    end else begin
+      fill_out_reg <= fill_next;
+    end
+  end
+
   always @(posedge clk) begin
     if (clear) begin
       fill_reg <= {FILL_W{1'b0}};
@@ -207,6 +219,6 @@ module tg_tr_repack #(
     end
   end
 
-  assign fill = fill_reg;
+  assign fill = fill_out_reg;
 
 endmodule
