@@ -28,16 +28,14 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 set_input_delay -max $unit_input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-# tg_tr's inputs come from registers of other units and of tg_top, which hang on one balanced
-# clock tree with tg_tr's own registers in tg_top, so their earliest change counts that tree's
-# latency. We take 250 ps of it, against the 315 to 320 ps that tg_tr's registers sit behind in
-# its own layout. Against an ideal launch clock the 50 ps minimum padded rst_n and seq_freewheel
-# with up to 30 hold buffers, which then missed setup.
+# A unit input comes from a register of another unit or of tg_top, which hangs on the same
+# balanced clock tree as the unit's own registers, so its earliest change counts that tree's
+# latency. We take 250 ps of it, against the 315 to 320 ps that a unit's registers sit behind in
+# its own layout. Against an ideal launch clock the 50 ps minimum padded tg_tr's rst_n and
+# seq_freewheel and tg_cpr's cfg_mode with up to 35 hold buffers, which then missed setup. The
+# chip ports keep the 50 ps.
 set sender_tree 250.0
-if {[has_port repack_fill]} {
-  set_input_delay -min [expr {$input_min + $sender_tree}] -clock clk $data_inputs
-}
+set_input_delay -min [expr {$input_min + $sender_tree}] -clock clk $data_inputs
 set chip_inputs [get_ports -quiet {csr_rst_n s_adc_* s_apb_psel s_apb_penable s_apb_pwrite
   s_apb_paddr* s_apb_pwdata* s_apb_pstrb* s_apb_pprot* m_axis_tready}]
 if {[has_port s_apb_psel] || [has_port m_axis_tready]} {
@@ -45,6 +43,7 @@ if {[has_port s_apb_psel] || [has_port m_axis_tready]} {
 }
 if {[llength $chip_inputs] > 0} {
   set_input_delay -max $input_max -clock clk $chip_inputs
+  set_input_delay -min $input_min -clock clk $chip_inputs
 }
 
 # Every port is taken as a unit port first, and the chip ports get their own budget after
