@@ -452,9 +452,12 @@ loss moves Y alone and stays tg_srcmon's). About 6e-4 of the jumps still
      - high
      - A data block is clean only when the pilot before it, its own, the closing one and the one
        after that agree, so every data block within one pilot of a quadrant change is flagged.
-       A phase excursion that never moves a pilot out of its quadrant stays invisible to tg_frm.
-     - tg_frm testbench ``smear_late`` and ``smear_early``; top-level tests
-       ``freq_qam16_m5000`` and ``slip_*``
+       A phase excursion that never moves a pilot out of its quadrant stays invisible to tg_frm,
+       so tg_cpr also flags every vector next to a window whose blind phase search finds no
+       clear phase (``qam16_state_40`` and ``qam16_drawn_m4600`` had each let one such beat out).
+     - tg_frm testbench ``smear_late`` and ``smear_early``; tg_cpr testbench ``excursion``;
+       top-level tests ``freq_qam16_m5000``, ``slip_*``, ``qam16_state_40`` and
+       ``qam16_drawn_m4600``
    * - R32
      - A ``MODE`` commit on a running link switches every unit at once, so the blocks already in
        the chain, received in the old format, were decided in the new one and left unflagged.

@@ -97,7 +97,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
 | acceptance targets at NS = 128 | 6 of 77 runs made, 4 on the same RTL as the clean run: the loss of signal (TRACK 2,625 cycles after the signal returns) and 20 phase steps (20 of 20 corrected) pass with the bit-true model giving the same beats; DP-16QAM at 17 dB at +-2.5 GHz reaches TRACK about 13,100 cycles after ENABLE with BER 3.5e-3 and 3.8e-3, and the double-precision model gives Q 8.74 and 8.73 dB (BER 3.13e-3, `make NS=128 build/accept/ns128/<run>/prepared`), but the design has not been run again on the present RTL, so the Q-factor is not judged, and at -2.5 GHz one Y block leaves unflagged a quadrant off (see the known issues). The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | 120 of 131 pass; the 11 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states, two runs with one unflagged stray beat each, the cold start at 6 dB PDL, the two held-edge runs and three DP-16QAM timing-lock cases behind DGD or PDL. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | TOPCOUNT Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 15 reach TRACK (11,921 to 32,933 cycles) and pass with every unflagged beat placed against the sent payload; of the three DP-16QAM cases that fail, two (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because EQUALIZE times out, where the double-precision model's equalizer does not lock either, and one (3 dB PDL on X and Y) reaches TRACK but slips and loses the frame once (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
@@ -150,8 +150,8 @@ between runs of nearly the same RTL.
 | tg_ingress | 39,194 | 6,445 | +13 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc | 442,217 | 69,584 | +28 |
-| tg_tr | 195,935 | 37,080 | -104 (the register output `repack_fill`; every path inside the unit meets, the latest by 11 ps) |
-| tg_mimo | 799,327 | 97,723 | -159 (a FIR tap product; -365 by the static timing before repair) |
+| tg_tr | not recorded | not recorded | -9 (inside the unit, `lock_on_reg` to the amplitude threshold products; every port meets, the tightest by 17 ps; before the mean-frequency holdover) |
+| tg_mimo | 811,500 | 96,395 | -119 (the MUCMA weight product, `u_grad.gamma_reg` to `weight_prod_reg`; the register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` miss by 33 to 37 ps; the FIR tap product met by 5.5 and 17 ps in two runs; before the acquisition gear change, which touches no path at NS = 8) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
 | tg_cpr | 306,170 | 63,107 | -5 (the register outputs on the free-running clock, `out_valid` -4.9, `cpr_lock` -4.3, `out_suspect` -4.1, `out_y_data` -2.8) |
@@ -169,7 +169,8 @@ timing of the netlist without repair), on the present tree with the tg_mimo timi
 (1,982,563 cells, 15:39 of wall time, 7.6 GB). The target fails. The worst path into tg_ingress,
 from the active DC shift in tg_csr through the shift of the DC step and its 34-bit add into
 `dc_reg`, misses by 407.7 ps, and tg_ingress synthesized alone misses the same path by 168 ps in
-its own static timing. Every other unit boundary meets, the tightest ending in tg_tr (+170.4 ps,
+its own static timing. tg_ingress now registers the DC shift on entry, as tg_foe does its loop
+shift, but `make between-units` has not been run again since. Every other unit boundary meets, the tightest ending in tg_tr (+170.4 ps,
 from tg_seq's state), tg_demap (+352.0 ps) and tg_cpr (+529.0 ps), and tg_mimo's worst now has
 634.2 ps to spare. By the estimate the whole misses the clock by 432 ps inside tg_mimo (from
 `step_select_q` to `u_taps.sat_toggle_reg`), and synthesis then builds the rest of the netlist
@@ -180,36 +181,37 @@ router violation in every row. `make pnr` fails on an open net, a router violati
 slack or a figure it cannot read. tg_ingress, tg_srcmon, tg_foe, tg_frm (22,013 cells after
 layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
-tg_tr on its present RTL fails on setup at the slow corner (see below). tg_csr and the
-pre-rotator passed on their present RTL and budgets earlier, and tg_seq on its RTL before the
-timing dwell and the output gate. The other rows are from the earlier SDC and from before
-`make pnr` checked the figures.
+tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
+timing and routing check on its RTL before the mean-frequency holdover (see below). tg_csr and
+the pre-rotator passed on their present RTL and budgets earlier. The other rows are from the
+earlier SDC and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
 | tg_ingress | +47.5 | +57.0 | +417.0 | +1.0 |
 | tg_srcmon | +72.2 | +68.4 | +335.1 | +4.3 |
 | tg_foe | +41.2 | +55.0 | +114.3 | +5.7 |
-| tg_tr (fails setup, see below) | -27.9 | +40.7 | +334.5 | +2.5 |
+| tg_tr (equivalence not proved, see below) | +42.2 | +52.1 | +323.4 | +8.7 |
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
-| tg_seq (before the timing dwell and the output gate) | +48.8 | +54.5 | +86.1 | +7.9 |
+| tg_seq | +42.2 | +55.6 | +107.8 | +7.6 |
 | tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
 | tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
 | tg_cpr (fails setup, see below) | -64.2 | +58.5 | +306.6 | +7.9 |
 | tg_cdc (earlier SDC, equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
-tg_tr (494,360 cells after layout, routed netlist equivalent to the RTL) now holds at both corners
-with a hold margin of 15 ps, but misses setup at the slow corner by 27.9 ps on paths from its
-inputs `rst_n` and `seq_freewheel`. These start at the 700 ps input budget and carry 8 to 30
-hold buffers, because the SDC's 50 ps minimum input delay is taken against an ideal clock while
-the capturing registers sit behind 315 to 320 ps of clock tree. A register on those inputs at
-the unit boundary, or a minimum input delay that counts the sending unit's clock tree, would
-remove the buffers. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,482 cells after
+tg_tr passes at both corners (297,924 nets routed, no router violation). It had missed setup by
+27.9 ps on paths from `rst_n` and `seq_freewheel` that carried 8 to 30 hold buffers, because the
+50 ps minimum input delay was taken against an ideal clock while the capturing registers sit
+behind 315 to 320 ps of clock tree. Every unit input now counts 250 ps of the sending unit's clock
+tree in its minimum delay, and the chip ports keep 50 ps. That layout was made before tg_tr's
+holdover took the mean frequency (a change of the loop's hold rule only), and its one-step
+equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, so tg_tr is
+not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,482 cells after
 layout) routed, and its routed netlist is proved equal to the synthesized one register by
 register, but the synthesized netlist against the RTL has no verdict: without a named reset the
 checker found no relation between the registers, and the job that names tg_cdc's two resets
-(about an hour and 5 GB) has not been run. tg_cpr (448,823 cells after layout, 465,998 nets, all
+gave no verdict within an hour and 7 GB (see the known issues). tg_cpr (448,823 cells after layout, 465,998 nets, all
 routed with no router violation) holds at both corners but misses setup at the slow corner by
 64.2 ps on paths from its input `cfg_mode` into the unwrap's difference registers
 (`u_unwrap_y.diff_reg`). As in tg_tr these start at the 700 ps input budget and carry about 35
@@ -225,17 +227,26 @@ regression reads, each with its reason. The main causes behind them are these.
 - Full size: on the RTL with tg_mimo's CMA acquisition but before its lane-phase lock metric and
   this tree's timing and framing mends, the clean 10,000 ps/nm run, the warm restart at 0.45T of
   DGD at 45 degrees, the cold starts at 0.5T (no PDL and 0.2 dB), the bit-true cold starts on
-  twelve static channels, the loss of signal and the phase steps pass at NS = 128. In the
-  DP-16QAM accuracy run at -2.5 GHz one Y block leaves unflagged a quadrant off at cycle 16,210
-  (56 of 63 symbols turned by a quarter), and a 16QAM cold start at 45 degrees and -2.5 GHz did
-  the same once. Neither has been run with tg_frm's four-pilot rule. The double-precision
-  model's timing loop keeps tg_tr's clamps, holdover and rotation term and locks at NS = 128
-  (`make model-check-ns128`), and on the two static rotations of `qam16_rot_003` and
-  `qam16_rot_022` (16QAM at 17 dB, +2.22 GHz, 0.03 and 0.22 rad) it reads `MON_Q` 9.50 and 9.35
-  dB on 30,000-cycle records. On the NS = 128 accuracy runs at +-2.5 GHz it gives Q 8.74 and
-  8.73 dB, but the design has not been run on them again, so no Q-factor target is judged at the
-  product size. The remaining 71 acceptance runs have not been made. The testbench
-  build at NS = 128 needs about 7 GB and took 91 minutes on a loaded machine.
+  twelve static channels, the loss of signal and the phase steps pass at NS = 128. On that RTL
+  the DP-16QAM accuracy run at -2.5 GHz let one Y block out unflagged a quadrant off. On the
+  RTL with the lane-phase lock and the four-pilot rule, but before this tree's unit changes, both
+  16QAM accuracy runs at +-2.5 GHz reach TRACK (13,129 and 34,013 cycles after ENABLE, the second
+  in its third cold attempt after a TIMING timeout) with no unflagged block a quadrant off,
+  `MON_SNR` 16.26 dB in both against 16.41 dB from the double-precision model, and every symbol
+  as the bit-true model gives it (`make NS=128 build/accept/ns128/<run>.result`, monitors read
+  with the link test on the same stimulus). The runs were judged against the model before its
+  timing loop was mended, so their placement check failed and no Q-factor target is judged at
+  the product size. The model's timing loop now keeps tg_tr's clamps, holdover and rotation term
+  and locks at NS = 128 (`make model-check-ns128`). On the two static rotations of
+  `qam16_rot_003` and `qam16_rot_022` (16QAM at 17 dB, +2.22 GHz, 0.03 and 0.22 rad) it reads
+  `MON_Q` 9.50 and 9.35 dB on 30,000-cycle records, so a gap of 2 dB between the two states is
+  the design's. Its cause was tg_mimo's acquisition step, whose floor sat at exponent 12 at
+  NS = 128, so the equalizer locked with about 2% of the other source left and removed it only
+  thousands of vectors into TRACK. The gear now runs down to exponent 8 at every NS. This was
+  checked with the whole-block bit-true model alone at NS = 128 outside the make targets (own
+  source share 1.000 from cycle 10,500 at 0.22 rad, against 0.990 to 0.995 through cycle 19,000
+  before), and the RTL has not been run at NS = 128 with it. The remaining 71 acceptance runs
+  have not been made. The testbench build at NS = 128 needs about 7 GB and took 33 minutes.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
   design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
@@ -253,18 +264,21 @@ regression reads, each with its reason. The main causes behind them are these.
   700 ps), so every path between units is timed in its two parts. The misses on `mucma_corr` and
   `tap_saturated` (tg_mimo), `in_valid` and `cfg_fine_shift` (tg_foe), `out_suspect` (tg_cpr),
   the determinant detector (tg_tr) and the monitor (tg_demap) are fixed in the RTL. Still missed:
-  tg_mimo by 159 ps in a FIR tap product and on its register outputs `mimo_lock` (93 ps),
-  `mimo_centroid` (76 ps) and `out_suspect` (58 ps); tg_tr on its register outputs
-  `repack_fill`, `tr_lock` and `tr_freq` (104, 46 and 23 ps); tg_cpr on its register outputs
-  (5 ps), which now sit on the free-running clock, whose tree the estimate makes deeper for the
-  192 output data registers; the pre-rotator by 21 ps in a lane product. The register outputs miss because the
-  estimate charges the clock trees behind the clock gates, 450 to 480 ps deep, to the output
+  tg_mimo by 119 ps in the MUCMA weight product (a 16 x 8 product from registers, which met in
+  earlier runs, since the estimate moves by 50 to 80 ps between runs of nearly the same RTL) and
+  on its register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` (33 to 37 ps), which now
+  come from registers on the free-running clock; tg_tr by 9 ps inside the unit, where its register
+  outputs `repack_fill`, `tr_lock` and `tr_freq` now meet from registers of their own; tg_cpr on
+  its register outputs (5 ps), which now sit on the free-running clock, whose tree the estimate
+  makes deeper for the 192 output data registers; the pre-rotator by 21 ps in a lane product.
+  A plain register output on the free-running clock (`out_valid` of tg_mimo) also misses by
+  about 33 ps, so that share is the estimate's charge for the clock tree against the output
   budget, which no change of the logic shortens. In tg_mimo the per-tap step update
-  (`u_step.fresh_reg` to `part_reg`) also reached -124 ps in one run, and retiming it would move
-  the step a vector later in the update loop. Hold between units is not budgeted, because it
-  rests on the skew between clock trees that only a layout of tg_top gives, and the same ideal
-  clock makes the minimum input delays pad tg_tr's inputs with hold buffers (see the layout
-  above). At NS = 128 only tg_seq, tg_csr, tg_demap, tg_cdc and the pre-rotator have been
+  (`u_step.fresh_reg` to `part_reg`) reached -124 ps in one earlier run and met in the two latest,
+  and retiming it would move the step a vector later in the update loop. Hold between units is
+  not budgeted, because it rests on the skew between clock trees that only a layout of tg_top
+  gives. Each unit's minimum input delay counts 250 ps of the sending unit's clock tree (see the
+  layout above). At NS = 128 only tg_seq, tg_csr, tg_demap, tg_cdc and the pre-rotator have been
   synthesized under these budgets.
 - tg_tr drives its loop from the determinant of the 2x2 clock-tone matrix, with a single-period
   term from the sum tone beside it, so half-symbol DGD in any principal state no longer cancels
@@ -278,9 +292,18 @@ regression reads, each with its reason. The main causes behind them are these.
   for tg_mimo past its first-lock window.
 - tg_tr's lock test has a floor on the smoothed magnitude of Q, 7.4 dB below the weakest legal
   signal, and its warm-up restarts at every freewheel, so a CW carrier or noise raises no timing
-  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Freewheel holds the mean
-  frequency of the last 1,024 vectors, so a warm restart at half-symbol DGD finds the held taps.
-  Neither has run at NS = 128 on the top level. There the tap-centroid term at its reset weight
+  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Every holdover, under
+  freewheel or after the loop's own lock falls, holds the mean frequency of the last 1,024
+  vectors, because the last integrator value of a falling lock is the least trustworthy one.
+  The warm restart at 0.45T of DGD at 45 degrees and a rotation of -0.18 rad with a 3,551-cycle
+  loss, where the timing lock was seen to fall in SOURCE after a Y restart, has not been
+  reproduced at NS = 8: at 24 LSB RMS per component the loss-of-signal clear level (twice the
+  reset `ING_LOS`) is barely reached and LOS_HOLD lasts 27,000 to 40,000 cycles, and at 28 and
+  32 LSB over 12 seeds and 20 sampling phases the warm restart reaches TRACK 2,600 to 3,600
+  cycles after the signal returns. On a rank-one channel (the X source on both inputs, as the
+  escalation row makes it) the determinant is zero and the single-period term does not hold the
+  loop on the sum tone: the frequency word swings by up to 7,000 LSB while `tr_lock` stays high
+  (`tr_rank_one_ns8`). The mean-frequency holdover has not run at NS = 128 on the top level. There the tap-centroid term at its reset weight
   can exceed the determinant's peak once the centroid sits half a tap off, which would drop the
   timing lock in SOURCE, and the unit test `los_phase` at NS = 128 (`make unit-tr NS=128`, not in
   the regression) finds no lock on its 12 dB record by vector 16,000. A noiseless CW at 0.2 GHz
@@ -315,16 +338,22 @@ regression reads, each with its reason. The main causes behind them are these.
   `top_qpsk_state_45`, as did acquisition seed 7 and sweep cases 9, 14 and 28 before the
   timing mends. In polarization states
   drawn near an even split three of eight 17 dB cold starts still fail (`top_qam16_drawn_m3300`,
-  `_p0800`, `_p3600`): EQUALIZE times out, or the lock falls in SOURCE or FINE, while the
-  double-precision model locks within 14,000 cycles. With 6 dB of PDL at 45 degrees tg_mimo's
+  `_p0800`, `_p3600`), although tg_mimo separates the sources in the first attempt about as fast
+  as the double-precision model. At NS = 8 tg_ingress's GSOP statistics read lanes 0 and 1 only,
+  the clock offset slides the 16QAM pilots (inner ring, one symbol in four) onto and off them,
+  and the GSOP gains step by up to 1.26 in amplitude after the lock, which drops `mimo_lock` or
+  leaves the output at 0.6 of its power. Statistics that step through all eight lane positions
+  pass all three rows, but with them the escalation row loses its timing lock on the rank-one
+  channel it makes (see tg_tr above), so that change is held back. With 6 dB of PDL at 45 degrees tg_mimo's
   metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
 - tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
   blind phase search can take several symbols and straddle a pilot (design review R31). tg_cpr
   also flags every vector next to a window whose blind phase search finds no clear phase, because
   the estimate of such a window can be up to 45 degrees off while every pilot stays in its
   quadrant. In `top_qam16_state_40` and `top_qam16_drawn_m4600` such a window let one beat out
-  unflagged with 6 of its 24 bits wrong. Its cause lies ahead of tg_cpr, at tg_mimo's output, and
-  is not found. Together these rules flag 2.6% to 6.7% of the beats of DP-16QAM at 17 dB at
+  unflagged with 6 of its 24 bits wrong, and both rows now pass. The excursion is already at
+  tg_mimo's output, and tg_foe's rotation makes such windows two to ten times as frequent at
+  tg_cpr's input. Its cause is not found. Together these rules flag 2.6% to 6.7% of the beats of DP-16QAM at 17 dB at
   NS = 8 (2.3% to 5.1% from tg_frm's rule alone), by the rows `top_freq_qam16_*`,
   `top_qam16_state_*`, `top_qam16_operating_*` and the passing `top_qam16_drawn_*`.
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz (3 dB on the
