@@ -808,6 +808,17 @@ target of tools/) is still to be run. The earlier tg_tr on the summed detector (
 of commit 9747749, 144,866 cells) met every corner with 5 ps (setup +117.1 and +792.8 ps, hold
 +51.0 and +3.8 ps).
 
+A later tg_tr layout, with its register outputs on registers of their own and the minimum input
+delay below, passes every timing and routing check (297,924 nets routed, no router violation,
+setup +42.2 and +323.4 ps, hold +52.1 and +8.7 ps at the slow and fast corners), but its one-step
+equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, and it was
+made before the holdover took the mean frequency. Its earlier miss came from the minimum input
+delay of 50 ps against an ideal launch clock, which padded ``rst_n`` and ``seq_freewheel`` with 8
+to 30 hold buffers, and tg_cpr's ``cfg_mode`` misses the same way. Every unit input comes from a
+register on the one balanced clock tree of tg_top, so its minimum input delay now counts 250 ps
+of the sender's tree, and the chip ports keep 50 ps. tg_seq on its present RTL passes (setup
++42.2 and +107.8 ps, hold +55.6 and +7.6 ps) with the routed netlist proved equal to the RTL.
+
 .. list-table:: Units laid out at NS = 8
    :header-rows: 1
 
