@@ -103,7 +103,7 @@ lock in their first cold attempt. The dwell is paid on every cold attempt, and a
 ``qam16_state_40``, which then needed three attempts, reached frame lock too late for its fourth
 monitor reading. At 256 and 320 cycles the first superframe after frame lock in
 ``qam16_operating_neg`` matched no transmitted one. HOLDOVER returns to EQUALIZE on ``tr_lock``
-alone, because tg_tr holds its mean frequency there.
+alone, because tg_tr keeps its frequency there.
 
 tg_srcmon holds ``src_ok`` high until it has seen enough windows to declare a loss, so SOURCE
 cannot pass on ``src_ok`` alone. It waits out its programmed time instead, and the timeout of

@@ -353,9 +353,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   int64_t rotation = n >= kRotationDelay ? stage_.at(n - kRotationDelay).rot_n >> std::max(12 - 2 * levels_, 0) : 0;
   bool outward = (rotation < 0 && freq_ >= 8192) || (rotation >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : rotation;
-  // Holdover, commanded or the unit's own, runs on the mean rather than the last integrator value
-  int64_t freq_next = freewheel ? clamp(freq_mean_ >> kFreqMeanShift, -(1 << 14), (1 << 14) - 1)
-                                : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
+  int64_t freq_next = in.freewheel ? clamp(freq_mean_ >> kFreqMeanShift, -(1 << 14), (1 << 14) - 1)
+                                   : freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
   // From NS = 64 on the mean takes the proportional step per symbol as well
   const int64_t prop_per_symbol = levels_ >= 5 ? prop >> levels_ : 0;
   if (!freewheel) freq_mean_ += freq_ - prop_per_symbol - (freq_mean_ >> kFreqMeanShift);

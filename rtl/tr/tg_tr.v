@@ -136,15 +136,14 @@ module tg_tr #(
   wire signed [MEAN_W-MEAN_SHIFT-1:0] freq_mean = freq_mean_reg[MEAN_W-1:MEAN_SHIFT];
   wire signed [F_W-1:0] freq_mean_sat = (freq_mean > F_MAX) ? F_MAX[F_W-1:0] :
       (freq_mean < F_MIN) ? F_MIN[F_W-1:0] : freq_mean[F_W-1:0];
-  wire signed [F_W-1:0]    freq_next = freewheel ? freq_mean_sat :
+  wire signed [F_W-1:0]    freq_next = seq_freewheel ? freq_mean_sat : freewheel ? freq_reg :
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
-  // Mean frequency over about 2^MEAN_SHIFT vectors, frozen in holdover, which runs on it. The last
-  // integrator value carries the loop noise (11 ppm RMS at NS = 8), and where the lock has fallen
-  // it is the value of a loop that has gone astray. From NS = 64 on the mean also takes the
-  // proportional step per symbol, because the slow integrator settles over many thousand vectors
-  // there and the proportional path makes up the rest. At smaller NS the phase jitter of a vector
-  // would swamp that term.
+  // Mean frequency over about 2^MEAN_SHIFT vectors, frozen in holdover, which a loss of signal
+  // freewheels on. The last integrator value carries the loop noise (11 ppm RMS at NS = 8). From
+  // NS = 64 on the mean also takes the proportional step per symbol, because the slow integrator
+  // settles over many thousand vectors there and the proportional path makes up the rest. At
+  // smaller NS the phase jitter of a vector would swamp that term.
   wire signed [MEAN_W-1:0] prop_per_symbol = (LOG_NSYM >= 5) ?
       $signed({{(MEAN_W - 22) {gain_prop_reg[21]}}, gain_prop_reg}) >>> LOG_NSYM : $signed({MEAN_W{1'b0}});
   wire signed [MEAN_W-1:0] freq_mean_next = freq_mean_reg - (freq_mean_reg >>> MEAN_SHIFT) +
@@ -154,8 +153,8 @@ module tg_tr #(
   // proportional step. Each candidate is one sum. The mute is registered beside them and picks
   // the muted set in the NCO update, so seq_freewheel starts no adder. Synthesis would otherwise
   // fold a select in front of the registers into the sums. Once seq_freewheel has been seen during
-  // the unit's own hold, its fall unmutes the proportional path while the integrator stays on the
-  // mean, because after a long loss of signal the phase could not pull in again otherwise.
+  // the unit's own hold, its fall unmutes the proportional path while the integrator stays frozen,
+  // because after a long loss of signal the phase could not pull in again otherwise.
   wire signed [POS_W-1:0] freq_wide = {{(POS_W - F_W) {freq_reg[F_W-1]}}, freq_reg};
   wire signed [POS_W-1:0] prop_wide28 = {{(POS_W - 22) {gain_prop_reg[21]}}, gain_prop_reg};
   wire signed [POS_W-1:0] step_mid = freq_wide <<< LOG_NSYM;
