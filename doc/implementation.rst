@@ -812,7 +812,7 @@ A later tg_tr layout, with its register outputs on registers of their own and th
 delay below, passes every timing and routing check (297,924 nets routed, no router violation,
 setup +42.2 and +323.4 ps, hold +52.1 and +8.7 ps at the slow and fast corners), but its one-step
 equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, and it was
-made before the holdover took the mean frequency. Its earlier miss came from the minimum input
+made with a holdover rule since taken back (one select in front of the frequency register). Its earlier miss came from the minimum input
 delay of 50 ps against an ideal launch clock, which padded ``rst_n`` and ``seq_freewheel`` with 8
 to 30 hold buffers, and tg_cpr's ``cfg_mode`` misses the same way. Every unit input comes from a
 register on the one balanced clock tree of tg_top, so its minimum input delay now counts 250 ps

@@ -150,7 +150,7 @@ between runs of nearly the same RTL.
 | tg_ingress | 39,194 | 6,445 | +13 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc | 442,217 | 69,584 | +28 |
-| tg_tr | not recorded | not recorded | -9 (inside the unit, `lock_on_reg` to the amplitude threshold products; every port meets, the tightest by 17 ps; before the mean-frequency holdover) |
+| tg_tr | not recorded | not recorded | -9 (inside the unit, `lock_on_reg` to the amplitude threshold products; every port meets, the tightest by 17 ps) |
 | tg_mimo | 811,500 | 96,395 | -119 (the MUCMA weight product, `u_grad.gamma_reg` to `weight_prod_reg`; the register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` miss by 33 to 37 ps; the FIR tap product met by 5.5 and 17 ps in two runs; before the acquisition gear change, which touches no path at NS = 8) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
@@ -182,7 +182,7 @@ slack or a figure it cannot read. tg_ingress, tg_srcmon, tg_foe, tg_frm (22,013 
 layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
 tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
-timing and routing check on its RTL before the mean-frequency holdover (see below). tg_csr and
+timing and routing check on an RTL one select away from the present one (see below). tg_csr and
 the pre-rotator passed on their present RTL and budgets earlier. The other rows are from the
 earlier SDC and from before `make pnr` checked the figures.
 
@@ -204,8 +204,8 @@ tg_tr passes at both corners (297,924 nets routed, no router violation). It had 
 27.9 ps on paths from `rst_n` and `seq_freewheel` that carried 8 to 30 hold buffers, because the
 50 ps minimum input delay was taken against an ideal clock while the capturing registers sit
 behind 315 to 320 ps of clock tree. Every unit input now counts 250 ps of the sending unit's clock
-tree in its minimum delay, and the chip ports keep 50 ps. That layout was made before tg_tr's
-holdover took the mean frequency (a change of the loop's hold rule only), and its one-step
+tree in its minimum delay, and the chip ports keep 50 ps. That layout was made with a holdover
+rule since taken back (one select in front of the frequency register), and its one-step
 equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, so tg_tr is
 not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,482 cells after
 layout) routed, and its routed netlist is proved equal to the synthesized one register by
@@ -292,9 +292,11 @@ regression reads, each with its reason. The main causes behind them are these.
   for tg_mimo past its first-lock window.
 - tg_tr's lock test has a floor on the smoothed magnitude of Q, 7.4 dB below the weakest legal
   signal, and its warm-up restarts at every freewheel, so a CW carrier or noise raises no timing
-  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Every holdover, under
-  freewheel or after the loop's own lock falls, holds the mean frequency of the last 1,024
-  vectors, because the last integrator value of a falling lock is the least trustworthy one.
+  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Freewheel holds the mean
+  frequency of the last 1,024 vectors, but after the loop's own lock falls the integrator still
+  freezes its last value, which is the least trustworthy one. A change that held the mean there
+  too passed the unit testbench and the model check at NS = 8, but at NS = 16 the design loaded
+  the mean two cycles after its bit-true model did (`make mcheck-tr NS=16`), so it was taken back.
   The warm restart at 0.45T of DGD at 45 degrees and a rotation of -0.18 rad with a 3,551-cycle
   loss, where the timing lock was seen to fall in SOURCE after a Y restart, has not been
   reproduced at NS = 8: at 24 LSB RMS per component the loss-of-signal clear level (twice the
@@ -303,7 +305,7 @@ regression reads, each with its reason. The main causes behind them are these.
   cycles after the signal returns. On a rank-one channel (the X source on both inputs, as the
   escalation row makes it) the determinant is zero and the single-period term does not hold the
   loop on the sum tone: the frequency word swings by up to 7,000 LSB while `tr_lock` stays high
-  (`tr_rank_one_ns8`). The mean-frequency holdover has not run at NS = 128 on the top level. There the tap-centroid term at its reset weight
+  (`tr_rank_one_ns8`). Neither holdover rule has run at NS = 128 on the top level. There the tap-centroid term at its reset weight
   can exceed the determinant's peak once the centroid sits half a tap off, which would drop the
   timing lock in SOURCE, and the unit test `los_phase` at NS = 128 (`make unit-tr NS=128`, not in
   the regression) finds no lock on its 12 dB record by vector 16,000. A noiseless CW at 0.2 GHz
