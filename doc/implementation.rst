@@ -785,10 +785,11 @@ alignment check), with two threads, under the earlier SDC. The rows of tg_seq an
 runs with the present port budgets, three threads (``IMPL_THREADS=3``) at a load of about 20, in
 which ``make pnr`` checked the figures and passed, and so is the first layout of the pre-rotator,
 with its kept phase sum. tg_frm, tg_demap and tg_cpr were laid out on their present RTL and
-budgets in the same way, and tg_frm and tg_demap pass. tg_cpr misses setup at the slow corner by
-64.2 ps from its input ``cfg_mode`` into the unwrap's ``diff_reg``, a path that starts at the
-700 ps input budget and carries about 35 hold buffers against 389 ps of clock tree, as in
-tg_tr. Every other row is from the earlier SDC, which gave each unit port the
+budgets in the same way, and tg_frm and tg_demap pass. tg_cpr first missed setup at the slow
+corner by 64.2 ps from its input ``cfg_mode`` into the unwrap's ``diff_reg``, a path that starts
+at the 700 ps input budget and carried about 35 hold buffers against 389 ps of clock tree, as in
+tg_tr. With the minimum input delay described below it passes (setup +54.5 and +306.1 ps, hold
++62.2 and +8.6 ps, 453,371 nets routed, routed netlist proved equal to the RTL). Every other row is from the earlier SDC, which gave each unit port the
 chip budgets, and none of those units has been laid out again with the present ones. tg_seq's
 worst setup path at both corners is now the output gate from ``fine_lock`` to ``out_enable``
 under its share of the period, which is why its setup slack fell from +484.6 and +740.5 ps.

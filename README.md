@@ -197,7 +197,7 @@ earlier SDC and from before `make pnr` checked the figures.
 | tg_seq | +42.2 | +55.6 | +107.8 | +7.6 |
 | tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
 | tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
-| tg_cpr (fails setup, see below) | -64.2 | +58.5 | +306.6 | +7.9 |
+| tg_cpr | +54.5 | +62.2 | +306.1 | +8.6 |
 | tg_cdc (earlier SDC, equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
 
 tg_tr passes at both corners (297,924 nets routed, no router violation). It had missed setup by
@@ -211,13 +211,10 @@ not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,482 c
 layout) routed, and its routed netlist is proved equal to the synthesized one register by
 register, but the synthesized netlist against the RTL has no verdict: without a named reset the
 checker found no relation between the registers, and the job that names tg_cdc's two resets
-gave no verdict within an hour and 7 GB (see the known issues). tg_cpr (448,823 cells after layout, 465,998 nets, all
-routed with no router violation) holds at both corners but misses setup at the slow corner by
-64.2 ps on paths from its input `cfg_mode` into the unwrap's difference registers
-(`u_unwrap_y.diff_reg`). As in tg_tr these start at the 700 ps input budget and carry about 35
-hold buffers against 389 ps of clock tree. A register on `cfg_mode` at the unit boundary would
-remove them. Its routed netlist was not compared with the RTL, because `make pnr` stops at the
-failed check. tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
+gave no verdict within an hour and 7 GB (see the known issues). tg_cpr had missed setup by 64.2 ps on paths from `cfg_mode` padded
+with about 35 hold buffers, as tg_tr had. With the minimum input delay that counts the sender's
+clock tree it passes on its present RTL (453,371 nets routed, no router violation, routed netlist
+proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
 
 ## Known issues
 
@@ -373,12 +370,12 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_ingress, tg_srcmon, tg_foe, tg_frm and tg_demap pass `make pnr` on
-  their present RTL and budgets. tg_cpr fails on setup at the slow corner by 64.2 ps on input
-  paths from `cfg_mode` padded with hold buffers, and tg_tr by 27.9 ps on input paths padded
-  in the same way (see the layout above). tg_seq (timing dwell, output gate) and tg_mimo (CMA
-  acquisition, lane-phase lock, MUCMA and step-select registers) changed and have not been laid
-  out again, and tg_cdc has not been laid out under the present budgets.
+- Layout after the mends: tg_ingress, tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr and tg_seq
+  pass `make pnr` on their present RTL and budgets. tg_tr passes every timing and routing check
+  but has no equivalence verdict, and was laid out one select away from its present RTL. tg_mimo
+  (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
+  again, tg_ingress not since its DC shift register, and tg_cdc not under the present budgets (a
+  run was started and stopped unfinished).
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
   signed off. Without a named reset the checker found no relation between the registers. The job
   that holds both resets low for two cycles, on the present RTL (442,217 cells, the one-step
