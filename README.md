@@ -178,7 +178,7 @@ against the period it can reach. The implementation document gives every boundar
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
-slack or a figure it cannot read. tg_ingress, tg_srcmon, tg_foe, tg_frm (22,013 cells after
+slack or a figure it cannot read. tg_ingress (before its DC shift register), tg_srcmon, tg_foe, tg_frm (22,013 cells after
 layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
 tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
@@ -370,12 +370,12 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_ingress, tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr and tg_seq
-  pass `make pnr` on their present RTL and budgets. tg_tr passes every timing and routing check
+- Layout after the mends: tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr and tg_seq pass
+  `make pnr` on their present RTL and budgets, and tg_ingress on its RTL before the DC shift
+  register. tg_tr passes every timing and routing check
   but has no equivalence verdict, and was laid out one select away from its present RTL. tg_mimo
   (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
-  again, tg_ingress not since its DC shift register, and tg_cdc not under the present budgets (a
-  run was started and stopped unfinished).
+  again, and tg_cdc not under the present budgets (a run was started and stopped unfinished).
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
   signed off. Without a named reset the checker found no relation between the registers. The job
   that holds both resets low for two cycles, on the present RTL (442,217 cells, the one-step
