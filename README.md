@@ -97,7 +97,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
 | acceptance targets at NS = 128 | 6 of 77 runs made, 4 on the same RTL as the clean run: the loss of signal (TRACK 2,625 cycles after the signal returns) and 20 phase steps (20 of 20 corrected) pass with the bit-true model giving the same beats; DP-16QAM at 17 dB at +-2.5 GHz reaches TRACK about 13,100 cycles after ENABLE with BER 3.5e-3 and 3.8e-3, and the double-precision model gives Q 8.74 and 8.73 dB (BER 3.13e-3, `make NS=128 build/accept/ns128/<run>/prepared`), but the design has not been run again on the present RTL, so the Q-factor is not judged, and at -2.5 GHz one Y block leaves unflagged a quadrant off (see the known issues). The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
-| top-level tests, NS = 8 | TOPCOUNT Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 123 of 132 pass; the 9 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states (their cause is in tg_ingress), the cold start at 6 dB PDL, the two held-edge runs and three DP-16QAM timing-lock cases behind DGD or PDL. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 15 reach TRACK (11,921 to 32,933 cycles) and pass with every unflagged beat placed against the sent payload; of the three DP-16QAM cases that fail, two (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because EQUALIZE times out, where the double-precision model's equalizer does not lock either, and one (3 dB PDL on X and Y) reaches TRACK but slips and loses the frame once (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
