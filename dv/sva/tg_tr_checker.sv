@@ -119,5 +119,5 @@ bind tg_tr tg_tr_checker #(
     .wr_en          (u_repack.wr_en),
     .wr_count       (u_repack.wr_count),
     .read           (u_repack.read),
-    .fill           (u_repack.fill_reg)
+    .fill           (u_repack.fill_out_reg)
 );

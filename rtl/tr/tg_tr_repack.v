@@ -40,7 +40,6 @@ module tg_tr_repack #(
   genvar s;
 
   reg [ENTRY_W-1:0] entry_reg[0:DEPTH-1];
-  reg [ FILL_W-1:0] fill_reg;
 
   localparam [FILL_W-1:0] NSYM_FILL = NSYM[FILL_W-1:0];
   localparam [FILL_W:0] DEPTH_WIDE = DEPTH[FILL_W:0];
@@ -129,8 +128,8 @@ module tg_tr_repack #(
   wire [FILL_W-1:0] fill_next = too_many ? DEPTH_WIDE[FILL_W-1:0] : wanted[FILL_W-1:0];
   wire              read_next = fill_next >= NSYM_FILL;
 
-  // The port takes a copy of the fill that nothing else reads, because synthesis shares fill_reg
-  // with the read base, and its fan-out inside the unit would use up the output budget.
+  // The port takes a copy of the fill that nothing else reads, because synthesis would share a
+  // fill register with the read base, and its fan-out inside the unit would use up the output budget.
   (* keep *) reg [FILL_W-1:0] fill_out_reg;
 
   always @(posedge clk) begin
@@ -143,12 +142,10 @@ module tg_tr_repack #(
 
   always @(posedge clk) begin
     if (clear) begin
-      fill_reg <= {FILL_W{1'b0}};
       read_reg <= 1'b0;
       base_reg <= {FILL_W{1'b0}};
       overflow <= 1'b0;
     end else begin
-      fill_reg <= fill_next;
       read_reg <= read_next;
       base_reg <= read_next ? fill_next - NSYM_FILL : fill_next;
       overflow <= too_many;
