@@ -2317,6 +2317,26 @@ SOURCE to COLD at cycle 12,435, and the second timed out in TIMING after 16,384 
 came only in the third. The testbench build took 33 minutes and 6.93 GB. The other 71 runs have
 not been made on the present RTL.
 
+Two link cases at NS = 128 test whether a static rotation costs Q-factor in DP-16QAM. They differ
+only in the angle of a real rotation, 0.03 and 0.22 rad (``qam16_rot_003`` and
+``qam16_rot_022``, 17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, seed 1), so their sampling
+phase, noise and payload are the same. They were run by the steps of ``make top-test NS=128
+SEED=1 TEST=<case>``. The model does not lock within the record on these channels either, so
+every check against it fails and the placement bound is zero, as above.
+
+============== =========== ============= ============= ======== ======= ======== ==============
+Case           First beat  Unflagged BER Flagged beats MON_SNR  MON_Q   CNT_SLIP Quadrant off
+============== =========== ============= ============= ======== ======= ======== ==============
+qam16_rot_003  12,005      2.19e-3       2.8%          16.75 dB 9.50 dB 13       0
+qam16_rot_022  12,646      2.90e-3       3.3%          16.55 dB 9.29 dB 39       0
+============== =========== ============= ============= ======== ======= ======== ==============
+
+The larger rotation reads 0.21 dB lower on MON_Q and slips three times as often (39 against 13
+in 868 and 884 superframes). Neither leaves an unflagged block a quadrant off or with more than
+a quarter of a polarization's bits wrong. The 2 dB gap seen on short runs of the same channels
+was not seen over these 70,000 cycles, but without a settled model the 0.5 dB target cannot be
+judged.
+
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not
 product figures.
