@@ -2457,12 +2457,34 @@ dv/tests/cases/qam16_rot_<angle>.json --ns 128 --seed 1 --cycles 30000``, then `
 dv/py/refchain.py`` on the folder). The full 70,000-cycle records were not run. A lossless
 rotation costs the model 0.14 to 0.18 dB, and its equalizer converges later at 0.22 rad.
 
-========== ============ ============ ============ ====== ======= ============== ================
+========== ============ ============ ============ ====== ======= ============== =========
 Rotation   Q (from BER) ``MON_SNR``  ``MON_Q``    BER    Flagged Equalizer lock Bits counted
 ========== ============ ============ ============ ====== ======= ============== ================
 0.03 rad   9.09 dB      16.75 dB     9.50 dB      2.2e-3 2.8%    cycle 677      10,745,784
 0.22 rad   8.92 dB      16.61 dB     9.35 dB      2.6e-3 2.9%    cycle 9,342    9,892,512
 ========== ============ ============ ============ ====== ======= ============== ================
+=======
+Two link cases at NS = 128 test whether a static rotation costs Q-factor in DP-16QAM. They differ
+only in the angle of a real rotation, 0.03 and 0.22 rad (``qam16_rot_003`` and
+``qam16_rot_022``, 17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, seed 1), so their sampling
+phase, noise and payload are the same. They were run by the steps of ``make top-test NS=128
+SEED=1 TEST=<case>``. They ran on the RTL before this tree's unit changes and were judged against the model before
+its timing-loop mend, which did not lock within the record on these channels either, so every
+check against it failed and the placement bound was zero, as above.
+
+============== =========== ============= ============= ======== ======= ======== ==============
+Case           First beat  Unflagged BER Flagged beats MON_SNR  MON_Q   CNT_SLIP Quadrant off
+============== =========== ============= ============= ======== ======= ======== ==============
+qam16_rot_003  12,005      2.19e-3       2.8%          16.75 dB 9.50 dB 13       0
+qam16_rot_022  12,646      2.90e-3       3.3%          16.55 dB 9.29 dB 39       0
+============== =========== ============= ============= ======== ======= ======== ==============
+
+The larger rotation reads 0.21 dB lower on MON_Q and slips three times as often (39 against 13
+in 868 and 884 superframes). Neither leaves an unflagged block a quadrant off or with more than
+a quarter of a polarization's bits wrong. The 2 dB gap seen on short runs of the same channels
+was not seen over these 70,000 cycles. Against the mended model's readings above (``MON_Q``
+9.50 and 9.35 dB on 30,000 cycles) the design is within 0.06 dB, but the runs have not been
+judged again by the testbench against it.
 
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not

@@ -236,10 +236,11 @@ regression reads, each with its reason. The main causes behind them are these.
   the product size. The model's timing loop now keeps tg_tr's clamps, holdover and rotation term
   and locks at NS = 128 (`make model-check-ns128`). On the two static rotations of
   `qam16_rot_003` and `qam16_rot_022` (16QAM at 17 dB, +2.22 GHz, 0.03 and 0.22 rad) it reads
-  `MON_Q` 9.50 and 9.35 dB on 30,000-cycle records, so a gap of 2 dB between the two states is
-  the design's. Its cause was tg_mimo's acquisition step, whose floor sat at exponent 12 at
-  NS = 128, so the equalizer locked with about 2% of the other source left and removed it only
-  thousands of vectors into TRACK. The gear now runs down to exponent 8 at every NS. This was
+  `MON_Q` 9.50 and 9.35 dB on 30,000-cycle records. The design on the RTL before this tree's unit
+  changes reads 9.50 and 9.29 dB over 70,000 cycles (39 slips against 13 at 0.22 rad), so the
+  gap of 2 dB seen early in TRACK on short runs is not a lasting one. It came from tg_mimo's
+  acquisition step, whose floor sat at exponent 12 at NS = 128, so the equalizer locked with
+  about 2% of the other source left and removed it only thousands of vectors into TRACK. The gear now runs down to exponent 8 at every NS. This was
   checked with the whole-block bit-true model alone at NS = 128 outside the make targets (own
   source share 1.000 from cycle 10,500 at 0.22 rad, against 0.990 to 0.995 through cycle 19,000
   before), and the RTL has not been run at NS = 128 with it. The remaining 71 acceptance runs
