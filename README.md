@@ -112,7 +112,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | Q-factor set at NS = 8 (LLR scale 128, not product figures) | against the double-precision model that runs the design's algorithms and settings: DP-QPSK -0.11 to +0.05 dB and DP-16QAM -0.16 to +0.00 dB at -5, -2.5, 0, +2.5 and +5 GHz, and the bit-true model gives the same beats in 10 of 10 runs; 7 of 10 pass, because the design flags more blocks than the model's share allows in `q_qam16_m5000`, `q_qam16_m2500` and `q_qpsk_m2500` (see the known issues) | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=q accept-summary` |
 | acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | on the tree with the timing mends of tg_tr and the four-pilot rule of tg_frm: 16 of 16 seeds reach TRACK 11,745 to 23,625 cycles after ENABLE in their first cold attempt (seed 7 the latest) and pass every check, with the bit-true model giving the same beats; 40 of 40 sweep cases made, no source loss, all 40 separated in their first cold attempt with no Y restart; TIMING lasts 479 to 1,919 cycles in the 56 runs and none enters HOLDOVER. The sweep set, run again after the mend of the bit-true model of tg_tr: all 40 pass every check, the bit-true comparison included | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
-| deliberate test bugs (mutants) | 29 of 30 killed by their unit test, 1 waived with a reason | `make mutants` |
+| deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 2 waived with a reason (M24, and M32, which changes no value); M06 left the table when its line was restructured and M32 was drawn in its place, so 14 rows are control and 16 data | `make mutants` |
 | lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate, with the earlier SDC
