@@ -71,11 +71,11 @@ CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` a
 `make coverage`, `make formal` and `make mutants`. Builds go through a compiler cache in the
 build folder, and the regression builds the bit-true model once beside the testbench. `.ci/run`
 prints the wall and CPU time of each stage, and the regression those of each row, sorted by CPU
-time. On a clean clone of the present tree with an empty HOME and pinned to two cores
-(`taskset -c 6,7`, the other six cores busy), lint, elab, the regression, coverage and the
-proofs passed in 46 minutes, 41 of them in the regression (4,926 s of CPU); the mutant stage of
-that run was cut off when the machine's disk filled, and on the previous tree it took under
-4 minutes on two cores. The
+time. On a clean clone of the present tree with an empty HOME on 8 cores, `.ci/run` passed in
+20 minutes with 6,450 s of CPU (5,423 s in the regression, 641 s in the mutants). Pinned to two
+cores that is about 54 minutes by the CPU time, inside the 90-minute budget, but the pinned run
+has not been made on this tree (the previous tree took 46 minutes through the proofs, with the
+other six cores busy). The
 commands of the team's synthesis, simulation, layout and equivalence tools are kept in
 [tools/](tools/README.rst).
 
@@ -103,7 +103,7 @@ at NS = 128, where the clean run passes and only two of the 77 acceptance runs h
 | timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 15 reach TRACK (11,921 to 32,933 cycles) and pass with every unflagged beat placed against the sent payload; of the three DP-16QAM cases that fail, two (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because EQUALIZE times out, where the double-precision model's equalizer does not lock either, and one (3 dB PDL on X and Y) reaches TRACK but slips and loses the frame once (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) five pass and three cold starts fail (see the known issues); 2.6% to 6.7% of the beats flagged, and no unflagged block a quadrant off or of no sent block in any run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
-| regression coverage at NS = 8 | 99.3% of line points (2,477 of 2,494) and 97.9% of branch points (1,173 of 1,198) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
+| regression coverage at NS = 8 | 99.3% of line points (2,495 of 2,512) and 97.8% of branch points (1,179 of 1,206) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,038, 290 counted errors in 541,284 bits (5.4e-4, 282 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
@@ -393,6 +393,5 @@ regression reads, each with its reason. The main causes behind them are these.
   match is not known. The clean test on
   the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
   RTL does not lock, because tg_cpr_vv's window sums stay unknown.
-- CI pinned to two cores ran lint through the proofs in 46 minutes on the present tree, inside
-  the 90-minute budget, with the other six cores busy; its mutant stage was cut off by a full
-  disk and has not been timed on two cores on this tree.
+- CI has not been timed pinned to two cores on the present tree. By its CPU time on 8 cores
+  (6,450 s) it needs about 54 minutes there, inside the 90-minute budget.
