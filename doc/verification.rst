@@ -1238,7 +1238,11 @@ These tests use three keys of the channel generator. ``substitute`` replaces the
 cycle on by a CW tone per polarization or by Gaussian noise, ``clips`` places samples at -128 or
 +127 in chosen vectors (limit values in the ignored idle-cycle data are moved one step inward
 unless ``clip_keep_idle`` is set), and ``rotation_after_deg`` turns the field after the fiber's
-DGD. ``tr_no_clock`` requires that ``TR_LOCK`` is never set, that the sequencer never passes
+DGD, with ``rotation_after_phase_deg`` as the phase of that rotation. For los_warm_dgd_m018 three
+more keys apply. ``pulse`` set to ``raised_cosine`` sends the whole raised cosine and writes unit
+CD coefficients (4096 + 0j), a ``los`` event with ``noise`` false puts 0 on every lane instead of
+the receiver's noise, and ``registers`` names register values that the testbench writes and
+commits after reset, before the mode and the coefficients. ``tr_no_clock`` requires that ``TR_LOCK`` is never set, that the sequencer never passes
 TIMING and that one TIMING visit lasts its whole timeout. ``tr_noise_los`` requires no timing lock
 before the signal returns, a LOS_HOLD that ends on the noise, every timing lock at least 256
 vectors after the LOS_HOLD before it (a few vectors are allowed for the log stamp and the
@@ -1266,6 +1270,13 @@ los_warm_dgd_<r>      0.45T of DGD with the transmitted polarizations at 45     
                       +0.37 rad, or 45 degrees - 0.37 rad for pmd_m037), loss
                       of signal from cycle 62,000 for 5,333 cycles (21,332
                       symbols at NS = 8, 341,312 at NS = 128)
+los_warm_dgd_m018     DP-QPSK sent as whole raised cosines with unit CD          ``los_warm_dgd``
+                      coefficients, 24 LSB RMS, sampling phase 0.6988 sample,
+                      a rotation of 45 degrees (phase -0.957 degrees) onto the
+                      DGD axes, 0.45T, then -10.4 degrees (phase 151.3
+                      degrees), ``ING_CFG`` 0x1A, ``ING_LOS`` 0x000F0240, and 0
+                      on every lane from cycle 9,474 (1,500 cycles after seed
+                      1's TRACK) for 14,204 symbols (3,551 cycles)
 clip_count            loading of 20 LSB, 3, 5, 7 and 4 limit samples before      ``clip_count``
                       idle cycles 0, 1, 3 and 6, 6 and 4 at cycles 2,600 and
                       4,500
@@ -1300,6 +1311,9 @@ los_warm_dgd_m037          pass   TRACK 2,592 cycles after the return
 los_warm_dgd_0             pass   TRACK 2,584 cycles after the return, EQUALIZE 213 cycles
 los_warm_dgd_p037          pass   TRACK 2,586 cycles after the return
 los_warm_dgd_pmd_m037      pass   TRACK 2,586 cycles after the return
+los_warm_dgd_m018          pass   LOS_HOLD ends 25 cycles after the return, ``TR_LOCK`` 258 vectors
+                                  later, a Y restart after the first SOURCE, TRACK 4,748 cycles
+                                  after the return
 clip_count                 pass   ``CNT_CLIP`` steps by 3, 5, 7 and 4 before idle cycles and by 6
                                   and 4 elsewhere, 29 for 29 samples
 clip_count_idle            pass   as clip_count, the two limit values of the idle-cycle data not

@@ -48,6 +48,9 @@ DEFAULTS = {
     "cd_alt_ps_nm": None,
     "pmd": None,
     "pol_seed": None,
+    "pulse": "root",
+    "rotation_after_phase_deg": 0.0,
+    "registers": {},
 }
 
 # A case's own polarization draw ("pol_seed") comes from a stream apart from the run seed's
@@ -73,12 +76,15 @@ def raised_cosine_root(freq, symbol_rate, roll_off):
     return response
 
 
-def cd_coefficients(ns, cd_ps_nm):
-    """Inverse CD times the matched filter at the 8*NS natural-order FFT bins, 14-bit with 1.0 = 4096."""
+def cd_coefficients(ns, cd_ps_nm, matched=True):
+    """Inverse CD, times the matched filter unless the whole raised cosine is sent, at the 8*NS
+    natural-order FFT bins, 14-bit with 1.0 = 4096."""
     points = 8 * ns
     bins = np.arange(points)
     freq = np.where(bins < points // 2, bins, bins - points) * SAMPLE_RATE / points
-    response = raised_cosine_root(freq, SYMBOL_RATE, ROLL_OFF) * np.exp(-1j * cd_phase(freq, cd_ps_nm))
+    response = np.exp(-1j * cd_phase(freq, cd_ps_nm))
+    if matched:
+        response = response * raised_cosine_root(freq, SYMBOL_RATE, ROLL_OFF)
     real = np.clip(np.round(response.real * 4096), -8192, 8191).astype(int)
     imag = np.clip(np.round(response.imag * 4096), -8192, 8191).astype(int)
     return real, imag
@@ -212,7 +218,7 @@ def write_link_info(channel, valid, phase, ratio, frame, out_dir):
         for number, mode in enumerate(modes):
             handle.write(f"superframe_mode_{number} {int(mode == framing.QAM16)}\n")
     if channel["cd_alt_ps_nm"] is not None:
-        real, imag = cd_coefficients(int(channel["ns"]), float(channel["cd_alt_ps_nm"]))
+        real, imag = cd_coefficients(int(channel["ns"]), float(channel["cd_alt_ps_nm"]), channel["pulse"] == "root")
         with open(os.path.join(out_dir, "cd_coef_alt.txt"), "w") as handle:
             for re_value, im_value in zip(real, imag):
                 handle.write(f"{re_value} {im_value}\n")
@@ -355,10 +361,13 @@ def generate(channel, out_dir):
     timeline = events.Timeline(channel, valid, first_symbol, frame, SAMPLE_RATE)
     symbols = timeline.symbols(symbols, GUARD_SYMBOLS)
 
-    # Pulse shaping at two samples per symbol with unit energy per symbol
+    # Pulse shaping at two samples per symbol with unit energy per symbol. A whole raised cosine
+    # is sent for a receiver whose CD coefficients leave out the matched filter.
     length = 2 * tx_symbols
     freq = np.fft.fftfreq(length, d=1.0 / (2 * SYMBOL_RATE))
     shaping = raised_cosine_root(freq, SYMBOL_RATE, ROLL_OFF) * np.sqrt(2.0)
+    if channel["pulse"] == "raised_cosine":
+        shaping = shaping * raised_cosine_root(freq, SYMBOL_RATE, ROLL_OFF)
     tx_phase = wiener_phase(rng, length, float(channel["linewidth_hz"]), 2 * SYMBOL_RATE)
     field = []
     for pol in ("x", "y"):
@@ -377,7 +386,7 @@ def generate(channel, out_dir):
         rotation_in = rotation(float(channel["rotation_deg"]), float(channel["rotation_phase_deg"]))
         rotation_out = np.eye(2, dtype=complex)
     if channel.get("rotation_after_deg") is not None:
-        rotation_out = rotation(float(channel["rotation_after_deg"]))
+        rotation_out = rotation(float(channel["rotation_after_deg"]), float(channel["rotation_after_phase_deg"]))
     dgd = float(channel["dgd_ps"]) * 1e-12
     delay = [np.exp(1j * np.pi * freq * dgd), np.exp(-1j * np.pi * freq * dgd)]
     loss = [1.0, 10 ** (-float(channel["pdl_db"]) / 20)]
@@ -431,7 +440,7 @@ def generate(channel, out_dir):
     packed = np.stack([(payload[pol] * weights).sum(axis=2).astype(np.uint8) for pol in ("x", "y")], axis=2)
     packed.tofile(os.path.join(out_dir, "payload.bin"))
 
-    real, imag = cd_coefficients(ns, float(channel["cd_ps_nm"]))
+    real, imag = cd_coefficients(ns, float(channel["cd_ps_nm"]), channel["pulse"] == "root")
     with open(os.path.join(out_dir, "cd_coef.txt"), "w") as handle:
         for re_value, im_value in zip(real, imag):
             handle.write(f"{re_value} {im_value}\n")
@@ -451,6 +460,11 @@ def generate(channel, out_dir):
     with open(os.path.join(out_dir, "channel.json"), "w") as handle:
         json.dump(channel, handle, indent=2)
     write_link_info(channel, valid, phase, ratio, frame, out_dir)
+
+    # Register settings of the case, written after reset and before the enable
+    with open(os.path.join(out_dir, "registers.txt"), "w") as handle:
+        for name, value in channel["registers"].items():
+            handle.write(f"{name} {int(value)}\n")
 
     # Plain key-value summary for the testbench
     with open(os.path.join(out_dir, "stimulus.txt"), "w") as handle:

@@ -165,14 +165,15 @@ class Timeline:
             received = [part + scale * state[row] * moved for row, part in enumerate(received)]
         return received
 
-    # ADC codes: loss of signal leaves the receiver's own noise
+    # ADC codes: loss of signal leaves the receiver's own noise, or zeros with "noise" false
     def codes(self, codes, noise_lsb):
         for event in self.of_type("los"):
             first = self.sample_at(event["at"])
             last = first + int(2 * event["symbols"])
+            scale = noise_lsb if event.get("noise", True) else 0.0
             for lane in codes:
                 count = len(lane[first:last])
-                lane[first:last] = np.clip(np.round(self.rng.normal(scale=noise_lsb, size=count)), -128, 127)
+                lane[first:last] = np.clip(np.round(self.rng.normal(scale=scale, size=count)), -128, 127)
             event.update(sample=first, sample_end=last)
         return codes
 

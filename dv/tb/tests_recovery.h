@@ -528,9 +528,23 @@ inline void check_payload(Link& link, bool whole_run) {
   common_checks(bench, link.verdict);
 }
 
+// Register settings of the case (registers.txt, by name), each committed
+inline void apply_case_registers(Link& link) {
+  for (const auto& setting : read_key_values("registers.txt")) {
+    bool known = false;
+    for (const RegisterSpec& spec : register_map(link.bench.stim.ns)) {
+      if (setting.first != spec.name) continue;
+      link.configure(spec.offset, static_cast<uint32_t>(setting.second));
+      known = true;
+    }
+    link.verdict.check(known, ("case register " + setting.first + " is in the register map").c_str());
+  }
+}
+
 inline void start(Link& link, uint64_t lock_limit, const std::function<void()>& setup = nullptr) {
   link.bench.hard_reset();
   link.calibrate();
+  apply_case_registers(link);
   if (setup) setup();
   link.verdict.check(link.bench.program(), "CD bank swap taken");
   link.acquire(lock_limit);
