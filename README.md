@@ -292,15 +292,19 @@ regression reads, each with its reason. The main causes behind them are these.
   signal, and its warm-up restarts at every freewheel, so a CW carrier or noise raises no timing
   lock and a warm restart locks at least 256 vectors after LOS_HOLD. Freewheel holds the mean
   frequency of the last 1,024 vectors, but after the loop's own lock falls the integrator still
-  freezes its last value, which is the least trustworthy one. A change that held the mean there
-  too passed the unit testbench and the model check at NS = 8, but at NS = 16 the design loaded
-  the mean two cycles after its bit-true model did (`make mcheck-tr NS=16`), so it was taken back.
+  freezes its last value, which is the least trustworthy one. Changes that held the mean there
+  too passed the unit testbench and the model check at NS = 8, but at NS = 16 the design and
+  its bit-true model parted (`make mcheck-tr NS=16`), so they were not applied
+  (`tr_holdover_last_ns8`).
   The warm restart at 0.45T of DGD at 45 degrees and a rotation of -0.18 rad with a 3,551-cycle
   loss, where the timing lock was seen to fall in SOURCE after a Y restart, has not been
-  reproduced at NS = 8: at 24 LSB RMS per component the loss-of-signal clear level (twice the
+  reproduced at NS = 8. At 24 LSB RMS per component the loss-of-signal clear level (twice the
   reset `ING_LOS`) is barely reached and LOS_HOLD lasts 27,000 to 40,000 cycles, and at 28 and
   32 LSB over 12 seeds and 20 sampling phases the warm restart reaches TRACK 2,600 to 3,600
-  cycles after the signal returns. On a rank-one channel (the X source on both inputs, as the
+  cycles after the signal returns. With the recommended `ING_LOS`, whole raised cosines and
+  unit CD coefficients (`top_los_warm_dgd_m018`) LOS_HOLD ends 25 cycles after the return and
+  TRACK follows 4,748 cycles after it, and 13 seeds that restart warm keep their timing lock.
+  On a rank-one channel (the X source on both inputs, as the
   escalation row makes it) the determinant is zero and the single-period term does not hold the
   loop on the sum tone: the frequency word swings by up to 7,000 LSB while `tr_lock` stays high
   (`tr_rank_one_ns8`). Neither holdover rule has run at NS = 128 on the top level. There the tap-centroid term at its reset weight
