@@ -157,8 +157,8 @@ FINE because the coarse estimate is still loaded. tg_frm keeps its lock through 
 and through short fallbacks, and its own loss hysteresis decides whether the frame survived.
 
 HOLDOVER does not command a freewheel. tg_tr holds its lock metric under the command, so the
-lock could never return in HOLDOVER, and after a timing loss tg_tr freezes its own integrator and
-mutes its proportional path anyway. In LOS_HOLD the held metric keeps the dead input out of it.
+lock could never return in HOLDOVER, and after a timing loss tg_tr holds its integrator at its
+mean frequency and mutes its proportional path anyway. In LOS_HOLD the held metric keeps the dead input out of it.
 
 The coarse estimator runs from TIMING on, in parallel with timing and equalizer acquisition, so
 its estimate is usually ready when COARSE is reached. It keeps running in TRACK, because tg_foe

@@ -558,8 +558,8 @@ state (below) as it is when vector v arrives:
    r_v     = rot_{v-26} >>> max(12 - 2L, 0)
    out_v   = (r_v < 0 && f_v >= 8192) || (r_v >= 0 && f_v <= -8192)
    t_v     = (tr_lock || out_v) ? 0 : r_v
-   f_{v+1} = sf_v ? sat(F_v >>> 10, -2^14, 2^14 - 1)
-           : fw_v ? f_v : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
+   f_{v+1} = fw_v ? sat(F_v >>> 10, -2^14, 2^14 - 1)
+           : sat(f_v - (u_v >>> cfg_ki_shift) - t_v, -2^14, 2^14 - 1)
    F_{v+1} = fw_v ? F_v : F_v - (F_v >>> 10) + f_v - g_v        28-bit signed, reset 0
    g_v     = L >= 5 ? prop_v >>> L : 0
 
@@ -637,7 +637,9 @@ per component.
 At 12 dB and NS = 8, however, the smoothed in-phase
 part crosses the release level for a few tens of vectors at a time, so both decisions need a run
 of 48 agreeing comparisons. ``cn`` and ``dn`` are formed when vector v + 25
-arrives, the products when v + 26 arrives and the comparisons when v + 27 arrives. A lock decision
+arrives, the products when v + 26 arrives and the comparisons when v + 27 arrives. The products
+take ``cfg_lock_on`` and ``cfg_lock_off`` through a register on the core clock, so they use the
+values of the clock cycle before the one in which vector v + 26 arrives (0 after a reset). A lock decision
 is made when vector n arrives, for every n >= 28, from the comparisons of vector n - 28 and the
 power check of vector n - 23. ``pm`` is the smoothed signal power of the former lock detector:
 
@@ -710,12 +712,18 @@ Holdover
 ``fw_v = seq_freewheel | hold``. ``hold`` is set when ``tr_lock`` falls and on a re-packer
 overflow or underflow, and it is cleared when ``tr_lock`` rises again or by ``seq_restart``. An
 overflow or underflow also clears ``tr_lock`` and ``warm`` in the cycle after the pulse, whether
-or not a vector arrives. In holdover the integrator is frozen, so the NCO keeps its last
-frequency and the interpolator keeps producing pairs, which leave flagged suspect.
+or not a vector arrives. In holdover the integrator holds the mean frequency ``F >>> 10``, so
+the NCO runs at the frequency of the last 1,024 vectors or so and the interpolator keeps
+producing pairs, which leave flagged suspect. ``F`` itself is frozen, so the integrator keeps
+that value until the holdover ends.
 
-A freewheel command loads the integrator with the mean frequency ``F >>> 10`` instead, because a
-loss of signal lasts long enough for the loop noise in the last value to move the phase by a
-large part of a symbol. At NS = 8 the integrator wanders by 361 LSB RMS (11 ppm) in TRACK on a 20 dB
+We hold the mean rather than the last integrator value for two reasons. A loss of signal lasts
+long enough for the loop noise in the last value to move the phase by a large part of a symbol.
+A lock that falls on its own does so when the loop error has been wrong for a while, so the last
+value is at its least trustworthy then. Held there, a word 48 ppm off would move the sampling
+phase by 0.39 symbol over a HOLDOVER of 2,048 cycles at NS = 8.
+
+At NS = 8 the integrator wanders by 361 LSB RMS (11 ppm) in TRACK on a 20 dB
 channel, which over a loss of 5,333 cycles (21,332 symbols) is 0.23 symbol RMS, and its means
 over blocks of 1,024 vectors by 102 LSB, or 0.065 symbol over the same loss (``make top-test NS=8
 TEST=pol_los_warm SEED=1 ARGS=+trace=128``). Above a DGD of T/3 the half-symbol test does not fire and the loop relocks on
@@ -748,7 +756,7 @@ The proportional path is muted in holdover too, with one exception. With ``sf_v`
    rel_v+1 = hold_v & (rel_v | sf_v)
 
 So once the sequencer has commanded a freewheel during the unit's own ``hold``, the fall of that
-command unmutes the proportional path while the integrator stays frozen until the lock rises.
+command unmutes the proportional path while the integrator stays at the mean until the lock rises.
 This is the warm restart after a loss of signal. The timing phase is arbitrary by then, and with
 the path muted the lock could only rise where the tone happened to stand within about a quarter
 cycle of the symbol instants, which on the top-level loss-of-signal test (``make top-test NS=8
@@ -877,8 +885,8 @@ overflow, and that the loop only moves on a valid vector.
      - a centroid of +0.0625 sample at a weight of 37, with ``mimo_lock`` from vector 3,000 on,
        moves the sampling between 0.03 and 0.1 sample early (sign and scale of the term)
    * - lock_loss_freewheel
-     - lock, ``f`` frozen under ``seq_freewheel`` (which also drops the lock), suspect inputs
-       flagged, timing loss on a dead signal with ``f`` held in holdover, and relock
+     - lock, ``f`` held under ``seq_freewheel`` (which also drops the lock), suspect inputs
+       flagged, timing loss on a dead signal with ``f`` held at its mean in holdover, and relock
    * - no_clock_tone, no_clock_tone_quiet
      - 8,000 vectors of an unmodulated carrier on both polarizations at the nominal level, at
        0.7 and 1.1 GHz with noise of one ADC LSB under a level of 40 and 30 LSB, and at 100 kHz

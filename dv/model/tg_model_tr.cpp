@@ -159,6 +159,8 @@ void TrModel::register_inputs(const TrCycleInput& in) {
   centroid_in_ = in.mimo_centroid;
   mimo_lock_in_ = in.mimo_lock;
   centroid_weight_in_ = in.config.centroid_weight;
+  lock_on_in_ = in.config.lock_on;
+  lock_off_in_ = in.config.lock_off;
 }
 
 // Clock tones of the 2x2 matrix from the slots of vector v and the last slot of vector v - 1
@@ -337,11 +339,11 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     st.wrong = st.u0 < 0 && st.u0 * st.u0 >= ((magnitude_before >> 2) >> 2);
   }
 
-  // Lock thresholds as they are when vector v + 26 arrives
+  // Lock thresholds as they were in the cycle before vector v + 26 arrives
   if (n >= kLockProductStage) {
     Stage& st = stage_.at(n - kLockProductStage);
-    st.on = st.tone && st.cn * 65536 >= st.dn * cfg.lock_on;
-    st.off = !st.tone || st.cn * 65536 < st.dn * cfg.lock_off;
+    st.on = st.tone && st.cn * 65536 >= st.dn * lock_on_in_;
+    st.off = !st.tone || st.cn * 65536 < st.dn * lock_off_in_;
   }
 
   // Loop filter, on the gain shifts applied one vector before
@@ -353,8 +355,8 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
   int64_t rotation = n >= kRotationDelay ? stage_.at(n - kRotationDelay).rot_n >> std::max(12 - 2 * levels_, 0) : 0;
   bool outward = (rotation < 0 && freq_ >= 8192) || (rotation >= 0 && freq_ <= -8192);
   int64_t pull = (lock || outward) ? 0 : rotation;
-  int64_t freq_next = in.freewheel ? clamp(freq_mean_ >> kFreqMeanShift, -(1 << 14), (1 << 14) - 1)
-                                   : freewheel ? freq_ : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
+  int64_t freq_next = freewheel ? clamp(freq_mean_ >> kFreqMeanShift, -(1 << 14), (1 << 14) - 1)
+                                : clamp(freq_ - integral - pull, -(1 << 14), (1 << 14) - 1);
   // From NS = 64 on the mean takes the proportional step per symbol as well
   const int64_t prop_per_symbol = levels_ >= 5 ? prop >> levels_ : 0;
   if (!freewheel) freq_mean_ += freq_ - prop_per_symbol - (freq_mean_ >> kFreqMeanShift);

@@ -124,6 +124,8 @@ class TrModel {
   int centroid_in_ = 0;
   bool mimo_lock_in_ = false;
   int centroid_weight_in_ = 0;
+  int lock_on_in_ = 0;
+  int lock_off_in_ = 0;
 
   // Tone smoothers, normalization and lock detector
   std::array<int64_t, 8> smooth_{};

@@ -99,6 +99,7 @@ TIMING_LOCK_RUN = 48
 TIMING_CONFIRM_RUN = 8
 TIMING_CONTRAST_DELAY = 23
 TIMING_HALF_TEST_DELAY = 26
+TIMING_MEAN_VECTORS = 1024
 TIMING_SINGLE_DELAY = 3
 TIMING_LOCK_WARM = 256
 TIMING_TONE_FLOOR = 2.0 ** 20
@@ -204,7 +205,7 @@ def clamp_tones(tones):
 def loop_step(position, period, error, rotation, half, locked, held, nsym, proportional, integral):
     """One NCO and loop filter update in samples. Before the lock the rotation term (in 2^-24 sample)
     drives the integrator, and only toward the centre once the word is past 250 ppm. In holdover
-    the proportional step is muted and the integrator frozen."""
+    the proportional step is muted and the period left for the caller to set to its mean."""
     if held:
         return position + nsym * period + half, period
     step = clamp(error * proportional, TIMING_STEP_LIMIT * 2.0 ** -24)
@@ -326,7 +327,7 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     The detector output, the proportional step of (err << 13) >> kp_shift and the integral step of
     err >> ki_shift are in tg_tr's units (2^-24 sample), with tg_tr's clamps on the tones, the
     detector terms, the loop error, the proportional step and the period. A fall of the lock holds
-    the loop (proportional step muted, period frozen) until the lock rises again. The period starts
+    the loop (proportional step muted, period at its mean over about 1,024 vectors) until the lock rises again. The period starts
     at the channel's clock ratio, and before the lock tg_tr's acquisition rotation term pulls it as
     well. Returns the equalizer outputs, the Y restarts and the period per vector."""
     nsym = ns // 2
@@ -354,6 +355,8 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
     half_run = 0
     position = 4.0
     period = nominal
+    # Mean period over about 1,024 vectors outside holdover, from 2 samples at the start as tg_tr's
+    mean_period = 2.0
     limit = len(x) - 4
     previous = None
     trace = []
@@ -435,8 +438,13 @@ def timing_and_equalizer(x, y, ns, qam, ppm=0.0, kp_shift=TIMING_KP_SHIFT, ki_sh
         rotation = rotations.pop(0)
         half = half_steps.pop(0)
         flip = half != 0.0
+        period_before = period
         position, period = loop_step(position, period, error, rotation, half, locked, held, nsym, proportional,
                                      integral)
+        if held:
+            period = mean_period
+        else:
+            mean_period += (period_before - mean_period) / TIMING_MEAN_VECTORS
         block.pop(0)
         row += 1
     out, restarts = mimo.result()

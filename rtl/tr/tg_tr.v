@@ -136,11 +136,12 @@ module tg_tr #(
   wire signed [MEAN_W-MEAN_SHIFT-1:0] freq_mean = freq_mean_reg[MEAN_W-1:MEAN_SHIFT];
   wire signed [F_W-1:0] freq_mean_sat = (freq_mean > F_MAX) ? F_MAX[F_W-1:0] :
       (freq_mean < F_MIN) ? F_MIN[F_W-1:0] : freq_mean[F_W-1:0];
-  wire signed [F_W-1:0]    freq_next = seq_freewheel ? freq_mean_sat : freewheel ? freq_reg :
+  wire signed [F_W-1:0]    freq_next = freewheel ? freq_mean_sat :
       (freq_sum > F_MAX) ? F_MAX[F_W-1:0] : (freq_sum < F_MIN) ? F_MIN[F_W-1:0] : freq_sum[F_W-1:0];
 
-  // Mean frequency over about 2^MEAN_SHIFT vectors, frozen in holdover, which a loss of signal
-  // freewheels on. The last integrator value carries the loop noise (11 ppm RMS at NS = 8). From
+  // Mean frequency over about 2^MEAN_SHIFT vectors, frozen in holdover, which every holdover
+  // freewheels on. The last integrator value carries the loop noise (11 ppm RMS at NS = 8), and
+  // at the fall of a lock it is at its least trustworthy. From
   // NS = 64 on the mean also takes the proportional step per symbol, because the slow integrator
   // settles over many thousand vectors there and the proportional path makes up the rest. At
   // smaller NS the phase jitter of a vector would swamp that term.

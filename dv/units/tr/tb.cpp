@@ -210,8 +210,7 @@ struct Model {
     int64_t turn = n >= kTurnLag ? turn_hist[n - kTurnLag] : 0;
     bool outward = (turn < 0 && freq >= 8192) || (turn >= 0 && freq <= -8192);
     if (lock_before || outward) turn = 0;
-    int64_t freq_next = ctl.freewheel ? clamp(freq_mean >> 10, -16384, 16383)
-                                      : fw ? freq : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
+    int64_t freq_next = fw ? clamp(freq_mean >> 10, -16384, 16383) : clamp(freq - (u >> ctl.ki) - turn, -16384, 16383);
     if (!fw) freq_mean += freq - (log_nsym >= 5 ? prop >> log_nsym : 0) - (freq_mean >> 10);
 
     // Lock decision from the metric of vector n - 28 and the power of vector n - 23, and the
@@ -881,9 +880,10 @@ void test_lock_loss_freewheel(Vtg_tr* dut, const std::vector<Vec>& rec) {
     if (v > 9000 && !lost && !h.dut->tr_lock) {
       lost = true;
       loss_cycle = c;
-      freq_at_loss = int32_t(int16_t(h.dut->tr_freq));
     }
-    if (lost && v < 11000 && loss_cycle >= 0 && c > loss_cycle + 2 && int32_t(int16_t(h.dut->tr_freq)) != freq_at_loss)
+    // The integrator takes the mean in the first vectors of the holdover and keeps it
+    if (lost && c == loss_cycle + 4) freq_at_loss = int32_t(int16_t(h.dut->tr_freq));
+    if (lost && v < 11000 && loss_cycle >= 0 && c > loss_cycle + 4 && int32_t(int16_t(h.dut->tr_freq)) != freq_at_loss)
       freq_held_loss = false;
     if (v > 11000 && lost && h.dut->tr_lock) relocked = true;
   };
