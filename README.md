@@ -290,12 +290,9 @@ regression reads, each with its reason. The main causes behind them are these.
   for tg_mimo past its first-lock window.
 - tg_tr's lock test has a floor on the smoothed magnitude of Q, 7.4 dB below the weakest legal
   signal, and its warm-up restarts at every freewheel, so a CW carrier or noise raises no timing
-  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Freewheel holds the mean
-  frequency of the last 1,024 vectors, but after the loop's own lock falls the integrator still
-  freezes its last value, which is the least trustworthy one. Changes that held the mean there
-  too passed the unit testbench and the model check at NS = 8, but at NS = 16 the design and
-  its bit-true model parted (`make mcheck-tr NS=16`), so they were not applied
-  (`tr_holdover_last_ns8`).
+  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Every holdover, a
+  freewheel command or the loop's own lock fall, holds the mean frequency of the last 1,024
+  vectors, because the last integrator value is the least trustworthy one when a lock falls.
   The warm restart at 0.45T of DGD at 45 degrees and a rotation of -0.18 rad with a 3,551-cycle
   loss, where the timing lock was seen to fall in SOURCE after a Y restart, has not been
   reproduced at NS = 8. At 24 LSB RMS per component the loss-of-signal clear level (twice the
