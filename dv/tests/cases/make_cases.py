@@ -264,6 +264,51 @@ for prefix, sweep, draws in (("qam16_drawn", SWEEP["qam16"], DRAWN_QAM16),
         CASES[f"{prefix}_{label}"] = dict(sweep, freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
                                           bench="link_operating")
 
+# Probes of the operating range, each in a state drawn from its own pol_seed (consecutive seeds
+# from 104, |M11|^2 given below). DP-16QAM at 17 dB out to +-5 GHz with a clock offset, DP-16QAM
+# with DGD and PDL between the two random rotations, and DP-QPSK at 12 dB at +-4.5 GHz.
+PROBE_QAM16 = [
+    # offset in MHz, clock offset in ppm, pol_seed, |M11|^2
+    (-5000, 200.0, 104, 0.599),
+    (-4000, -150.0, 105, 0.124),
+    (-1500, 50.0, 106, 0.249),
+    (1500, -50.0, 107, 0.781),
+    (4000, 120.0, 108, 0.637),
+    (5000, -200.0, 109, 0.188),
+]
+PROBE_PMD = [
+    # DGD in symbols, PDL in dB, offset in MHz, clock offset in ppm, pol_seed, |M11|^2
+    (0.1, 1.0, 1000, 100.0, 110, 0.652),
+    (0.2, 2.0, -2000, -100.0, 111, 0.534),
+    (0.3, 1.0, 3000, 0.0, 112, 0.051),
+    (0.3, 2.0, -500, 50.0, 113, 0.623),
+]
+PROBE_QPSK = [(-4500, 150.0, 116, 0.353), (4500, -150.0, 117, 0.333)]
+SYMBOL_PS = 1e12 / RS_HZ
+for mhz, ppm, pol_seed, _ in PROBE_QAM16:
+    label = f"{'m' if mhz < 0 else 'p'}{abs(mhz):04d}"
+    CASES[f"qam16_probe_{label}"] = dict(SWEEP["qam16"], freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
+                                         bench="link_operating")
+for dgd, pdl, mhz, ppm, pol_seed, _ in PROBE_PMD:
+    label = f"dgd{round(100 * dgd)}_pdl{pdl:g}"
+    CASES[f"qam16_probe_{label}"] = dict(SWEEP["qam16"], freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
+                                         dgd_ps=dgd * SYMBOL_PS, pdl_db=pdl, bench="link_operating")
+for mhz, ppm, pol_seed, _ in PROBE_QPSK:
+    label = f"{'m' if mhz < 0 else 'p'}{abs(mhz):04d}"
+    CASES[f"qpsk_probe_{label}"] = dict(SWEEP["qpsk"], freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
+                                        bench="link_operating")
+
+# Cold starts of DP-QPSK at 12 dB beyond the acceptance seeds, each run with SEED equal to the
+# number in its name, which also draws its polarization state. Offset and clock are drawn across
+# the supported range, as the acceptance draw does, from a stream of their own.
+ACQUIRE_SEEDS = range(17, 41)
+acquire_draw = random.Random(41)
+for seed in ACQUIRE_SEEDS:
+    mhz = round(acquire_draw.uniform(-5000.0, 5000.0))
+    ppm = round(acquire_draw.uniform(-200.0, 200.0), 1)
+    CASES[f"acquire_drawn_{seed}"] = dict(OPERATING, freq_offset_hz=mhz * 1e6, ppm=ppm, model=True,
+                                          bench="link_operating")
+
 # Acceptance cases. Per-run choices (offsets, clock, the sweep point) come from accept_runs.tsv,
 # which dv/accept/draw.py writes. At NS = 8 every bound and event keeps its length in symbols, so
 # the NS = 8 stimulus of the acquisition and sweep runs covers only the lock times seen so far and
