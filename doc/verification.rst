@@ -1451,6 +1451,19 @@ qam16_drawn_26db_*  the same at 26 dB, -1.2 and +3.1 GHz, 0 ppm,       BER, moni
                     ``|M11|^2`` 0.48 and 0.53
 qpsk_drawn_*        QPSK 12 dB operating, -3.8 GHz at -60 ppm and     BER, monitors                          Q 0.5 dB
                     +2.6 GHz at 0 ppm, ``|M11|^2`` 0.47 and 0.49
+qam16_probe_[mp]*   16QAM 17 dB operating, -5, -4, -1.5, +1.5, +4    BER, monitors                          Q 0.5 dB
+                    and +5 GHz at +200, -150, +50, -50, +120 and
+                    -200 ppm, ``pol_seed`` 104 to 109 (``|M11|^2``
+                    0.60, 0.12, 0.25, 0.78, 0.64 and 0.19)
+qam16_probe_dgd*    16QAM 17 dB operating, DGD of 0.1 to 0.3T and    BER, monitors                          Q 0.5 dB
+                    PDL of 1 or 2 dB between the two rotations,
+                    ``pol_seed`` 110 to 113, -2 to +3 GHz, -100 to
+                    +100 ppm
+qpsk_probe_*        QPSK 12 dB operating, -4.5 GHz at +150 ppm and   BER, monitors                          Q 0.5 dB
+                    +4.5 GHz at -150 ppm, ``|M11|^2`` 0.35 and 0.33
+acquire_drawn_<n>   QPSK 12 dB operating, run with seed n (17 to     frame lock within 60,000 cycles, BER,  Q 0.5 dB
+                    40), which draws the state, and an offset and    monitors
+                    clock drawn across +-5 GHz and +-200 ppm
 edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
                     ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
                     (fine loop alone)
@@ -1482,6 +1495,34 @@ mode_change         QPSK 24 dB, 65,000 cycles, 16QAM from the        recovery in
                     superframe after cycle 25,000, QPSK again after  unflagged bit right
                     cycle 45,000
 =================== ================================================ ====================================== ===========
+
+The probe cases were each run once with ``make top-test NS=8 SEED=<n> TEST=<case>`` (seed 1,
+and seed n for ``acquire_drawn_<n>``), and ten of them are rows of the regression. These are
+NS = 8 figures, not product figures.
+
+============================ ====== ================================================================
+Case                         Result First beat (cycle) and cause of a failure
+============================ ====== ================================================================
+qam16_probe_m5000            pass   33,761, BER 3.9e-3 against the model's 4.6e-3
+qam16_probe_m4000            fail   59,530 in the third cold attempt, no monitor reading. FINE
+                                    times out in the first attempt and the conjugated second
+                                    attempt cannot lock the equalizer
+qam16_probe_m1500            fail   none. The model's equalizer locks only near cycle 49,800 (BER
+                                    3.2e-2), so the case is not a row
+qam16_probe_p1500            fail   18,522. A level step at tg_tr's input in TRACK, then one
+                                    unflagged beat of no sent block at cycle 20,644 and the frame lost
+qam16_probe_p4000            fail   22,490. tg_mimo's output 1.2 dB under the model's SNR in TRACK
+qam16_probe_p5000            pass   19,101, BER 4.1e-3 against 3.6e-3
+qam16_probe_dgd10_pdl1       fail   none. FINE times out, then as ``qam16_probe_m4000``
+qam16_probe_dgd20_pdl2       fail   none. The model's equalizer locks near cycle 58,500, not a row
+qam16_probe_dgd30_pdl1       pass   21,275, BER 6.4e-3 against 8.2e-3
+qam16_probe_dgd30_pdl2       fail   none. The model's equalizer locks near cycle 58,600, not a row
+qpsk_probe_m4500             pass   15,700, BER 1.6e-4 against 1.5e-4
+qpsk_probe_p4500             pass   15,832, BER 1.3e-4 against 1.2e-4
+acquire_drawn_17 to _40      pass   24 of 24 in the first cold attempt, 11,988 to 21,655
+============================ ====== ================================================================
+
+The failing rows and the weakness of the conjugated cold attempt are in the known-issues list.
 
 In ``cd_bank_swap`` each swap writes the other set into the inactive bank under traffic, requests
 the swap and at once writes one more word, which must be refused, then polls ``SWAP_PENDING``.
