@@ -298,6 +298,10 @@ for mhz, ppm, pol_seed, _ in PROBE_QPSK:
     CASES[f"qpsk_probe_{label}"] = dict(SWEEP["qpsk"], freq_offset_hz=mhz * 1e6, ppm=ppm, pol_seed=pol_seed,
                                         bench="link_operating")
 
+# Q inverted on a channel with CD: only the conjugated cold attempt sees the CD with the sign
+# that the coefficients remove
+CASES["conj_cd"] = dict(CLEAN, cd_ps_nm=200.0, invert_q=True, cycles=60000, ns128={"cd_ps_nm": 10000.0, "cycles": 70000})
+
 # Cold starts of DP-QPSK at 12 dB beyond the acceptance seeds, each run with SEED equal to the
 # number in its name, which also draws its polarization state. Offset and clock are drawn across
 # the supported range, as the acceptance draw does, from a stream of their own.
