@@ -1464,6 +1464,8 @@ qpsk_probe_*        QPSK 12 dB operating, -4.5 GHz at +150 ppm and   BER, monito
 acquire_drawn_<n>   QPSK 12 dB operating, run with seed n (17 to     frame lock within 60,000 cycles, BER,  Q 0.5 dB
                     40), which draws the state, and an offset and    monitors
                     clock drawn across +-5 GHz and +-200 ppm
+conj_cd             QPSK 20 dB, Q inverted, 200 ps/nm, 60,000 cycles  clean checks with the hypothesis,      exact, 0.5 dB
+                                                                     monitors
 edge_qpsk_*_held    QPSK 12 dB operating, +-0.98 Rs/8,                BER, monitors                          Q 0.5 dB
                     ``FOE_KAPPA`` 0 and ``FOE_DISAGREE`` 0xFFFF
                     (fine loop alone)
@@ -1520,9 +1522,14 @@ qam16_probe_dgd30_pdl2       fail   none. The model's equalizer locks near cycle
 qpsk_probe_m4500             pass   15,700, BER 1.6e-4 against 1.5e-4
 qpsk_probe_p4500             pass   15,832, BER 1.3e-4 against 1.2e-4
 acquire_drawn_17 to _40      pass   24 of 24 in the first cold attempt, 11,988 to 21,655
+conj_cd                      fail   16,919 in the first attempt, with 400 ps/nm of CD left, so
+                                    the SNR monitor reads 1.8 dB under ``swap_conj`` and 0.5 dB
+                                    under the model, and 5 beats are suspect after lock
 ============================ ====== ================================================================
 
 The failing rows and the weakness of the conjugated cold attempt are in the known-issues list.
+The CD coefficients stay as loaded when the sequencer or tg_frm conjugates the signal, so every
+attempt whose conjugation differs from the channel's sees twice the CD.
 
 In ``cd_bank_swap`` each swap writes the other set into the inactive bank under traffic, requests
 the swap and at once writes one more word, which must be refused, then polls ``SWAP_PENDING``.
