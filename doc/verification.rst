@@ -1527,6 +1527,10 @@ conj_cd                      fail   16,919 in the first attempt, with 400 ps/nm 
                                     under the model, and 5 beats are suspect after lock
 ============================ ====== ================================================================
 
+On seed 2, ``qam16_probe_m5000``, ``_p5000`` and ``_dgd30_pdl1`` pass again, 0.3 to 0.4 dB
+under the model's monitors, while ``qam16_probe_p4000`` reaches no frame lock and
+``qam16_probe_p1500`` fails on seeds 2 and 3. Every passing 16QAM probe delivers 2 to 4 unflagged
+blocks with more than a quarter of their bits wrong, which the tests count but do not fail on.
 The failing rows and the weakness of the conjugated cold attempt are in the known-issues list.
 The CD coefficients stay as loaded when the sequencer or tg_frm conjugates the signal, so every
 attempt whose conjugation differs from the channel's sees twice the CD.
