@@ -395,27 +395,28 @@ tg_cpr's output of the five 17 dB 16QAM channels at 0, ±2.5 and ±5 GHz (``make
 SEED=1 TEST=freq_qam16_<offset> ARGS=+dump``, then ``python3 dv/units/frm/slips_top.py`` on the
 run folder, from cycle 16,000). The replay applies the four-pilot part of the rule, and the rest
 of the rule only adds flags. It counts a slip as false when the majority quadrant of the
-five known symbols on either side of it is the same. The design's own slip counter (``CNT_SLIP``,
-from one superframe after lock) read 5, 11, 36, 11 and 4 in the same runs.
+five known symbols on either side of it is the same, and it decides the data symbols on the
+levels of the framing specification. The design's own slip counter (``CNT_SLIP``, from one
+superframe after lock) read 12, 11, 23, 8 and 6 in the same runs.
 
 ==================== ============= ======== ============= ===========================
 Channel              Superframes   Slips    False slips   Unflagged blocks a quadrant
                                                           off (polarizations)
 ==================== ============= ======== ============= ===========================
-``freq_qam16_m5000``   686         5        2             0
-``freq_qam16_m2500``   686         11       2             0
-``freq_qam16_0``       686         36       4             0
-``freq_qam16_p2500``   686         11       2             0
-``freq_qam16_p5000``   686         4        2             0
+``freq_qam16_m5000``   686         12       2             0
+``freq_qam16_m2500``   686         11       0             0
+``freq_qam16_0``       686         23       2             0
+``freq_qam16_p2500``   686         8        2             0
+``freq_qam16_p5000``   686         6        2             0
 ==================== ============= ======== ============= ===========================
 
-That is 12 false slips in 3,430 superframes, 3.5e-3 per superframe against the 3.0e-4 computed
+That is 8 false slips in 3,430 superframes, 2.3e-3 per superframe against the 3.0e-4 computed
 above, and no unflagged block a quadrant off. Replayed with the two known symbols around each
-block alone (``--pairs``), the same runs count 2,528 slips, of which 2,467 are false, and leave
-two block-polarizations unflagged a quadrant off (in ``freq_qam16_m5000`` and ``freq_qam16_0``).
+block alone (``--pairs``), the same runs count 2,521 slips, of which 2,466 are false, and leave
+four block-polarizations unflagged a quadrant off (one in each run but ``freq_qam16_m2500``).
 
-In the same runs the design flagged 2.5% of the beats of ``freq_qam16_m5000``, 2.6% of
-``freq_qam16_m2500``, 4.6% of ``freq_qam16_0``, 2.4% of ``freq_qam16_p2500`` and 2.4% of
+In the same runs the design flagged 2.9% of the beats of ``freq_qam16_m5000``, 3.0% of
+``freq_qam16_m2500``, 5.5% of ``freq_qam16_0``, 2.6% of ``freq_qam16_p2500`` and 2.8% of
 ``freq_qam16_p5000`` (``make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>``, the suspect beats
 of the scoreboard over all beats, the first superframe after lock included).
 

@@ -29,10 +29,16 @@ def decide(values, mode):
     return level(values.real) + 1j * level(values.imag)
 
 
-def streams(folder, frame, from_cycle):
-    """Lane-0 offsets u and data symbols of each output polarization, one row per superframe."""
-    cycles, output = stages.read_dump(os.path.join(folder, "dump.txt"), frame.nsym)["C"]
-    signals = output[:, cycles >= from_cycle]
+def streams(folder, frame, from_cycle, window=None):
+    """Lane-0 offsets u and data symbols of each output polarization, one row per superframe, from
+    tg_cpr's output or from a double-precision search with the given half window on its input."""
+    dumped = stages.read_dump(os.path.join(folder, "dump.txt"), frame.nsym)
+    if window is None:
+        cycles, output = dumped["C"]
+        signals = output[:, cycles >= from_cycle]
+    else:
+        cycles, rotated = dumped["F"]
+        signals = refchain.blind_phase_search(rotated[:, cycles >= from_cycle], half_window=window)
     _, start, swap, conj = refchain.hunt(signals[:, : 4 * frame.length], frame)
     ordered = [signals[swap], signals[1 - swap]]
     if conj:
@@ -60,6 +66,8 @@ def main():
     parser.add_argument("folder", help="top-level run made with ARGS=+dump")
     parser.add_argument("--from-cycle", type=int, default=16000, help="first cycle of tg_cpr's output taken")
     parser.add_argument("--pairs", action="store_true", help="trust the two known symbols around a block alone")
+    parser.add_argument("--double", type=int, metavar="W",
+                        help="replay on a double-precision search with half window W on tg_cpr's input instead")
     args = parser.parse_args()
 
     with open(os.path.join(args.folder, "channel.json")) as handle:
@@ -67,8 +75,8 @@ def main():
     mode = channel["mode"]
     frame = framing.Superframe(int(channel["ns"]) // 2)
     packed, bps = refchain.payload_bits(args.folder, channel, frame)
-    offsets, data, count = streams(args.folder, frame, args.from_cycle)
-    scale = np.sqrt(framing.mean_energy(mode) / 2.0)
+    offsets, data, count = streams(args.folder, frame, args.from_cycle, args.double)
+    scale = np.sqrt(framing.mean_energy(mode)) if mode == framing.QAM16 else 1.0
 
     @functools.lru_cache(maxsize=None)
     def sent(superframe, pol):
@@ -84,7 +92,7 @@ def main():
     errors = [np.sum(received != sent(candidate, 0)) for candidate in range(len(packed))]
     first = int(np.argmin(errors)) - 1
 
-    flagged = slips = false_slips = turned_blocks = blocks = 0
+    flagged = slips = false_slips = turned_blocks = damaged_blocks = blocks = 0
     for index in range(1, count - 1):
         superframe = first + index
         if not 0 <= superframe < len(packed):
@@ -118,9 +126,12 @@ def main():
                 decided = rotated(index, block, pol)
                 turned = [int(np.sum(np.abs(decided - np.round(truth * 1j ** q)) < 0.1)) for q in range(4)]
                 turned_blocks += 4 * max(turned[1:]) >= 3 * (frame.nsym - 1)
+                wrong = framing.symbol_demap(mode, decided) != framing.symbol_demap(mode, truth)
+                damaged_blocks += 4 * int(np.sum(wrong)) > wrong.size
 
     print(f"{count} superframes from cycle {args.from_cycle}, {blocks} data blocks: {flagged} flagged, "
-          f"{slips} slips of which {false_slips} false, {turned_blocks} unflagged block-polarizations a quadrant off")
+          f"{slips} slips of which {false_slips} false, {turned_blocks} unflagged block-polarizations a quadrant off, "
+          f"{damaged_blocks} with more than a quarter of their bits wrong")
 
 
 if __name__ == "__main__":
