@@ -43,8 +43,14 @@ def streams(folder, frame, from_cycle, window=None):
     ordered = [signals[swap], signals[1 - swap]]
     if conj:
         ordered = [np.conj(value) for value in ordered]
-    offsets, data = [], []
+    offsets, data, misses = [], [], []
     for pol, name in enumerate(("x", "y")):
+        # Header check in lock: pilot 63, the first L header symbols and the symbol after them
+        length = min(frame.nsym, 16)
+        checked = np.concatenate([frame.known[name]["pilots"][-1:], frame.known[name]["header"],
+                                  frame.known[name]["pilots"][:1]])[:length + 2]
+        expected = (quadrant(checked[1:]) - quadrant(checked[:-1])) % 4
+        rows_miss = []
         known = np.concatenate([frame.known[name]["header"][:1], frame.known[name]["pilots"]])
         base = refchain.align(ordered[pol], name, frame, start)
         rows_u, rows_data = [], []
@@ -53,12 +59,17 @@ def streams(folder, frame, from_cycle, window=None):
             base = refchain.align(ordered[pol], name, frame, base, reach=2)
             superframe = ordered[pol][base:base + frame.length]
             rows_u.append((quadrant(superframe[::frame.nsym]) - quadrant(known)) % 4)
+            window = np.concatenate([ordered[pol][base - frame.nsym:base - frame.nsym + 1],
+                                     ordered[pol][base:base + length + 1]])
+            rows_miss.append(base >= frame.nsym and bool(np.any((quadrant(window[1:]) - quadrant(window[:-1])) % 4 != expected)))
             rows_data.append(superframe[frame.data_index].reshape(framing.BLOCKS - 1, frame.nsym - 1))
             base += frame.length
         offsets.append(rows_u)
+        misses.append(rows_miss)
         data.append(rows_data)
     count = min(len(offsets[0]), len(offsets[1]))
-    return [np.concatenate(rows[:count]) for rows in offsets], [rows[:count] for rows in data], count
+    return ([np.concatenate(rows[:count]) for rows in offsets], [rows[:count] for rows in data], count,
+            [np.array(rows[:count]) for rows in misses])
 
 
 def main():
@@ -75,7 +86,7 @@ def main():
     mode = channel["mode"]
     frame = framing.Superframe(int(channel["ns"]) // 2)
     packed, bps = refchain.payload_bits(args.folder, channel, frame)
-    offsets, data, count = streams(args.folder, frame, args.from_cycle, args.double)
+    offsets, data, count, misses = streams(args.folder, frame, args.from_cycle, args.double)
     scale = np.sqrt(framing.mean_energy(mode)) if mode == framing.QAM16 else 1.0
 
     @functools.lru_cache(maxsize=None)
@@ -132,6 +143,14 @@ def main():
     print(f"{count} superframes from cycle {args.from_cycle}, {blocks} data blocks: {flagged} flagged, "
           f"{slips} slips of which {false_slips} false, {turned_blocks} unflagged block-polarizations a quadrant off, "
           f"{damaged_blocks} with more than a quarter of their bits wrong")
+
+    # Header checks that do not hold every difference, the longest run of them, per polarization
+    for pol, name in enumerate(("X", "Y")):
+        longest = run = 0
+        for miss in misses[pol]:
+            run = run + 1 if miss else 0
+            longest = max(longest, run)
+        print(f"{name} header checks missed in {misses[pol].mean():.1%} of the superframes, longest run {longest}")
 
 
 if __name__ == "__main__":
