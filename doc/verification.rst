@@ -602,7 +602,14 @@ beat and p is the model's bit error rate worsened to a Q-factor 0.5 dB lower, th
 link tests. We use the binomial because noise errors of one beat are independent at these rates
 and the bound must hold for every beat of the run at once. The model has no sequencer, so on a
 run with a long event (the loss-of-signal acceptance run reads 0.5) its rate says nothing about
-the link. A model rate above 1e-2 is therefore not used. Without a usable model, k is 0 when the
+the link. A model rate above 1e-2 is therefore used only where it held over the record, on a
+channel that is not clean (see below): the rate is at most 5e-2, and the rates of the earlier and
+later halves of the model's counted superframes (``late_bits`` and ``late_bit_errors`` of its
+result) differ by at most ten standard deviations of a binomial count at the whole record's rate.
+The ten rather than five allow for the bursts of a noisy channel. A model that loses the link part
+way reads about 0.5 over the rest and fails this. The 16QAM run at 17 dB with 3 dB of PDL on both
+polarizations (``tr_pol_qam16_lin0_pdl3``) is such a channel: the model locks its equalizer at
+cycle 4,024 and reads 1.77e-2 and 1.73e-2 over its two halves. Without a usable model, k is 0 when the
 AWGN bit error rate of the channel's SNR is below 1e-9, which holds for every such run of the
 suite (QPSK at 20 dB and more gives about 1e-23, 16QAM at 24 dB about 5e-13), so one wrong bit
 fails. On any other channel a run with unflagged beats fails, because no bound can be set. The
@@ -1208,13 +1215,29 @@ tr_pol_qam16_lin45_dgd50           fail   17.3 s  286 cycles and held, but EQUAL
                                                   EQUALIZE at the end, and no beat leaves. The
                                                   model's equalizer does not lock
 tr_pol_qam16_lin0_dgd25_pdl3       fail   17.5 s  432 cycles and held, then as above (model BER 4.7e-2)
-tr_pol_qam16_lin0_pdl3             fail   26.1 s  286 cycles and never lost, TRACK at 15,637, but 552
-                                                  slips follow, 83 unflagged blocks have more than a
-                                                  quarter of their bits wrong, and the frame is lost
-                                                  and found again at cycle 39,723 (REHUNT). The
-                                                  model's BER of 1.8e-2 is above the rate that the
-                                                  placement takes, so no beat can be placed
+tr_pol_qam16_lin0_pdl3             fail   26.1 s  286 cycles and never lost, TRACK at 15,637, but
+                                                  the frame is lost and found again at cycle 39,723
+                                                  (REHUNT), after four Y header checks in a row
+                                                  missed (see below). 552 slips, no unflagged block a
+                                                  quadrant off, every unflagged beat placed (bound
+                                                  8, model BER 1.8e-2), 11,986 of 774,696 placed
+                                                  bits wrong
 ================================== ====== ======= ======================================================
+
+The 3 dB PDL of ``tr_pol_qam16_lin0_pdl3`` leaves Y at a lower SNR than X after the equalizer,
+in the design and in the model alike (MON_SNR 14.8 dB over both). We read tg_cpr's input and output
+at NS = 8 from ``make top-test NS=8 SEED=1 TEST=tr_pol_qam16_lin0_pdl3 ARGS=+dump``. A
+double-precision search with the same window on tg_cpr's own input (``python3 dv/units/cpr/bps_top.py``) slips more often than the design (106 X and 490 Y
+quarter-turn slips against 117 and 438) at the same BER, so the slips come with the Y SNR and not
+from tg_cpr. tg_frm's rule replayed on both streams from cycle 16,000 (``python3
+dv/units/frm/slips_top.py RUN``, with ``--double 8`` for the search) leaves no unflagged block a
+quadrant off in either, and 88 (design) and 105 (double precision) unflagged block-polarizations
+with more than a quarter of their bits wrong, which is the noise of the channel. The replay leaves
+out tg_cpr's flag, with which the scoreboard counts 21 such blocks. The same script finds that
+Y's header check (five differences of six inner-ring symbols, all of which must hold at
+``NS = 8``) misses on 20% of the superframes and X's on 4.4%, so four misses in a row, which drop
+the lock, come about once in 800 superframes. They did so at cycle 39,712. This row was run again
+on the tree that brought the placement rule above, and the other rows of the table were not.
 
 The checks were tried on a timing loss as well. The stimulus of ``timing_loss`` (a clock step of
 -5,000 ppm at cycle 20,000) run with the ``pol_timing`` bench fails the TIMING check, the

@@ -1080,6 +1080,11 @@ def recover(out, frame, channel, folder, settle):
     erased = np.unpackbits(erased_bits[:count, ..., None], axis=-1) * kept
     bit_errors = int((np.unpackbits((diff | erased_bits[:count])[..., None], axis=-1) * kept).sum())
     bits = int(kept.sum()) * 2 * bps
+
+    # The same count over the later half of the superframes, which shows whether the rate held
+    late = count // 2
+    late_bits = int(kept[late:].sum()) * 2 * bps
+    late_errors = int((np.unpackbits((diff[late:] | erased_bits[late:count])[..., None], axis=-1) * kept[late:]).sum())
     return {
         "frame_start_symbol": int(start),
         "xy_delay": int(first_starts[1] - first_starts[0]),
@@ -1089,6 +1094,8 @@ def recover(out, frame, channel, folder, settle):
         "tx_superframe": offset,
         "bits": int(bits),
         "bit_errors": bit_errors,
+        "late_bits": late_bits,
+        "late_bit_errors": late_errors,
         "hard_bit_errors": hard_errors,
         "zero_llrs": int(erased.sum()),
         "llr_scale": llr_scale,
@@ -1366,7 +1373,7 @@ def main():
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
-        for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
+        for key in ("late_bits", "late_bit_errors", "hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
                     "header_bit_errors", "pilot_bit_errors", "pilot_errors_by_neighbours", "pilot_bits_by_neighbours",
                     "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):

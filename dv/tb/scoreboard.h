@@ -88,12 +88,15 @@ class Scoreboard {
   void place_unflagged(const std::vector<int>& modes = {}, const std::string& folder = ".") {
     modes_ = modes;
     auto model = read_model((folder + "/model.txt").c_str());
+    auto late = read_model((folder + "/model.txt").c_str(), "late_");
+    double snr_db = channel_snr_db((folder + "/channel.json").c_str());
     rate_known = true;
-    if (model.first > 0 && model.second <= kSettledRate * model.first) {
+    if (model.first > 0 && (model.second <= kSettledRate * model.first ||
+                            (awgn_rate(snr_db) > kCleanRate && steady(model, late)))) {
       model_rate = margin_rate(model.second, model.first);
     } else {
       model_rate = 0;
-      rate_known = awgn_rate(channel_snr_db((folder + "/channel.json").c_str())) <= kCleanRate;
+      rate_known = awgn_rate(snr_db) <= kCleanRate;
       if (!rate_known) fprintf(stderr, "scoreboard: no error rate for the per-beat bound (no settled model, no clean channel)\n");
     }
 
@@ -224,9 +227,11 @@ class Scoreboard {
   static constexpr uint64_t kAnchorBits = 128;
   static constexpr double kPlacementTail = 1e-4;
 
-  // A model reading worse than this has not followed the channel (it has no sequencer), and a
-  // channel whose AWGN bit error rate is below the other one leaves no error in a run
+  // A model reading worse than the first rate has not followed the channel (it has no sequencer)
+  // unless its rate held over the record on a noisy channel, and then only up to the second rate.
+  // A channel whose AWGN bit error rate is below the third leaves no error in a run.
   static constexpr double kSettledRate = 1e-2;
+  static constexpr double kSteadyRate = 5e-2;
   static constexpr double kCleanRate = 1e-9;
   bool rate_known = true;
   uint64_t unflagged = 0;
@@ -515,18 +520,33 @@ class Scoreboard {
 
   uint64_t beat_bits(int superframe) const { return static_cast<uint64_t>(nsym_ - 1) * 2 * bits_of(superframe); }
 
-  static std::pair<double, double> read_model(const char* path) {
+  // Counted bits and bit errors of the model, over its record or with a prefix over its later half
+  static std::pair<double, double> read_model(const char* path, const std::string& prefix = "") {
     double bits = 0, errors = 0;
     FILE* file = fopen(path, "r");
     if (!file) return {0, 0};
     char key[64];
     double value;
     while (fscanf(file, "%63s %lf", key, &value) == 2) {
-      if (std::string(key) == "bits") bits = value;
-      if (std::string(key) == "bit_errors") errors = value;
+      if (std::string(key) == prefix + "bits") bits = value;
+      if (std::string(key) == prefix + "bit_errors") errors = value;
     }
     fclose(file);
     return {bits, errors};
+  }
+
+  // The model's rate held over its record: at most kSteadyRate, and the earlier and later halves
+  // within five standard deviations of a binomial count at the whole record's rate, doubled
+  // because the errors of a noisy channel come in bursts. A model that lost the link part way
+  // reads about 0.5 over the rest and fails this.
+  static bool steady(const std::pair<double, double>& whole, const std::pair<double, double>& late) {
+    double early_bits = whole.first - late.first;
+    double early_errors = whole.second - late.second;
+    if (late.first <= 0 || early_bits <= 0 || early_errors < 0) return false;
+    double rate = whole.second / whole.first;
+    if (rate > kSteadyRate) return false;
+    double spread = std::sqrt(rate * (1 - rate) * (1 / early_bits + 1 / late.first));
+    return std::fabs(early_errors / early_bits - late.second / late.first) <= 2 * 5 * spread;
   }
 
   static double channel_snr_db(const char* path) {
