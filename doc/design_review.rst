@@ -450,12 +450,15 @@ loss moves Y alone and stays tg_srcmon's). About 6e-4 of the jumps still
        ``2 1 1 1`` around the block passed the rule of R28, so the block left unflagged with all
        three Y symbols wrong.
      - high
-     - A data block is clean only when the pilot before it, its own, the closing one and the one
-       after that agree, so every data block within one pilot of a quadrant change is flagged.
+     - A data block is clean only when the pilot before it, its own, the closing one and the two
+       after that agree, so every data block within one pilot after a quadrant change or two
+       pilots before it is flagged (at NS = 8 a fast phase ramp turned the data of a block while
+       the next two pilots still showed the old quadrant, in ``tr_pol_qam16_lin22_dgd25``).
        A phase excursion that never moves a pilot out of its quadrant stays invisible to tg_frm,
        so tg_cpr also flags every vector next to a window whose blind phase search finds no
        clear phase (``qam16_state_40`` and ``qam16_drawn_m4600`` had each let one such beat out).
-     - tg_frm testbench ``smear_late`` and ``smear_early``; tg_cpr testbench ``excursion``;
+     - tg_frm testbench ``smear_late``, ``smear_early`` and ``smear_ahead``; tg_cpr testbench
+       ``excursion``;
        top-level tests ``freq_qam16_m5000``, ``slip_*``, ``qam16_state_40`` and
        ``qam16_drawn_m4600``
    * - R32

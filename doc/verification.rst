@@ -345,8 +345,8 @@ the design was corrected. The tg_tr model follows the determinant detector of th
 and the tg_seq model has no detector hypothesis.
 
 The models of tg_frm, tg_foe and the register file follow the latest unit documents: tg_frm holds
-a block four steps and passes it unflagged only when three known symbols in a row agree on its
-quadrant, the four after it change at most once and its alignment check trusts the frame, its
+a block four steps and passes it unflagged only when the known symbol before it, its own and the
+three after it agree on its quadrant and its alignment check trusts the frame, its
 hunt checks the pilot before the header, its hunt table takes the best-scoring alignment of a vector and decides
 ``3 + log2(4 NSYM)`` steps after the vector, tg_foe's magnitude average takes only measured vectors and ``disagree`` needs
 ``fine_lock``, and ``CD_INJECT`` inverts the stored parity of the next accepted coefficient
@@ -800,14 +800,14 @@ entered after the event up to the next TRACK.
 ===================== ========================================= ===========================================
 Test                  Event                                     Checked
 ===================== ========================================= ===========================================
-slip_data             quarter turn on X inside data block 21    no state change, exactly three suspect beats
-                                                                (blocks 20 to 22), one slip counted, ``SLIP``
+slip_data             quarter turn on X inside data block 21    no state change, exactly four suspect beats
+                                                                (blocks 19 to 22), one slip counted, ``SLIP``
                                                                 set, no frame loss, every bit
-slip_last_block       quarter turn on Y inside block 63         as above, the suspect beats are blocks 62 and
+slip_last_block       quarter turn on Y inside block 63         as above, the suspect beats are blocks 61 to
                                                                 63, the tlast beat last
-slip_header           quarter turn on X at header lane NSYM/2   no state change, exactly two suspect beats
-                                                                (block 63 before the header and block 1
-                                                                after it) and no slip, every bit
+slip_header           quarter turn on X at header lane NSYM/2   no state change, exactly three suspect beats
+                                                                (blocks 62 and 63 before the header and block
+                                                                1 after it) and no slip, every bit
 frame_loss            header and pilots random for 6            path REHUNT TRACK within 4,096 cycles,
                       superframes                               ``MIMO_LOCK`` never low, one centroid value
                                                                 in REHUNT, ``FRAME_LOSS`` and

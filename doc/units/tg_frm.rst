@@ -262,9 +262,12 @@ pilots at 17 dB SNR, and two neighboring pilots that agree on a wrong quadrant w
 data by a quarter without a flag. Nor does a pilot show where a slip of tg_cpr falls among the
 symbols. tg_cpr's window reaches up to 15 symbols to either side, so its own slip can take
 several symbols, and a pilot in the middle of it can already show the new quadrant while the data
-beside it are still turning, or the reverse. So a data block leaves unflagged only when four
-pilots in a row agree on its quadrant: the one before it, its own, the one that closes it and the
-one after that. Every data block within one pilot of a quadrant change is flagged.
+beside it are still turning, or the reverse. At ``NS = 8`` the window spans two blocks to either
+side, and a fast phase ramp at tg_cpr's input can turn the data of a block while the next two
+pilots still show the old quadrant. So a data block leaves unflagged only when five pilots in a
+row agree on its quadrant: the one before it, its own, the one that closes it and the two after
+that. Every data block within one pilot after a quadrant change, or two pilots before it, is
+flagged.
 
 Nor is a pilot evidence that the frame is still aligned. When the sent stream jumps by a number
 of symbols that is not a multiple of the superframe (a protection switch, or a clock step that
@@ -272,9 +275,8 @@ slips symbols), lane 0 of every later block holds a data symbol or the wrong pil
 offset is random. Four random offsets agree often enough (one block in 64) that the rule
 above would let such blocks through. A block whose own pilot still precedes the jump is the
 hardest case, because its offset is right and only the pilots after it are random. So each block
-also waits for the offsets of the four blocks after it, which must change at most once (a slip
-changes them once), and the pairs of neighboring offsets over the last eight blocks must mostly
-agree.
+also waits for the offsets of the four blocks after it, of which the first three must agree with
+its own, and the pairs of neighboring offsets over the last eight blocks must mostly agree.
 
 The known lane-0 symbols of all blocks form one sequence per polarization, the header's symbol 0
 included, so the first data block looks back at the header and the last ones look ahead through
@@ -287,9 +289,8 @@ is that of this superframe's header symbol 0. Per polarization
 
 .. code-block:: text
 
-   n     = (c != d) + (d != e) + (e != f)
-   clean = (a == b) && (b == c) && (c == d) && n <= 1
-   moved = n > 0
+   clean = (a == b) && (b == c) && (c == d) && (d == e)
+   moved = (c != d) || (d != e) || (e != f)
    slip  = (a == b) && (b != c) && (c == d)
 
 The block leaves rotated by ``b``. It is flagged (``out_suspect``) when either polarization is not
@@ -324,30 +325,31 @@ These are the usual cases, with the offsets ``u`` of one polarization around blo
 =================================== ================================== =============================
 Event                               Offsets from ``u_(k-1)``           Outcome
 =================================== ================================== =============================
-quarter-turn step inside block k    ``0 0 1 1 1``                      blocks k-1 to k+1 flagged,
+quarter-turn step inside block k    ``0 0 1 1 1``                      blocks k-2 to k+1 flagged,
                                                                        one slip, block k+2 clean
                                                                        and rotated by 1
 pilot k wrong                       ``0 1 0 0 0``                      blocks k-3 to k+1 flagged,
                                                                        no slip
-pilots k and k+1 wrong alike        ``0 1 1 0 0``                      blocks k-2 to k+2 flagged,
+pilots k and k+1 wrong alike        ``0 1 1 0 0``                      blocks k-3 to k+2 flagged,
                                                                        two slips
-step inside a header                header ``0``, pilot 1 ``1``        block 63 before the header
-                                                                       and block 1 flagged, no slip
-step inside block 63                ``u_63 = 0``, ``u_64 = 1``, ``1``  blocks 62 and 63 flagged,
+step inside a header                header ``0``, pilot 1 ``1``        blocks 62 and 63 before the
+                                                                       header and block 1 flagged,
+                                                                       no slip
+step inside block 63                ``u_63 = 0``, ``u_64 = 1``, ``1``  blocks 61 to 63 flagged,
                                                                        one slip
 stream jump inside block k          ``0 0`` then random                block k and every later block
                                                                        flagged, frame lost
 =================================== ================================== =============================
 
 A quarter-turn step is thus corrected two blocks on, within 128 symbols at ``NS = 128``, and
-only the block that holds it and its two neighbors are flagged. The last data block of a superframe is closed by
+only the block that holds it, the block after it and the two blocks before it are flagged. The last data block of a superframe is closed by
 the next header's symbol 0, which is a known QPSK symbol.
 
 After a jump, block ``k`` and the blocks that leave before the lock falls are flagged unless the
 random offsets happen to pass every test. For block ``k`` with its own pilot before the jump,
-each polarization passes when ``c = d = b`` and ``d`` to ``f`` change at most once (7 of the 256
-random patterns), and both pass without both having moved with probability
-``(7^2 - 6^2) / 4^8 = 2.0e-4``. The later blocks add about as much again, so about 4e-4 of the
+each polarization passes when ``c = d = e = b`` (4 of the 256 random patterns, 3 of them with
+``f`` moved), and both pass without both having moved with probability
+``(4^2 - 3^2) / 4^8 = 1.1e-4``. The later blocks add about as much again, so about 2e-4 of the
 jumps leave one unflagged block with wrong data. The figure holds at every ``NS``, and also for a
 jump by a multiple of ``NSYM``, whose lane 0 holds the pilots of other blocks.
 
@@ -371,7 +373,7 @@ flagged blocks from lone wrong pilots       ``10 e`` per block      7.7e-3
 false slips (two wrong pilots in a row)     ``4 e^2`` per block     2.4e-6, or 3.0e-4 per
                                                                     superframe for both
                                                                     polarizations
-unflagged block a quadrant off              ``2 e^4`` per block     7.0e-13, or 8.9e-11
+unflagged block a quadrant off              ``2 e^5`` per block     5.4e-16, or 6.8e-14
                                                                     per superframe for both
                                                                     polarizations
 blocks flagged by the alignment check       ``36 (2 e)^2`` per      8.5e-5
@@ -393,7 +395,7 @@ pilots are four symbols apart, so one phase excursion of tg_cpr can turn two of 
 design runs about 0.6 dB below the reference chain in these channels. We replayed the rule on
 tg_cpr's output of the five 17 dB 16QAM channels at 0, ±2.5 and ±5 GHz (``make top-test NS=8
 SEED=1 TEST=freq_qam16_<offset> ARGS=+dump``, then ``python3 dv/units/frm/slips_top.py`` on the
-run folder, from cycle 16,000). The replay applies the four-pilot part of the rule, and the rest
+run folder, from cycle 16,000). The replay applies the five-pilot part of the rule, and the rest
 of the rule only adds flags. It counts a slip as false when the majority quadrant of the
 five known symbols on either side of it is the same, and it decides the data symbols on the
 levels of the framing specification. The design's own slip counter (``CNT_SLIP``, from one
@@ -563,6 +565,8 @@ smear_late            a quarter turn of X whose pilot turns ahead of the data af
                       after the pilot is flagged
 smear_early           a quarter turn of Y whose data turn ahead of the pilot: the block before the
                       pilot is flagged
+smear_ahead           a quarter turn of Y whose data turn two and a half blocks ahead of the first
+                      pilot that shows it: the three blocks before that pilot are flagged
 ===================== ===========================================================================
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on

@@ -262,9 +262,9 @@ FrmOutput FrmModel::step(const FrmInput& in) {
     out.header = held.block == 0;
     out.last = held.block == kBlocks - 1;
 
-    // A data block is clean when the offsets a to d, from the block before it to the second one
-    // after it, agree, the offsets after it change at most once, not both polarizations change,
-    // and the alignment check trusts the frame. A slip needs the old quadrant on two known symbols
+    // A data block is clean when the offsets a to e, from the block before it to the third one
+    // after it, agree, not both polarizations change in c to f, and the alignment check trusts
+    // the frame. A slip needs the old quadrant on two known symbols
     // and the new one on the next two.
     bool clean = trusted;
     bool slip = false;
@@ -274,7 +274,7 @@ FrmOutput FrmModel::step(const FrmInput& in) {
       int a = before_u_[p], b = held.u[p], c = pipe_[3].u[p], d = pipe_[2].u[p], e = pipe_[1].u[p],
           f = pipe_[0].u[p];
       int changes = (c != d) + (d != e) + (e != f);
-      clean = clean && a == b && b == c && c == d && changes <= 1;
+      clean = clean && a == b && b == c && c == d && d == e;
       moved_both = moved_both && changes > 0;
       slip = slip || (a == b && b != c && c == d);
       if (a == c) pilot_turns[p] = (a - b) & 3;

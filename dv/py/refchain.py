@@ -1023,14 +1023,14 @@ def recover(out, frame, channel, folder, settle):
             break
 
         # tg_frm's rule for data block j (1 to 63) with a to f the offsets u_(j-1) to u_(j+4): a to
-        # d agree, c to f change at most once, not both polarizations change in c to f, and at
-        # least 6 of the 8 pairs of neighbors from u_(j-4) to u_(j+4) agree
+        # e agree, not both polarizations change in c to f, and at least 6 of the 8 pairs of
+        # neighbors from u_(j-4) to u_(j+4) agree
         moved = np.ones(framing.BLOCKS - 1, dtype=bool)
         for pol in range(2):
             u = ahead[pol]
             a, b, c, d, e, f = (u[k:k + framing.BLOCKS - 1] for k in range(6))
             changes = (c != d).astype(int) + (d != e) + (e != f)
-            flagged[index] |= ~((a == b) & (b == c) & (c == d) & (changes <= 1))
+            flagged[index] |= ~((a == b) & (b == c) & (c == d) & (d == e))
             moved &= changes > 0
             earlier = history[pol] if history[pol] is not None else np.full(4, -1)
             chain = np.concatenate([earlier, u])

@@ -540,7 +540,8 @@ inline void start(Link& link, uint64_t lock_limit, const std::function<void()>& 
 inline uint64_t end_of(const Bench& bench) { return bench.stim.cycles - 512; }
 
 // Quarter-turn step on one polarization: corrected in place, only the beats of the data blocks
-// within one pilot of the step flagged (the block that holds it and its two neighbors)
+// within one pilot after the step or two pilots before it flagged (the block that holds it, the
+// block after it and the two blocks before it)
 inline void test_slip(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   Link link(bench, verdict);
   Placement place;
@@ -558,14 +559,14 @@ inline void test_slip(Bench& bench, Verdict& verdict, uint64_t lock_limit) {
   for (const BeatRecord* beat : flagged)
     printf("slip: suspect beat at cycle %lu, block %d\n", static_cast<unsigned long>(beat->cycle), beat->index + 1);
   std::vector<int> expected;
-  for (int neighbor = block - 1; neighbor <= block + 1; neighbor++) {
+  for (int neighbor = block - 2; neighbor <= block + 1; neighbor++) {
     int data_block = (neighbor + kDataBlocks + 1) % (kDataBlocks + 1);
     if (data_block != 0) expected.push_back(data_block);
   }
   bool as_expected = flagged.size() == expected.size();
   for (size_t index = 0; as_expected && index < flagged.size(); index++)
     as_expected = flagged[index]->index + 1 == expected[index];
-  verdict.check(as_expected, "exactly the beats of the data blocks next to the step and holding it flagged");
+  verdict.check(as_expected, "exactly the beats of the data blocks around the step and holding it flagged");
   verdict.check(!flagged.empty() && flagged[0]->cycle < event + 1024, "the flagged beats follow the step");
   if (block == 0) {
     verdict.check(link.slips == 0 && !(link.sticky & TG_STICKY_SLIP), "a step inside the header counts no slip");

@@ -3,7 +3,7 @@
 // Quadrant correction on aligned blocks. Each block is held for four steps, so the known lane-0
 // symbols of the block before it, its own and the four after it are all at hand. A data block
 // leaves rotated by its own offset and is clean only when the offsets from the block before it
-// to the second one after it agree and the offsets after it change at most once. The pairs of
+// to the third one after it agree. The pairs of
 // neighboring offsets over the last eight blocks show whether the frame is still aligned, and
 // most of them differing in both polarizations drops the lock.
 module tg_frm_pilot #(
@@ -143,19 +143,15 @@ module tg_frm_pilot #(
   wire [1:0] e_y = stage_turns_y_reg[0];
   wire [1:0] f_y = al_turns_y;
 
-  // Changes among the four offsets after the block
-  wire [2:0] ahead_x = {c_x != d_x, d_x != e_x, e_x != f_x};
-  wire [2:0] ahead_y = {c_y != d_y, d_y != e_y, e_y != f_y};
-  wire calm_x = (ahead_x & (ahead_x - 3'd1)) == 3'd0;
-  wire calm_y = (ahead_y & (ahead_y - 3'd1)) == 3'd0;
-  wire moved_x = ahead_x != 3'd0;
-  wire moved_y = ahead_y != 3'd0;
+  // changes among the four offsets after the block
+  wire moved_x = (c_x != d_x) || (d_x != e_x) || (e_x != f_x);
+  wire moved_y = (c_y != d_y) || (d_y != e_y) || (e_y != f_y);
 
   // Quadrant evidence of the leaving block, per polarization. The phase estimator can spread a
-  // slip over several symbols, so a pilot next to a quadrant change may have turned before or
-  // after the data beside it, and no block within one pilot of a change is trusted.
-  wire clean_x = (a_x == b_x) && (b_x == c_x) && (c_x == d_x) && calm_x;
-  wire clean_y = (a_y == b_y) && (b_y == c_y) && (c_y == d_y) && calm_y;
+  // slip over its whole window, and at small NS the data can turn two blocks ahead of the first
+  // pilot that shows it, so a block is trusted only with no change up to the third pilot after it.
+  wire clean_x = (a_x == b_x) && (b_x == c_x) && (c_x == d_x) && (d_x == e_x);
+  wire clean_y = (a_y == b_y) && (b_y == c_y) && (c_y == d_y) && (d_y == e_y);
   wire change_x = (a_x == b_x) && (b_x != c_x) && (c_x == d_x);
   wire change_y = (a_y == b_y) && (b_y != c_y) && (c_y == d_y);
 

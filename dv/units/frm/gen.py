@@ -301,7 +301,7 @@ class Model:
                     self.agree[p] = []
                     self.differ[p] = []
             changes = [(c[p] != d[p]) + (d[p] != e[p]) + (e[p] != f[p]) for p in (0, 1)]
-            clean = all(a[p] == b[p] == c[p] == d[p] and changes[p] <= 1 for p in (0, 1))
+            clean = all(a[p] == b[p] == c[p] == d[p] == e[p] for p in (0, 1))
             clean = clean and trusted and not (changes[0] and changes[1])
             change = any(a[p] == b[p] and b[p] != c[p] and c[p] == d[p] for p in (0, 1))
             flag = (not header) and not clean
@@ -588,6 +588,10 @@ def main():
                                      smears=[(0, 6 * sf + 3 + 20 * nsym, 0, nsym // 2)])))
     cases.append(('smear_early', dict(prefix=3, superframes=9,
                                       smears=[(1, 6 * sf + 3 + 31 * nsym, nsym + nsym // 2, 0)])))
+    # Data that turn two and a half blocks ahead of the first pilot that shows it, as a fast
+    # phase ramp through the estimator's window does at NS = 8
+    cases.append(('smear_ahead', dict(prefix=3, superframes=9,
+                                      smears=[(1, 6 * sf + 3 + 40 * nsym, 2 * nsym + nsym // 2, 0)])))
     os.makedirs(args.out, exist_ok=True)
     names = []
     for name, opt in cases:

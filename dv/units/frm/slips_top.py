@@ -113,13 +113,13 @@ def main():
             clean = True
             slip_pols = []
             for pol in (0, 1):
-                a, b, c, d = offsets[pol][n - 1:n + 3]
+                a, b, c, d, e = offsets[pol][n - 1:n + 4]
                 if args.pairs:
                     clean = clean and b == c
                     if b != c:
                         slip_pols.append(pol)
                     continue
-                clean = clean and a == b == c == d
+                clean = clean and a == b == c == d == e
                 if a == b and b != c and c == d:
                     slip_pols.append(pol)
             blocks += 1

@@ -346,8 +346,9 @@ regression reads, each with its reason. The main causes behind them are these.
   pass all three rows, but with them the escalation row loses its timing lock on the rank-one
   channel it makes (see tg_tr above), so that change is held back. With 6 dB of PDL at 45 degrees tg_mimo's
   metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
-- tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
-  blind phase search can take several symbols and straddle a pilot (design review R31). tg_cpr
+- tg_frm flags every data block within one pilot after a quadrant change or two pilots before
+  it, because a slip of the blind phase search can take several symbols and straddle a pilot, and
+  at NS = 8 its window spans two blocks (design review R31). tg_cpr
   also flags every vector next to a window whose blind phase search finds no clear phase, because
   the estimate of such a window can be up to 45 degrees off while every pilot stays in its
   quadrant. In `top_qam16_state_40` and `top_qam16_drawn_m4600` such a window let one beat out
