@@ -1031,14 +1031,14 @@ def recover(out, frame, channel, folder, settle):
             break
 
         # tg_frm's rule for data block j (1 to 63) with a to f the offsets u_(j-1) to u_(j+4): a to
-        # d agree, c to f change at most once, not both polarizations change in c to f, and at
-        # least 6 of the 8 pairs of neighbors from u_(j-4) to u_(j+4) agree
+        # e agree, not both polarizations change in c to f, and at least 6 of the 8 pairs of
+        # neighbors from u_(j-4) to u_(j+4) agree
         moved = np.ones(framing.BLOCKS - 1, dtype=bool)
         for pol in range(2):
             u = ahead[pol]
             a, b, c, d, e, f = (u[k:k + framing.BLOCKS - 1] for k in range(6))
             changes = (c != d).astype(int) + (d != e) + (e != f)
-            flagged[index] |= ~((a == b) & (b == c) & (c == d) & (changes <= 1))
+            flagged[index] |= ~((a == b) & (b == c) & (c == d) & (d == e))
             moved &= changes > 0
             earlier = history[pol] if history[pol] is not None else np.full(4, -1)
             chain = np.concatenate([earlier, u])
@@ -1088,6 +1088,11 @@ def recover(out, frame, channel, folder, settle):
     erased = np.unpackbits(erased_bits[:count, ..., None], axis=-1) * kept
     bit_errors = int((np.unpackbits((diff | erased_bits[:count])[..., None], axis=-1) * kept).sum())
     bits = int(kept.sum()) * 2 * bps
+
+    # The same count over the later half of the superframes, which shows whether the rate held
+    late = count // 2
+    late_bits = int(kept[late:].sum()) * 2 * bps
+    late_errors = int((np.unpackbits((diff[late:] | erased_bits[late:count])[..., None], axis=-1) * kept[late:]).sum())
     return {
         "frame_start_symbol": int(start),
         "xy_delay": int(first_starts[1] - first_starts[0]),
@@ -1097,6 +1102,8 @@ def recover(out, frame, channel, folder, settle):
         "tx_superframe": offset,
         "bits": int(bits),
         "bit_errors": bit_errors,
+        "late_bits": late_bits,
+        "late_bit_errors": late_errors,
         "hard_bit_errors": hard_errors,
         "zero_llrs": int(erased.sum()),
         "llr_scale": llr_scale,
@@ -1374,7 +1381,7 @@ def main():
         json.dump(result, handle, indent=2)
     with open(os.path.join(args.folder, "model.txt"), "w") as handle:
         handle.write(f"bits {result['bits']}\nbit_errors {result['bit_errors']}\nq_ber_db {result['q_ber_db']:.3f}\n")
-        for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
+        for key in ("late_bits", "late_bit_errors", "hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
                     "header_bit_errors", "pilot_bit_errors", "pilot_errors_by_neighbours", "pilot_bits_by_neighbours",
                     "header_q_db", "pilot_q_db",
                     "suspect_blocks", "superframes", "swap", "conj"):
