@@ -325,9 +325,9 @@ mcheck-foe_prerotator  words across the whole range and at its limits, bubbles, 
                        suspect vectors, full-scale inputs, restarts and a reset in
                        traffic
 mcheck-cpr             QPSK with windows of 0 or 3, 10 and 15, bubbles, restart,    pass
-                       16QAM blind phase search with ``W = 12``, 16QAM with ``W = 8``
-                       and Y turned by 45 degrees over 8 symbols every 97 vectors,
-                       noise only
+                       16QAM blind phase search with ``W = 12``, 16QAM with
+                       ``W = 8`` and Y turned by 45 degrees over 8 symbols every 97
+                       vectors, noise only
 mcheck-frm             straight, swap and conjugation, late polarizations, slips,   pass
                        echoed headers, loss and relock, noise, known symbols
                        turned by a quarter alone and two in a row, and a hunt
@@ -2417,74 +2417,63 @@ lane-phase lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,62
 signal returns) and ``slips_01`` (20 of 20 steps corrected) passed with the bit-true model giving
 the same beats, and ``q_qam16_m2500`` left block 43 of Y unflagged a quadrant off at cycle 16,210.
 
-On the present RTL ``q_qam16_m2500`` and ``q_qam16_p2500`` were run again (``make NS=128
-build/accept/ns128/<run>.result``). Both reach TRACK, and every unflagged beat carries its sent
-block: the scoreboard finds no unflagged block a quadrant off, and none with more than a quarter of
-the bits of a polarization wrong. The design's beats match the bit-true model in every symbol.
-Both runs still fail. The double-precision model does not lock within the 70,000-cycle record, so
-it counts no bits and the Q-factor cannot be judged. Without the model's error rate the
-testbench's per-beat bound is zero, so its placement check fails on noise alone, and a wrong
-block is then caught only by the scoreboard's quadrant and quarter-of-the-bits rules. The
-accuracy bench does not read the monitors, so the same stimulus was also run with the link test
-(``+test=link_operating`` in a copy of the run folder). It reads them once every 1,024 cycles
-from one superframe after the first beat, and clears the counters there.
+On the RTL of commit ba3b524 ``q_qam16_m2500`` and ``q_qam16_p2500`` pass (``make NS=128
+build/accept/ns128/<run>.result``). Both reach TRACK in their first cold attempt with no timeout,
+the Q-factor is 0.03 dB below the double-precision model's, every unflagged beat carries its sent
+block and the design's beats match the bit-true model in every symbol.
 
-============= ================== ============= ============= ======== ======= ======== ====================
-Run           TRACK after ENABLE Unflagged BER Flagged beats MON_SNR  MON_Q   CNT_SLIP Bit-true differences
-============= ================== ============= ============= ======== ======= ======== ====================
-q_qam16_m2500 13,129 cycles      3.89e-3       4.6%          16.26 dB 8.98 dB 90       0 of 6,720,084
-q_qam16_p2500 34,013 cycles      3.83e-3       4.8%          16.26 dB 8.98 dB 54       0 of 4,131,792
-============= ================== ============= ============= ======== ======= ======== ====================
+============= ========== ============== ============== ============= ============== ====================
+Run           TRACK      Unflagged BER  Model BER      Figure        Unflagged      Bit-true differences
+              after                                                  blocks
+              ENABLE
+============= ========== ============== ============== ============= ============== ====================
+q_qam16_m2500 10,053     2.13e-3        2.07e-3        -0.03 dB      49,888 of      0 of 7,100,856
+              cycles     (Q 9.12 dB)    (Q 9.15 dB)                  51,156
+                                                                     (49,766
+                                                                     needed)
+q_qam16_p2500 10,245     2.11e-3        2.05e-3        -0.03 dB      49,841 of      0 of 7,077,294
+              cycles     (Q 9.13 dB)    (Q 9.16 dB)                  51,156
+                                                                     (49,779
+                                                                     needed)
+============= ========== ============== ============== ============= ============== ====================
 
-The slip counts cover 836 and 515 superframes, about one slip in ten superframes. The BER counts
-a zero LLR as an error, as the figure does. About 55% of the errors are zero LLRs, so the
-hard-decision BER is 1.8e-3 and 1.7e-3. In ``q_qam16_p2500`` the first cold attempt went from
-SOURCE to COLD at cycle 12,435, and the second timed out in TIMING after 16,384 cycles, so TRACK
-came only in the third. The testbench build took 33 minutes and 6.93 GB. The other 71 runs have
-not been made on the present RTL.
+The design flags 2.5% and 2.6% of its beats and leaves no unflagged block a quadrant off and none
+with more than a quarter of a polarization's bits wrong. The model locks its equalizer near
+cycles 1,121 and 610, flags 502 and 499 of its blocks and reads ``MON_SNR`` 16.80 dB and
+``MON_Q`` 9.57 dB on both. The generator took 61 s and 3.9 GB and the model 90 s and 3.4 GB per
+run. The testbench ran at 141 and 136 cycles per second beside other jobs, and the bit-true step
+took 35 to 45 s. The accuracy bench does not read the monitors. The other 8 accuracy runs and the
+other 67 acceptance runs have not been made on this RTL, so ``make accept-q`` and ``make accept``
+have no verdict.
 
-The double-precision model with the mended timing loop gives Q 8.74 dB on ``q_qam16_m2500`` and
-8.73 dB on ``q_qam16_p2500`` (BER 3.13e-3 on both, ``MON_SNR`` 16.41 dB, 4.0% and 4.1% of the
-blocks flagged, ``make NS=128 build/accept/ns128/<run>/prepared``, with 3.9 GB for the generator
-and 3.4 GB for the model). The runs above were judged against the model before that mend, and
-have not been judged again.
+On earlier RTL, before this tree's unit changes, both runs reached TRACK (13,129 and 34,013
+cycles after ENABLE, the second in its third cold attempt) with BER 3.89e-3 and 3.83e-3,
+``MON_SNR`` 16.26 dB and 54 to 90 slips, and were judged against the model before its timing loop
+was mended, which locked in neither record.
 
-The double-precision model was run alone at NS = 128 on the two static rotations of
-``qam16_rot_003`` and ``qam16_rot_022`` (DP-16QAM at 17 dB, +2.22 GHz, 500 kHz per laser, 10,000
-ps/nm with the matched filter in the coefficients, a real rotation of 0.03 and 0.22 rad), on
-records of 30,000 cycles with seed 1 (``python3 dv/py/channel.py --case
-dv/tests/cases/qam16_rot_<angle>.json --ns 128 --seed 1 --cycles 30000``, then ``python3
-dv/py/refchain.py`` on the folder). The full 70,000-cycle records were not run. A lossless
-rotation costs the model 0.14 to 0.18 dB, and its equalizer converges later at 0.22 rad.
-
-========== ============ ============ ============ ====== ======= ============== =========
-Rotation   Q (from BER) ``MON_SNR``  ``MON_Q``    BER    Flagged Equalizer lock Bits counted
-========== ============ ============ ============ ====== ======= ============== ================
-0.03 rad   9.09 dB      16.75 dB     9.50 dB      2.2e-3 2.8%    cycle 677      10,745,784
-0.22 rad   8.92 dB      16.61 dB     9.35 dB      2.6e-3 2.9%    cycle 9,342    9,892,512
-========== ============ ============ ============ ====== ======= ============== ================
-=======
 Two link cases at NS = 128 test whether a static rotation costs Q-factor in DP-16QAM. They differ
 only in the angle of a real rotation, 0.03 and 0.22 rad (``qam16_rot_003`` and
 ``qam16_rot_022``, 17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, seed 1), so their sampling
-phase, noise and payload are the same. They were run by the steps of ``make top-test NS=128
-SEED=1 TEST=<case>``. They ran on the RTL before this tree's unit changes and were judged against the model before
-its timing-loop mend, which did not lock within the record on these channels either, so every
-check against it failed and the placement bound was zero, as above.
+phase, noise and payload are the same. Both pass on the RTL of commit ba3b524 (``make top-test
+NS=128 SEED=1 TEST=<case>``, its channel and model steps run on the run folder while the
+testbench was built, then the testbench step).
 
-============== =========== ============= ============= ======== ======= ======== ==============
-Case           First beat  Unflagged BER Flagged beats MON_SNR  MON_Q   CNT_SLIP Quadrant off
-============== =========== ============= ============= ======== ======= ======== ==============
-qam16_rot_003  12,005      2.19e-3       2.8%          16.75 dB 9.50 dB 13       0
-qam16_rot_022  12,646      2.90e-3       3.3%          16.55 dB 9.29 dB 39       0
-============== =========== ============= ============= ======== ======= ======== ==============
+============== ========== ============== ============== ======= ======== ======= ======== =========
+Case           First beat Unflagged BER  Model BER      Flagged MON_SNR  MON_Q   CNT_SLIP Quadrant
+                          (Q)            (Q)            beats                             off
+============== ========== ============== ============== ======= ======== ======= ======== =========
+qam16_rot_003  12,005     2.11e-3        2.04e-3        2.7%    16.79 dB 9.55 dB 9        0
+                          (9.13 dB)      (9.16 dB)
+qam16_rot_022  12,069     2.12e-3        2.04e-3        2.8%    16.78 dB 9.54 dB 16       0
+                          (9.13 dB)      (9.16 dB)
+============== ========== ============== ============== ======= ======== ======= ======== =========
 
-The larger rotation reads 0.21 dB lower on MON_Q and slips three times as often (39 against 13
-in 868 and 884 superframes). Neither leaves an unflagged block a quadrant off or with more than
-a quarter of a polarization's bits wrong. The 2 dB gap seen on short runs of the same channels
-was not seen over these 70,000 cycles. Against the mended model's readings above (``MON_Q``
-9.50 and 9.35 dB on 30,000 cycles) the design is within 0.06 dB, but the runs have not been
-judged again by the testbench against it.
+The model reads ``MON_SNR`` 16.81 dB and ``MON_Q`` 9.58 dB on both channels and locks its
+equalizer near cycles 592 and 628. The testbench allows 94,635 and 94,513 errors in the unflagged
+bits and counts 59,032 and 59,065, and it places every unflagged beat against its sent block. The
+slip counts cover 884 superframes each. The larger rotation now costs 0.01 dB on ``MON_Q``, where
+the RTL before this tree's unit changes read 0.21 dB less at 0.22 rad and slipped 39 times
+against 13. The testbench ran at 115 and 119 cycles per second beside other jobs.
 
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not

@@ -85,18 +85,19 @@ The register map and the software view are in `doc/interface.rst` and `sw/tg_reg
 
 Each row names the NS it was measured at. The top-level tests at NS = 8 ran with seed 1, and
 none of them stands for the product size. The system targets of the requirements are specified
-at NS = 128, where the clean run passes and only two of the 77 acceptance runs have been made
-(see the known issues).
+at NS = 128, where the two DP-16QAM accuracy runs at +-2.5 GHz are the only acceptance runs of
+the 77 made on the present RTL, and both pass (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
 | clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,557; 14,478,912 payload bits with no error; 912 superframes; no suspect beat after lock, every unflagged beat placed against the sent payload. Run on the RTL with tg_mimo's CMA acquisition, before its lane-phase lock metric and this tree's timing and framing mends (the landed RTL before it gave 11,365) | `make full-top` |
 | static clean DP-QPSK channels at NS = 128 in the whole-block bit-true model alone (22 dB, unit CD coefficients, rotations up to 0.5 rad, 12 seeds of 40,000 cycles) | 12 of 12 cold starts reach TRACK 8,867 to 10,214 cycles after ENABLE and hold it with `mimo_lock` high, mean tg_mimo metric 292 to 402 in TRACK, on the same RTL as the row above | `make link-model` |
-| testbench build at NS = 128 (flat, three compilers) | 20 min wall, peak 6.9 GB, on 6 of 8 cores beside other builds (earlier RTL: 61 to 65 min at a load of 20 to 32) | `make top-build NS=128` |
+| testbench build at NS = 128 (flat, six compilers) | 53 min wall, peak 6.93 GB, on 6 of 8 cores at a load of 20 to 40 on the RTL of commit ba3b524 (earlier RTL: 20 min beside other builds, and 61 to 65 min at a load of 20 to 32) | `make top-build NS=128` |
 | simulation rate at NS = 128 | 233 cycles/s in the clean run above | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
-| acceptance targets at NS = 128 | 6 of 77 runs made, 4 on the same RTL as the clean run: the loss of signal (TRACK 2,625 cycles after the signal returns) and 20 phase steps (20 of 20 corrected) pass with the bit-true model giving the same beats; DP-16QAM at 17 dB at +-2.5 GHz reaches TRACK about 13,100 cycles after ENABLE with BER 3.5e-3 and 3.8e-3, and the double-precision model gives Q 8.74 and 8.73 dB (BER 3.13e-3, `make NS=128 build/accept/ns128/<run>/prepared`), but the design has not been run again on the present RTL, so the Q-factor is not judged, and at -2.5 GHz one Y block leaves unflagged a quadrant off (see the known issues). The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make accept` |
+| static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit ba3b524 | both pass: first beat at cycles 12,005 and 12,069, BER 2.11e-3 and 2.12e-3 (Q 9.13 dB) against 2.04e-3 (Q 9.16 dB) from the double-precision model, `MON_SNR` 16.79 and 16.78 dB and `MON_Q` 9.55 and 9.54 dB against the model's 16.81 and 9.58 dB, 9 and 16 slips in 884 superframes, 2.7% and 2.8% of the beats flagged, no unflagged block a quadrant off | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
+| acceptance targets at NS = 128 | 2 of 77 runs made on the RTL of commit ba3b524, both pass: DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. The other 75 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
 | top-level tests, NS = 8 | 123 of 132 pass; the 9 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states (their cause is in tg_ingress), the cold start at 6 dB PDL, the two held-edge runs and three DP-16QAM timing-lock cases behind DGD or PDL. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
@@ -221,30 +222,18 @@ proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out o
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- Full size: on the RTL with tg_mimo's CMA acquisition but before its lane-phase lock metric and
-  this tree's timing and framing mends, the clean 10,000 ps/nm run, the warm restart at 0.45T of
-  DGD at 45 degrees, the cold starts at 0.5T (no PDL and 0.2 dB), the bit-true cold starts on
-  twelve static channels, the loss of signal and the phase steps pass at NS = 128. On that RTL
-  the DP-16QAM accuracy run at -2.5 GHz let one Y block out unflagged a quadrant off. On the
-  RTL with the lane-phase lock and the four-pilot rule, but before this tree's unit changes, both
-  16QAM accuracy runs at +-2.5 GHz reach TRACK (13,129 and 34,013 cycles after ENABLE, the second
-  in its third cold attempt after a TIMING timeout) with no unflagged block a quadrant off,
-  `MON_SNR` 16.26 dB in both against 16.41 dB from the double-precision model, and every symbol
-  as the bit-true model gives it (`make NS=128 build/accept/ns128/<run>.result`, monitors read
-  with the link test on the same stimulus). The runs were judged against the model before its
-  timing loop was mended, so their placement check failed and no Q-factor target is judged at
-  the product size. The model's timing loop now keeps tg_tr's clamps, holdover and rotation term
-  and locks at NS = 128 (`make model-check-ns128`). On the two static rotations of
-  `qam16_rot_003` and `qam16_rot_022` (16QAM at 17 dB, +2.22 GHz, 0.03 and 0.22 rad) it reads
-  `MON_Q` 9.50 and 9.35 dB on 30,000-cycle records. The design on the RTL before this tree's unit
-  changes reads 9.50 and 9.29 dB over 70,000 cycles (39 slips against 13 at 0.22 rad), so the
-  gap of 2 dB seen early in TRACK on short runs is not a lasting one. It came from tg_mimo's
-  acquisition step, whose floor sat at exponent 12 at NS = 128, so the equalizer locked with
-  about 2% of the other source left and removed it only thousands of vectors into TRACK. The gear now runs down to exponent 8 at every NS. This was
-  checked with the whole-block bit-true model alone at NS = 128 outside the make targets (own
-  source share 1.000 from cycle 10,500 at 0.22 rad, against 0.990 to 0.995 through cycle 19,000
-  before), and the RTL has not been run at NS = 128 with it. The remaining 71 acceptance runs
-  have not been made. The testbench build at NS = 128 needs about 7 GB and took 33 minutes.
+- Full size: on the RTL of commit ba3b524 the two DP-16QAM accuracy runs at +-2.5 GHz
+  (`make NS=128 build/accept/ns128/<run>.result`) and the two static rotations of
+  `qam16_rot_003` and `qam16_rot_022` (`make top-test NS=128 SEED=1 TEST=<case>`) pass against
+  the double-precision model, 0.03 dB below its Q-factor, with no unflagged block a quadrant off
+  and, in the accuracy runs, every symbol as the bit-true model gives it. The rotation of 0.22 rad
+  now costs 0.01 dB on `MON_Q`, where the RTL before this tree's unit changes read 0.21 dB less
+  and slipped three times as often. The clean 10,000 ps/nm run, the warm restart at 0.45T of DGD
+  at 45 degrees, the cold starts at 0.5T (no PDL and 0.2 dB), the bit-true cold starts on twelve
+  static channels, the loss of signal and the phase steps passed on the RTL with tg_mimo's CMA
+  acquisition, before its lane-phase lock metric and this tree's timing and framing mends, and
+  have not been run again. The remaining 75 acceptance runs have not been made. The testbench
+  build at NS = 128 needs about 7 GB and took 33 to 53 minutes.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
   design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
