@@ -1698,6 +1698,9 @@ and prints the simulation rate. ``make full-top`` runs the clean DP-QPSK channel
 10,000 ps/nm of CD (case ``clean_cd``, 70,000 cycles) through the product framing. It passes on
 frame lock within 60,000 cycles, every payload bit right, ``m_axis_tlast`` on every 63rd beat and
 no suspect beat after lock, and prints the cycle of the first beat as the lock time.
+On the RTL of commit ba3b524 it passes with the first beat at cycle 11,557, 14,478,912 payload
+bits without error in 912 superframes and no suspect beat, at 75 cycles per second beside other
+jobs.
 
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``make model-check`` runs it on
 the clean channel, where its hard-decision BER must stay at or below 1e-5, and on the
