@@ -2445,7 +2445,10 @@ with more than a quarter of a polarization's bits wrong. The model locks its equ
 cycles 1,121 and 610, flags 502 and 499 of its blocks and reads ``MON_SNR`` 16.80 dB and
 ``MON_Q`` 9.57 dB on both. The generator took 61 s and 3.9 GB and the model 90 s and 3.4 GB per
 run. The testbench ran at 141 and 136 cycles per second beside other jobs, and the bit-true step
-took 35 to 45 s. The accuracy bench does not read the monitors. The other 8 accuracy runs and the
+took 35 to 45 s. The accuracy bench does not read the monitors, so the stimulus of
+``q_qam16_m2500`` was also run with the link test (``+test=link_operating`` in a folder linked to
+the run's inputs). It passes with ``MON_SNR`` 16.78 dB, ``MON_Q`` 9.54 dB and 11 slips in 884
+superframes. The other 8 accuracy runs and the
 other 67 acceptance runs have not been made on this RTL, so ``make accept-q`` and ``make accept``
 have no verdict.
 
