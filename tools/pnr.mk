@@ -9,16 +9,21 @@ UNIT_DIR = $(IMPL)/$(DESIGN)_ns$(NS)
 UNIT_NS = $(if $(shell grep -ls 'parameter NS' rtl/*/$(DESIGN).v),$(NS))
 UNIT_TOPS := $(addprefix tg_,$(UNITS))
 
+# Units built with every register kept under its source name, so that equivalence can pair them
+KEEP_REGISTER_UNITS ?= tg_cdc
+KEEP_REGISTERS = $(if $(filter $(DESIGN),$(KEEP_REGISTER_UNITS)),1,0)
+
 .PHONY: synth-unit synth-units pnr pnr-flow pnr-from-cts pnr-report eqcheck-unit
 
 # Unit synthesis at the slow corner
 synth-unit: flow-home
 	rm -rf $(UNIT_DIR)/synth
 	mkdir -p $(UNIT_DIR)/synth
-	$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
+	SYNTH_KEEP_REGISTERS=$(KEEP_REGISTERS) /usr/bin/time -f "synthesis wall %e s, peak %M KB" \
+		$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
 		syn/constraints.sdc $(RTL_F) $(SYNTH_LIBS) > $(UNIT_DIR)/synth/synth.log 2>&1 \
 		|| (tail -20 $(UNIT_DIR)/synth/synth.log; exit 1)
-	grep "FLOW-040\|FLOW-042\|FLOW-046" $(UNIT_DIR)/synth/synth.log
+	grep "FLOW-040\|FLOW-042\|FLOW-046\|^synthesis wall" $(UNIT_DIR)/synth/synth.log
 
 # Every unit in turn, going on past a unit that fails
 synth-units: flow-home
@@ -79,16 +84,19 @@ EQ_DIR ?= $(UNIT_DIR)/eqcheck
 EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
 EQ_WALL ?= 1800
 EQ_RSS ?=
-# The reset that the check applies, as name: value pairs. tg_cdc needs its two: without them no
-# relation between its registers was found in an hour, because the candidate may power up in a
-# state that the golden lacks.
-EQ_RESET ?= $(if $(filter tg_cdc,$(DESIGN)),rst_n: 0$(comma) csr_rst_n: 0)
+# The reset that the check applies, as name: value pairs, for a unit whose registers are matched
+# by search. A unit of KEEP_REGISTER_UNITS is compared register by register from power-up instead.
+# Its flip-flops hold the complement of the source register (the kit's flip-flops store the
+# inverse of D), so the paired job allows either polarity, which needs plain controls.
+EQ_RESET ?=
+EQ_CLAIM = $(if $(filter 1,$(KEEP_REGISTERS)),"registers: paired" "polarity: either" "controls: plain","mode: replace")
 EQ_RESET_CYCLES ?= 2
 empty :=
 space := $(empty) $(empty)
 comma := ,
-# Read when the job is written, because the reference and its findings may only then exist
-EQ_GOLDEN_X = $$(grep -qsE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found && echo dont_care || echo free)
+# Read when the job is written, because the reference and its findings may only then exist. A
+# paired job takes no dont_care, so there the netlist must agree for every value of an x.
+EQ_GOLDEN_X = $(if $(filter 1,$(KEEP_REGISTERS)),free,$$(grep -qsE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found && echo dont_care || echo free))
 EQ_LIB_LIST = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 
 eqcheck-unit:
@@ -107,7 +115,7 @@ eqcheck-unit:
 		"verilog_design1_top: '$(DESIGN)'" \
 		"verilog_design2_top: '$(DESIGN)'" \
 		"liberty_files: [$(EQ_LIB_LIST)]" \
-		"mode: replace" \
+		$(EQ_CLAIM) \
 		"golden_x: $(EQ_GOLDEN_X)" \
 		"coarse_cells: true" \
 		"clock: ['clk']" \

@@ -11,6 +11,13 @@ if {$ns ne ""} {
 }
 set sources {}
 read_file_list $file_list options sources
+
+# Every register kept under its source name, so that the equivalence check can pair them one to
+# one. A large unit needs this: matching merged and dropped registers ran out of memory on tg_cdc.
+if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) eq "1"} {
+  set_register_policy keep
+  set_keep_registers
+}
 read_rtl {*}$options {*}$sources
 read_sdc $sdc
 
