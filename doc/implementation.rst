@@ -291,14 +291,14 @@ deep behind the clock gates, to the output budget, which no change to the logic 
 budgets of all other unit ports are met.
 
 ``make between-units`` times the same paths end to end in tg_top, synthesized flat at
-``NS = 8``. On the present RTL, with the tg_mimo timing changes, the netlist has 1,982,563 cells,
-312,723 of them registers, and 289,661 um2. By the estimate it misses the clock by 432 ps inside
-tg_mimo, from ``step_select_q`` to ``u_taps.sat_toggle_reg``. A clock that is out of reach makes
-synthesis aim at the period it can reach for the whole netlist, so other paths are built slower
-than the SDC asks and may miss by nearly as much. The synthesis and the reports took 15:39 of
-wall time with three threads and 7.6 GB. The table gives the worst endpoint in each unit that
-starts at a register of another unit. These figures come from the static timing of the netlist,
-which buffers no large fan-out and is therefore more pessimistic than the estimate.
+``NS = 8``. On the present RTL the netlist has 2,044,508 cells, 311,321 of them registers, and
+296,161 um2. By the estimate it misses the clock by 97 ps inside tg_mimo, from ``step_select_q``
+to ``u_taps.sat_toggle_reg``. A clock that is out of reach makes synthesis aim at the period it
+can reach for the whole netlist, so other paths are built slower than the SDC asks. The synthesis
+and the reports took 20:18 of wall time with three threads and 7.5 GB. The table gives the worst
+endpoint in each unit that starts at a register of another unit, and every one meets the clock.
+These figures come from the static timing of the netlist, which buffers no large fan-out and is
+therefore more pessimistic than the estimate.
 
 .. list-table:: Worst path into each unit in the flat tg_top at NS = 8 (``make between-units``)
    :header-rows: 1
@@ -306,55 +306,48 @@ which buffers no large fan-out and is therefore more pessimistic than the estima
    * - Into
      - From
      - Slack (ps)
-   * - tg_ingress (``dc_reg[2][31]``)
-     - tg_csr, the active copy of ``ING_CFG.dc_shift``
-     - -407.7
+   * - tg_mimo (``metric_sum_reg``)
+     - tg_csr, ``quiet_reg``
+     - +20.6
    * - tg_tr (``u_determinant.smoothed_reg``)
      - tg_seq, ``state_reg``
-     - +170.4
-   * - tg_demap (``u_mon.win_e_reg``)
-     - tg_csr, an active configuration copy
-     - +352.0
+     - +103.6
+   * - tg_demap (``u_llr_x.metric_reg``)
+     - tg_frm, ``u_pilot.out_x_reg``
+     - +350.6
    * - tg_cpr (``u_unwrap_y.diff_reg``)
-     - tg_csr, the active copy of ``MODE``
-     - +529.0
-   * - tg_frm (``u_lock.u_table_x.slot_count_reg``)
-     - tg_cpr, ``out_valid_reg``
-     - +555.9
-   * - tg_foe (``error_avg_reg``)
+     - tg_csr, ``u_config.active_reg``
+     - +525.9
+   * - tg_frm (``u_lock.u_table_y.entry_count_reg``)
      - tg_seq, ``state_reg``
-     - +572.2
-   * - tg_mimo (a FIR tap register)
+     - +540.2
+   * - tg_seq (``units_reg``)
+     - tg_ingress, ``los_reg``
+     - +544.6
+   * - tg_foe (``u_coarse.sum_pos_reg``)
+     - tg_seq, ``state_reg``
+     - +611.8
+   * - tg_ingress (``u_gsop.mul_b_reg``)
      - tg_csr, ``quiet_reg``
-     - +634.2
-   * - tg_seq (``count_reg``)
-     - tg_tr, ``lock_reg``
-     - +652.2
-   * - tg_csr (``read_data_reg``)
-     - tg_cdc, ``u_coef.pending_reg``
-     - +685.1
+     - +643.2
    * - tg_cdc (coefficient bank)
      - tg_csr, ``captured_reg`` through the coefficient write
-     - +695.2
-   * - tg_srcmon (``acc_reg``)
+     - +644.4
+   * - tg_csr (``read_data_reg``)
+     - tg_cdc, ``u_coef.pending_reg``
+     - +650.4
+   * - tg_srcmon (``wlog_reg``)
      - tg_csr, ``quiet_reg``
-     - +882.2
+     - +942.8
    * - tg_prerotator (``phase_reg``)
      - tg_seq, ``state_reg``
-     - +990.4
+     - +1,099.6
 
-The target fails on the path into tg_ingress. Bit 1 of the active DC shift leaves its register in
-tg_csr and reaches the four lanes through two levels of buffers (fan-out 27, 62 and 116) at
-560 ps. In tg_ingress it selects the arithmetic shift of the DC step, ``(mean - dc) >>> cfg_dc_shift``,
-and the shifted step is added to ``dc_reg`` in the same cycle through a 34-bit carry chain, which
-arrives at 2,203 ps against 1,795 ps required. On the earlier tree this path had 111 ps to spare.
-tg_ingress synthesized alone on the present RTL (``make synth-unit DESIGN=tg_ingress NS=8``,
-39,194 cells) meets the clock by 13 ps by the estimate, but its own static timing misses the
-same path by 168 ps from ``cfg_dc_shift`` at the 700 ps input budget, so the logic of the path
-takes about 1,260 ps there and 1,640 ps in the flat netlist. The sum is built slower in the flat
-run, which the missed clock inside tg_mimo allows, and the path is long in either. Registering
-the shift at tg_ingress's input, or the shifted step before the add, would take the configuration
-bit off the sum. The other paths between units meet, tg_mimo's worst now with 634 ps to spare where it had 22.
+tg_ingress had missed by 407.7 ps on the path from the active DC shift in tg_csr. Bit 1 of the
+shift selected the arithmetic shift of the DC step, ``(mean - dc) >>> cfg_dc_shift``, and the
+shifted step was added to ``dc_reg`` in the same cycle through a 34-bit carry chain. tg_ingress
+now registers ``cfg_dc_shift`` as it enters the unit, so tg_csr's active copy reaches only that
+register, and its worst path from another unit ends in the GSOP multiplier input instead.
 
 tg_foe registers ``cfg_fine_shift`` as it enters the unit, so tg_csr's active copy reaches only
 that register and not the fine step's shifter.

@@ -165,16 +165,14 @@ gate's path from tg_foe through tg_seq missed by 80 ps: tg_foe exports its lock 
 and tg_seq gates it with its own state.
 
 Paths between units in tg_top synthesized flat at NS = 8 (`make between-units`, by the static
-timing of the netlist without repair), on the present tree with the tg_mimo timing changes
-(1,982,563 cells, 15:39 of wall time, 7.6 GB). The target fails. The worst path into tg_ingress,
-from the active DC shift in tg_csr through the shift of the DC step and its 34-bit add into
-`dc_reg`, misses by 407.7 ps, and tg_ingress synthesized alone misses the same path by 168 ps in
-its own static timing. tg_ingress now registers the DC shift on entry, as tg_foe does its loop
-shift, but `make between-units` has not been run again since. Every other unit boundary meets, the tightest ending in tg_tr (+170.4 ps,
-from tg_seq's state), tg_demap (+352.0 ps) and tg_cpr (+529.0 ps), and tg_mimo's worst now has
-634.2 ps to spare. By the estimate the whole misses the clock by 432 ps inside tg_mimo (from
-`step_select_q` to `u_taps.sat_toggle_reg`), and synthesis then builds the rest of the netlist
-against the period it can reach. The implementation document gives every boundary.
+timing of the netlist without repair), on the present tree (2,044,508 cells, 311,321 registers,
+20:18 of wall time with three threads, 7.5 GB). The target passes, and every path from a register
+of one unit into another meets the clock. The tightest end in tg_mimo (+20.6 ps, from tg_csr's
+`quiet_reg` into `metric_sum_reg`) and tg_tr (+103.6 ps, from tg_seq's state into the determinant
+detector's `smoothed_reg`). tg_ingress, which now registers the DC shift on entry, has +643.2 ps
+where it missed by 407.7 ps. By the estimate the whole misses the clock by 97 ps inside tg_mimo
+(from `step_select_q` to `u_taps.sat_toggle_reg`), and synthesis then builds the rest of the
+netlist against the period it can reach. The implementation document gives every boundary.
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
