@@ -13,13 +13,21 @@ UNIT_TOPS := $(addprefix tg_,$(UNITS))
 KEEP_REGISTER_UNITS ?= tg_cdc
 KEEP_REGISTERS = $(if $(filter $(DESIGN),$(KEEP_REGISTER_UNITS)),1,0)
 
+# The reference for the equivalence check, and for these units the list of registers to keep
+REFERENCE_COMMAND = $(GATESYN) ref --top $(DESIGN) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	$(if $(UNIT_NS),-G NS=$(NS)) -f $(RTL_F) -o $(UNIT_DIR)/synth/ref.v \
+	--findings $(UNIT_DIR)/synth/ref.found > $(UNIT_DIR)/synth/ref.log 2>&1
+
 .PHONY: synth-unit synth-units pnr pnr-flow pnr-from-cts pnr-report eqcheck-unit
 
 # Unit synthesis at the slow corner
 synth-unit: flow-home
 	rm -rf $(UNIT_DIR)/synth
 	mkdir -p $(UNIT_DIR)/synth
-	SYNTH_KEEP_REGISTERS=$(KEEP_REGISTERS) /usr/bin/time -f "synthesis wall %e s, peak %M KB" \
+	$(if $(filter 1,$(KEEP_REGISTERS)),$(REFERENCE_COMMAND) && \
+		$(PYTHON) tools/register_list.py $(UNIT_DIR)/synth/ref.v > $(UNIT_DIR)/synth/registers.txt)
+	SYNTH_KEEP_REGISTERS=$(KEEP_REGISTERS) SYNTH_REGISTER_LIST=$(if $(filter 1,$(KEEP_REGISTERS)),$(UNIT_DIR)/synth/registers.txt) \
+		/usr/bin/time -f "synthesis wall %e s, peak %M KB" \
 		$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
 		syn/constraints.sdc $(RTL_F) $(SYNTH_LIBS) > $(UNIT_DIR)/synth/synth.log 2>&1 \
 		|| (tail -20 $(UNIT_DIR)/synth/synth.log; exit 1)
@@ -102,9 +110,7 @@ EQ_LIB_LIST = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(l
 eqcheck-unit:
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
-	test -f $(UNIT_DIR)/synth/ref.v || $(GATESYN) ref --top $(DESIGN) $(addprefix --lib ,$(SYNTH_LIBS)) \
-		$(if $(UNIT_NS),-G NS=$(NS)) -f $(RTL_F) -o $(UNIT_DIR)/synth/ref.v \
-		--findings $(UNIT_DIR)/synth/ref.found > $(EQ_DIR)/ref.log 2>&1
+	test -f $(UNIT_DIR)/synth/ref.v || $(REFERENCE_COMMAND)
 	cp $(UNIT_DIR)/synth/ref.v $(UNIT_DIR)/synth/ref.v.boxes $(EQ_DIR)/in/
 	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
 	cp -r $(UNIT_DIR)/synth/stages $(EQ_DIR)/in/stages

@@ -14,8 +14,14 @@ read_file_list $file_list options sources
 
 # Every register kept under its source name, so that the equivalence check can pair them one to
 # one. A large unit needs this: matching merged and dropped registers ran out of memory on tg_cdc.
+# The list names every register bit of the reference, so that bits whose value nothing needs stay
+# as well, because the reference still wires them into the logic of kept registers.
 if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) eq "1"} {
-  set_register_policy keep
+  if {[info exists ::env(SYNTH_REGISTER_LIST)] && $::env(SYNTH_REGISTER_LIST) ne ""} {
+    set_register_policy -also $::env(SYNTH_REGISTER_LIST) keep
+  } else {
+    set_register_policy keep
+  }
   set_keep_registers
 }
 read_rtl {*}$options {*}$sources
