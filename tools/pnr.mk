@@ -9,14 +9,9 @@ UNIT_DIR = $(IMPL)/$(DESIGN)_ns$(NS)
 UNIT_NS = $(if $(shell grep -ls 'parameter NS' rtl/*/$(DESIGN).v),$(NS))
 UNIT_TOPS := $(addprefix tg_,$(UNITS))
 
-# Units built with every register kept under its source name, so that equivalence can pair them
+# Units built with every register kept under its source name, so that equivalence finds them
 KEEP_REGISTER_UNITS ?= tg_cdc
 KEEP_REGISTERS = $(if $(filter $(DESIGN),$(KEEP_REGISTER_UNITS)),1,0)
-
-# The reference for the equivalence check, and for these units the list of registers to keep
-REFERENCE_COMMAND = $(GATESYN) ref --top $(DESIGN) $(addprefix --lib ,$(SYNTH_LIBS)) \
-	$(if $(UNIT_NS),-G NS=$(NS)) -f $(RTL_F) -o $(UNIT_DIR)/synth/ref.v \
-	--findings $(UNIT_DIR)/synth/ref.found > $(UNIT_DIR)/synth/ref.log 2>&1
 
 .PHONY: synth-unit synth-units pnr pnr-flow pnr-from-cts pnr-report eqcheck-unit
 
@@ -24,10 +19,7 @@ REFERENCE_COMMAND = $(GATESYN) ref --top $(DESIGN) $(addprefix --lib ,$(SYNTH_LI
 synth-unit: flow-home
 	rm -rf $(UNIT_DIR)/synth
 	mkdir -p $(UNIT_DIR)/synth
-	$(if $(filter 1,$(KEEP_REGISTERS)),$(REFERENCE_COMMAND) && \
-		$(PYTHON) tools/register_list.py $(UNIT_DIR)/synth/ref.v > $(UNIT_DIR)/synth/registers.txt)
-	SYNTH_KEEP_REGISTERS=$(KEEP_REGISTERS) SYNTH_REGISTER_LIST=$(if $(filter 1,$(KEEP_REGISTERS)),$(UNIT_DIR)/synth/registers.txt) \
-		/usr/bin/time -f "synthesis wall %e s, peak %M KB" \
+	SYNTH_KEEP_REGISTERS=$(KEEP_REGISTERS) /usr/bin/time -f "synthesis wall %e s, peak %M KB" \
 		$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
 		syn/constraints.sdc $(RTL_F) $(SYNTH_LIBS) > $(UNIT_DIR)/synth/synth.log 2>&1 \
 		|| (tail -20 $(UNIT_DIR)/synth/synth.log; exit 1)
@@ -92,25 +84,22 @@ EQ_DIR ?= $(UNIT_DIR)/eqcheck
 EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
 EQ_WALL ?= 1800
 EQ_RSS ?=
-# The reset that the check applies, as name: value pairs, for a unit whose registers are matched
-# by search. A unit of KEEP_REGISTER_UNITS is compared register by register from power-up instead.
-# Its flip-flops hold the complement of the source register (the kit's flip-flops store the
-# inverse of D), so the paired job allows either polarity, which needs plain controls.
+# The reset that the check applies, as name: value pairs
 EQ_RESET ?=
-EQ_CLAIM = $(if $(filter 1,$(KEEP_REGISTERS)),"registers: paired" "polarity: either" "controls: plain","mode: replace")
 EQ_RESET_CYCLES ?= 2
 empty :=
 space := $(empty) $(empty)
 comma := ,
-# Read when the job is written, because the reference and its findings may only then exist. A
-# paired job takes no dont_care, so there the netlist must agree for every value of an x.
-EQ_GOLDEN_X = $(if $(filter 1,$(KEEP_REGISTERS)),free,$$(grep -qsE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found && echo dont_care || echo free))
+# Read when the job is written, because the reference and its findings may only then exist
+EQ_GOLDEN_X = $$(grep -qsE '^(x|undriven|full_case|parallel_case) ' $(UNIT_DIR)/synth/ref.found && echo dont_care || echo free)
 EQ_LIB_LIST = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 
 eqcheck-unit:
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
-	test -f $(UNIT_DIR)/synth/ref.v || $(REFERENCE_COMMAND)
+	test -f $(UNIT_DIR)/synth/ref.v || $(GATESYN) ref --top $(DESIGN) $(addprefix --lib ,$(SYNTH_LIBS)) \
+		$(if $(UNIT_NS),-G NS=$(NS)) -f $(RTL_F) -o $(UNIT_DIR)/synth/ref.v \
+		--findings $(UNIT_DIR)/synth/ref.found > $(EQ_DIR)/ref.log 2>&1
 	cp $(UNIT_DIR)/synth/ref.v $(UNIT_DIR)/synth/ref.v.boxes $(EQ_DIR)/in/
 	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
 	cp -r $(UNIT_DIR)/synth/stages $(EQ_DIR)/in/stages
@@ -121,7 +110,7 @@ eqcheck-unit:
 		"verilog_design1_top: '$(DESIGN)'" \
 		"verilog_design2_top: '$(DESIGN)'" \
 		"liberty_files: [$(EQ_LIB_LIST)]" \
-		$(EQ_CLAIM) \
+		"mode: replace" \
 		"golden_x: $(EQ_GOLDEN_X)" \
 		"coarse_cells: true" \
 		"clock: ['clk']" \

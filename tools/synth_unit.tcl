@@ -12,16 +12,10 @@ if {$ns ne ""} {
 set sources {}
 read_file_list $file_list options sources
 
-# Every register kept under its source name, so that the equivalence check can pair them one to
-# one. A large unit needs this: matching merged and dropped registers ran out of memory on tg_cdc.
-# The list names every register bit of the reference, so that bits whose value nothing needs stay
-# as well, because the reference still wires them into the logic of kept registers.
+# Every register kept under its source name, so that the equivalence check finds each by name. A
+# large unit needs this: matching merged registers by search ran out of memory on tg_cdc.
 if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) eq "1"} {
-  if {[info exists ::env(SYNTH_REGISTER_LIST)] && $::env(SYNTH_REGISTER_LIST) ne ""} {
-    set_register_policy -also $::env(SYNTH_REGISTER_LIST) keep
-  } else {
-    set_register_policy keep
-  }
+  set_register_policy keep
   set_keep_registers
 }
 read_rtl {*}$options {*}$sources
