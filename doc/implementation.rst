@@ -916,6 +916,21 @@ of the sender's tree, and the chip ports keep 50 ps. tg_seq on its present RTL p
      - stopped unfinished
      - 5,646 s and 1,050 s
 
+tg_cdc is now synthesized with every register that something reads kept under its source name,
+so that the equivalence check can find each register by name. On its present RTL and budgets
+``make synth-unit DESIGN=tg_cdc NS=8`` gives 455,134 cells, 78,229 of them registers (4:48 of wall
+time with four threads, 3.0 GB), and the layout of that netlist (the flow step of ``make pnr``,
+four threads at a load of 25 to 35) took 30:54 at a peak of 6.4 GB in detailed routing. The
+routed unit has 531,797 cells besides fill and tap cells, 52,047 of them hold buffers from the
+repair after clock tree synthesis, in 74,395 um2 at 55% utilization. All 621,181 signal nets are
+routed with no router violation, and the per-corner report passes: setup +24.3 ps and hold
++65.1 ps at the slow corner, setup +267.3 ps and hold +5.1 ps at the fast corner. The worst
+setup path runs from the coefficient read register ``u_coef.coef_rd_data`` behind 377 ps of clock
+tree to the output ``coef_rd_data``. The repair after global routing still saw it 58.6 ps short
+by its estimate of the wires, and the extracted parasitics meet it. The routed netlist has no
+equivalence verdict yet (see the known issues), so the layout is not signed off. The earlier
+layout below is kept for its stage times.
+
 tg_cdc was laid out by ``make pnr DESIGN=tg_cdc NS=8`` with three threads on the RTL of commit
 ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of 30 to 40 on the
 shared 8-core machine. Its synthesis step gave the 439,920 cells above, and the routed unit has

@@ -149,7 +149,7 @@ between runs of nearly the same RTL.
 |---|---|---|---|
 | tg_ingress | 39,194 | 6,445 | +13 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
-| tg_cdc | 442,217 | 69,584 | +28 |
+| tg_cdc (every register kept) | 455,134 | 78,229 | +22 |
 | tg_tr | not recorded | not recorded | -9 (inside the unit, `lock_on_reg` to the amplitude threshold products; every port meets, the tightest by 17 ps) |
 | tg_mimo | 811,500 | 96,395 | -119 (the MUCMA weight product, `u_grad.gamma_reg` to `weight_prod_reg`; the register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` miss by 33 to 37 ps; the FIR tap product met by 5.5 and 17 ps in two runs; before the acquisition gear change, which touches no path at NS = 8) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
@@ -181,7 +181,8 @@ layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on t
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
 tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
 timing and routing check on an RTL one select away from the present one (see below). tg_csr and
-the pre-rotator passed on their present RTL and budgets earlier. The other rows are from the
+the pre-rotator passed on their present RTL and budgets earlier, and tg_cdc passes every timing and
+routing check on its present RTL and budgets. The other rows are from the
 earlier SDC and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
@@ -196,7 +197,7 @@ earlier SDC and from before `make pnr` checked the figures.
 | tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
 | tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
 | tg_cpr | +54.5 | +62.2 | +306.1 | +8.6 |
-| tg_cdc (earlier SDC, equivalence not proved, see below) | +79.6 | +40.2 | +765.6 | +5.8 |
+| tg_cdc (equivalence not proved, see below) | +24.3 | +65.1 | +267.3 | +5.1 |
 
 tg_tr passes at both corners (297,924 nets routed, no router violation). It had missed setup by
 27.9 ps on paths from `rst_n` and `seq_freewheel` that carried 8 to 30 hold buffers, because the
@@ -205,11 +206,11 @@ behind 315 to 320 ps of clock tree. Every unit input now counts 250 ps of the se
 tree in its minimum delay, and the chip ports keep 50 ps. That layout was made with a holdover
 rule since taken back (one select in front of the frequency register), and its one-step
 equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, so tg_tr is
-not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc (542,482 cells after
-layout) routed, and its routed netlist is proved equal to the synthesized one register by
-register, but the synthesized netlist against the RTL has no verdict: without a named reset the
-checker found no relation between the registers, and the job that names tg_cdc's two resets
-gave no verdict within an hour and 7 GB (see the known issues). tg_cpr had missed setup by 64.2 ps on paths from `cfg_mode` padded
+not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc was laid out on its present RTL and budgets from a
+synthesis that keeps every register under its source name (455,134 cells, 531,797 after layout
+besides fill and tap cells, 74,395 um2 at 55% utilization, 30:54 of layout with four threads at
+a peak of 6.4 GB). All 621,181 signal nets are routed with no router violation, and both corners
+meet, but the routed netlist has no equivalence verdict yet (see the known issues). tg_cpr had missed setup by 64.2 ps on paths from `cfg_mode` padded
 with about 35 hold buffers, as tg_tr had. With the minimum input delay that counts the sender's
 clock tree it passes on its present RTL (453,371 nets routed, no router violation, routed netlist
 proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
@@ -374,15 +375,16 @@ regression reads, each with its reason. The main causes behind them are these.
   register. tg_tr passes every timing and routing check
   but has no equivalence verdict, and was laid out one select away from its present RTL. tg_mimo
   (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
-  again, and tg_cdc not under the present budgets (a run was started and stopped unfinished).
-- tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
-  signed off. Without a named reset the checker found no relation between the registers. The job
-  that holds both resets low for two cycles, on the present RTL (442,217 cells, the one-step
-  equivalence target of tools/ with `EQ_NETLIST` set to the synthesized netlist, 4,200 s and 7 GB), gave
-  no answer: its walk of the synthesis stages passed its share of the budget after about 1,700 s,
-  the check started again on the flat netlists, and its memory budget ran out after 3,603 s at a
-  peak of 6.2 GB. tg_cdc's layout on its present RTL and budgets was started but stopped unfinished, with no
-  figure. The netlist test (`make gate-test`) on the present
+  again. tg_cdc passes every routing and timing check on its present RTL and budgets but has no
+  equivalence verdict.
+- tg_cdc's routed netlist has no equivalence verdict against the RTL, so its layout is not
+  signed off, although it passes every routing and timing check. On a netlist with merged
+  registers the check found no relation between the registers within an hour, and with both
+  resets held low its 7 GB budget ran out after 3,603 s. Synthesis now keeps every register of
+  tg_cdc under its source name. A check that pairs the registers one to one is refused, because
+  synthesis still drops 1,676 low bits of the fixed twiddle products that no output needs, which
+  the reference wires into the logic of kept registers. The check in mode replace on the routed
+  netlist had not finished when this was written. The netlist test (`make gate-test`) on the present
   tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
   (every control output known through 266 cycles). On the clean test the netlist changed state
   at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, and reached
