@@ -10,7 +10,7 @@ UNIT_NS = $(if $(shell grep -ls 'parameter NS' rtl/*/$(DESIGN).v),$(NS))
 UNIT_TOPS := $(addprefix tg_,$(UNITS))
 
 # Units built with every register kept under its source name, so that equivalence finds them
-KEEP_REGISTER_UNITS ?= tg_cdc
+KEEP_REGISTER_UNITS ?= tg_cdc tg_tr
 KEEP_REGISTERS = $(if $(filter $(DESIGN),$(KEEP_REGISTER_UNITS)),1,0)
 
 .PHONY: synth-unit synth-units pnr pnr-flow pnr-from-cts pnr-report eqcheck-unit
