@@ -9,16 +9,21 @@ UNIT_DIR = $(IMPL)/$(DESIGN)_ns$(NS)
 UNIT_NS = $(if $(shell grep -ls 'parameter NS' rtl/*/$(DESIGN).v),$(NS))
 UNIT_TOPS := $(addprefix tg_,$(UNITS))
 
+# Units built with every register kept under its source name, so that equivalence finds them
+KEEP_REGISTER_UNITS ?= tg_cdc tg_tr
+KEEP_REGISTERS = $(if $(filter $(DESIGN),$(KEEP_REGISTER_UNITS)),1,0)
+
 .PHONY: synth-unit synth-units pnr pnr-flow pnr-from-cts pnr-report eqcheck-unit
 
 # Unit synthesis at the slow corner
 synth-unit: flow-home
 	rm -rf $(UNIT_DIR)/synth
 	mkdir -p $(UNIT_DIR)/synth
-	$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
+	SYNTH_KEEP_REGISTERS=$(KEEP_REGISTERS) /usr/bin/time -f "synthesis wall %e s, peak %M KB" \
+		$(GATESYN) tools/synth_unit.tcl $(DESIGN) "$(UNIT_NS)" $(UNIT_DIR)/synth $(IMPL_THREADS) \
 		syn/constraints.sdc $(RTL_F) $(SYNTH_LIBS) > $(UNIT_DIR)/synth/synth.log 2>&1 \
 		|| (tail -20 $(UNIT_DIR)/synth/synth.log; exit 1)
-	grep "FLOW-040\|FLOW-042\|FLOW-046" $(UNIT_DIR)/synth/synth.log
+	grep "FLOW-040\|FLOW-042\|FLOW-046\|^synthesis wall" $(UNIT_DIR)/synth/synth.log
 
 # Every unit in turn, going on past a unit that fails
 synth-units: flow-home
@@ -79,10 +84,8 @@ EQ_DIR ?= $(UNIT_DIR)/eqcheck
 EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
 EQ_WALL ?= 1800
 EQ_RSS ?=
-# The reset that the check applies, as name: value pairs. tg_cdc needs its two: without them no
-# relation between its registers was found in an hour, because the candidate may power up in a
-# state that the golden lacks.
-EQ_RESET ?= $(if $(filter tg_cdc,$(DESIGN)),rst_n: 0$(comma) csr_rst_n: 0)
+# The reset that the check applies, as name: value pairs
+EQ_RESET ?=
 EQ_RESET_CYCLES ?= 2
 empty :=
 space := $(empty) $(empty)
