@@ -98,7 +98,7 @@ the 77 made on the present RTL, and both pass (see the known issues).
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
 | static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit ba3b524 | both pass: first beat at cycles 12,005 and 12,069, BER 2.11e-3 and 2.12e-3 (Q 9.13 dB) against 2.04e-3 (Q 9.16 dB) from the double-precision model, `MON_SNR` 16.79 and 16.78 dB and `MON_Q` 9.55 and 9.54 dB against the model's 16.81 and 9.58 dB, 9 and 16 slips in 884 superframes, 2.7% and 2.8% of the beats flagged, no unflagged block a quadrant off | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
 | acceptance targets at NS = 128 | 2 of 77 runs made on the RTL of commit ba3b524, both pass: DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. The other 75 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
-| top-level tests, NS = 8 | 123 of 132 pass; the 9 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states (their cause is in tg_ingress), the cold start at 6 dB PDL, the two held-edge runs and three DP-16QAM timing-lock cases behind DGD or PDL. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py --only top_` (see the verification document) |
+| top-level tests, NS = 8 | 130 of 144 pass; the 14 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states and four DP-16QAM probes at offsets with a clock offset (their cause is in tg_ingress, and the change that mends them is held back), the cold start at 6 dB PDL, the two held-edge runs, three DP-16QAM timing-lock cases behind DGD or PDL and the Q-inverted channel with CD (`top_conj_cd`). Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
 | timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 15 reach TRACK (11,921 to 32,933 cycles) and pass with every unflagged beat placed against the sent payload; of the three DP-16QAM cases that fail, two (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because EQUALIZE times out, where the double-precision model's equalizer does not lock either, and one (3 dB PDL on X and Y) reaches TRACK but slips and loses the frame once (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
@@ -333,9 +333,15 @@ regression reads, each with its reason. The main causes behind them are these.
   the clock offset slides the 16QAM pilots (inner ring, one symbol in four) onto and off them,
   and the GSOP gains step by up to 1.26 in amplitude after the lock, which drops `mimo_lock` or
   leaves the output at 0.6 of its power. Statistics that step through all eight lane positions
-  pass all three rows, but with them the escalation row loses its timing lock on the rank-one
-  channel it makes (see tg_tr above), so that change is held back. With 6 dB of PDL at 45 degrees tg_mimo's
-  metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
+  pass all three rows, and also the four failing DP-16QAM probes (`top_qam16_probe_*`) and the
+  probe seeds that failed, but with them the escalation row loses its timing lock on the
+  rank-one channel it makes (see tg_tr above). A tg_tr change that normalizes the detector by the
+  sum tone's power there mends the escalation row, but on a tree with both changes
+  `top_frame_early_x` (one acquisition of fifteen locks X one symbol early), `top_mode_change`
+  (two zero LLRs in unflagged 16QAM beats at 24 dB) and `top_los_warm_dgd_m018` (its first cold
+  attempt fails, so the loss comes before TRACK) fail, so both changes are held back. With 6 dB
+  of PDL at 45 degrees tg_mimo's metric still settles above its lock threshold
+  (`top_pol_cold_45_pdl6`).
 - tg_frm flags every data block within one pilot after a quadrant change or two pilots before
   it, because a slip of the blind phase search can take several symbols and straddle a pilot, and
   at NS = 8 its window spans two blocks (design review R31). tg_cpr
