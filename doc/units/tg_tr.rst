@@ -316,8 +316,8 @@ two.
 
 The detector costs 16 real products per slot more than a summed Gardner detector with an energy
 contrast (28 against 12: 16 of 12 x 12 bits and 12 of 12 x 13 bits), which is 1,040 more per
-cycle at NS = 128. Per vector it adds 34 products of 16 x 8 bits for ``Q``, ``R`` and the
-half-symbol test and six for the single-period term, which do not grow with NS. At NS = 8,
+cycle at NS = 128. Per vector it adds 36 products of 16 x 8 bits for ``Q``, ``R``, the
+half-symbol test and ``E`` and six for the single-period term, which do not grow with NS. At NS = 8,
 where the slots are few and the per-vector part weighs most, synthesis of the unit gives the
 figures below (``make synth-unit DESIGN=tg_tr NS=8``, slow corner).
 
@@ -337,7 +337,8 @@ figures below (``make synth-unit DESIGN=tg_tr NS=8``, slow corner).
      - 37,000
      - 29,904
 
-The determinant thus adds 35% to the unit at NS = 8. It was not synthesized at NS = 128.
+The determinant thus adds 35% to the unit at NS = 8. It was not synthesized at NS = 128, and the
+figures were taken before the two half products of ``E`` were added.
 
 Normalization and detector output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,14 +346,18 @@ Normalization and detector output
 ``Q`` grows with the square of the signal level and shrinks with PDL, so the loop gain would
 follow both. We take a power-of-two shift from the smoothed magnitude of ``Q`` instead of
 dividing. ``Q`` is summed over blocks of ``2^BL`` vectors, ``BL = max(6 - L, 1)`` (16 vectors at
-NS = 8, two at NS = 128), and the block magnitude is smoothed over four blocks:
+NS = 8, two at NS = 128), and the block magnitude is smoothed over four blocks. The shift is
+taken from a reference ``G``, which is ``M >> 2`` unless a quarter of the power of the smoothed
+sum tone is larger:
 
 .. code-block:: text
 
    B     = sum of Q_v over the block                (36 + BL)-bit signed per part
    b     = (|Re B| + |Im B|) >> BL
    M     = first block ? 4 b : M - (M >> 2) + b      42-bit unsigned, reset 0
-   s     = first block done ? min(max(msb(M >> 2) - 8, 0), 31) : 15
+   E_v   = u_0^2 + u_4^2                            32-bit unsigned
+   G     = max(M >> 2, E >> 2)                      42-bit unsigned
+   s     = first block done ? min(max(msb(G) - 8, 0), 31) : 15
    q_v   = sat(Im Q_v >>> s, -32767, 32767)
    det_v = sat(q_v + S_{v-3}, -32767, 32767)        S below, 0 for v < 3
    rot_v = sat(R_v >>> s, -32767, 32767)
@@ -362,6 +367,17 @@ NS = 8, two at NS = 128), and the block magnitude is smoothed over four blocks:
 3,200 per sample. The block index, the block sums and ``C`` below advance only on live vectors
 while ``seq_freewheel`` is low. ``M`` takes a block in the vector after its last one. Until the
 first block is complete, ``s`` is 15, which suits the level tg_ingress delivers.
+
+``u_0`` and ``u_4`` are the smoothed sum tone that a vector's products used (after a flip, see
+below). The ``G`` that gives ``s`` to vector v holds ``E`` of vector v - 2, which is the vector
+whose ``Q`` meets ``M`` in the same clock cycle. On every channel of the specification ``M >> 2``
+is the larger. Without DGD and PDL ``|Q|`` equals ``|T_S|^2``, DGD only shrinks the sum tone, and
+6 dB of PDL takes ``|Q|`` to 0.64 of ``|T_S|^2``, well above the quarter. The reference only
+matters on a rank-one channel, where both inputs carry one source (during a source loss, for
+example). The clock-tone matrix is then ``T a a^H``, so ``Q`` is noise and its block magnitude
+falls, and a shift from ``M`` alone would raise the gain of ``q`` and of the single-period term
+below without bound. With ``G`` the gain of both stays bounded and the single-period term holds
+the loop on the sum tone (see below).
 
 Single-period term
 ~~~~~~~~~~~~~~~~~~
@@ -377,14 +393,15 @@ exactly the determinant's:
 .. code-block:: text
 
    r_v   = sat(Re Q_v >>> s, -32767, 32767)
-   n_v   = min((M >> 2) >> s, 1023)                  the dn of the lock detector
+   n_v   = min(G >> s, 1023)
    P_v   = n_v t_4 + q_v u_0 - r_v u_4                 34-bit signed, exact
-   h_v   = msb(M >> 2) / 2 + 2                          integer division, msb(0) taken as 0
+   h_v   = msb(G) / 2 + 2                               integer division, msb(0) taken as 0
    S_v   = started ? P_v >>> h_v : 0
 
 ``t_4`` is the quadrature part of the vector's own sum tone and ``u_0``, ``u_4`` are the smoothed
-sum tone that its products used (after a flip). ``s``, ``M`` and ``started`` (the first block done)
-are taken as for ``q_v``. With the sum tone at the phase of the principal-state midpoint ``phi``
+sum tone that its products used (after a flip). ``s`` is that of ``q_v``. ``G`` and ``started``
+(the first block done) are taken one vector later than for ``s``, with ``E`` of vector v - 1 and
+the ``M`` that the shift of vector v + 1 uses. With the sum tone at the phase of the principal-state midpoint ``phi``
 plus an offset ``psi`` that PDL brings, ``n t_4`` turns as ``sin(phi + psi)`` and
 ``Im(Q U*)`` as ``sin(phi - psi)``, so their sum is ``2 sin(phi) cos(psi)``, which turns once per
 symbol with its zero at the midpoint. The shift by ``h`` divides by about ``sqrt |Q|``, so ``S``
@@ -394,6 +411,23 @@ cosine, depending on where ``M`` falls between two powers of four. Without DGD t
 moves from a quarter symbol to a third of a symbol or more from the lock point, and the zero half
 a symbol away keeps a slope of only a third of the right one. At half-symbol DGD the sum tone
 cancels, ``S`` fades and the detector is the determinant alone.
+
+On a rank-one channel it is the other way round. Where ``G`` is ``E >> 2``, ``q`` and ``r`` carry
+only the noise of ``Q``, ``n`` lies between 256 and 511, and ``2^h`` lies between ``|U|`` and
+``2 |U|``. ``S`` is then about ``n t_4 / 2^h``, the Gardner term of the one source with an
+amplitude between 128 and 512 (depending on where ``G`` falls between two powers of two) and a
+slope of 400 to 1,600 per sample. It has one stable zero per symbol, at the symbol instant of the
+source, so the loop keeps its half through the channel.
+
+The noise of ``Q`` does not vanish with the determinant. At NS = 8 and 20 dB ``M >> 2`` falls only
+from about ``1.2 x 10^7`` to between ``0.7 x 10^6`` and ``3 x 10^6`` on the unit test rank_one,
+which is near ``E >> 2``, so ``G`` often stays with ``M``. The detector output then carries about
+twice its usual RMS at a lower slope, and the loop holds its lock but tracks loosely, so rank_one
+fails its limits on the integrator and the timing error (see Verification). In the escalation row
+at the top level ``M >> 2`` falls from about ``1.4 x 10^7`` to about ``1.9 x 10^5``, the reference
+moves to ``E``, and while the Y restarts repeat the frequency word stays within -363 to 1,006,
+the range it had before the source loss (``make top-test NS=8 SEED=1 TEST=escalation
+ARGS=+trace=32``).
 
 ``P`` is formed from registers of the stage of ``q`` (``n``, ``t_4``, ``u_0`` and ``u_4`` delayed
 with the vector), as six 16 x 8 half products when vector v + 25 arrives, and summed when v + 26
@@ -860,6 +894,12 @@ overflow, and that the loop only moves on a valid vector.
    * - rotation_45
      - 22,000 cycles at +200 ppm behind a real rotation of 45 degrees without noise: the lock
        rises, never drops, and a timing error below 0.15 sample RMS
+   * - rank_one
+     - run on request (``ARGS=+test=rank_one``): 22,000 cycles at +200 ppm and 20 dB behind a
+       random polarization rotation, with the X output on both inputs from vector 6,000 to 14,000
+       (raised-cosine edges of 64 symbols). The lock rises before vector 6,000 and never drops,
+       ``f`` stays within 2,000 of its mean over vectors 4,000 to 6,000, and the timing error
+       over vectors 6,500 to 14,000 is below 0.15 sample RMS
    * - determinant_grid
      - 16,000 vectors at 0 ppm, no noise, for each of 32 channels: DGD of 0, 0.3, 0.45 and
        0.5 symbol, principal states at 0, 45 and 67.5 degrees and circular, no PDL and 6 dB on an

@@ -33,6 +33,7 @@ constexpr int kConfirmRun = 8;
 constexpr int kFreqMeanShift = 10;
 constexpr int kContrastDelay = 23;
 constexpr int kSinglePeriodDelay = 3;
+constexpr int kTonePowerShift = 2;
 constexpr int kHalfRun = 64;
 constexpr int kUnderflowWindow = 1024;
 constexpr int kUnderflowMinimum = 1000;
@@ -197,15 +198,16 @@ TrModel::Tones TrModel::tones(long v) const {
   return t;
 }
 
-// Normalization shift and single-period shift from the smoothed block magnitude
-TrModel::Norm TrModel::normalization() const {
+// Normalization shift and single-period shift from the smoothed block magnitude, or from the
+// sum tone's power where the determinant has vanished
+TrModel::Norm TrModel::normalization(int64_t tone_power) const {
   Norm norm;
   if (first_block_) return norm;
-  const int top = msb(magnitude_ >> 2);
+  norm.reference = std::max(magnitude_ >> 2, tone_power >> kTonePowerShift);
+  const int top = msb(norm.reference);
   norm.shift = std::min(std::max(top - 8, 0), 31);
   norm.single = std::max(top, 0) / 2 + 2;
   norm.started = true;
-  norm.magnitude = magnitude_;
   return norm;
 }
 
@@ -311,7 +313,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
       coherence_ = coherence_ - (coherence_ >> 6) + st.re_q;
     }
     norm_used_[0] = norm_used_[1];
-    norm_used_[1] = normalization();
+    norm_used_[1] = normalization(st.u0 * st.u0 + st.u4 * st.u4);
     st.cn = clamp((coherence_ >> 6) >> s, -32767, 32767);
     st.dn = std::min<int64_t>((magnitude_ >> 2) >> s, 1023);
     st.tone = (magnitude_ >> 2) >= kToneFloor;
@@ -320,7 +322,7 @@ void TrModel::process(const TrCycleInput& in, std::vector<Pair>& write) {
     // shift and start come from M one vector later than the shift of q, so a block completed by
     // vector v first reaches S of vector v + 2.
     const Norm& later = norm_used_[0];
-    const int64_t level = std::min<int64_t>((later.magnitude >> 2) >> s, 1023);
+    const int64_t level = std::min<int64_t>(later.reference >> s, 1023);
     const int64_t single = level * st.t4 + st.q * st.u0 - r * st.u4;
     st.single = later.started ? single >> later.single : 0;
     const int64_t earlier = v >= kSinglePeriodDelay ? stage_.at(v - kSinglePeriodDelay).single : 0;

@@ -90,12 +90,12 @@ class TrModel {
     int64_t as = 0, ds = 0;  // amplitude contrast and its block deviation, both >> 6
   };
 
-  // Shifts of the normalization and of the single-period term, from one block magnitude
+  // Shifts of the normalization and of the single-period term, from one reference magnitude
   struct Norm {
     int shift = 15;
     int single = 0;
     bool started = false;
-    int64_t magnitude = 0;
+    int64_t reference = 0;  // larger of M >> 2 and the sum tone's power >> 2
   };
 
   int ns_;
@@ -163,7 +163,7 @@ class TrModel {
   void process(const TrCycleInput& in, std::vector<Pair>& write);
   Slots interpolate(const TrCycleInput& in);
   Tones tones(long v) const;
-  Norm normalization() const;
+  Norm normalization(int64_t tone_power) const;
 };
 
 }  // namespace tgm

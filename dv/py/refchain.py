@@ -246,11 +246,18 @@ class Determinant:
         self.run_on = 0
         self.run_off = 0
 
-    def shifts(self):
+    def norm_reference(self, tone_power):
+        """The block magnitude, or a quarter of the smoothed sum tone's power where that is larger,
+        which keeps the gain bounded where Q vanishes on a rank-one channel."""
+        magnitude = 0.0 if self.magnitude is None else self.magnitude / 4
+        return max(magnitude, tone_power / 4)
+
+    def shifts(self, tone_power):
         """Normalization shift, single-period shift and whether a block magnitude exists."""
         if self.magnitude is None:
             return 15, 0, False
-        top = int(np.floor(np.log2(self.magnitude / 4))) if self.magnitude >= 4 else -1
+        reference = self.norm_reference(tone_power)
+        top = int(np.floor(np.log2(reference))) if reference >= 1 else -1
         return min(max(top - 8, 0), 31), max(top, 0) // 2 + 2, True
 
     def vector(self, tones, flip):
@@ -265,12 +272,13 @@ class Determinant:
         turn = np.sum(tones * np.conj(reference)).imag
         self.before = self.smooth.copy()
         self.smooth += tones - self.smooth / 2.0 ** self.smooth_log2
-        shift, single_shift, started = self.shifts()
+        tone_power = abs(reference[0]) ** 2
+        shift, single_shift, started = self.shifts(tone_power)
         magnitude = 0.0 if self.magnitude is None else self.magnitude
         quadrature = clamp(q.imag / 2.0 ** shift, TIMING_TERM_LIMIT)
         in_phase = clamp(q.real / 2.0 ** shift, TIMING_TERM_LIMIT)
         rotation = clamp(turn / 2.0 ** shift, TIMING_TERM_LIMIT)
-        level = min(magnitude / 4 / 2.0 ** shift, 1023.0)
+        level = min(self.norm_reference(tone_power) / 2.0 ** shift, 1023.0)
 
         # Single-period term, joining the determinant three vectors later
         single = level * tones[0].imag + quadrature * reference[0].real - in_phase * reference[0].imag

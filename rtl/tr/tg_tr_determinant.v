@@ -1,8 +1,9 @@
 // Determinant timing detector. The eight tone sums of a vector are scaled to 16 bits and each
 // complex tone is multiplied by its smoothed value from the vectors before, which gives
 // Q = Ts^2 - Vx^2 - Vd^2 - Vc^2 with noise that enters only once. The quadrature part of Q,
-// shifted by a power of two taken from the smoothed block magnitude of Q, plus a term of the sum
-// tone that turns once per symbol, is the detector output. The same products give a rotation
+// shifted by a power of two taken from the smoothed block magnitude of Q (or from the sum tone's
+// power where Q vanishes), plus a term of the sum tone that turns once per symbol, is the
+// detector output. The same products give a rotation
 // measure for acquisition, and the in-phase part of Q against its block magnitude is the lock
 // metric. The smoothers hold while the sequencer freewheels.
 module tg_tr_determinant #(
@@ -49,6 +50,7 @@ module tg_tr_determinant #(
   localparam SINGLE_W = 2 * TONE_W + 2;
   localparam ROOT_EXTRA = 2;
   localparam TONE_FLOOR_LOG = 20;
+  localparam TONE_POWER_SHIFT = 2;
 
   genvar k;
   integer n;
@@ -134,20 +136,21 @@ module tg_tr_determinant #(
   endgenerate
 
   // Product k of tone k/4, with p = k mod 4: 0 = re*re, 1 = im*im, 2 = re*im, 3 = im*re, the
-  // first factor being the new tone. Product 16 is the squared in-phase part of the smoothed sum
-  // tone. Each product is formed as an upper part times 256 plus a lower part.
-  reg signed [TONE_W+7:0] high20_reg[0:16];
-  reg signed [TONE_W+8:0] low20_reg[0:16];
+  // first factor being the new tone. Products 16 and 17 are the squared in-phase and quadrature
+  // parts of the smoothed sum tone. Each product is formed as an upper part times 256 plus a
+  // lower part.
+  reg signed [TONE_W+7:0] high20_reg[0:17];
+  reg signed [TONE_W+8:0] low20_reg[0:17];
 
   generate
-    for (k = 0; k < 17; k = k + 1) begin : g_products
+    for (k = 0; k < 18; k = k + 1) begin : g_products
       localparam T = k / 4;
       localparam P = k % 4;
       localparam RE = (T < 4) ? T : 0;
       localparam IM = RE + 4;
-      wire signed [TONE_W-1:0] a = (k == 16) ? smoothed[0] :
+      wire signed [TONE_W-1:0] a = (k == 16) ? smoothed[0] : (k == 17) ? smoothed[4] :
           ((P == 0) || (P == 2)) ? tone19_reg[RE] : tone19_reg[IM];
-      wire signed [TONE_W-1:0] b = (k == 16) ? smoothed[0] :
+      wire signed [TONE_W-1:0] b = (k == 16) ? smoothed[0] : (k == 17) ? smoothed[4] :
           ((P == 0) || (P == 3)) ? smoothed[RE] : smoothed[IM];
       always @(posedge gclk) begin
         high20_reg[k] <= a * $signed(b[TONE_W-1:8]);
@@ -157,10 +160,13 @@ module tg_tr_determinant #(
   endgenerate
 
   reg signed [PROD_W-1:0] square21_reg;
+  reg signed [PROD_W-1:0] square_im21_reg;
 
   always @(posedge gclk) begin
     square21_reg <= ({{(PROD_W - TONE_W - 8) {high20_reg[16][TONE_W+7]}}, high20_reg[16]} <<< 8) +
         {{(PROD_W - TONE_W - 9) {low20_reg[16][TONE_W+8]}}, low20_reg[16]};
+    square_im21_reg <= ({{(PROD_W - TONE_W - 8) {high20_reg[17][TONE_W+7]}}, high20_reg[17]} <<< 8) +
+        {{(PROD_W - TONE_W - 9) {low20_reg[17][TONE_W+8]}}, low20_reg[17]};
   end
 
   // Stage 21: the differences and sums of Q's terms, on the upper and lower parts apart. Put
@@ -207,6 +213,8 @@ module tg_tr_determinant #(
   reg signed [Q_W-1:0] q_im23_reg;
   reg signed [Q_W-1:0] turn23_reg;
   reg [PROD_W-1:0] square23_reg;
+  reg [PROD_W-1:0] power22_reg;
+  reg [PROD_W-1:0] power23_reg;
   reg negative22_reg;
   reg negative23_reg;
 
@@ -240,11 +248,13 @@ module tg_tr_determinant #(
     sum_tone20_reg <= smoothed[0];
     sum_tone21_reg <= sum_tone20_reg;
     square22_reg <= square21_reg;
+    power22_reg <= square21_reg + square_im21_reg;
     negative22_reg <= sum_tone21_reg[TONE_W-1];
     q_re23_reg <= widen(q_re22_reg[0]) - widen(q_re22_reg[1]) - widen(q_re22_reg[2]) - widen(q_re22_reg[3]);
     q_im23_reg <= widen(q_im22_reg[0]) - widen(q_im22_reg[1]) - widen(q_im22_reg[2]) - widen(q_im22_reg[3]);
     turn23_reg <= widen(turn22_reg[0]) + widen(turn22_reg[1]) + widen(turn22_reg[2]) + widen(turn22_reg[3]);
     square23_reg <= square22_reg;
+    power23_reg <= power22_reg;
     negative23_reg <= negative22_reg;
   end
 
@@ -259,6 +269,7 @@ module tg_tr_determinant #(
   reg [BLOCK_W-1:0] block_index_reg;
   reg started_reg;
   reg [PROD_W-1:0] square24_reg;
+  reg [PROD_W-1:0] power24_reg;
   reg negative24_reg;
 
   function signed [TONE_W-1:0] normalize;
@@ -288,12 +299,13 @@ module tg_tr_determinant #(
   wire live23 = live_reg[4];
   wire block_done = live23 && !hold && block_last;
 
-  // Stages 24 to 26: the single-period term. With the sum tone U, M Im t + Im(Q U*) turns once
+  // Stages 24 to 26: the single-period term. With the sum tone U, G Im t + Im(Q U*) turns once
   // per symbol with its zero at the principal-state midpoint, because the PDL offset of the sum
-  // tone enters the two parts with opposite signs. It is scaled by about the square root of M,
-  // so it fades with the sum tone where the DGD cancels it, and it joins the quadrature part of Q
-  // three vectors late to keep it off the loop delay.
+  // tone enters the two parts with opposite signs. It is scaled by about the square root of the
+  // reference G (stage 25), so it fades with the sum tone where the DGD cancels it, and it joins
+  // the quadrature part of Q three vectors late to keep it off the loop delay.
   reg [DN_W-1:0] magnitude25_reg;
+  reg [DN_W-1:0] level25_reg;
   reg signed [TONE_W-1:0] gardner_reg[20:24];
   reg signed [TONE_W-1:0] sum_re_reg[20:24];
   reg signed [TONE_W-1:0] sum_im_reg[20:24];
@@ -317,7 +329,7 @@ module tg_tr_determinant #(
     end
   end
 
-  wire signed [TONE_W-1:0] level24 = {{(TONE_W - DN_W) {1'b0}}, magnitude25_reg};
+  wire signed [TONE_W-1:0] level24 = {{(TONE_W - DN_W) {1'b0}}, level25_reg};
   wire signed [TONE_W-1:0] term_a[0:2];
   wire signed [TONE_W-1:0] term_b[0:2];
   assign term_a[0] = gardner_reg[24];
@@ -370,6 +382,7 @@ module tg_tr_determinant #(
         (detector_sum < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : detector_sum[TONE_W-1:0];
     rotation24_reg <= normalize(turn23_reg, shift_reg);
     square24_reg <= square23_reg;
+    power24_reg <= power23_reg;
     negative24_reg <= negative23_reg;
   end
 
@@ -403,15 +416,20 @@ module tg_tr_determinant #(
     end
   end
 
-  // Stage 25: shift from the magnitude mean, the normalized metric and the half-symbol test
+  // Stage 25: shifts from the reference, the normalized metric and the half-symbol test. The
+  // reference is the magnitude mean, or a quarter of the smoothed sum tone's power where that is
+  // larger. On a rank-one channel (one source on both inputs) Q is noise, and a shift from its
+  // magnitude alone would raise the gain of q and of the single-period term without bound.
   wire [MEAN_W-1:0] magnitude_mean = magnitude_reg >> 2;
   wire signed [MEAN_W-1:0] coherent_mean = coherent_reg >>> 6;
+  wire [MEAN_W-1:0] tone_power = {{(MEAN_W - PROD_W) {1'b0}}, power24_reg >> TONE_POWER_SHIFT};
+  wire [MEAN_W-1:0] reference = (tone_power > magnitude_mean) ? tone_power : magnitude_mean;
 
   reg [SHIFT_W:0] leading;
   always @(*) begin
     leading = {(SHIFT_W + 1) {1'b0}};
     for (n = NORM_BITS; n < MEAN_W; n = n + 1) begin
-      if (magnitude_mean[n]) begin
+      if (reference[n]) begin
         leading = n[SHIFT_W:0] - NORM_BITS[SHIFT_W:0];
       end
     end
@@ -421,7 +439,7 @@ module tg_tr_determinant #(
   always @(*) begin
     highest = {(SHIFT_W + 1) {1'b0}};
     for (bit_index = 0; bit_index < MEAN_W; bit_index = bit_index + 1) begin
-      if (magnitude_mean[bit_index]) begin
+      if (reference[bit_index]) begin
         highest = bit_index[SHIFT_W:0];
       end
     end
@@ -437,6 +455,7 @@ module tg_tr_determinant #(
 
   wire signed [MEAN_W-1:0] coherent_shifted = coherent_mean >>> shift_reg;
   wire [MEAN_W-1:0] magnitude_shifted = magnitude_mean >> shift_reg;
+  wire [MEAN_W-1:0] reference_shifted = reference >> shift_reg;
 
   always @(posedge gclk) begin
     if (clear) begin
@@ -447,6 +466,7 @@ module tg_tr_determinant #(
     coherent25_reg <= (coherent_shifted > TONE_MAX) ? TONE_MAX[TONE_W-1:0] :
         (coherent_shifted < -TONE_MAX) ? -TONE_MAX[TONE_W-1:0] : coherent_shifted[TONE_W-1:0];
     magnitude25_reg <= (magnitude_shifted > DN_MAX) ? DN_MAX[DN_W-1:0] : magnitude_shifted[DN_W-1:0];
+    level25_reg <= (reference_shifted > DN_MAX) ? DN_MAX[DN_W-1:0] : reference_shifted[DN_W-1:0];
     wrong25_reg <= negative24_reg && ({{(MEAN_W - PROD_W) {1'b0}}, square24_reg} >= (magnitude_mean >> 2));
     tone25_reg <= |magnitude_mean[MEAN_W-1:TONE_FLOOR_LOG];
   end

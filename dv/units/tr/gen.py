@@ -29,13 +29,15 @@ def sample_qpsk(symbols, times, beta=0.1, span=24):
     return wave
 
 
-def stream(rng, nsamples, ppm, delay, snr_db=None, rotation_deg=None, step=None):
+def stream(rng, nsamples, ppm, delay, snr_db=None, rotation_deg=None, step=None, rank_one=None):
     """Two polarizations; sample k is taken at k/2 (1 + ppm 1e-6) + delay symbols.
 
     With snr_db the two polarizations go through a random unitary Jones matrix and get white
     Gaussian noise at that SNR per symbol (noise power per sample 2 Ps / (Es/N0) at two samples
     per symbol). rotation_deg mixes them by a real rotation instead, and step = (sample, ppm)
-    moves the clock by that much more from the given sample on.
+    moves the clock by that much more from the given sample on. rank_one = (first, last, edge)
+    hands Y over to the X output between two samples, with raised-cosine edges of edge samples,
+    ahead of the noise.
     """
     times = np.arange(nsamples) / 2.0 * (1.0 + ppm * 1e-6) + delay + 40.0
     if step is not None:
@@ -54,6 +56,14 @@ def stream(rng, nsamples, ppm, delay, snr_db=None, rotation_deg=None, step=None)
         jones = np.array([[np.cos(theta) * np.exp(1j * phi[0]), -np.sin(theta) * np.exp(-1j * phi[1])],
                           [np.sin(theta) * np.exp(1j * phi[1]), np.cos(theta) * np.exp(-1j * phi[0])]])
         pols = list(jones @ np.vstack(pols))
+    if rank_one is not None:
+        first, last, edge = rank_one
+        sample = np.arange(nsamples)
+        rise = np.clip((sample - first) / edge, 0.0, 1.0)
+        fall = np.clip((last - sample) / edge, 0.0, 1.0)
+        weight = 0.5 - 0.5 * np.cos(np.pi * np.minimum(rise, fall))
+        pols = [pols[0], (1.0 - weight) * pols[1] + weight * pols[0]]
+    if snr_db is not None:
         power = np.mean(np.abs(np.concatenate(pols)) ** 2)
         sigma = np.sqrt(power / 10.0 ** (snr_db / 10.0))
         pols = [p + sigma * (rng.standard_normal(nsamples) + 1j * rng.standard_normal(nsamples)) for p in pols]
@@ -232,6 +242,10 @@ def main():
     for name, freqs, noise in (("tone", (0.7e9, 1.1e9), (18.0, 24.0)), ("tone_quiet", (1e5, 1e5), (0.0, 0.0))):
         tone = tone_stream(rng, 8000 * ns, freqs, noise)
         tone.reshape(8000, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_%s.bin" % name))
+    # One source on both outputs from vector 6,000 to 14,000 (a rank-one channel, where the
+    # determinant vanishes), at +200 ppm and 20 dB SNR
+    data = stream(rng, nvec * ns, 200.0, 0.61, snr_db=20.0, rank_one=(6000 * ns, 14000 * ns, 128))
+    data.reshape(nvec, ns, 2, 2).transpose(0, 2, 1, 3).tofile(os.path.join(args.out, "tr_rank_one.bin"))
 
 
 if __name__ == "__main__":

@@ -253,6 +253,11 @@ struct Model {
     int64_t magnitude_before = magnitude;
     int64_t coherent_before = coherent;
     bool started_before = started;
+    // The shifts take the larger of M / 4 and a quarter of the power of the smoothed sum tone
+    // that vector n - 25 was multiplied by
+    int64_t tone_power = 0;
+    if (n >= 25) tone_power = sum_re_hist[n - 25] * sum_re_hist[n - 25] + sum_im_hist[n - 25] * sum_im_hist[n - 25];
+    int64_t reference_before = std::max(magnitude_before >> 2, tone_power >> 2);
     // Stage 20: products with the smoothed tones of two updates back, then the smoother update
     if (n >= 20) {
       long w = n - 20;
@@ -303,9 +308,9 @@ struct Model {
       if (started_before) {
         int64_t qn_re = clamp(q_re[w] >> shift_before, -tone_max, tone_max);
         int64_t qn_im = clamp(q_im[w] >> shift_before, -tone_max, tone_max);
-        int64_t level = std::min<int64_t>((magnitude_before >> 2) >> shift_before, 1023);
+        int64_t level = std::min<int64_t>(reference_before >> shift_before, 1023);
         int64_t term = level * gardner_hist[w] + qn_im * sum_re_hist[w] - qn_re * sum_im_hist[w];
-        int root = std::max(highest_bit(magnitude_before >> 2), 0) / 2 + 2;
+        int root = std::max(highest_bit(reference_before), 0) / 2 + 2;
         single = term >> root;
       }
       single_hist.push_back(single);
@@ -338,7 +343,7 @@ struct Model {
       wrong_hist.push_back(sum_negative[w] && sum_square[w] >= (mean >> 2));
     }
     if (started_before) {
-      int lead = highest_bit(magnitude_before >> 2) - 8;
+      int lead = highest_bit(reference_before) - 8;
       shift = std::min(std::max(lead, 0), 31);
     }
 
@@ -796,6 +801,61 @@ void test_rotation(Vtg_tr* dut, const std::vector<Vec>& rec) {
   report("rotation_45", ok, stats_text(st, h, model) + text);
 }
 
+// RMS timing error in samples over the symbols laid out in vectors first to last
+double timing_error_between(const Model& model, double ppm, double delay, long first, long last) {
+  double sum = 0.0;
+  long count = 0;
+  for (double position : model.position) {
+    long vector = long(position / g_ns);
+    if (vector < first || vector >= last) continue;
+    double phase = position / 2.0 * (1.0 + ppm * 1e-6) + delay;
+    double error = phase - std::floor(phase + 0.5);
+    sum += 4.0 * error * error;
+    count++;
+  }
+  return count ? std::sqrt(sum / count) : 1e9;
+}
+
+// One source on both outputs from vector 6,000 to 14,000 at +200 ppm and 20 dB, where Q is noise
+// alone. The single-period term of the sum tone must hold the loop: the lock rises before the
+// channel turns, never drops, the integrator stays within 2,000 of its mean before the turn, and
+// the timing error stays below 0.15 sample RMS on the rank-one channel.
+void test_rank_one(Vtg_tr* dut, const std::vector<Vec>& rec) {
+  Harness h(dut);
+  Controls ctl;
+  h.controls(ctl);
+  h.reset();
+  Model model(g_ns);
+  long drops = 0;
+  bool before = false;
+  double freq_sum = 0.0;
+  long freq_count = 0;
+  std::vector<int32_t> freq_turned;
+  auto hook = [&](long, long v, Controls&) {
+    if (before && !h.dut->tr_lock) drops++;
+    before = h.dut->tr_lock;
+    int32_t freq = int32_t(int16_t(h.dut->tr_freq));
+    if (v >= 4000 && v < 6000) {
+      freq_sum += freq;
+      freq_count++;
+    }
+    if (v >= 6000 && v < 14200) freq_turned.push_back(freq);
+  };
+  RunStats st = run(h, model, rec, 22000, ctl, 0.0, 71, hook);
+  double freq_mean = freq_count ? freq_sum / freq_count : 0.0;
+  double freq_worst = 0.0;
+  for (int32_t freq : freq_turned) freq_worst = std::max(freq_worst, std::fabs(freq - freq_mean));
+  double jitter = timing_error_between(model, 200.0, 0.61, 6500, 14000);
+  bool ok = st.pair_errors == 0 && st.suspect_errors == 0 && st.lock_cycle >= 0 && st.lock_cycle < 6000 && drops == 0 &&
+            dut->tr_lock && freq_count > 0 && freq_worst < 2000.0 && jitter < 0.15;
+  char text[240];
+  std::snprintf(text, sizeof text,
+                ", lock at cycle %ld, %ld drops, locked at the end %d, freq mean %.0f before the turn, largest "
+                "step from it %.0f, timing error %.3f sample RMS on the rank-one channel",
+                st.lock_cycle, drops, int(dut->tr_lock), freq_mean, freq_worst, jitter);
+  report("rank_one", ok, stats_text(st, h, model) + text);
+}
+
 // A clock step of -5,000 ppm after 6,000 vectors, beyond the loop's reach. The lock must drop
 // within 200 vectors and stay down while the clock slips, although the energy ratio passes the
 // lock-on level now and then.
@@ -1153,8 +1213,9 @@ int main(int argc, char** argv) {
   std::vector<Vec> slip = load_record("slip", nvec);
   std::vector<Vec> tone = load_record("tone", nvec);
   std::vector<Vec> tone_quiet = load_record("tone_quiet", nvec);
+  std::vector<Vec> rank_one = load_record("rank_one", nvec);
   if (plus.empty() || minus.empty() || zero.empty() || noisy.empty() || rotated.empty() || slip.empty() ||
-      tone.empty() || tone_quiet.empty()) {
+      tone.empty() || tone_quiet.empty() || rank_one.empty()) {
     std::printf("missing stimulus from gen.py\n0 passed, 1 failed\n");
     return 1;
   }
@@ -1190,6 +1251,7 @@ int main(int argc, char** argv) {
     test_restart(dut, zero, true);
   }
   if (test == "overflow") test_overflow(dut, plus);
+  if (test == "rank_one") test_rank_one(dut, rank_one);
   dut->final();
   delete dut;
   return unit::summary("tg_tr");

@@ -301,9 +301,11 @@ regression reads, each with its reason. The main causes behind them are these.
   reset `ING_LOS`) is barely reached and LOS_HOLD lasts 27,000 to 40,000 cycles, and at 28 and
   32 LSB over 12 seeds and 20 sampling phases the warm restart reaches TRACK 2,600 to 3,600
   cycles after the signal returns. On a rank-one channel (the X source on both inputs, as the
-  escalation row makes it) the determinant is zero and the single-period term does not hold the
-  loop on the sum tone: the frequency word swings by up to 7,000 LSB while `tr_lock` stays high
-  (`tr_rank_one_ns8`). Neither holdover rule has run at NS = 128 on the top level. There the tap-centroid term at its reset weight
+  escalation row makes it) the determinant is zero, and tg_tr then normalizes by the sum tone's
+  power, so that the single-period term holds the loop on the sum tone (in the escalation row the
+  frequency word stays within -363 to 1,006 LSB, where it swung by up to 7,000 before). At NS = 8
+  and 20 dB the unit test `rank_one` still tracks loosely, because the noise of Q keeps its block
+  magnitude near the sum tone's power (`tr_rank_one_ns8`). Neither holdover rule has run at NS = 128 on the top level. There the tap-centroid term at its reset weight
   can exceed the determinant's peak once the centroid sits half a tap off, which would drop the
   timing lock in SOURCE, and the unit test `los_phase` at NS = 128 (`make unit-tr NS=128`, not in
   the regression) finds no lock on its 12 dB record by vector 16,000. A noiseless CW at 0.2 GHz
