@@ -344,11 +344,12 @@ Where no test covers a case yet, the table says so.
        ``mimo_lock`` rose on the unseparated spike output (``qam16_state_40``). The lane now
        steps under MUCMA too, and the lock watches the three largest of four lane-phase averages,
        which keeps the pilots out of the decision. Both models follow it. Cold starts in drawn
-       states still fail in three of eight 17 dB cases (``qam16_drawn_m3300``, ``_p0800``,
-       ``_p3600``), although tg_mimo separates the sources in the first attempt (own-source share
+       states then still failed in three of eight 17 dB cases (``qam16_drawn_m3300``, ``_p0800``,
+       ``_p3600``), although tg_mimo separated the sources in the first attempt (own-source share
        0.98 to 0.99 at the lock): tg_ingress's GSOP statistics read only lanes 0 and 1 at NS = 8, the
-       16QAM pilots slide across them with the clock offset, and the GSOP gains step by up to 1.26
-       in amplitude after the lock, which drops the lock or leaves the output at 0.6 of its power.
+       16QAM pilots slid across them with the clock offset, and the GSOP gains stepped by up to 1.26
+       in amplitude after the lock, which dropped the lock or left the output at 0.6 of its power.
+       The statistics now step through all eight lane positions, and the three cases pass.
        At NS = 128 the acquisition gear now spans ``4 + log2(NSYM/4)`` octaves down to an exponent
        of 8, so the other source's share left at the lock (about 2%) is gone before TRACK. On
        ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency
@@ -356,8 +357,7 @@ Where no test covers a case yet, the table says so.
        until ``tr_lock`` has stood for 192 cycles.
      - top-level tests ``qam16_pol_state``, ``qam16_operating_pos``, ``qam16_operating_neg``,
        ``qam16_state_*``, ``qpsk_state_45``, ``freq_qam16_m5000`` and ``freq_qam16_p2500``, and
-       the tg_mimo testbench ``lock_lane``, and the drawn-state tests ``qam16_drawn_*``;
-       ``qam16_drawn_m3300``, ``_p0800`` and ``_p3600`` fail and are listed
+       the tg_mimo testbench ``lock_lane``, and the drawn-state tests ``qam16_drawn_*``
    * - R23
      - Cold start at -5 GHz. tg_tr raises timing lock on a steady but tiny contrast before the
        pre-rotator word loads, the lock falls, HOLDOVER holds the load off and freezes the loop,

@@ -151,13 +151,19 @@ bandwidth (about 80 kHz at a shift of 10).
 GSOP statistics
 ---------------
 
-The statistics use the decimated subset of lanes ``n = 8j + (k mod 2)`` (j = 0 .. NS/8 - 1) of
+The statistics use the decimated subset of lanes ``n = 8j + (k mod 8)`` (j = 0 .. NS/8 - 1) of
 each polarization in vector k, which is one sample per vector at NS = 8 and 16 at NS = 128. The
-subset alternates between even and odd samples because at two samples per symbol the power at the
-symbol instants differs from the power at the midpoints by a few percent, and the average of the
-two phases is the true mean. With ``I = z`` of the XI (or YI) lane and ``Q = z`` of the XQ (or
-YQ) lane at the same position, each vector adds the products to three window sums per
-polarization:
+subset steps through all eight lane positions. At two samples per symbol the power at the symbol
+instants differs from the power at the midpoints by a few percent, and the average over both
+phases is the true mean. The symbols on a fixed lane also differ in power when the framing gives
+them a pattern. For example, at NS = 8 the 16QAM pilots (on the inner ring) fall on every fourth
+symbol, so with a clock offset they slide onto and off the two lanes of an even/odd subset. The
+gains of that subset stepped between windows and moved tg_mimo's input level after its lock, and
+three cold starts with clock offsets missed frame lock (``make top-test NS=8 SEED=1
+TEST=qam16_drawn_m3300``, and the p0800 and p3600 cases).
+
+With ``I = z`` of the XI (or YI) lane and ``Q = z`` of the XQ (or YQ) lane at the same position,
+each vector adds the products to three window sums per polarization:
 
 .. code-block:: text
 

@@ -170,7 +170,7 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
     const std::vector<int64_t>& zi = z[p ? lane_yi : lane_xi];
     const std::vector<int64_t>& zq = z[p ? lane_yq : lane_xq];
     for (int j = 0; j < ns_ / 8; ++j) {
-      int n = 8 * j + static_cast<int>(k & 1);
+      int n = 8 * j + static_cast<int>(k & 7);
       sums_[p][0] += zi[n] * zi[n];
       sums_[p][1] += zq[n] * zq[n];
       sums_[p][2] += zi[n] * zq[n];

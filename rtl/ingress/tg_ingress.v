@@ -341,9 +341,10 @@ module tg_ingress #(
     end
   endgenerate
 
-  // Statistics on lanes 8j + (vector count mod 2). Alternating the sample phase cancels the
-  // cyclostationary power difference between symbol instants and midpoints at two samples per symbol.
-  wire                    phase3 = index3_reg[0];
+  // Statistics on lanes 8j + (vector count mod 8). Stepping through every lane position cancels
+  // the power difference between symbol instants and midpoints, and keeps the pilots of a clock
+  // offset from sliding onto and off a fixed pair of lanes.
+  wire              [2:0] phase3 = index3_reg[2:0];
 
   reg        [VSUM_W-1:0] vec_sii5_reg           [0:1];
   reg        [VSUM_W-1:0] vec_sqq5_reg           [0:1];

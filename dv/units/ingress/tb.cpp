@@ -167,7 +167,7 @@ struct Model {
       vec_ii[pol] = vec_qq[pol] = 0;
       vec_iq[pol] = 0;
       for (int j = 0; j < ndec; j++) {
-        int lane_index = 8 * j + int(index & 1);
+        int lane_index = 8 * j + int(index & 7);
         int64_t i = z[2 * pol][lane_index];
         int64_t q = z[2 * pol + 1][lane_index];
         vec_ii[pol] += i * i;

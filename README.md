@@ -339,14 +339,14 @@ regression reads, each with its reason. The main causes behind them are these.
   67.5 degrees, circular and elliptic reach frame lock in their first cold attempt, and so does
   `top_qpsk_state_45`, as did acquisition seed 7 and sweep cases 9, 14 and 28 before the
   timing mends. In polarization states
-  drawn near an even split three of eight 17 dB cold starts still fail (`top_qam16_drawn_m3300`,
-  `_p0800`, `_p3600`), although tg_mimo separates the sources in the first attempt about as fast
-  as the double-precision model. At NS = 8 tg_ingress's GSOP statistics read lanes 0 and 1 only,
-  the clock offset slides the 16QAM pilots (inner ring, one symbol in four) onto and off them,
-  and the GSOP gains step by up to 1.26 in amplitude after the lock, which drops `mimo_lock` or
-  leaves the output at 0.6 of its power. Statistics that step through all eight lane positions
-  pass all three rows, but with them the escalation row loses its timing lock on the rank-one
-  channel it makes (see tg_tr above), so that change is held back. With 6 dB of PDL at 45 degrees tg_mimo's
+  drawn near an even split the eight 17 dB cold starts pass on seed 1 (`top_qam16_drawn_*`, where
+  `_m4600` stays a known issue because its single unflagged wrong beat was not mended). Three of them
+  (`_m3300`, `_p0800`, `_p3600`) failed while tg_ingress's GSOP statistics read lanes 0 and 1 only
+  at NS = 8, because the clock offset slid the 16QAM pilots (inner ring, one symbol in four) onto
+  and off those lanes and the GSOP gains stepped after tg_mimo's lock. The statistics now step
+  through all eight lane positions. With that change `top_tr_pol_qam16_lin22_dgd25`, which passed
+  before, lets one unflagged beat through that matches no sent block, which is listed as a known
+  issue. With 6 dB of PDL at 45 degrees tg_mimo's
   metric still settles above its lock threshold (`top_pol_cold_45_pdl6`).
 - tg_frm flags every data block within one pilot of a quadrant change, because a slip of the
   blind phase search can take several symbols and straddle a pilot (design review R31). tg_cpr
