@@ -179,6 +179,10 @@ plain      differences match ``h_k`` (``conj = 0``)
 conjugated differences match ``-h_k`` (``conj = 1``)
 ========== ==================================================================
 
+tg_seq reads ``conj`` with ``frm_lock``. A conjugated frame means that tg_cdc worked on the wrong
+sign of the CD, so the sequencer moves the conjugation to tg_ingress and starts cold, and a link
+normally tracks with ``conj = 0`` (tg_seq, Hypotheses).
+
 In lock each input polarization ``P`` checks its own header at slot ``s_a - e_P``: the check is a
 hit when ``(o_P, k_P, conj)`` is a hit of vector ``t``, with ``k_x = swap`` and ``k_y = 1 - swap``.
 A miss adds one to the miss counter of ``P`` and a hit clears it. When either counter reaches

@@ -63,7 +63,7 @@ The state codes are the ``TG_SEQ_*`` macros of the shared definitions and appear
    * - 9
      - HUNT
      - ``frm_lock``
-     - TRACK
+     - TRACK, or COLD to move the conjugation (see Hypotheses)
    * - 10
      - TRACK
      - any lock loss
@@ -83,7 +83,7 @@ The state codes are the ``TG_SEQ_*`` macros of the shared definitions and appear
    * - 14
      - REHUNT
      - ``frm_lock``
-     - TRACK
+     - TRACK, or COLD as HUNT
 
 The adaptive units stay in restart through SETTLE, because GSOP changes the signal level when
 its first result is applied. At NS = 128 tg_tr and tg_mimo would otherwise lock on the fixed
@@ -218,9 +218,60 @@ cycle when the move was a timeout, so the new state is then COLD.
 Hypotheses
 ----------
 
-``seq_conj`` flips on every entry into COLD other than from IDLE, so successive cold attempts
-alternate the ingress conjugation. There is no timing-detector hypothesis, because tg_tr's
-determinant detector works in every polarization state and at any DGD up to half a symbol.
+The sequencer's one hypothesis is the ingress conjugation ``seq_conj``. It matters because the
+fiber's CD acts ahead of the receiver's hybrid. A hybrid with Q inverted delivers
+``conj(h * x)``, and the loaded CD coefficients can remove ``h`` only if tg_ingress conjugates the
+signal back ahead of tg_cdc. With the wrong sign tg_cdc leaves twice the CD in the signal
+(400 ps/nm on a 200 ps/nm link, or 20,000 ps/nm at NS = 128 with 10,000 ps/nm loaded, far
+beyond the reach of tg_mimo's 15 taps). tg_frm also resolves the conjugation, but
+after the equalizer, so a frame that it finds conjugated still carries the wrong CD. Three rules
+set ``seq_conj``:
+
+* A cold start flips it unless the attempt that ends held its equalizer lock through SOURCE, that
+  is, reached COARSE or FINE since the last cold start. Timeouts of SETTLE, TIMING and EQUALIZE
+  and a loss of ``mimo_lock`` in SOURCE flip it. Failures in later states keep it, because an
+  equalizer that locked shows that the residual CD was within its reach, and the other sign
+  would add the CD twice.
+* A frame lock with ``frm_conj`` high (bit 0 of tg_frm's ``frm_hypothesis``) in HUNT or REHUNT
+  leads to COLD instead of TRACK and flips ``seq_conj``, so that the next attempt runs tg_cdc on
+  the right sign. This move is made once. Until a frame lock with ``frm_conj`` low enters TRACK,
+  a conjugated frame lock enters TRACK as it is.
+* IDLE returns it to 0.
+
+The move is limited to once because a signal that was conjugated ahead of the fiber (a
+transmitter with Q inverted) has the right CD with ``seq_conj`` low and still shows a
+conjugated frame. The moved attempt then fails in EQUALIZE, the cold start flips the conjugation
+back, and the link tracks with tg_frm undoing the conjugation. Without the limit the sequencer
+would alternate forever on such a link.
+
+The move costs one cold attempt. In ``conj_cd`` (QPSK at 20 dB, Q inverted, 200 ps/nm,
+``make top-test NS=8 TEST=conj_cd SEED=1 ARGS=+trace=32``, NS = 8) the first attempt's EQUALIZE
+took 5,440 cycles on 400 ps/nm and the frame locked near cycle 16,850. The moved attempt took
+480 cycles in EQUALIZE and reached TRACK near cycle 20,575, and the SNR monitor read 16.72 dB
+against 15.04 dB with the CD left at 400 ps/nm.
+
+A cheaper move, which would flip the conjugation and return to EQUALIZE with the taps reset, is
+not used. The conjugation negates the frequency offset, so the pre-rotator's word has the wrong
+sign, and only ``tr_restart`` clears it (design review C4). tg_tr, tg_mimo, tg_srcmon and tg_cpr
+must also start again on tg_cdc's changed output. With tg_tr restarted the move saves only COLD
+and SETTLE, and SETTLE passes at once after the first GSOP refresh, because a cold start does not
+restart GSOP. In ``conj_cd`` that is 64 of the 3,700 cycles of the moved attempt, and the 480
+cycles of TIMING would be saved only by a command into tg_foe that clears the word alone.
+
+A wrong hypothesis costs the most on a channel without Q inversion whose first attempt failed
+before SOURCE passed, because the next attempt is then conjugated. At NS = 8 on the QPSK links
+at 20 dB the conjugated attempt still locks on 400 ps/nm (``timing_loss``, where it is moved
+after its frame lock and reaches TRACK 3,520 cycles later). In 16QAM at 17 dB it did not lock
+and waited out the EQUALIZE timeout, 32,768 cycles at the reset value, after about 500 cycles of
+TIMING (``qam16_probe_m4000`` on an earlier tree, when a FINE timeout still flipped the
+conjugation). At NS = 128 the 20,000 ps/nm remove the clock tone, and TIMING ran out after its
+16,384 cycles in the full-size run of the verification document. The timeouts are counted in
+cycles, so these costs do not scale with NS. An early exit from TIMING or EQUALIZE would need a
+progress measure that never ends a slow but converging acquisition, and none has been measured,
+so the timeouts stay the bound.
+
+There is no timing-detector hypothesis, because tg_tr's determinant detector works in every
+polarization state and at any DGD up to half a symbol.
 
 Fallbacks
 ---------
@@ -311,6 +362,10 @@ Ports
      - 1 each
      - unit status, meanings in the unit specifications (``fine_lock`` is tg_foe's
        ``fine_loop_lock``)
+   * - ``frm_conj``
+     - in
+     - 1
+     - conjugation of tg_frm's lock (bit 0 of ``frm_hypothesis``), used with ``frm_lock``
    * - ``seq_conj``, ``seq_swap``
      - out
      - 1 each
@@ -345,7 +400,8 @@ Verification
 
 The unit testbench drives the lock inputs directly and checks the acquisition order with the
 commands of every state, the timeout of every acquisition state to the cycle, the conjugation
-stepping, every fallback row with its escalation and the clearing of the counts in TRACK,
+rules (flips after early failures, kept after later ones, the move on a conjugated frame in HUNT
+and REHUNT, taken once until confirmed and forgotten in IDLE), every fallback row with its escalation and the clearing of the counts in TRACK,
 the warm restarts, and a random run of 400,000 cycles in which the locks arrive and drop at
 random while ``lock_down`` and ``out_enable`` are checked on every cycle. The bound checker
 asserts the output gating, the state of every command and the two progress bounds.
@@ -353,7 +409,8 @@ asserts the output gating, the state of every command and the two progress bound
 The formal harness in ``dv/formal/seq`` proves by k-induction (depth 4, with every lock
 input free and the configuration held constant after reset) that no state other than IDLE and
 TRACK outlasts its timeout and that no fallback row count exceeds its limit (the source row its
-limit plus one). Two helper properties make the induction close: the registered limit follows
+limit plus one), and that TRACK is entered with ``frm_conj`` high only when the conjugation has
+already been moved. Two helper properties make the induction close: the registered limit follows
 the state's field outside the first cycle of a state, and the timer is zero in that first cycle.
 It runs from that folder with ``sby -f -d <work folder> tg_seq.sby`` in about a second. The
 number of states between two visits to TRACK or COLD is checked in simulation only.

@@ -81,7 +81,7 @@ int SeqModel::fallback(const SeqLocks& l, bool& found) const {
   return s;
 }
 
-void SeqModel::enter(int next, bool by_timeout, bool by_fallback, int previous) {
+void SeqModel::enter(int next, bool by_timeout, bool by_fallback, int previous, bool move) {
   state_change_ = true;
   timeout_ = by_timeout && next == kSeqCold;
   timer_ = 0;
@@ -90,13 +90,20 @@ void SeqModel::enter(int next, bool by_timeout, bool by_fallback, int previous) 
     warm_ = false;
     fine_on_ = false;
   }
+  // A cold start keeps the conjugation if the equalizer held its lock through SOURCE, and a
+  // frame found conjugated moves it to ingress
   if (next == kSeqCold) {
     ++cold_entries_;
-    if (previous != kSeqIdle) conj_ = !conj_;
+    if (previous != kSeqIdle && previous != kSeqCold && (move || !equalized_)) conj_ = !conj_;
+    equalized_ = false;
   }
+  if (move) conj_moved_ = true;
   if (next == kSeqIdle) {
     conj_ = false;
+    conj_moved_ = false;
+    equalized_ = false;
   }
+  if (next == kSeqCoarse || next == kSeqFine) equalized_ = true;
   if (next == kSeqCoarse) fine_on_ = false;
   if (next == kSeqFine) fine_on_ = true;
   if (next == kSeqTrack) warm_ = true;
@@ -164,13 +171,20 @@ void SeqModel::clock(const SeqLocks& l, const SeqConfig& config) {
     case kSeqCoarse: forward = l.coarse_done && c.foe_coarse_run ? kSeqFine : s; break;
     case kSeqFine: forward = l.fine_lock ? kSeqPhase : s; break;
     case kSeqPhase: forward = l.cpr_lock ? kSeqHunt : s; break;
-    case kSeqHunt: forward = l.frm_lock ? kSeqTrack : s; break;
+    case kSeqHunt:
+    case kSeqRehunt:
+      if (l.frm_lock && l.frm_conj && !conj_moved_) {
+        enter(kSeqCold, false, false, s, true);
+        return;
+      }
+      forward = l.frm_lock ? kSeqTrack : s;
+      break;
     case kSeqHoldover: forward = l.tr_lock ? kSeqEqualize : s; break;
     case kSeqLosHold: forward = !l.los ? kSeqTiming : s; break;
     case kSeqYRestart: forward = timer_ >= kCommandCycles && l.mimo_lock ? kSeqSource : s; break;
-    case kSeqRehunt: forward = l.frm_lock ? kSeqTrack : s; break;
     default: break;
   }
+  if (forward == kSeqTrack && !l.frm_conj) conj_moved_ = false;
   if (forward != s) {
     enter(forward, false, false, s);
     return;

@@ -47,6 +47,7 @@ struct SeqLocks {
   bool disagree = false;
   bool cpr_lock = false;
   bool frm_lock = false;
+  bool frm_conj = false;  // the frame's conjugation, valid with frm_lock
 };
 
 // Levels decoded from the state register for the current cycle
@@ -97,6 +98,8 @@ class SeqModel {
   bool coarse_fallback_ = false;
   bool escalated_ = false;     // Y_RESTART run with MUCMA on
   bool conj_ = false;
+  bool conj_moved_ = false;  // conjugation moved by a frame lock and not yet confirmed
+  bool equalized_ = false;   // equalizer lock held through SOURCE since the last cold start
   std::array<int, kRows> counts_{};
   bool state_change_ = false;
   bool timeout_ = false;
@@ -104,7 +107,7 @@ class SeqModel {
 
   static long limit(const SeqConfig& config, int state);
   int fallback(const SeqLocks& locks, bool& found) const;
-  void enter(int next, bool by_timeout, bool by_fallback, int previous);
+  void enter(int next, bool by_timeout, bool by_fallback, int previous, bool move = false);
 };
 
 }  // namespace tgm

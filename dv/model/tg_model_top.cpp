@@ -278,6 +278,7 @@ SeqLocks TopModel::locks() const {
   l.disagree = foe_out_.disagree;
   l.cpr_lock = cpr_out_.lock;
   l.frm_lock = frm_lock_;
+  l.frm_conj = frm_conj_;
   return l;
 }
 
@@ -341,6 +342,7 @@ void TopModel::reset_datapath(bool hard, bool tready) {
   frm_valid_ = false;
   frm_out_ = FrmOutput();
   frm_lock_ = false;
+  frm_conj_ = false;
   pilot_lane_x_ = pilot_lane_y_ = 0;
 
   if (hard) {
@@ -488,6 +490,7 @@ void TopModel::cycle(long number, bool adc_valid, const AdcVector& adc, bool tre
     frm = frm_->step(in);
     frm_valid = frm.valid;
     frm_lock_ = frm.lock;
+    frm_conj_ = (frm.hypothesis & 1) != 0;
     pilot_lane_x_ = frm.pilot_lane_x;
     pilot_lane_y_ = frm.pilot_lane_y;
   }

@@ -135,6 +135,7 @@ class TopModel {
   bool frm_valid_ = false;
   FrmOutput frm_out_;
   bool frm_lock_ = false;
+  bool frm_conj_ = false;
   int pilot_lane_x_ = 0;
   int pilot_lane_y_ = 0;
   DemapCycleOutput demap_out_;

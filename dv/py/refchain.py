@@ -1254,14 +1254,16 @@ def lock_cycles(trace, settled, nsym, frame):
     }
 
 
-def front(folder, transfer=0.0):
-    """DC removal, GSOP, pre-rotator and CD equalizer, the chain up to tg_tr. The word transfer of the
-    fine term, in turns per symbol, is added to the loaded word."""
+def front(folder, transfer=0.0, conjugate=False):
+    """DC removal, GSOP, ingress conjugation, pre-rotator and CD equalizer, the chain up to tg_tr. The
+    word transfer of the fine term, in turns per symbol, is added to the loaded word."""
     channel, _, lane = read_stimulus(folder)
     ns = int(channel["ns"])
     lane = [remove_dc(samples, ns) for samples in lane]
     x = gsop(lane[0], lane[1])
     y = gsop(lane[2], lane[3])
+    if conjugate:
+        x, y = np.conj(x), np.conj(y)
 
     # Coarse offset removed ahead of the CD equalizer, as tg_foe's pre-rotator does
     word, estimate = loaded_word(x, y, ns, float(channel.get("foe_kappa", KAPPA_RESET)))
@@ -1315,8 +1317,8 @@ def carrier(out, channel, frame, preset, settle):
     return phased, frequency
 
 
-def run(folder, skip_fraction=0.25, steps=None):
-    channel, x, y, coarse = front(folder)
+def run(folder, skip_fraction=0.25, steps=None, conjugate=False):
+    channel, x, y, coarse = front(folder, conjugate=conjugate)
     nsym = int(channel["ns"]) // 2
     frame = framing.Superframe(nsym)
     out, restarts, trace = equalize(channel, x, y, steps)
@@ -1334,7 +1336,7 @@ def run(folder, skip_fraction=0.25, steps=None):
     # applies its end state, from its own fine estimate of the first pass, to a second pass.
     residual = float(np.mean(frequency[int(len(frequency) * skip_fraction):]))
     if abs(residual) >= FINE_SPLIT:
-        channel, x, y, coarse = front(folder, residual - np.sign(residual) * FINE_SPLIT)
+        channel, x, y, coarse = front(folder, residual - np.sign(residual) * FINE_SPLIT, conjugate)
         out, restarts, trace = equalize(channel, x, y, steps)
         settled = equalizer_settled(out, qam)
         settle = min(max(int(out.shape[1] * skip_fraction), settled), int(out.shape[1] * MAX_SKIP))
@@ -1342,6 +1344,11 @@ def run(folder, skip_fraction=0.25, steps=None):
 
     out = out_phased
     result, constellation = recover(out, frame, channel, folder, settle)
+
+    # A frame found conjugated has had the CD equalizer on the wrong sign. tg_seq then moves the
+    # conjugation to ingress and starts again, and so does the model, once.
+    if result["conj"] and not conjugate:
+        return run(folder, skip_fraction, steps, True)
 
     ber = result["bit_errors"] / max(result["bits"], 1)
     result.update({
@@ -1356,6 +1363,7 @@ def run(folder, skip_fraction=0.25, steps=None):
         **pilot_errors_by_neighbours(out, frame, settle),
         "settle_symbols": settle,
         "snr_db": channel["snr_db"],
+        "ingress_conj": int(conjugate),
         "theory_ber": float(0.5 * erfc(np.sqrt(10 ** (channel["snr_db"] / 10) / 2))) if channel["mode"] == framing.QPSK else None,
     })
     return result
@@ -1377,12 +1385,13 @@ def main():
         for key in ("hard_bit_errors", "zero_llrs", "llr_scale", "mon_snr_db", "mon_evm_db", "mon_q_db", "header_bits",
                     "header_bit_errors", "pilot_bit_errors", "pilot_errors_by_neighbours", "pilot_bits_by_neighbours",
                     "header_q_db", "pilot_q_db",
-                    "suspect_blocks", "superframes", "swap", "conj"):
+                    "suspect_blocks", "superframes", "swap", "conj", "ingress_conj"):
             handle.write(f"{key} {result[key]}\n")
     print(f"model: BER {result['ber']:.3e} ({result['bit_errors']}/{result['bits']}, {result['hard_bit_errors']} hard errors "
           f"and {result['zero_llrs']} zero LLRs at scale {result['llr_scale']}), "
           f"Q {result['q_ber_db']:.2f} dB from BER, {result['q_constellation_db']:.2f} dB from constellation, "
-          f"frame at symbol {result['frame_start_symbol']}, X/Y delay {result['xy_delay']}, swap {result['swap']} conj {result['conj']}, "
+          f"frame at symbol {result['frame_start_symbol']}, X/Y delay {result['xy_delay']}, swap {result['swap']} conj {result['conj']} "
+          f"(ingress {result['ingress_conj']}), "
           f"suspect blocks {result['suspect_blocks']}, Y restarts {result['cma_restarts']}")
     print(f"model: lock near cycle {result['timing_lock_cycle']} (timing), {result['equalizer_lock_cycle']} (equalizer), "
           f"{result['frame_lock_cycle']} (first header after it)")

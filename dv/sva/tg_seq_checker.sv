@@ -13,6 +13,8 @@ module tg_seq_checker (
     input wire                         fine_lock,
     input wire                         cpr_lock,
     input wire                         frm_lock,
+    input wire                         frm_conj,
+    input wire                         conj_moved,
     input wire                         tr_restart,
     input wire                         mimo_taps_reset,
     input wire                         mimo_y_restart,
@@ -115,6 +117,11 @@ module tg_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       mimo_center_en |-> state == `TG_SEQ_EQUALIZE);
 
+  // TRACK with a conjugated frame only once the conjugation was moved to ingress
+  a_conj_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_change && state == `TG_SEQ_TRACK |-> !$past(frm_conj) || $past(conj_moved));
+
   a_freewheel_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_freewheel == (state == `TG_SEQ_LOS_HOLD));
@@ -133,6 +140,8 @@ bind tg_seq tg_seq_checker u_tg_seq_checker (
     .fine_lock         (fine_lock),
     .cpr_lock          (cpr_lock),
     .frm_lock          (frm_lock),
+    .frm_conj          (frm_conj),
+    .conj_moved        (conj_moved_reg),
     .tr_restart        (tr_restart),
     .mimo_taps_reset   (mimo_taps_reset),
     .mimo_y_restart    (mimo_y_restart),

@@ -234,12 +234,12 @@ inline void check_frame_held(Bench& bench, Verdict& verdict, const LinkState& st
   verdict.check(bench.board.cut == 0 && bench.board.realigned == 0, "no superframe cut, skipped or repeated");
 }
 
-// The hunt's swap and conjugation; the sequencer conjugates at ingress on every second cold attempt
+// The hunt's swap, and no conjugation left to the frame: the sequencer moves a conjugation that the
+// frame finds to ingress, ahead of the CD equalizer
 inline void check_hypothesis(Verdict& verdict, LinkState& state) {
-  uint32_t conj = static_cast<uint32_t>(state.link["conj"]) ^ ((state.cold_attempts + 1) & 1);
-  uint32_t expected = (static_cast<uint32_t>(state.link["swap"]) << 1) | conj;
+  uint32_t expected = static_cast<uint32_t>(state.link["swap"]) << 1;
   char text[160];
-  snprintf(text, sizeof(text), "FRM_HYPOTHESIS %u equals {swap, conj} %u of the channel after %u cold attempt(s)",
+  snprintf(text, sizeof(text), "FRM_HYPOTHESIS %u equals {swap, 0} %u of the channel after %u cold attempt(s)",
            state.hypothesis, expected, state.cold_attempts);
   verdict.check(state.hypothesis == expected, text);
 }

@@ -21,6 +21,7 @@ module tg_seq (
     input  wire                         disagree,
     input  wire                         cpr_lock,
     input  wire                         frm_lock,
+    input  wire                         frm_conj,
     output wire                         seq_conj,
     output wire                         seq_swap,
     output wire                         tr_restart,
@@ -80,6 +81,9 @@ module tg_seq (
   reg [TIMEOUT_W-1:0] units_reg;
   reg [TIMEOUT_W-1:0] limit_reg;
   reg conj_reg;
+  reg conj_moved_reg;
+  reg conj_move;
+  reg equalized_reg;
   reg converged_reg;
   reg fine_on_reg;
   reg coarse_retry_reg;
@@ -168,6 +172,7 @@ module tg_seq (
     clear_counts      = 1'b0;
     coarse_retry_next = coarse_retry_reg;
     mucma_retry_next  = mucma_retry_reg;
+    conj_move         = 1'b0;
 
     if (!cfg_enable) begin
       state_next = IDLE;
@@ -277,7 +282,12 @@ module tg_seq (
           end
         end
         HUNT, REHUNT: begin
-          if (frm_lock) begin
+          // A frame found conjugated means tg_cdc ran on the wrong sign of the CD. We move the
+          // conjugation to tg_ingress and start cold, once until a lock confirms it.
+          if (frm_lock && frm_conj && !conj_moved_reg) begin
+            state_next = COLD;
+            conj_move  = 1'b1;
+          end else if (frm_lock) begin
             state_next = TRACK;
           end else if (time_up) begin
             state_next   = COLD;
@@ -345,6 +355,8 @@ module tg_seq (
     if (!rst_n) begin
       state_reg        <= IDLE;
       conj_reg         <= 1'b0;
+      conj_moved_reg   <= 1'b0;
+      equalized_reg    <= 1'b0;
       converged_reg    <= 1'b0;
       fine_on_reg      <= 1'b0;
       coarse_retry_reg <= 1'b0;
@@ -360,10 +372,28 @@ module tg_seq (
       state_change_reg <= entering;
       timeout_reg      <= timeout_next;
 
+      // Conjugation hypothesis
+      // A cold start keeps the conjugation once the equalizer has held its lock through SOURCE,
+      // because with the other sign tg_cdc would leave twice the CD in the signal.
       if (state_next == IDLE) begin
         conj_reg <= 1'b0;
-      end else if (state_next == COLD && state_reg != COLD && state_reg != IDLE) begin
+      end else if (state_next == COLD && state_reg != COLD && state_reg != IDLE &&
+                   (conj_move || !equalized_reg)) begin
         conj_reg <= ~conj_reg;
+      end
+
+      if (state_next == IDLE) begin
+        conj_moved_reg <= 1'b0;
+      end else if (conj_move) begin
+        conj_moved_reg <= 1'b1;
+      end else if (entering && state_next == TRACK && !frm_conj) begin
+        conj_moved_reg <= 1'b0;
+      end
+
+      if (state_next == IDLE || state_next == COLD) begin
+        equalized_reg <= 1'b0;
+      end else if (state_next == COARSE || state_next == FINE) begin
+        equalized_reg <= 1'b1;
       end
 
       if (state_next == IDLE || state_next == COLD) begin

@@ -497,6 +497,7 @@ module tg_top #(
       .disagree          (foe_disagree),
       .cpr_lock          (cpr_lock),
       .frm_lock          (frm_lock),
+      .frm_conj          (frm_hypothesis[0]),
       .seq_conj          (seq_conj),
       .seq_swap          (seq_swap),
       .tr_restart        (tr_restart),

@@ -16,7 +16,8 @@ module tg_seq_formal (
     input wire                         fine_lock,
     input wire                         disagree,
     input wire                         cpr_lock,
-    input wire                         frm_lock
+    input wire                         frm_lock,
+    input wire                         frm_conj
 );
 
   reg init_reg = 1'b1;
@@ -53,6 +54,7 @@ module tg_seq_formal (
       .disagree          (disagree),
       .cpr_lock          (cpr_lock),
       .frm_lock          (frm_lock),
+      .frm_conj          (frm_conj),
       .seq_conj          (),
       .seq_swap          (),
       .tr_restart        (),

@@ -1,4 +1,4 @@
-// Bounded-progress properties of tg_seq for the formal run, bound into the sequencer
+// Progress and conjugation properties of tg_seq for the formal run, bound into the sequencer
 `include "tg_defs.vh"
 
 module tg_seq_props (
@@ -11,7 +11,10 @@ module tg_seq_props (
     input wire [                 15:0] units_reg,
     input wire [                 15:0] limit_reg,
     input wire                         state_change_reg,
-    input wire [                 24:0] count_reg
+    input wire [                 24:0] count_reg,
+    input wire [        `TG_SEQ_W-1:0] state_next,
+    input wire                         frm_conj,
+    input wire                         conj_moved_reg
 );
 
   localparam COUNT_W = 5;
@@ -74,6 +77,9 @@ module tg_seq_props (
       a_progress_measure :
       assert (anchor || measure <= potential_max);
       a_progress_hops : assert (hops_reg <= hop_bound);
+      a_conj_track :
+      assert (state_next != `TG_SEQ_TRACK || state_reg == `TG_SEQ_TRACK || !frm_conj ||
+              conj_moved_reg);
     end
   end
 
@@ -89,5 +95,8 @@ bind tg_seq tg_seq_props u_tg_seq_props (
     .units_reg         (units_reg),
     .limit_reg         (limit_reg),
     .state_change_reg  (state_change_reg),
-    .count_reg         (count_reg)
+    .count_reg         (count_reg),
+    .state_next        (state_next),
+    .frm_conj          (frm_conj),
+    .conj_moved_reg    (conj_moved_reg)
 );

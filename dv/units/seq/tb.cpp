@@ -55,6 +55,7 @@ struct Locks {
   bool disagree = false;
   bool cpr = false;
   bool frm = false;
+  bool frm_conj = false;
 };
 
 Locks locks;
@@ -72,6 +73,7 @@ void apply() {
   dut->disagree = locks.disagree;
   dut->cpr_lock = locks.cpr;
   dut->frm_lock = locks.frm;
+  dut->frm_conj = locks.frm_conj;
   for (int word = 0; word < 8; ++word) dut->cfg_timeouts[word] = 0;
   for (int s = 0; s < STATES; ++s) {
     dut->cfg_timeouts[s / 2] |= static_cast<uint32_t>(timeouts[s] & 0xFFFF) << (16 * (s % 2));
@@ -299,6 +301,12 @@ void test_timeouts() {
   end_group("state timeouts");
 }
 
+void reach_track() {
+  default_timeouts();
+  start();
+  if (!acquire_to(TRACK)) check(false, "could not reach TRACK");
+}
+
 void test_hypotheses() {
   begin_group();
   default_timeouts();
@@ -329,13 +337,122 @@ void test_hypotheses() {
   dut->cfg_enable = 0;
   tick();
   check(state() == IDLE && dut->seq_conj == 0, "IDLE keeps hypotheses");
+
+  // A loss of the equalizer in SOURCE flips it too
+  default_timeouts();
+  start();
+  acquire_to(SOURCE);
+  conj = dut->seq_conj;
+  locks.mimo = false;
+  tick();
+  check(state() == COLD && dut->seq_conj == (conj ^ 1), "equalizer loss in SOURCE: %s conj %d",
+        kStateName[state()], dut->seq_conj);
+
+  // Once the equalizer has held its lock through SOURCE, a cold start keeps the conjugation
+  const int later[] = {COARSE, FINE, PHASE, HUNT};
+  for (int target : later) {
+    default_timeouts();
+    start();
+    locks.tr = false;
+    timeouts[TIMING] = 1;
+    locks.gsop = true;
+    acquire_to(TIMING);
+    wait_state(COLD, 200);
+    timeouts[TIMING] = 12;
+    check(dut->seq_conj == 1, "timing timeout did not flip");
+    if (!acquire_to(target)) check(false, "could not reach %s", kStateName[target]);
+    if (target == COARSE) locks.coarse = false;
+    int stay = wait_state(COLD, 100000);
+    check(stay > 0 && dut->timeout, "%s did not time out", kStateName[target]);
+    check(dut->seq_conj == 1, "%s timeout flipped the conjugation", kStateName[target]);
+  }
+  reach_track();
+  locks.mimo = false;
+  tick();
+  check(state() == COLD && dut->seq_conj == 0, "equalizer loss in TRACK: %s conj %d",
+        kStateName[state()], dut->seq_conj);
   end_group("conj hypothesis");
 }
 
-void reach_track() {
+// A frame found conjugated moves the conjugation to ingress with a cold start, once until a frame
+// lock without conjugation confirms it
+void test_conj_move() {
+  begin_group();
   default_timeouts();
   start();
-  if (!acquire_to(TRACK)) check(false, "could not reach TRACK");
+  locks.frm_conj = true;
+  if (!acquire_to(HUNT)) check(false, "could not reach HUNT");
+  check(dut->seq_conj == 0, "first attempt conj %d", dut->seq_conj);
+  locks.frm = true;
+  tick();
+  check(state() == COLD && dut->state_change && !dut->timeout, "conjugated frame gives %s",
+        kStateName[state()]);
+  check(dut->seq_conj == 1 && !dut->out_enable && dut->lock_down, "move conj %d",
+        dut->seq_conj);
+
+  // The moved attempt finds the frame plain and tracks
+  locks = Locks();
+  if (!acquire_to(HUNT)) check(false, "moved attempt did not reach HUNT");
+  check(dut->seq_conj == 1, "moved attempt conj %d", dut->seq_conj);
+  locks.frm = true;
+  tick();
+  check(state() == TRACK && dut->seq_conj == 1, "plain frame after the move gives %s",
+        kStateName[state()]);
+
+  // A cold start from TRACK keeps it, and a later conjugated frame moves it again
+  locks.mimo = false;
+  tick();
+  check(state() == COLD && dut->seq_conj == 1, "cold from TRACK conj %d", dut->seq_conj);
+  locks = Locks();
+  locks.frm_conj = true;
+  acquire_to(HUNT);
+  locks.frm = true;
+  tick();
+  check(state() == COLD && dut->seq_conj == 0, "second move gives %s conj %d",
+        kStateName[state()], dut->seq_conj);
+
+  // A frame still conjugated after the move is taken as it is
+  locks = Locks();
+  locks.frm_conj = true;
+  acquire_to(HUNT);
+  locks.frm = true;
+  tick();
+  check(state() == TRACK && dut->seq_conj == 0 && dut->out_enable,
+        "conjugated frame after a move gives %s", kStateName[state()]);
+
+  // The same holds in REHUNT, where the moved flag stays set while the frame keeps conj
+  locks.frm = false;
+  tick();
+  check(state() == REHUNT, "frame loss gives %s", kStateName[state()]);
+  locks.frm = true;
+  tick();
+  check(state() == TRACK && dut->seq_conj == 0, "conjugated re-hunt after a move gives %s",
+        kStateName[state()]);
+
+  // Without a move pending, a conjugated frame found in REHUNT moves the conjugation
+  default_timeouts();
+  reach_track();
+  locks.frm = false;
+  tick();
+  locks.frm_conj = true;
+  locks.frm = true;
+  tick();
+  check(state() == COLD && dut->seq_conj == 1, "conjugated re-hunt gives %s conj %d",
+        kStateName[state()], dut->seq_conj);
+
+  // IDLE forgets the move
+  dut->cfg_enable = 0;
+  tick();
+  dut->cfg_enable = 1;
+  tick();
+  locks = Locks();
+  locks.frm_conj = true;
+  acquire_to(HUNT);
+  locks.frm = true;
+  tick();
+  check(state() == COLD && dut->seq_conj == 1, "move after IDLE gives %s conj %d",
+        kStateName[state()], dut->seq_conj);
+  end_group("conj move");
 }
 
 void test_frame_fallback() {
@@ -648,7 +765,7 @@ void test_random(uint32_t seed) {
         case COARSE: locks.coarse = dut->foe_coarse_run; break;
         case FINE: locks.fine = true; break;
         case PHASE: locks.cpr = true; break;
-        case HUNT: case REHUNT: locks.frm = true; break;
+        case HUNT: case REHUNT: locks.frm = true; locks.frm_conj = rng() % 4 == 0; break;
         case LOS_HOLD: locks.los = false; break;
         default: break;
       }
@@ -706,6 +823,7 @@ int main(int argc, char** argv) {
   if (want("order")) test_order();
   if (want("timeouts")) test_timeouts();
   if (want("hypotheses")) test_hypotheses();
+  if (want("conj_move")) test_conj_move();
   if (want("frame")) test_frame_fallback();
   if (want("carrier")) test_carrier_fallback();
   if (want("source")) test_source_fallback();
