@@ -142,7 +142,11 @@ The model does not share the following:
 * The word transfer is applied as its end state from the start of a second pass, when the
   first pass ends with a fine term of Rs/64 or more (see below).
 * There is no sequencer. Timing, the equalizer and the fine loop run from the first vector,
-  with no restart or timeout. The timing loop's period starts at the channel's clock ratio
+  with no restart or timeout. The one sequencer rule that the model follows is the move of the
+  conjugation: when its frame hunt finds the frame conjugated, it runs the whole chain again
+  with the signal conjugated after GSOP, ahead of the pre-rotator and the CD equalizer, as
+  tg_ingress does once tg_seq has moved the conjugation. It does this once, and its rough lock
+  times do not count the first pass. The timing loop's period starts at the channel's clock ratio
   instead of at zero, and the acquisition rotation term of tg_tr acts until the lock rises.
   tg_tr's lock gates the half-symbol test, and a fall of the lock holds the loop until it rises
   again, as tg_tr's own holdover does. Tap centering and MUCMA are not modelled.
@@ -435,8 +439,9 @@ comparison with an error and fails.
 
 ``make bittrue-top TEST=<test>`` plays a top-level test in a folder of its own with the dump and
 then compares. It fails when the test fails or any symbol differs, and it compares in either case.
-The regression runs it on the clean channel (``bittrue_clean``) and on the escalation test
-(``bittrue_escalation``) at NS = 8, and every acceptance run has it as its ``bittrue`` step.
+The regression runs it on the clean channel (``bittrue_clean``), on the escalation test
+(``bittrue_escalation``) and on ``conj_cd``, where the sequencer moves the conjugation
+(``bittrue_conj_cd``, 38,713 beats the same), at NS = 8, and every acceptance run has it as its ``bittrue`` step.
 
 With seed 1 at NS = 8 (``make bittrue-top NS=8 SEED=1 TEST=<test>``) the model and the design
 gave the same beats in every test below. In each of them tg_mimo and tg_foe also left the same
@@ -1366,9 +1371,9 @@ would rest on one or two errors in 11,200 bits.
 The clean tests need every payload bit right, no suspect beat after the first, frame lock held
 from the first beat to the end (``FRM_LOCK`` at every reading, ``STICKY.FRAME_LOSS`` clear) and
 no superframe cut, skipped or repeated. They also check ``STATUS.FRM_HYPOTHESIS`` against the
-channel. The sequencer conjugates at ingress on every second cold attempt, so the expected
-conjugation bit is the channel's Q inversion XOR that of the attempt that locked
-(``CNT_COLD`` read before the clear). The assertions of the bound checker, including the flag
+channel. The expected swap bit is the channel's, and the expected conjugation bit is 0, because
+the sequencer moves a conjugation that tg_frm finds to tg_ingress before it tracks (tg_seq,
+Hypotheses). The assertions of the bound checker, including the flag
 rule, run in every test.
 
 Channel generator and model additions
@@ -1522,9 +1527,11 @@ qam16_probe_dgd30_pdl2       fail   none. The model's equalizer locks near cycle
 qpsk_probe_m4500             pass   15,700, BER 1.6e-4 against 1.5e-4
 qpsk_probe_p4500             pass   15,832, BER 1.3e-4 against 1.2e-4
 acquire_drawn_17 to _40      pass   24 of 24 in the first cold attempt, 11,988 to 21,655
-conj_cd                      fail   16,919 in the first attempt, with 400 ps/nm of CD left, so
-                                    the SNR monitor reads 1.8 dB under ``swap_conj`` and 0.5 dB
-                                    under the model, and 5 beats are suspect after lock
+conj_cd                      pass   20,635 in the second attempt, after the sequencer moved the
+                                    conjugation that tg_frm found in the first to tg_ingress
+                                    (SNR monitor 16.72 dB against the model's 16.77 dB). Before
+                                    the move the first attempt tracked with 400 ps/nm of CD left,
+                                    1.8 dB under ``swap_conj``
 ============================ ====== ================================================================
 
 On seed 2, ``qam16_probe_m5000``, ``_p5000`` and ``_dgd30_pdl1`` pass again, 0.3 to 0.4 dB
@@ -1532,8 +1539,10 @@ under the model's monitors, while ``qam16_probe_p4000`` reaches no frame lock an
 ``qam16_probe_p1500`` fails on seeds 2 and 3. Every passing 16QAM probe delivers 2 to 4 unflagged
 blocks with more than a quarter of their bits wrong, which the tests count but do not fail on.
 The failing rows and the weakness of the conjugated cold attempt are in the known-issues list.
-The CD coefficients stay as loaded when the sequencer or tg_frm conjugates the signal, so every
-attempt whose conjugation differs from the channel's sees twice the CD.
+The CD coefficients stay as loaded when the sequencer conjugates the signal, so every attempt
+whose conjugation differs from the channel's sees twice the CD. The sequencer therefore keeps
+the conjugation after an attempt whose equalizer locked and moves a conjugation that tg_frm finds
+to tg_ingress (tg_seq, Hypotheses).
 
 In ``cd_bank_swap`` each swap writes the other set into the inactive bank under traffic, requests
 the swap and at once writes one more word, which must be refused, then polls ``SWAP_PENDING``.
