@@ -290,17 +290,18 @@ regression reads, each with its reason. The main causes behind them are these.
   for tg_mimo past its first-lock window.
 - tg_tr's lock test has a floor on the smoothed magnitude of Q, 7.4 dB below the weakest legal
   signal, and its warm-up restarts at every freewheel, so a CW carrier or noise raises no timing
-  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Freewheel holds the mean
-  frequency of the last 1,024 vectors, but after the loop's own lock falls the integrator still
-  freezes its last value, which is the least trustworthy one. A change that held the mean there
-  too passed the unit testbench and the model check at NS = 8, but at NS = 16 the design loaded
-  the mean two cycles after its bit-true model did (`make mcheck-tr NS=16`), so it was taken back.
+  lock and a warm restart locks at least 256 vectors after LOS_HOLD. Every holdover, a
+  freewheel command or the loop's own lock fall, holds the mean frequency of the last 1,024
+  vectors, because the last integrator value is the least trustworthy one when a lock falls.
   The warm restart at 0.45T of DGD at 45 degrees and a rotation of -0.18 rad with a 3,551-cycle
   loss, where the timing lock was seen to fall in SOURCE after a Y restart, has not been
-  reproduced at NS = 8: at 24 LSB RMS per component the loss-of-signal clear level (twice the
+  reproduced at NS = 8. At 24 LSB RMS per component the loss-of-signal clear level (twice the
   reset `ING_LOS`) is barely reached and LOS_HOLD lasts 27,000 to 40,000 cycles, and at 28 and
   32 LSB over 12 seeds and 20 sampling phases the warm restart reaches TRACK 2,600 to 3,600
-  cycles after the signal returns. On a rank-one channel (the X source on both inputs, as the
+  cycles after the signal returns. With the recommended `ING_LOS`, whole raised cosines and
+  unit CD coefficients (`top_los_warm_dgd_m018`) LOS_HOLD ends 25 cycles after the return and
+  TRACK follows 4,748 cycles after it, and 13 seeds that restart warm keep their timing lock.
+  On a rank-one channel (the X source on both inputs, as the
   escalation row makes it) the determinant is zero, and tg_tr then normalizes by the sum tone's
   power, so that the single-period term holds the loop on the sum tone (in the escalation row the
   frequency word stays within -363 to 1,006 LSB, where it swung by up to 7,000 before). At NS = 8
