@@ -51,7 +51,8 @@ payload.bin        per superframe, data symbol and polarization, the symbol's bi
 cd_coef.txt        8·NS lines of real and imaginary coefficient
 channel.json       the channel as run, with the random choices filled in
 stimulus.txt       NS, cycles, mode and payload sizes for the testbench
-model.txt          the model's bit count, errors and Q-factor (operating tests only)
+model.txt          the model's bit count, errors and Q-factor (cases with ``model`` set)
+model_record/      the record that the model runs where the case sets ``model_events`` false
 writes.txt         from the testbench: ``rst_n`` changes, completed register writes and the last
                    cycle, each with its cycle
 beats.bin          from the testbench: per beat the cycle (64 bits), a flag byte (``tuser`` in bit
@@ -615,6 +616,14 @@ suite (QPSK at 20 dB and more gives about 1e-23, 16QAM at 24 dB about 5e-13), so
 fails. On any other channel a run with unflagged beats fails, because no bound can be set. The
 wrong bits of all placed beats together must also stay within the link tests' allowance at the
 same rate (none where k is 0 for want of a model).
+
+A loss of signal with no receiver noise (``noise`` false) feeds the model zeros, and its equalizer,
+which no sequencer holds, diverges there (BER 0.5 on los_warm_dgd_m018). A case can therefore set
+``model_events`` false. The generator then writes a second record of the same channel and seed
+with the events left out (``channel.py --no-events``), which equals the test's stimulus in every
+vector outside the events, and the model's rate on it sets k and the allowance. The recovery tests
+that require no wrong unflagged bit after the link has recovered take the same allowance, so on a
+clean channel they still allow none.
 
 A beat of random data passes with a probability of at most the number of candidates times
 P(Bin(n, 1/2) <= k). At NS = 8 with k = 0 that is 2.4e-4 in an anchor and 1.5e-3 with six
@@ -1265,13 +1274,19 @@ DGD, with ``rotation_after_phase_deg`` as the phase of that rotation. For los_wa
 more keys apply. ``pulse`` set to ``raised_cosine`` sends the whole raised cosine and writes unit
 CD coefficients (4096 + 0j), a ``los`` event with ``noise`` false puts 0 on every lane instead of
 the receiver's noise, and ``registers`` names register values that the testbench writes and
-commits after reset, before the mode and the coefficients. ``tr_no_clock`` requires that ``TR_LOCK`` is never set, that the sequencer never passes
-TIMING and that one TIMING visit lasts its whole timeout. ``tr_noise_los`` requires no timing lock
+commits after reset, before the mode and the coefficients. The loss starts at cycle 16,000,
+because on this channel EQUALIZE lasts 3,000 to 6,000 cycles and the cold start reaches TRACK
+between cycles 7,656 and 10,020 (seeds 1 to 3 and 12 to 29). At cycle 9,474 the loss had met 8
+of these 21 seeds still in SOURCE or FINE.
+
+``tr_no_clock`` requires that ``TR_LOCK`` is never set, that the sequencer never passes TIMING
+and that one TIMING visit lasts its whole timeout. ``tr_noise_los`` requires no timing lock
 before the signal returns, a LOS_HOLD that ends on the noise, every timing lock at least 256
 vectors after the LOS_HOLD before it (a few vectors are allowed for the log stamp and the
 registers on the way), no cold start and TRACK within 10,000 cycles of the return.
-``los_warm_dgd`` requires LOS_HOLD and then TIMING, no COLD, no HOLDOVER and no timing lock lost
-after LOS_HOLD, and TRACK within 10,000 cycles of the return and held. ``clip_count`` requires
+``los_warm_dgd`` requires TRACK at least 256 cycles before the loss, LOS_HOLD and then TIMING,
+no COLD, no HOLDOVER and no timing lock lost after LOS_HOLD, and TRACK within 10,000 cycles of
+the return and held. ``clip_count`` requires
 ``CNT_CLIP`` to step by the number of limit samples placed in each vector and to equal their sum,
 and checks that the stimulus holds no other limit sample in a valid vector.
 
@@ -1298,8 +1313,8 @@ los_warm_dgd_m018     DP-QPSK sent as whole raised cosines with unit CD         
                       a rotation of 45 degrees (phase -0.957 degrees) onto the
                       DGD axes, 0.45T, then -10.4 degrees (phase 151.3
                       degrees), ``ING_CFG`` 0x1A, ``ING_LOS`` 0x000F0240, and 0
-                      on every lane from cycle 9,474 (1,500 cycles after seed
-                      1's TRACK) for 14,204 symbols (3,551 cycles)
+                      on every lane from cycle 16,000 for 14,204 symbols
+                      (3,551 cycles), the model run without the loss
 clip_count            loading of 20 LSB, 3, 5, 7 and 4 limit samples before      ``clip_count``
                       idle cycles 0, 1, 3 and 6, 6 and 4 at cycles 2,600 and
                       4,500
@@ -1334,9 +1349,9 @@ los_warm_dgd_m037          pass   TRACK 2,592 cycles after the return
 los_warm_dgd_0             pass   TRACK 2,584 cycles after the return, EQUALIZE 213 cycles
 los_warm_dgd_p037          pass   TRACK 2,586 cycles after the return
 los_warm_dgd_pmd_m037      pass   TRACK 2,586 cycles after the return
-los_warm_dgd_m018          pass   LOS_HOLD ends 25 cycles after the return, ``TR_LOCK`` 258 vectors
-                                  later, a Y restart after the first SOURCE, TRACK 4,748 cycles
-                                  after the return
+los_warm_dgd_m018          pass   LOS_HOLD ends 25 cycles after the return, ``TR_LOCK`` 327 vectors
+                                  later, a Y restart after the first SOURCE, TRACK 4,763 cycles
+                                  after the return, no wrong bit (the model none either)
 clip_count                 pass   ``CNT_CLIP`` steps by 3, 5, 7 and 4 before idle cycles and by 6
                                   and 4 elsewhere, 29 for 29 samples
 clip_count_idle            pass   as clip_count, the two limit values of the idle-cycle data not

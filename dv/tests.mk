@@ -46,7 +46,10 @@ top-build: $(TOP_BIN)
 top-test: $(TOP_BIN)
 	@mkdir -p $(TOP_RUN)
 	$(PYTHON) dv/py/channel.py --case $(TOP_CASE) --ns $(NS) --seed $(SEED) --out $(TOP_RUN)
-	@if [ "$$($(case_field) $(TOP_CASE) model False)" = True ]; then $(PYTHON) dv/py/refchain.py $(TOP_RUN); fi
+	@if [ "$$($(case_field) $(TOP_CASE) model False)" != True ]; then :; \
+	elif [ "$$($(case_field) $(TOP_CASE) model_events True)" = True ]; then $(PYTHON) dv/py/refchain.py $(TOP_RUN); \
+	else $(PYTHON) dv/py/channel.py --case $(TOP_CASE) --ns $(NS) --seed $(SEED) --out $(TOP_RUN)/model_record --no-events && \
+		$(PYTHON) dv/py/refchain.py $(TOP_RUN)/model_record && cp $(TOP_RUN)/model_record/model.txt $(TOP_RUN)/model_record/model.json $(TOP_RUN)/; fi
 	cd $(TOP_RUN) && $(COV_ENV) timeout $(TOP_TIMEOUT) $(CURDIR)/$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+50 \
 		+test=$$($(case_field) $(CURDIR)/$(TOP_CASE) bench $(TEST)) +stim=. +seed=$(SEED) $(ARGS)
 

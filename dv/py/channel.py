@@ -494,8 +494,13 @@ def main():
     parser.add_argument("--hybrid-deg", dest="hybrid_deg", type=float)
     parser.add_argument("--ppm", type=float)
     parser.add_argument("--loading-rms", dest="loading_rms", type=float)
+    parser.add_argument("--no-events", dest="no_events", action="store_true",
+                        help="leave out the case's events, for a model run of the same channel")
     args = parser.parse_args()
-    channel = generate(build_channel(args), args.out)
+    channel = build_channel(args)
+    if args.no_events:
+        channel["events"] = []
+    channel = generate(channel, args.out)
     print(f"channel: {channel['cycles']} cycles at NS={channel['ns']}, {channel['superframes']} superframes, "
           f"scale {channel['adc_scale']:.2f}, clipped {channel['clip_fraction']:.2e}")
 

@@ -518,14 +518,21 @@ inline void check_payload(Link& link, bool whole_run) {
   if (whole_run) {
     link.verdict.check(bench.board.bit_errors == 0, "every unflagged payload bit recovered");
     link.verdict.check(bench.board.unaligned == 0, "every superframe matches the transmitted one");
-  } else {
-    printf("link: after recovery %lu bit errors on unflagged beats, %lu unaligned superframes, %lu suspect beats\n",
-           static_cast<unsigned long>(link.errors_in_window()), static_cast<unsigned long>(link.unaligned_in_window()),
-           static_cast<unsigned long>(link.suspect_in_window()));
-    link.verdict.check(link.errors_in_window() == 0, "every unflagged payload bit recovered after recovery");
-    link.verdict.check(link.unaligned_in_window() == 0, "every superframe after recovery matches the transmitted one");
+    common_checks(bench, link.verdict);
+    return;
   }
+  printf("link: after recovery %lu bit errors on unflagged beats, %lu unaligned superframes, %lu suspect beats\n",
+         static_cast<unsigned long>(link.errors_in_window()), static_cast<unsigned long>(link.unaligned_in_window()),
+         static_cast<unsigned long>(link.suspect_in_window()));
   common_checks(bench, link.verdict);
+
+  // On a channel where the model itself errs, the window may hold what the model allows over the
+  // whole run, and on a clean channel nothing
+  char text[160];
+  snprintf(text, sizeof(text), "unflagged payload bits recovered after recovery (%lu wrong, the model allows %.0f)",
+           static_cast<unsigned long>(link.errors_in_window()), bench.board.placed_errors_allowed());
+  link.verdict.check(static_cast<double>(link.errors_in_window()) <= bench.board.placed_errors_allowed(), text);
+  link.verdict.check(link.unaligned_in_window() == 0, "every superframe after recovery matches the transmitted one");
 }
 
 // Register settings of the case (registers.txt, by name), each committed

@@ -168,6 +168,9 @@ inline void test_los_warm_dgd(Bench& bench, Verdict& verdict, uint64_t lock_limi
   uint64_t event = place.at(place.lasting());
   uint64_t back = place.end(place.lasting());
   recovery::start(link, lock_limit);
+
+  // A slow acquisition would meet the loss before TRACK and be taken for a failed restart
+  verdict.check(bench.cycle + 256 <= event, "TRACK reached at least 256 cycles before the signal is lost");
   link.run_to(event - 256);
   link.mark();
   link.run_to(recovery::end_of(bench));

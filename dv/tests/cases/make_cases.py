@@ -175,14 +175,14 @@ for label, radians in HALF_DGD_ROTATIONS.items():
         ns128={"events": [{"type": "los", "at": 62000, "symbols": 341312}]})
 
 # The same family with whole raised cosines sent to unit CD coefficients, a low ADC loading, the
-# tg_ingress settings recommended at NS = 8 and lanes at 0 for 3,551 cycles, starting 1,500
-# cycles after seed 1 reaches TRACK at NS = 8
+# tg_ingress settings recommended at NS = 8 and lanes at 0 for 3,551 cycles. The loss starts at
+# cycle 16,000 because the cold start reaches TRACK as late as cycle 10,020 on this channel
 CASES["los_warm_dgd_m018"] = recovery(
-    32000, {"type": "los", "at": 9474, "symbols": 14204, "noise": False}, bench="los_warm_dgd", rotation="angle",
+    38500, {"type": "los", "at": 16000, "symbols": 14204, "noise": False}, bench="los_warm_dgd", rotation="angle",
     rotation_deg=45.0, rotation_phase_deg=round(math.degrees(-0.0167), 3), dgd_ps=0.9 * HALF_SYMBOL_DGD_PS,
     rotation_after_deg=round(math.degrees(-0.1815), 3), rotation_after_phase_deg=round(math.degrees(2.6406), 3),
     pulse="raised_cosine", loading_rms=24.0, sampling_phase=0.6988,
-    registers={"ING_CFG": 0x1A, "ING_DESKEW": 0, "ING_LOS": 0x000F0240})
+    registers={"ING_CFG": 0x1A, "ING_DESKEW": 0, "ING_LOS": 0x000F0240}, model=True, model_events=False)
 
 # ADC samples at the limits in chosen vectors, at a loading that clips nothing else: before the
 # idle cycles numbered 0, 1, 3 and 6 and in vectors that a valid vector follows
