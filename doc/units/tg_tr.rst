@@ -760,7 +760,12 @@ phase by 0.39 symbol over a HOLDOVER of 2,048 cycles at NS = 8.
 At NS = 8 the integrator wanders by 361 LSB RMS (11 ppm) in TRACK on a 20 dB
 channel, which over a loss of 5,333 cycles (21,332 symbols) is 0.23 symbol RMS, and its means
 over blocks of 1,024 vectors by 102 LSB, or 0.065 symbol over the same loss (``make top-test NS=8
-TEST=pol_los_warm SEED=1 ARGS=+trace=128``). Above a DGD of T/3 the half-symbol test does not fire and the loop relocks on
+TEST=pol_los_warm SEED=1 ARGS=+trace=128``). That channel sends root-raised-cosine pulses and the
+receive filter sits in the CD coefficients. Where whole raised cosines reach unit coefficients,
+the noise outside the signal band also reaches the detector, and the integrator wanders by about
+760 LSB RMS in TRACK at the same SNR (``make top-test NS=8 TEST=los_warm_dgd_m018 SEED=1
+ARGS=+trace=32``). The ADC level plays no part in either figure, because tg_ingress brings every
+signal to 512 per component before us. Above a DGD of T/3 the half-symbol test does not fire and the loop relocks on
 the nearer zero of ``Q``, and the zero half a symbol away puts the held tg_mimo taps one position
 off, which tg_mimo is slow to undo. The phase error that the loop had when the command came is
 kept (0.19 sample on the 12 dB record of the unit test los_phase, ``make unit-tr NS=8``).

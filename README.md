@@ -300,7 +300,9 @@ regression reads, each with its reason. The main causes behind them are these.
   32 LSB over 12 seeds and 20 sampling phases the warm restart reaches TRACK 2,600 to 3,600
   cycles after the signal returns. With the recommended `ING_LOS`, whole raised cosines and
   unit CD coefficients (`top_los_warm_dgd_m018`) LOS_HOLD ends 25 cycles after the return and
-  TRACK follows 4,748 cycles after it, and 13 seeds that restart warm keep their timing lock.
+  TRACK follows 4,763 cycles after it. There the noise outside the signal band reaches tg_tr,
+  whose integrator then wanders by about 760 LSB RMS instead of 361, and over 21 seeds three
+  lose the timing lock in TRACK once (see dv/known_issues.list).
   On a rank-one channel (the X source on both inputs, as the
   escalation row makes it) the determinant is zero, and tg_tr then normalizes by the sum tone's
   power, so that the single-period term holds the loop on the sum tone (in the escalation row the
