@@ -1206,21 +1206,20 @@ tr_pol_drawn_dgd20_pdl2            pass   11.4 s  286 cycles, TRACK at 13,393, n
 tr_pol_qpsk12_lin45_dgd50          pass   17.7 s  286 cycles, TRACK at 25,949, 276 of 460,572 bits
                                                   wrong (per-beat bound 3, model BER 5.9e-4)
 tr_pol_qpsk16_circular_dgd40_pdl1  pass   16.8 s  286 cycles, TRACK at 32,933, 2 of 383,232 bits wrong
-tr_pol_qam16_lin22_dgd25           pass   18.5 s  284 cycles, tg_mimo's lock falls in SOURCE and the
+tr_pol_qam16_lin22_dgd25           pass   19.7 s  284 cycles, tg_mimo's lock falls in SOURCE and the
                                                   cold start locks timing again after 284 cycles,
-                                                  TRACK at 24,029, 5,179 of 904,560 placed bits wrong
+                                                  TRACK at 24,046, 4,832 of 885,312 placed bits wrong
                                                   (bound 6, model BER 4.8e-3)
 tr_pol_qam16_lin45_dgd50           fail   17.3 s  286 cycles and held, but EQUALIZE times out after
                                                   32,768 cycles, the second attempt is still in
                                                   EQUALIZE at the end, and no beat leaves. The
                                                   model's equalizer does not lock
 tr_pol_qam16_lin0_dgd25_pdl3       fail   17.5 s  432 cycles and held, then as above (model BER 4.7e-2)
-tr_pol_qam16_lin0_pdl3             fail   26.1 s  286 cycles and never lost, TRACK at 15,637, but
-                                                  the frame is lost and found again at cycle 39,723
-                                                  (REHUNT), after four Y header checks in a row
-                                                  missed (see below). 552 slips, no unflagged block a
+tr_pol_qam16_lin0_pdl3             pass   35 s    286 cycles and never lost, TRACK at 15,637 and
+                                                  held to the end with the near hit of tg_frm's
+                                                  header check (see below), no unflagged block a
                                                   quadrant off, every unflagged beat placed (bound
-                                                  8, model BER 1.8e-2), 11,986 of 774,696 placed
+                                                  8, model BER 1.8e-2), 11,777 of 761,928 placed
                                                   bits wrong
 ================================== ====== ======= ======================================================
 
@@ -1234,10 +1233,13 @@ dv/units/frm/slips_top.py RUN``, with ``--double 8`` for the search) leaves no u
 quadrant off in either, and 88 (design) and 105 (double precision) unflagged block-polarizations
 with more than a quarter of their bits wrong, which is the noise of the channel. The replay leaves
 out tg_cpr's flag, with which the scoreboard counts 21 such blocks. The same script finds that
-Y's header check (five differences of six inner-ring symbols, all of which must hold at
-``NS = 8``) misses on 20% of the superframes and X's on 4.4%, so four misses in a row, which drop
-the lock, come about once in 800 superframes. They did so at cycle 39,712. This row was run again
-on the tree that brought the placement rule above, and the other rows of the table were not.
+Y's header check (five differences of six inner-ring symbols, all of which had to hold at
+``NS = 8``) missed on 20% of the superframes and X's on 4.4%, so four misses in a row, which drop
+the lock, came about once in 800 superframes, and they did so at cycle 39,712. With the near hit of
+the tg_frm document the replay counts 4.3% and 0.4% misses and at most three in a row, and the row
+passes. The replay figures were taken before tg_frm's rule of five agreeing pilots, which leaves
+tg_cpr's output as it was. This row and ``tr_pol_qam16_lin22_dgd25`` were run again on the
+present tree, and the other rows of the table were not.
 
 The checks were tried on a timing loss as well. The stimulus of ``timing_loss`` (a clock step of
 -5,000 ppm at cycle 20,000) run with the ``pol_timing`` bench fails the TIMING check, the

@@ -179,14 +179,29 @@ plain      differences match ``h_k`` (``conj = 0``)
 conjugated differences match ``-h_k`` (``conj = 1``)
 ========== ==================================================================
 
-In lock each input polarization ``P`` checks its own header at slot ``s_a - e_P``: the check is a
-hit when ``(o_P, k_P, conj)`` is a hit of vector ``t``, with ``k_x = swap`` and ``k_y = 1 - swap``.
+In lock each input polarization ``P`` checks its own header at slot ``s_a - e_P``: the check holds
+when ``(o_P, k_P, conj)`` is a hit or a near hit of vector ``t``, with ``k_x = swap`` and
+``k_y = 1 - swap``. A near hit looks at the ``L + 1`` terms of the triple in order, the pilot term
+``V`` and the ``L`` differences, and has at most one of them missed, or exactly two that are
+neighbors, as one known symbol decided a quadrant off leaves them.
 A miss adds one to the miss counter of ``P`` and a hit clears it. When either counter reaches
 ``max(cfg_loss_misses, 1)`` the frame is lost: ``frm_lock`` falls, the counters and the tables are
 cleared and the hunt starts again. The frame is lost in the same way at any step at which the
 alignment check (Quadrant correction and slips) finds the alignment gone. ``seq_hunt_en`` low
 clears the lock state, ``frm_hypothesis`` and the pilot lanes included, and keeps the tables
 empty.
+
+The near hit matters at small sizes. At ``NS = 8`` a hit needs all five terms, six known QPSK
+symbols on the inner ring of 16QAM, and in ``tr_pol_qam16_lin0_pdl3`` (17 dB, 3 dB of PDL) the
+check of Y missed on 20% of the superframes, so four misses in a row dropped a good frame about
+once in 800 superframes. With the near hit a check misses only when two known symbols are wrong,
+or two terms apart. A replay of the check on tg_cpr's output of that run (``python3
+dv/units/frm/slips_top.py RUN`` on a run made with ``ARGS=+dump``) puts that at 4.3% of Y's
+superframes and 0.4% of X's, with at most three misses in a row, against 20% and 4.4% for a hit. A
+misaligned frame has random terms and passes a near hit with probability ``(1 + 5 * 3 + 4 * 9) /
+4^5 = 5.1%`` at ``NS = 8`` against ``1 / 4^5`` for a hit, so the header checks still drop it after
+``cfg_loss_misses`` superframes in most cases, and the alignment check below drops it earlier.
+At ``NS = 128`` the near hit adds almost nothing to the threshold of 14 of 16 differences.
 
 The hunt runs as a pipeline, so the decision of vector ``t`` is taken at step ``t+D`` with
 ``D = 3 + log2(4 NSYM)`` (7 at ``NS = 8``, 8 at ``NS = 16``, 11 at ``NS = 128``). The counts
@@ -511,6 +526,11 @@ multiplexer at ``NS = 128``, with no register inside, followed by the swap and t
 negation of the conjugation in the same cycle. Both polarizations use the same rotator module
 with the same parameters.
 
+With the partial counts the hunter registers, per triple, whether two neighboring terms were
+missed, and with the threshold compare it forms the near-hit mask from that bit and the count.
+The near-hit mask travels with the tree like the hit mask and is read only by the header check in
+lock.
+
 The best hit is a tree of ``log2(4 NSYM)`` registered levels of 2:1 picks, one magnitude compare
 of two unscaled counts per level, where the left child wins a tie. The unscaled count orders the
 hits like ``S``, because the scale is a constant shift. The hit masks travel alongside the tree.
@@ -567,6 +587,8 @@ smear_early           a quarter turn of Y whose data turn ahead of the pilot: th
                       pilot is flagged
 smear_ahead           a quarter turn of Y whose data turn two and a half blocks ahead of the first
                       pilot that shows it: the three blocks before that pilot are flagged
+header_one_wrong      one header symbol a quarter turn off in six superframes in a row in X and
+                      three in Y, in lock: the frame stays locked
 ===================== ===========================================================================
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on

@@ -59,6 +59,7 @@ const Sample& FrmModel::symbol(long n, int pol) const {
 FrmModel::Hits FrmModel::hunt(int pol) const {
   Hits hits;
   hits.mask.assign(nsym_, {0, 0});
+  hits.near.assign(nsym_, {0, 0});
   hits.score.assign(nsym_, {});
   long base = (step_ - 1) * nsym_;
   int length = std::min(nsym_, kHuntLength);
@@ -66,16 +67,31 @@ FrmModel::Hits FrmModel::hunt(int pol) const {
   for (int o = 0; o < nsym_; ++o) {
     for (int k = 0; k < 2; ++k) {
       int count[2] = {0, 0};
+      std::vector<bool> matched[2];
       for (int m = 1; m <= length; ++m) {
         long n = base + o + m;
         int d = (quadrant_of(symbol(n, pol)) - quadrant_of(symbol(n - 1, pol))) & 3;
-        if (d == header_diff_[k][m]) ++count[0];
-        if (d == ((-header_diff_[k][m]) & 3)) ++count[1];
+        matched[0].push_back(d == header_diff_[k][m]);
+        matched[1].push_back(d == ((-header_diff_[k][m]) & 3));
+        count[0] += matched[0].back();
+        count[1] += matched[1].back();
       }
       // The pilot before the header, at the same lane one vector earlier
       long first = base + o;
       int step = (quadrant_of(symbol(first, pol)) - quadrant_of(symbol(first - nsym_, pol))) & 3;
       for (int c = 0; c < 2; ++c) {
+        // Near hit: of the pilot term and the differences, one missed or two neighbors missed
+        bool pilot = step == (c ? (-before_step_[k]) & 3 : before_step_[k]);
+        std::vector<bool> terms = {pilot};
+        terms.insert(terms.end(), matched[c].begin(), matched[c].end());
+        int missed = 0;
+        bool neighbors = false;
+        for (size_t m = 0; m < terms.size(); ++m) {
+          missed += !terms[m];
+          if (m > 0 && !terms[m] && !terms[m - 1]) neighbors = true;
+        }
+        if (missed <= 1 || (missed == 2 && neighbors)) hits.near[o][k] |= 1 << c;
+
         int scaled = count[c] * scale;
         hits.score[o][k][c] = scaled;
         if (scaled < config_.hunt_thresh) continue;
@@ -118,7 +134,8 @@ void FrmModel::decide(long t, bool misaligned) {
     for (int pol = 0; pol < 2; ++pol) {
       if (slot != ((lock_.s_a - lock_.delay[pol]) & (kBlocks - 1))) continue;
       int k = pol == 0 ? (lock_.swap ? 1 : 0) : (lock_.swap ? 0 : 1);
-      bool hit = (m[pol].mask[lock_.offset[pol]][k] >> (lock_.conj ? 1 : 0)) & 1;
+      int masks = m[pol].mask[lock_.offset[pol]][k] | m[pol].near[lock_.offset[pol]][k];
+      bool hit = (masks >> (lock_.conj ? 1 : 0)) & 1;
       if (hit) pol_[pol].misses = 0;
       else if (++pol_[pol].misses >= loss_misses) lost = true;
     }

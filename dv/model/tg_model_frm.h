@@ -101,6 +101,7 @@ class FrmModel {
   // the best hit at offset NSYM-1 (-1 for none)
   struct Hits {
     std::vector<std::array<int, 2>> mask;
+    std::vector<std::array<int, 2>> near;  // at most one known symbol wrong, for the check in lock
     std::vector<std::array<std::array<int, 2>, 2>> score;
     int best = -1;
     int best_o = 0;

@@ -61,6 +61,8 @@ module tg_frm #(
   // Hunt and lock
   wire [NSYM*4-1:0] hits_x;
   wire [NSYM*4-1:0] hits_y;
+  wire [NSYM*4-1:0] near_x;
+  wire [NSYM*4-1:0] near_y;
   wire best_any_x;
   wire best_any_y;
   wire [LANE_W:0] best_x;
@@ -79,6 +81,7 @@ module tg_frm #(
       .in_data        (in_x_data),
       .cfg_hunt_thresh(cfg_hunt_thresh),
       .hits           (hits_x),
+      .near_hits      (near_x),
       .best_any       (best_any_x),
       .best_pair      (best_x),
       .best_count     (best_count_x),
@@ -94,6 +97,7 @@ module tg_frm #(
       .in_data        (in_y_data),
       .cfg_hunt_thresh(cfg_hunt_thresh),
       .hits           (hits_y),
+      .near_hits      (near_y),
       .best_any       (best_any_y),
       .best_pair      (best_y),
       .best_count     (best_count_y),
@@ -120,6 +124,8 @@ module tg_frm #(
       .slot           (step_count_reg - HUNT_DELAY[5:0]),
       .hits_x         (hits_x),
       .hits_y         (hits_y),
+      .near_x         (near_x),
+      .near_y         (near_y),
       .best_any_x     (best_any_x),
       .best_any_y     (best_any_y),
       .best_pair_x    (best_x),

@@ -4,7 +4,8 @@
 // counts the differential quadrants of a two-vector window that match the first HUNT_LEN known
 // differences, and it flags a hit where the count, scaled to NSYM, reaches the threshold. A
 // compare tree then picks the hit with the highest count, one tree level per step, and the hits
-// travel alongside it. The pipeline advances on valid input vectors only.
+// travel alongside it, with the near hits that the header check in lock also accepts. The
+// pipeline advances on valid input vectors only.
 module tg_frm_hunt #(
     parameter NS = 128,
     parameter COUNT_BITS = (NS < 32) ? $clog2(NS / 2) + 1 : 5
@@ -15,6 +16,7 @@ module tg_frm_hunt #(
     input  wire [`TG_NSYM(NS)*`TG_CW-1:0] in_data,
     input  wire [                    7:0] cfg_hunt_thresh,
     output wire [     `TG_NSYM(NS)*4-1:0] hits,
+    output wire [     `TG_NSYM(NS)*4-1:0] near_hits,
     output wire                           best_any,
     output wire [       `TG_LANE_W(NS):0] best_pair,
     output wire [        COUNT_BITS-1:0] best_count,
@@ -160,33 +162,39 @@ module tg_frm_hunt #(
   reg [NSYM*HYPS*COUNT_W-1:0] part_b_reg;
   reg [NSYM*HYPS-1:0] pilot_match;
   reg [NSYM*HYPS-1:0] pilot_match_reg;
+  reg [NSYM*HYPS-1:0] adjacent;
+  reg [NSYM*HYPS-1:0] adjacent_reg;
   reg [1:0] lane_step;
   reg [COUNT_W-1:0] count_a;
   reg [COUNT_W-1:0] count_b;
   reg [3:0] is_at;
-  reg match;
+  reg [HUNT_LEN:1] match;
   integer offset;
 
   always @* begin
     for (offset = 0; offset < NSYM; offset = offset + 1) begin
+      lane_step = quad_prev_reg[2*offset+:2] - quad_prev2_reg[2*offset+:2];
       for (h = 0; h < HYPS; h = h + 1) begin
         count_a = {COUNT_W{1'b0}};
         count_b = {COUNT_W{1'b0}};
         for (m = 1; m <= HUNT_LEN; m = m + 1) begin
           is_at = window_is[4*(offset+m)+:4];
-          match = is_at[target[h][2*m+:2]];
+          match[m] = is_at[target[h][2*m+:2]];
           if (m <= HALF) begin
-            count_a = count_a + {{(COUNT_W - 1) {1'b0}}, match};
+            count_a = count_a + {{(COUNT_W - 1) {1'b0}}, match[m]};
           end else begin
-            count_b = count_b + {{(COUNT_W - 1) {1'b0}}, match};
+            count_b = count_b + {{(COUNT_W - 1) {1'b0}}, match[m]};
           end
         end
         part_a[(offset*HYPS+h)*COUNT_W+:COUNT_W] = count_a;
         part_b[(offset*HYPS+h)*COUNT_W+:COUNT_W] = count_b;
-      end
-      lane_step = quad_prev_reg[2*offset+:2] - quad_prev2_reg[2*offset+:2];
-      for (h = 0; h < HYPS; h = h + 1) begin
+
+        // Two neighboring differences missed, the pilot term first, as one wrong symbol leaves them
         pilot_match[offset*HYPS+h] = (lane_step == step_target[2*h+:2]);
+        adjacent[offset*HYPS+h] = !pilot_match[offset*HYPS+h] && !match[1];
+        for (m = 1; m < HUNT_LEN; m = m + 1) begin
+          adjacent[offset*HYPS+h] = adjacent[offset*HYPS+h] || (!match[m] && !match[m+1]);
+        end
       end
     end
   end
@@ -196,10 +204,12 @@ module tg_frm_hunt #(
       part_a_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
       part_b_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
       pilot_match_reg <= {NSYM * HYPS{1'b0}};
+      adjacent_reg <= {NSYM * HYPS{1'b0}};
     end else if (step) begin
       part_a_reg <= part_a;
       part_b_reg <= part_b;
       pilot_match_reg <= pilot_match;
+      adjacent_reg <= adjacent;
     end
   end
 
@@ -207,6 +217,9 @@ module tg_frm_hunt #(
   // (offset*4 + seed*2 + conj)
   reg [NSYM*4-1:0] hits_reg;
   reg [NSYM*4-1:0] hits_next;
+  reg [NSYM*4-1:0] near_reg;
+  reg [NSYM*4-1:0] near_next;
+  reg [COUNT_W:0] agreed;
   reg [NSYM*HYPS*COUNT_W-1:0] count_reg;
   reg [NSYM*HYPS*COUNT_W-1:0] count_next;
   reg [TOTAL_W-1:0] total;
@@ -217,6 +230,12 @@ module tg_frm_hunt #(
       total = {{(TOTAL_W - COUNT_W) {1'b0}}, part_a_reg[index*COUNT_W+:COUNT_W]} +
           {{(TOTAL_W - COUNT_W) {1'b0}}, part_b_reg[index*COUNT_W+:COUNT_W]};
       count_next[index*COUNT_W+:COUNT_W] = total[COUNT_W-1:0];
+
+      // At most one known symbol of the window wrong: one missed difference, or two neighbors
+      agreed = {1'b0, total[COUNT_W-1:0]} + {{COUNT_W{1'b0}}, pilot_match_reg[index]};
+      near_next[index] = (agreed >= HUNT_LEN[COUNT_W:0]) ||
+          ((agreed == HUNT_LEN[COUNT_W:0] - 1'b1) && adjacent_reg[index]);
+
       total = total << SCALE_LOG2;
       hits_next[index] = ({8'd0, total} >= {{TOTAL_W{1'b0}}, cfg_hunt_thresh}) && pilot_match_reg[index];
     end
@@ -225,9 +244,11 @@ module tg_frm_hunt #(
   always @(posedge clk) begin
     if (!rst_n) begin
       hits_reg  <= {NSYM * 4{1'b0}};
+      near_reg  <= {NSYM * 4{1'b0}};
       count_reg <= {NSYM * HYPS * COUNT_W{1'b0}};
     end else if (step) begin
       hits_reg  <= hits_next;
+      near_reg  <= near_next;
       count_reg <= count_next;
     end
   end
@@ -269,10 +290,12 @@ module tg_frm_hunt #(
       wire [NODES*COUNT_W-1:0] count;
       wire [NODES*PAIR_W-1:0] pick;
       wire [NSYM*4-1:0] hits_at;
+      wire [NSYM*4-1:0] near_at;
       if (level == 0) begin : g_leaf
         assign found   = hits_reg;
         assign count   = count_reg;
         assign hits_at = hits_reg;
+        assign near_at = near_reg;
         for (node = 0; node < NODES; node = node + 1) begin : g_node
           localparam integer PAIR = node / 2;
           assign pick[node*PAIR_W+:PAIR_W] = PAIR[PAIR_W-1:0];
@@ -282,6 +305,7 @@ module tg_frm_hunt #(
         reg [NODES*COUNT_W-1:0] node_count_reg;
         reg [NODES*PAIR_W-1:0] node_pick_reg;
         reg [NSYM*4-1:0] node_hits_reg;
+        reg [NSYM*4-1:0] node_near_reg;
         for (node = 0; node < NODES; node = node + 1) begin : g_node
           wire left_found = g_best[level-1].found[2*node];
           wire right_found = g_best[level-1].found[2*node+1];
@@ -328,8 +352,10 @@ module tg_frm_hunt #(
         always @(posedge clk) begin
           if (!rst_n) begin
             node_hits_reg <= {NSYM * 4{1'b0}};
+            node_near_reg <= {NSYM * 4{1'b0}};
           end else if (step) begin
             node_hits_reg <= g_best[level-1].hits_at;
+            node_near_reg <= g_best[level-1].near_at;
           end
         end
 
@@ -337,11 +363,13 @@ module tg_frm_hunt #(
         assign count   = node_count_reg;
         assign pick    = node_pick_reg;
         assign hits_at = node_hits_reg;
+        assign near_at = node_near_reg;
       end
     end
   endgenerate
 
   assign hits       = g_best[LEVELS].hits_at;
+  assign near_hits  = g_best[LEVELS].near_at;
   assign best_any   = g_best[LEVELS].found[0] && !g_best[LEVELS].g_level.g_root.void_reg;
   assign best_pair  = g_best[LEVELS].pick;
   assign best_count = g_best[LEVELS].count;

@@ -16,6 +16,8 @@ module tg_frm_lock #(
     input  wire [               5:0] slot,
     input  wire [`TG_NSYM(NS)*4-1:0] hits_x,
     input  wire [`TG_NSYM(NS)*4-1:0] hits_y,
+    input  wire [`TG_NSYM(NS)*4-1:0] near_x,
+    input  wire [`TG_NSYM(NS)*4-1:0] near_y,
     input  wire                      best_any_x,
     input  wire                      best_any_y,
     input  wire [  `TG_LANE_W(NS):0] best_pair_x,
@@ -176,11 +178,12 @@ module tg_frm_lock #(
     end
   end
 
-  // Tracking of both headers in lock
+  // Tracking of both headers in lock. At small NS a hit needs every known symbol of the window
+  // right, which noise on the inner ring denies too often, so a near hit also counts.
   wire [5:0] slot_x = ref_slot_reg - {5'd0, extra_x_reg};
   wire [5:0] slot_y = ref_slot_reg - {5'd0, extra_y_reg};
-  wire hit_x = hits_x[{offset_x_reg, swap_reg, conj_reg}];
-  wire hit_y = hits_y[{offset_y_reg, !swap_reg, conj_reg}];
+  wire hit_x = hits_x[{offset_x_reg, swap_reg, conj_reg}] || near_x[{offset_x_reg, swap_reg, conj_reg}];
+  wire hit_y = hits_y[{offset_y_reg, !swap_reg, conj_reg}] || near_y[{offset_y_reg, !swap_reg, conj_reg}];
   wire miss_x = decide && locked_reg && (slot == slot_x) && !hit_x;
   wire miss_y = decide && locked_reg && (slot == slot_y) && !hit_y;
   wire [3:0] miss_x_next = miss_x_reg + 4'd1;

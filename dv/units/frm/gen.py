@@ -141,13 +141,22 @@ class Model:
             steps = [0] * self.nsym
         masks = {}
         scores = {}
+        near = {}
         best = None
         for o in range(self.nsym):
             for k in (0, 1):
                 mask = 0
+                near[(o, k)] = 0
                 for c in (0, 1):
                     target = self.targets[(k, c)]
                     count = sum(1 for m in range(1, self.hunt_len + 1) if window[o + m] == target[m])
+                    # the check in lock also takes one missed term, or two neighbors, the pilot first
+                    terms = [steps[o] == self.before_targets[(k, c)]] + \
+                        [window[o + m] == target[m] for m in range(1, self.hunt_len + 1)]
+                    missed = terms.count(False)
+                    pairs = any(not terms[m] and not terms[m - 1] for m in range(1, len(terms)))
+                    if missed <= 1 or (missed == 2 and pairs):
+                        near[(o, k)] |= 1 << c
                     scaled = count * (self.nsym // self.hunt_len)
                     # the pilot before the header, one vector earlier at the same lane
                     if scaled >= self.thresh and steps[o] == self.before_targets[(k, c)]:
@@ -156,6 +165,7 @@ class Model:
                             best = (scaled, (o, k))
                         scores[(o, k, c)] = scaled
                 masks[(o, k)] = mask
+        masks['near'] = near
         masks['best'] = None if best is None else best[1]
         masks['best_score'] = None if best is None else best[0]
         masks['scores'] = scores
@@ -217,7 +227,8 @@ class Model:
             for p in (0, 1):
                 if slot == (self.ref_slot - self.extra[p]) % 64:
                     seed = self.swap if p == 0 else 1 - self.swap
-                    if (masks[p][(self.offs[p], seed)] >> self.conj) & 1:
+                    held = masks[p][(self.offs[p], seed)] | masks[p]['near'][(self.offs[p], seed)]
+                    if (held >> self.conj) & 1:
                         self.misses[p] = 0
                     else:
                         self.misses[p] += 1
@@ -479,6 +490,11 @@ def build_case(name, nsym, rng, opt):
         stream = sx if pol == 0 else sy
         position = prefix + f * 64 * nsym + block * nsym
         stream[position] = rotate(stream[position], -turns)
+    # Header symbols sent a quarter turn off, one in a superframe
+    for pol, f, index, turns in opt.get('bad_header_symbols', []):
+        stream = sx if pol == 0 else sy
+        position = prefix + f * 64 * nsym + index
+        stream[position] = rotate(stream[position], -turns)
     rx = channel(sx, sy, nsym, rng, opt)
     nvec = len(rx[0]) // nsym
     thresh = opt.get('thresh', nsym)
@@ -496,6 +512,8 @@ def build_case(name, nsym, rng, opt):
     stim, exp = [], []
     model_outputs = []
     wrong_lanes = 0
+    lock_losses = 0
+    was_locked = False
     for v in range(nvec):
         vec_x = rx[0][v * nsym:(v + 1) * nsym]
         vec_y = rx[1][v * nsym:(v + 1) * nsym]
@@ -511,6 +529,8 @@ def build_case(name, nsym, rng, opt):
             model_outputs.append(out)
         if locked and 'lane' in opt and lanes != [opt['lane'], opt['lane']]:
             wrong_lanes += 1
+        lock_losses += was_locked and not locked
+        was_locked = locked
         stim.append('1 %d %d ' % (suspect, hunt_en) + ' '.join('%x' % pack(s) for s in vec_x + vec_y))
         if out is None:
             exp.append('%d %d %d %d %d 0' % (v, int(locked), hyp, lanes[0], lanes[1]))
@@ -523,6 +543,8 @@ def build_case(name, nsym, rng, opt):
             exp.append(text)
     truth = check_truth(nsym, sx, sy, prefix, superframes, model_outputs, opt)
     truth['errors'] += wrong_lanes
+    if opt.get('hold_lock'):
+        truth['errors'] += lock_losses
     return dict(name=name, truth=truth, cfg='%d %d %d' % (thresh, lock_hits, loss_misses), stim=stim, exp=exp,
                 tx=(sx, sy), opt=opt)
 
@@ -592,6 +614,12 @@ def main():
     # phase ramp through the estimator's window does at NS = 8
     cases.append(('smear_ahead', dict(prefix=3, superframes=9,
                                       smears=[(1, 6 * sf + 3 + 40 * nsym, 2 * nsym + nsym // 2, 0)])))
+    # One header symbol a quarter turn off in X in six superframes in a row and in Y in three, in
+    # lock: the header check takes one wrong known symbol, so the frame must stay locked
+    cases.append(('header_one_wrong', dict(prefix=5, superframes=12, lock_hits=3, loss_misses=2, hold_lock=True,
+                                           bad_header_symbols=[(0, f, 1 + f % (nsym - 1), 1 + f % 3)
+                                                               for f in range(4, 10)] +
+                                           [(1, f, f % 3, 2) for f in range(6, 9)])))
     os.makedirs(args.out, exist_ok=True)
     names = []
     for name, opt in cases:

@@ -61,7 +61,10 @@ def streams(folder, frame, from_cycle, window=None):
             rows_u.append((quadrant(superframe[::frame.nsym]) - quadrant(known)) % 4)
             window = np.concatenate([ordered[pol][base - frame.nsym:base - frame.nsym + 1],
                                      ordered[pol][base:base + length + 1]])
-            rows_miss.append(base >= frame.nsym and bool(np.any((quadrant(window[1:]) - quadrant(window[:-1])) % 4 != expected)))
+            # A near hit has at most one term missed, or two neighbors
+            missed = (quadrant(window[1:]) - quadrant(window[:-1])) % 4 != expected
+            near = missed.sum() <= 1 or (missed.sum() == 2 and bool(np.any(missed[1:] & missed[:-1])))
+            rows_miss.append((base >= frame.nsym and bool(np.any(missed)), base >= frame.nsym and not near))
             rows_data.append(superframe[frame.data_index].reshape(framing.BLOCKS - 1, frame.nsym - 1))
             base += frame.length
         offsets.append(rows_u)
@@ -144,13 +147,16 @@ def main():
           f"{slips} slips of which {false_slips} false, {turned_blocks} unflagged block-polarizations a quadrant off, "
           f"{damaged_blocks} with more than a quarter of their bits wrong")
 
-    # Header checks that do not hold every difference, the longest run of them, per polarization
+    # Header checks that do not hold every difference, and those that are not even a near hit, with
+    # the longest run of each, per polarization
     for pol, name in enumerate(("X", "Y")):
-        longest = run = 0
-        for miss in misses[pol]:
-            run = run + 1 if miss else 0
-            longest = max(longest, run)
-        print(f"{name} header checks missed in {misses[pol].mean():.1%} of the superframes, longest run {longest}")
+        for column, kind in enumerate(("every difference", "near hit")):
+            longest = run = 0
+            for miss in misses[pol][:, column]:
+                run = run + 1 if miss else 0
+                longest = max(longest, run)
+            print(f"{name} header checks ({kind}) missed in {misses[pol][:, column].mean():.2%} of the superframes, "
+                  f"longest run {longest}")
 
 
 if __name__ == "__main__":
