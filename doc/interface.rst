@@ -179,7 +179,8 @@ that falls while it waits flags the next beat instead. ``tuser`` is also high on
 symbol whose carrier phase estimate is in doubt, although every lock holds. The phase recovery
 marks a symbol vector when the window of its estimate, or of a neighbouring vector's, does not
 agree on one phase (the ratio test of ``CPR_CFG.cpr_cfg_lock_thresh`` fails for that vector
-alone), and the frame unit flags every block that takes a symbol from a marked vector. An
+alone, in QPSK at three quarters of that ratio), and the frame unit flags every block that takes
+a symbol from a marked vector. An
 unflagged beat carries the decision errors of the link's pre-FEC error rate,
 which the Q-factor figures bound.
 

@@ -3278,3 +3278,19 @@ agree with the bit-true model beat for beat. The clamps, holdover and rotation t
 these ten folders its Q-factor moves by 0.04 dB at most and its flagged blocks by 49 of 44,100 at
 most against the model without them. ``q_qpsk_m2500`` would pass against the model without them
 (21 flagged blocks there against 16, 43,678 needed), and the other two fail against either model.
+
+The three failing runs were made again on the tree with tg_cpr's phase-doubt test at three
+quarters of the lock ratio in QPSK, tg_frm's rule of five agreeing pilots and its near hit in the
+header check (``make -j2 NS=8 build/accept/ns8/<run>.result``). The bit-true model gives the same
+beats in all three, and the other seven runs were not made again.
+
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+Run           Design Q Model Q  Figure   TRACK (cycles) Unflagged blocks Needed Bit-true differences Result
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+q_qam16_m5000 8.93 dB  9.04 dB  -0.10 dB 14,551         42,460 of 43,722 42,586 0                    fail
+q_qam16_m2500 8.92 dB  9.06 dB  -0.13 dB 14,289         42,385 of 43,722 42,673 0                    fail
+q_qpsk_m2500  11.15 dB 11.24 dB -0.09 dB 12,497         43,675 of 43,722 43,686 0                    fail
+============= ======== ======== ======== ============== ================ ====== ==================== ======
+
+The QPSK run gains 419 unflagged blocks from the doubt test and misses the needed count by 11. The
+16QAM runs lose 5 and 7 blocks to the rule of five pilots, which the model applies too.

@@ -256,10 +256,23 @@ agree on one phase, because the phase at the input moved by a large part of a qu
 the window, gives a ratio near 1 in either mode, and its estimate can land up to ``pi/4`` away
 from the phase of the symbols it serves. Such symbols can be decided wrong in every position
 without any pilot leaving its quadrant, so tg_frm cannot see them. Output vector ``n`` is
-therefore flagged suspect when centre vector ``n - 1``, ``n`` or ``n + 1`` is not good. In 16QAM
-at 17 dB this adds 0.3% to 1.8% of the output beats to those that tg_frm flags, which makes 2.6%
-to 6.7% in all (``make top-test NS=8 SEED=1 TEST=<row>`` for the 18 passing rows
-``freq_qam16_*``, ``qam16_state_*``, ``qam16_operating_*`` and ``qam16_drawn_*`` at 17 dB).
+therefore flagged suspect when centre vector ``n - 1``, ``n`` or ``n + 1`` fails this doubt test.
+In 16QAM the doubt test is the lock test itself, and at 17 dB it adds 0.3% to 1.8% of the output
+beats to those that tg_frm flags, which makes 2.6% to 6.7% in all (``make top-test NS=8 SEED=1
+TEST=<row>`` for the 18 passing rows ``freq_qam16_*``, ``qam16_state_*``, ``qam16_operating_*``
+and ``qam16_drawn_*`` at 17 dB).
+
+In QPSK the doubt test asks for three quarters of the lock ratio only,
+
+.. code-block:: text
+
+   mag * 2^14 > L - floor(L / 4)          L = cfg_lock_thresh * I
+
+which is ``|S| / I > 0.375`` at the reset value. A QPSK window between the two ratios still
+leaves its estimate far inside the 45-degree decision margin. In a floating-point replay of the
+test on tg_cpr's input of the NS = 8 accuracy run ``q_qpsk_m2500`` such windows were 6 to 8
+degrees off on average (3.5 degrees in the others), and the lock ratio alone flagged 0.63% of the
+vectors.
 
 ``cpr_lock`` sets after 8 consecutive good vectors and clears after 8 consecutive vectors that are
 not good. It and its counter are cleared by reset and by ``seq_restart``, and they do not move

@@ -81,6 +81,7 @@ CprModel::Estimate CprModel::estimate(long c) const {
   const int w = config_.window;
   const bool search = config_.mode == Mode::qam16;
   bool good[2] = {false, false};
+  bool sure[2] = {false, false};
   for (int p = 0; p < 2; ++p) {
     e.phi[p].resize(nsym_);
 
@@ -132,17 +133,22 @@ CprModel::Estimate CprModel::estimate(long c) const {
         Cordic angle = cordic_atan2(sr, si);
         int theta = static_cast<int>(sign_extend((angle.angle + 32768) & 0xFFFF, 16));
         e.phi[p][k] = theta >> 2;
-        if (k == 0) good[p] = angle.mag * 16384 > int64_t(config_.lock_thresh) * incoherent;
+        if (k == 0) {
+          int64_t limit = int64_t(config_.lock_thresh) * incoherent;
+          good[p] = angle.mag * 16384 > limit;
+          sure[p] = angle.mag * 16384 > limit - (limit >> 2);
+        }
       } else {
         int best = 0;
         for (int t = 1; t < 32; ++t)
           if (sums[t] < sums[best]) best = t;
         e.phi[p][k] = (best - 16) * 512;
-        if (k == 0) good[p] = sums[best] * 16384 < int64_t(config_.lock_thresh) * sums[(best + 16) % 32];
+        if (k == 0) good[p] = sure[p] = sums[best] * 16384 < int64_t(config_.lock_thresh) * sums[(best + 16) % 32];
       }
     }
   }
   e.good = good[0] && good[1];
+  e.sure = sure[0] && sure[1];
   return e;
 }
 
@@ -225,11 +231,11 @@ CprOutput CprModel::step(const CprInput& in) {
       for (int k = 0; k < nsym_; ++k) dest.push_back(derotate16(d.symbol[p][k], psi_[p][leaving][k]));
     }
   }
-  // A failed ratio test on the centre vector or a neighbour flags the vector as well
+  // A failed doubt test on the centre vector or a neighbour flags the vector as well
   bool doubtful = false;
   for (long c = leaving - 1; c <= leaving + 1; ++c) {
     auto e = estimates_.find(c);
-    if (e != estimates_.end() && !e->second.good) doubtful = true;
+    if (e != estimates_.end() && !e->second.sure) doubtful = true;
   }
   auto it = vectors_.find(leaving);
   out.suspect = (it != vectors_.end() && (it->second.suspect || doubtful)) || !lock_;

@@ -56,6 +56,7 @@ class CprModel {
   struct Estimate {
     std::vector<int> phi[2];
     bool good = false;
+    bool sure = false;  // the phase-doubt test, at three quarters of the lock ratio in QPSK
   };
 
   int ns_;

@@ -240,6 +240,8 @@ module tg_cpr #(
   reg  [      15:0] thresh_reg;
   reg  [PROD_W-1:0] limit_x_reg                                                              [0:1];
   reg  [PROD_W-1:0] limit_y_reg                                                              [0:1];
+  reg  [PROD_W-1:0] doubt_x_reg;
+  reg  [PROD_W-1:0] doubt_y_reg;
   reg  [       2:0] qam_reg;
 
   always @(posedge data_clk) begin
@@ -257,6 +259,8 @@ module tg_cpr #(
     left_y_reg[2]  <= left_y_reg[1];
     limit_x_reg[1] <= limit_x_reg[0];
     limit_y_reg[1] <= limit_y_reg[0];
+    doubt_x_reg    <= limit_x_reg[0] - (limit_x_reg[0] >> 2);
+    doubt_y_reg    <= limit_y_reg[0] - (limit_y_reg[0] >> 2);
   end
 
   wire [PROD_W-1:0] scaled_x = {left_x_reg[2], 14'd0};
@@ -264,6 +268,12 @@ module tg_cpr #(
   wire              good_x = qam_reg[2] ? (scaled_x < limit_x_reg[1]) : (scaled_x > limit_x_reg[1]);
   wire              good_y = qam_reg[2] ? (scaled_y < limit_y_reg[1]) : (scaled_y > limit_y_reg[1]);
   wire              good = good_x && good_y;
+
+  // A QPSK window whose ratio falls below the lock ratio is still far inside the decision margin,
+  // so the phase-doubt flag asks only for three quarters of it there. 16QAM keeps the lock ratio.
+  wire              sure_x = qam_reg[2] ? good_x : (scaled_x > doubt_x_reg);
+  wire              sure_y = qam_reg[2] ? good_y : (scaled_y > doubt_y_reg);
+  wire              sure = sure_x && sure_y;
 
   // Hysteresis on the free-running clock, because lock_reg drives cpr_lock and behind the control
   // clock gate its clock tree would use up the output budget. It only moves on the gate's enable.
@@ -287,7 +297,7 @@ module tg_cpr #(
     end
   end
 
-  // Failed ratio tests of the last centre vectors. At the edge that loads the flag of output
+  // Failed doubt tests of the last centre vectors. At the edge that loads the flag of output
   // vector n, entry i holds the test of centre vector n + PREFIX_STAGES - i.
   reg [PREFIX_STAGES+1:0] fail_reg;
 
@@ -295,7 +305,7 @@ module tg_cpr #(
     if (!rst_n || seq_restart) begin
       fail_reg <= {(PREFIX_STAGES + 2) {1'b0}};
     end else if (in_valid) begin
-      fail_reg <= {fail_reg[PREFIX_STAGES:0], !good};
+      fail_reg <= {fail_reg[PREFIX_STAGES:0], !sure};
     end
   end
 
