@@ -219,11 +219,14 @@ data symbol of that quadrant just before it also matches the differences one sym
 one just after pilot 1 matches them one symbol late. The pilot term keeps these neighbors out of
 most superframes. A payload whose last X data symbol of block 63 has the header's quadrant in
 every superframe makes the early neighbor match the differences every time, and its pilot term
-still holds on only one superframe in four, so with ``cfg_lock_hits = 3`` it takes a table entry
-on one acquisition in 64 or so. The header itself keeps its entry once it has it. Should the
-frame lock on a neighbor, the pilots of its blocks are data symbols and the alignment check flags
-every block. Its header checks then miss on three superframes in four, so the lock is lost after
-``cfg_loss_misses`` misses in a row, and the hunt starts again.
+still holds on only one superframe in four. When it holds, the neighbor ties with the header and
+the lower offset wins, so with ``cfg_lock_hits = 3`` it takes a table entry on one acquisition in
+64 or so. The header itself keeps its entry once it has it. Both neighbors of a header are alike
+here (the late one needs a data symbol with pilot 1's quadrant just after it), so no order of the
+tie prefers the header, and the hunt is not made to. Should the frame lock on a neighbor, lane 0
+of its blocks holds data symbols while the pilots sit one lane away, and the alignment check
+flags every block and drops the lock (Alignment check). The header checks in lock would not drop
+it, because the near hit takes the one term, the pilot term, that such a neighbor misses.
 
 With one mismatch allowed, both neighbors of the X header match the differences on every
 superframe and the Y header's neighbors on a quarter of them. The best-count rule of the hunt
@@ -324,14 +327,39 @@ Alignment check
 Each polarization keeps the last eight pairs of neighboring offsets, from ``(u_(j-4), u_(j-3))``
 to ``(u_(j+3), u_(j+4))`` for the leaving block ``j``. A pair agrees when its offsets are equal
 and differs when they are not. A pair counts only when both of its blocks were aligned under the
-present lock, so the pairs restart empty (neither agreeing nor differing) with every lock. The
-frame is trusted for block ``j`` when at least 6 of the 8 pairs agree in both polarizations. At
-any step in lock at which at least 6 of the 8 pairs differ in both polarizations, the frame is
-lost, as on a header miss. The check runs with the step that releases block ``j``, so the blocks
-already aligned are not sent and the last blocks sent are flagged. A jump of the stream or a slip
-of the clock moves both polarizations. A source loss moves Y alone, and its blocks are flagged
-while the frame stays locked, because tg_srcmon detects it and the sequencer restarts the Y
-filters only.
+present lock, so the pairs restart empty (neither agreeing nor differing) with every lock.
+
+The same eight pairs are also kept for the symbol one lane later and the symbol one lane earlier.
+For block ``j`` these are ``v_j = (q(lane 1) - q(R_j)) mod 4`` and ``w_j = (q(s) - q(R_j)) mod 4``,
+where ``s`` is the last lane of block ``j-1`` as aligned one step before. A lock one symbol early
+puts every pilot in lane 1, and a lock one symbol late puts it in the last lane of the block
+before, so under such a lock ``v`` or ``w`` agrees on every pair while ``u`` reads data symbols.
+With ``A_u``, ``A_v`` and ``A_w`` the agreeing pairs and ``D_u`` the differing pairs of ``u`` in
+one polarization, and ``N`` set when ``A_v = 8`` or ``A_w = 8``, that polarization
+
+* trusts the frame for block ``j`` when ``A_u = 8``, or when ``A_u >= 6`` and ``N`` is not set,
+* shows a shifted lock when ``D_u >= 6`` and ``N`` is set.
+
+The frame is trusted for block ``j`` when both polarizations trust it. At any step in lock at
+which at least 6 of the 8 pairs of ``u`` differ in both polarizations, or either polarization
+shows a shifted lock, the frame is lost, as on a header miss. The check runs with the step that
+releases block ``j``, so the blocks already aligned are not sent and the last blocks sent are
+flagged. A jump of the stream or a slip of the clock moves both polarizations. A source loss
+moves Y alone, and its blocks are flagged while the frame stays locked, because tg_srcmon detects
+it and the sequencer restarts the Y filters only. Its noise shows a shifted lock in about 2e-5 of
+the blocks, so a long loss can drop the frame as well.
+
+The neighbor lanes matter where the hunt can take a neighbor of the header (see Lock). Lane 0
+then holds data, and data whose offsets repeat for five blocks and agree on six of eight pairs
+would pass the rule on about one block in 1,000 if the check looked at ``u`` alone. With the
+neighbor lanes such a block needs all eight pairs of its data to agree (one block in 65,536) or
+its pilots, now one lane away, to disagree somewhere, and the pilots drop the lock as soon as
+eight pairs of them have been seen, usually about ten blocks after the lock. On an aligned frame
+the neighbor lanes hold random data, and they cost nothing while lane 0 agrees on all eight
+pairs, so a clean channel keeps every block. Only a block that already lost a pair to a wrong
+pilot is also flagged when a neighbor lane agrees in full, on one such block in 32,768.
+A payload whose symbols next to the pilots repeat them for nine blocks in a row cannot be told
+from a lock one symbol off by the pilots, and its blocks leave as lane 0 decides them.
 
 A frame that was aligned has about one pair in 300 differing at 17 dB in 16QAM (two for each
 wrong pilot). A misaligned one has three pairs in four differing, so a jump drops the lock on
@@ -548,8 +576,10 @@ Every variable index stays inside its vector. The known lane-0 symbol of block `
 from a 64-entry table (the header symbol, then the 63 pilots) with the 6-bit block index.
 
 The four hold stages cost ``4 x 2 NSYM x 24`` flops (12,288 at ``NS = 128``). The alignment check
-keeps seven agree and seven differ bits per polarization and counts eight of each with a small
-adder tree in the step that releases a block.
+keeps seven agree and seven differ bits per polarization for lane 0 and seven agree bits for each
+neighbor lane, and counts eight of each with a small adder tree in the step that releases a
+block. The early neighbor's offset reads the last lane of hold stage 0, so no lane is added to
+the aligner.
 
 Verification
 ------------
@@ -593,6 +623,11 @@ smear_ahead           a quarter turn of Y whose data turn two and a half blocks 
                       pilot that shows it: the three blocks before that pilot are flagged
 header_one_wrong      one header symbol a quarter turn off in six superframes in a row in X and
                       three in Y, in lock: the frame stays locked
+copy_early_x          the last X data symbol of every block repeats the next known symbol, a
+                      quarter turn off before every eighth pilot, so at NS = 8 X locks one symbol
+                      early in every acquisition: no block leaves unflagged with wrong data
+copy_early_x_loss     as copy_early_x, with blocks 19 to 30 of superframe 9 ending in random
+                      data: at NS = 8 the lock falls there
 ===================== ===========================================================================
 
 The bound checker ``tg_frm_checker`` asserts 63 data blocks between headers with ``out_last`` on

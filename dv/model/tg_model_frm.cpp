@@ -204,21 +204,28 @@ FrmModel::Aligned FrmModel::align(long u) const {
   a.block = static_cast<int>((u - lock_.s_a) & (kBlocks - 1));
 
   Vector input[2];
+  Sample before[2];
   for (int p = 0; p < 2; ++p) {
     input[p].resize(nsym_);
     long base = (u - 1 - lock_.delay[p]) * nsym_ + lock_.offset[p];
     for (int i = 0; i < nsym_; ++i) input[p][i] = symbol(base + i, p);
+    before[p] = symbol(base - 1, p);
   }
 
   // Output X carries the seed-X polarization
   a.pol[0] = lock_.swap ? input[1] : input[0];
   a.pol[1] = lock_.swap ? input[0] : input[1];
+  Sample early_symbol[2] = {lock_.swap ? before[1] : before[0], lock_.swap ? before[0] : before[1]};
   for (int p = 0; p < 2; ++p) {
-    if (lock_.conj)
+    if (lock_.conj) {
       for (auto& s : a.pol[p]) s = conjugate_saturating(s);
+      early_symbol[p] = conjugate_saturating(early_symbol[p]);
+    }
     int known = a.block == 0 ? quadrant_of_bits(reference_.header_bit(p, 0, 0), reference_.header_bit(p, 0, 1))
                              : quadrant_of_bits(reference_.pilot_bit(p, a.block, 0), reference_.pilot_bit(p, a.block, 1));
     a.u[p] = (quadrant_of(a.pol[p][0]) - known) & 3;
+    a.late[p] = (quadrant_of(a.pol[p][1]) - known) & 3;
+    a.early[p] = (quadrant_of(early_symbol[p]) - known) & 3;
   }
 
   long first = step_ - static_cast<long>(history_.size()) + 1;
@@ -254,24 +261,40 @@ FrmOutput FrmModel::step(const FrmInput& in) {
   bool pair_valid = newest.valid && pipe_[1].valid;
   bool trusted = true;
   bool misaligned = newest.valid;
+  bool both_differ = newest.valid;
+  bool shifted = false;
+  auto push = [&](std::deque<bool>& window, bool bit) {
+    if (newest.valid) {
+      window.push_front(bit);
+      if (window.size() > kWindow - 1) window.pop_back();
+    } else {
+      window.clear();
+    }
+  };
   for (int p = 0; p < 2; ++p) {
     bool same = pipe_[1].u[p] == newest.u[p];
+    bool same_late = pipe_[1].late[p] == newest.late[p];
+    bool same_early = pipe_[1].early[p] == newest.early[p];
     int agree = pair_valid && same;
     int differ = pair_valid && !same;
+    int agree_late = pair_valid && same_late;
+    int agree_early = pair_valid && same_early;
     for (bool b : agree_[p]) agree += b;
     for (bool b : differ_[p]) differ += b;
-    trusted = trusted && agree >= 6;
-    misaligned = misaligned && differ >= 6;
-    if (newest.valid) {
-      agree_[p].push_front(pair_valid && same);
-      differ_[p].push_front(pair_valid && !same);
-      if (agree_[p].size() > kWindow - 1) agree_[p].pop_back();
-      if (differ_[p].size() > kWindow - 1) differ_[p].pop_back();
-    } else {
-      agree_[p].clear();
-      differ_[p].clear();
-    }
+    for (bool b : agree_late_[p]) agree_late += b;
+    for (bool b : agree_early_[p]) agree_early += b;
+    // Short of full agreement, lane 0 is not trusted while a symbol next to it agrees in full, as
+    // the pilots do when the lock is one symbol off
+    bool neighbor_full = agree_late == kWindow || agree_early == kWindow;
+    trusted = trusted && (agree == kWindow || (agree >= 6 && !neighbor_full));
+    both_differ = both_differ && differ >= 6;
+    shifted = shifted || (newest.valid && differ >= 6 && neighbor_full);
+    push(agree_[p], pair_valid && same);
+    push(differ_[p], pair_valid && !same);
+    push(agree_late_[p], pair_valid && same_late);
+    push(agree_early_[p], pair_valid && same_early);
   }
+  misaligned = both_differ || shifted;
 
   if (streaming_) {
     out.valid = true;

@@ -94,6 +94,9 @@ class FrmModel {
     int block = 0;
     Vector pol[2];
     int u[2] = {0, 0};
+    // Offsets of the known symbol taken one symbol late (lane 1) and one symbol early
+    int late[2] = {0, 0};
+    int early[2] = {0, 0};
     bool suspect = false;
   };
 
@@ -133,6 +136,8 @@ class FrmModel {
   // Agreement and difference of the last kWindow - 1 pairs of neighboring offsets, newest first
   std::array<std::deque<bool>, 2> agree_{};
   std::array<std::deque<bool>, 2> differ_{};
+  std::array<std::deque<bool>, 2> agree_late_{};
+  std::array<std::deque<bool>, 2> agree_early_{};
   bool streaming_ = false;
 
   const Sample& symbol(long n, int pol) const;

@@ -5,7 +5,7 @@
 // leaves rotated by its own offset and is clean only when the offsets from the block before it
 // to the third one after it agree. The pairs of
 // neighboring offsets over the last eight blocks show whether the frame is still aligned, and
-// most of them differing in both polarizations drops the lock.
+// most of them differing in both polarizations drops the lock, as do pilots found one lane off.
 module tg_frm_pilot #(
     parameter NS = 128
 ) (
@@ -126,8 +126,20 @@ module tg_frm_pilot #(
 
   reg [1:0] last_turns_x_reg;
   reg [1:0] last_turns_y_reg;
+  reg [1:0] late_x_reg;
+  reg [1:0] late_y_reg;
+  reg [1:0] early_x_reg;
+  reg [1:0] early_y_reg;
   reg started_reg;
   integer stage;
+
+  // Offsets of the known symbol taken one symbol late (lane 1) and one symbol early (the last
+  // lane of the block before). Under an alignment one symbol off, one of these holds the pilots.
+  localparam LAST_LANE = (NSYM - 1) * `TG_CW;
+  wire [1:0] al_late_x = quadrant(al_x_data[`TG_CW+:`TG_CW]) - known_quadrant(al_ref_x);
+  wire [1:0] al_late_y = quadrant(al_y_data[`TG_CW+:`TG_CW]) - known_quadrant(al_ref_y);
+  wire [1:0] al_early_x = quadrant(stage_x_reg[0][LAST_LANE+:`TG_CW]) - known_quadrant(al_ref_x);
+  wire [1:0] al_early_y = quadrant(stage_y_reg[0][LAST_LANE+:`TG_CW]) - known_quadrant(al_ref_y);
 
   // Offsets around the leaving block b: a before it, c to f after it
   wire [1:0] a_x = last_turns_x_reg;
@@ -179,21 +191,57 @@ module tg_frm_pilot #(
     end
   endfunction
 
-  wire trusted = (ones(agree_x) >= 4'd6) && (ones(agree_y) >= 4'd6);
+  // The same agreement one symbol late and one symbol early
+  reg [WINDOW-2:0] agree_late_x_reg;
+  reg [WINDOW-2:0] agree_late_y_reg;
+  reg [WINDOW-2:0] agree_early_x_reg;
+  reg [WINDOW-2:0] agree_early_y_reg;
+  wire [WINDOW-1:0] agree_late_x = {agree_late_x_reg, pair_valid && (late_x_reg == al_late_x)};
+  wire [WINDOW-1:0] agree_late_y = {agree_late_y_reg, pair_valid && (late_y_reg == al_late_y)};
+  wire [WINDOW-1:0] agree_early_x = {agree_early_x_reg, pair_valid && (early_x_reg == al_early_x)};
+  wire [WINDOW-1:0] agree_early_y = {agree_early_y_reg, pair_valid && (early_y_reg == al_early_y)};
+
+  wire [3:0] agree_count_x = ones(agree_x);
+  wire [3:0] agree_count_y = ones(agree_y);
+  wire [3:0] late_count_x = ones(agree_late_x);
+  wire [3:0] late_count_y = ones(agree_late_y);
+  wire [3:0] early_count_x = ones(agree_early_x);
+  wire [3:0] early_count_y = ones(agree_early_y);
+
+  // Short of full agreement, lane 0 is not trusted while a neighbor agrees in full, because it
+  // may then hold data that happen to repeat while the pilots sit next to it
+  wire neighbor_full_x = (late_count_x == 4'd8) || (early_count_x == 4'd8);
+  wire neighbor_full_y = (late_count_y == 4'd8) || (early_count_y == 4'd8);
+  wire trusted_x = (agree_count_x == 4'd8) || ((agree_count_x >= 4'd6) && !neighbor_full_x);
+  wire trusted_y = (agree_count_y == 4'd8) || ((agree_count_y >= 4'd6) && !neighbor_full_y);
+  wire trusted = trusted_x && trusted_y;
+
+  // Pilots found whole one symbol off while lane 0 mostly differs show a lock one symbol off
+  wire shifted_x = (ones(differ_x) >= 4'd6) && neighbor_full_x;
+  wire shifted_y = (ones(differ_y) >= 4'd6) && neighbor_full_y;
+
   // A source loss moves one polarization alone and is tg_srcmon's to handle
-  assign misaligned = al_locked && (ones(differ_x) >= 4'd6) && (ones(differ_y) >= 4'd6);
+  assign misaligned = al_locked && (((ones(differ_x) >= 4'd6) && (ones(differ_y) >= 4'd6)) || shifted_x || shifted_y);
 
   always @(posedge clk) begin
     if (!rst_n || !al_locked) begin
-      agree_x_reg  <= {(WINDOW - 1) {1'b0}};
-      agree_y_reg  <= {(WINDOW - 1) {1'b0}};
-      differ_x_reg <= {(WINDOW - 1) {1'b0}};
-      differ_y_reg <= {(WINDOW - 1) {1'b0}};
+      agree_x_reg       <= {(WINDOW - 1) {1'b0}};
+      agree_y_reg       <= {(WINDOW - 1) {1'b0}};
+      differ_x_reg      <= {(WINDOW - 1) {1'b0}};
+      differ_y_reg      <= {(WINDOW - 1) {1'b0}};
+      agree_late_x_reg  <= {(WINDOW - 1) {1'b0}};
+      agree_late_y_reg  <= {(WINDOW - 1) {1'b0}};
+      agree_early_x_reg <= {(WINDOW - 1) {1'b0}};
+      agree_early_y_reg <= {(WINDOW - 1) {1'b0}};
     end else if (step) begin
-      agree_x_reg  <= agree_x[WINDOW-2:0];
-      agree_y_reg  <= agree_y[WINDOW-2:0];
-      differ_x_reg <= differ_x[WINDOW-2:0];
-      differ_y_reg <= differ_y[WINDOW-2:0];
+      agree_x_reg       <= agree_x[WINDOW-2:0];
+      agree_y_reg       <= agree_y[WINDOW-2:0];
+      differ_x_reg      <= differ_x[WINDOW-2:0];
+      differ_y_reg      <= differ_y[WINDOW-2:0];
+      agree_late_x_reg  <= agree_late_x[WINDOW-2:0];
+      agree_late_y_reg  <= agree_late_y[WINDOW-2:0];
+      agree_early_x_reg <= agree_early_x[WINDOW-2:0];
+      agree_early_y_reg <= agree_early_y[WINDOW-2:0];
     end
   end
 
@@ -233,6 +281,10 @@ module tg_frm_pilot #(
       stage_suspect_reg <= {stage_suspect_reg[HOLD-2:0], al_suspect};
       last_turns_x_reg  <= b_x;
       last_turns_y_reg  <= b_y;
+      late_x_reg        <= al_late_x;
+      late_y_reg        <= al_late_y;
+      early_x_reg       <= al_early_x;
+      early_y_reg       <= al_early_y;
     end
   end
 

@@ -66,7 +66,7 @@ class Transmitter:
         self.rng = rng
         self.known = {0: known_bits(SEED_X, nsym), 1: known_bits(SEED_Y, nsym)}
 
-    def superframe(self, seed_index, header_ok=True, echo=False):
+    def superframe(self, seed_index, header_ok=True, echo=False, copies=(), breaks=()):
         header, pilots = self.known[seed_index]
         out = []
         for k in range(self.nsym):
@@ -81,6 +81,15 @@ class Transmitter:
         # last data symbol equal to the next header's symbol 0
         if echo:
             out[-1] = qpsk(*header[0])
+        # the data symbol before the known symbol of each block in copies repeats it, and before
+        # each block in breaks repeats it a quarter turn off
+        for j in list(copies) + list(breaks):
+            known = header[0] if j == 0 else pilots[j - 1]
+            turns = 1 if j in breaks else 0
+            if j == 0:
+                out[-1] = rotate(qpsk(*known), turns)
+            elif j > 1:
+                out[j * self.nsym - 1] = rotate(qpsk(*known), turns)
         return out
 
 
@@ -122,6 +131,8 @@ class Model:
         self.last_turns = (0, 0)
         self.agree = {0: [], 1: []}
         self.differ = {0: [], 1: []}
+        self.agree_late = {0: [], 1: []}
+        self.agree_early = {0: [], 1: []}
         self.started = False
         self.step_index = 0
         self.hunt_delay = 3 + (4 * nsym).bit_length() - 1
@@ -299,18 +310,31 @@ class Model:
             newest = pipe[0]['locked']
             pair_valid = newest and pipe[1]['locked']
             trusted = True
+            shifted = False
+            # offsets of the symbols one late (lane 1) and one early (last lane of the block before)
+            late = [self.turns(blk, lane=1) for blk in pipe[:2]]
+            early = [self.turns(pipe[0], before=pipe[1]), self.turns(pipe[1], before=pipe[2])]
             for p in (0, 1):
                 same = e[p] == f[p]
                 agree = [pair_valid and same] + self.agree[p]
                 differ = [pair_valid and not same] + self.differ[p]
-                trusted = trusted and sum(agree) >= 6
+                agree_late = [pair_valid and late[0][p] == late[1][p]] + self.agree_late[p]
+                agree_early = [pair_valid and early[0][p] == early[1][p]] + self.agree_early[p]
+                neighbor_full = sum(agree_late) == 8 or sum(agree_early) == 8
+                trusted = trusted and (sum(agree) == 8 or (sum(agree) >= 6 and not neighbor_full))
                 misaligned = misaligned and sum(differ) >= 6
+                shifted = shifted or (newest and sum(differ) >= 6 and neighbor_full)
                 if newest:
                     self.agree[p] = agree[:7]
                     self.differ[p] = differ[:7]
+                    self.agree_late[p] = agree_late[:7]
+                    self.agree_early[p] = agree_early[:7]
                 else:
                     self.agree[p] = []
                     self.differ[p] = []
+                    self.agree_late[p] = []
+                    self.agree_early[p] = []
+            misaligned = misaligned or shifted
             changes = [(c[p] != d[p]) + (d[p] != e[p]) + (e[p] != f[p]) for p in (0, 1)]
             clean = all(a[p] == b[p] == c[p] == d[p] == e[p] for p in (0, 1))
             clean = clean and trusted and not (changes[0] and changes[1])
@@ -358,12 +382,14 @@ class Model:
         lanes = self.offsets()
         return out, self.locked, hyp, lanes
 
-    def turns(self, blk):
+    def turns(self, blk, lane=0, before=None):
+        """Quadrant offsets of lane 0, another lane, or the last lane of the block before."""
         res = []
         for p, key in ((0, 'x'), (1, 'y')):
             header, pilots = self.known[p]
             ref = header[0] if blk['index'] == 0 else pilots[blk['index'] - 1]
-            res.append((quad(blk[key][0]) - known_quad(ref)) % 4)
+            sym = before[key][-1] if before is not None else blk[key][lane]
+            res.append((quad(sym) - known_quad(ref)) % 4)
         return tuple(res)
 
     def refs(self, p, index, turns=0):
@@ -478,7 +504,9 @@ def build_case(name, nsym, rng, opt):
     sx = [qpsk(rng.getrandbits(1), rng.getrandbits(1)) for _ in range(prefix)]
     sy = [qpsk(rng.getrandbits(1), rng.getrandbits(1)) for _ in range(prefix)]
     for f in range(superframes):
-        sx += tx.superframe(0, f not in bad, opt.get('echo_x', False))
+        copies = [j for j in opt.get('copies_x', ()) if j not in opt.get('copy_gaps', {}).get(f, ())]
+        breaks = [j for j in opt.get('breaks_x', ()) if j not in opt.get('copy_gaps', {}).get(f, ())]
+        sx += tx.superframe(0, f not in bad, opt.get('echo_x', False), copies, breaks)
         sy += tx.superframe(1, f not in bad)
     # The sent stream jumps ahead by k symbols at a position, as a protection switch does
     if 'jump' in opt:
@@ -545,6 +573,8 @@ def build_case(name, nsym, rng, opt):
     truth['errors'] += wrong_lanes
     if opt.get('hold_lock'):
         truth['errors'] += lock_losses
+    if opt.get('must_lose'):
+        truth['errors'] += lock_losses == 0
     return dict(name=name, truth=truth, cfg='%d %d %d' % (thresh, lock_hits, loss_misses), stim=stim, exp=exp,
                 tx=(sx, sy), opt=opt)
 
@@ -620,6 +650,18 @@ def main():
                                            bad_header_symbols=[(0, f, 1 + f % (nsym - 1), 1 + f % 3)
                                                                for f in range(4, 10)] +
                                            [(1, f, f % 3, 2) for f in range(6, 9)])))
+    # The data symbol before every known X symbol repeats it, but a quarter turn off before every
+    # eighth pilot. At NS = 8 the alignment one symbol early then ties with the header in every
+    # superframe and wins the hunt, and its lane 0 agrees on seven of every eight pairs while the
+    # pilots in lane 1 agree on all: no block may leave unflagged with wrong data. In the second
+    # case blocks 19 to 30 of superframe 9 end in random data, and there the lock must fall at NS = 8.
+    breaks = list(range(4, 64, 8))
+    copies = [0] + [j for j in range(2, 64) if j not in breaks]
+    cases.append(('copy_early_x', dict(prefix=2 + 17 * nsym, superframes=16, lock_hits=3, loss_misses=4,
+                                       false_slips=500, copies_x=copies, breaks_x=breaks)))
+    cases.append(('copy_early_x_loss', dict(prefix=2 + 17 * nsym, superframes=16, lock_hits=3, loss_misses=4,
+                                            false_slips=500, copies_x=copies, breaks_x=breaks,
+                                            copy_gaps={9: range(20, 32)}, must_lose=nsym == 4)))
     os.makedirs(args.out, exist_ok=True)
     names = []
     for name, opt in cases:
