@@ -1003,6 +1003,11 @@ frame_pilot_errors  ``CNT_PILOT_ERR`` 129 of 55,692 bits (2.32e-3) against 103 t
                     model, ``CNT_HEADER_ERR`` 18 of 3,536 bits, over 221 superframes
 =================== ============================================================================
 
+On seed 1, acquisition 13 (TRACK at cycle 36,303) locks X one symbol early. Before tg_frm also
+watched the lanes next to lane 0 that lock held for 17 superframes and let 11 wrong bits through
+unflagged. Now the pilots found in lane 1 drop it before a superframe leaves (REHUNT at cycle
+36,309), every beat in between is flagged, and X locks at its own header at cycle 36,687.
+
 With the same checks on seed 1, jumps of 2, 130 and 254 symbols left no unflagged beat of wrong
 data. The clock step left none on seeds 1 and 2 (and at +5,000 and -3,000 ppm on seed 1). On seed
 3 two unflagged beats, just before the first lock fell, carried zero LLRs but no slipped data.
