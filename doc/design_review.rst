@@ -349,9 +349,9 @@ Where no test covers a case yet, the table says so.
        0.98 to 0.99 at the lock): tg_ingress's GSOP statistics read only lanes 0 and 1 at NS = 8, the
        16QAM pilots slid across them with the clock offset, and the GSOP gains stepped by up to 1.26
        in amplitude after the lock, which dropped the lock or left the output at 0.6 of its power.
-       The statistics now visit all eight lane positions in the order of a 15-bit LFSR, and the
-       three cases pass. A plain step through the lanes repeated with the superframe and biased
-       X's matrix at 0 Hz (``mode_change``).
+       The statistics now visit all eight lane positions equally, with one extra step per
+       superframe, and the three cases pass. A plain step through the lanes repeated with the
+       superframe and biased X's matrix at 0 Hz (``mode_change``).
        At NS = 128 the acquisition gear now spans ``4 + log2(NSYM/4)`` octaves down to an exponent
        of 8, so the other source's share left at the lock (about 2%) is gone before TRACK. On
        ``freq_qam16_m5000`` and ``freq_qam16_p2500`` the CMA lock came while tg_tr's frequency

@@ -152,19 +152,15 @@ GSOP statistics
 ---------------
 
 The statistics use the decimated subset of lanes ``n = 8j + s_k`` (j = 0 .. NS/8 - 1) of each
-polarization in vector k, which is one sample per vector at NS = 8 and 16 at NS = 128. The lane
-position ``s_k`` is the low three bits of a 15-bit LFSR with the feedback ``x^15 + x^14 + 1``,
-set to 1 by reset and stepped once per valid vector after its statistics are taken:
+polarization in vector k, which is one sample per vector at NS = 8 and 16 at NS = 128, with
 
 .. code-block:: text
 
-   s_k      = L_k & 7            L_0 = 1
-   L_(k+1)  = ((L_k << 1) | (bit 14 of L_k ^ bit 13 of L_k)) & 0x7FFF
+   s_k = (k + floor(k / 64)) mod 8
 
-Over its period of 32,767 vectors every position comes 4,096 times (position 0 one time less),
-and within a window of 4,096 vectors each comes close to 512 times. At two samples per symbol the
-power at the symbol instants differs from the power at the midpoints by a few percent, and the
-average over both phases is the true mean.
+Every window holds a whole number of 512-vector periods, so each lane position comes exactly
+``Wv/8`` times in it. At two samples per symbol the power at the symbol instants differs from the
+power at the midpoints by a few percent, and the average over both phases is the true mean.
 
 The order of the positions matters as well. The symbols on a lane differ in power and sign when
 the framing gives them a pattern, and a superframe lasts 64 vectors at every NS. A subset that
@@ -174,8 +170,9 @@ products do not average out. At NS = 8 the even/odd subset ``8j + (k mod 2)`` le
 its gains stepped between windows and three cold starts missed frame lock (``make top-test NS=8
 SEED=1 TEST=qam16_drawn_m3300``, and the p0800 and p3600 cases). The subset ``8j + (k mod 8)``
 visited every lane but repeated every eight vectors, so without a clock offset the same eight
-pilots of a superframe fed the sums in every superframe. The LFSR's period is odd, so it never
-repeats with the superframe.
+pilots of a superframe fed the sums in every superframe. The extra step once per superframe
+moves the lane that each position of the superframe reads, so over eight superframes every
+position reads every lane.
 
 The known symbols also bias the statistics by themselves. At NS = 8 and 0 ppm the pilots of X
 take the same sample position in every vector, and in ``make top-test NS=8 SEED=1
@@ -188,15 +185,15 @@ Subset              QPSK windows       16QAM windows
 =================== ================== ==================
 ``8j + (k mod 2)``  +0.01 to +0.05     -0.01 to +0.01
 ``8j + (k mod 8)``  +0.09 to +0.17     +0.03 to +0.04
-LFSR                +0.04 to +0.10     -0.01 to +0.04
+``s_k`` above       +0.04 to +0.12     -0.03 to +0.02
 =================== ================== ==================
 
 The even/odd subset missed the pilots' lane in this run, which is chance. A matrix computed from
 a QPSK window is applied two windows later, so after the change to 16QAM the image left in X at
-tg_cpr's output was 5.8% with ``8j + (k mod 8)`` (two 16QAM symbols at 24 dB gave zero LLRs) and
-3.6% to 4.1% with the LFSR, which falls to 3% and then below 2% once the matrices come from
-whole 16QAM windows.
-The rest is the framing's own I/Q correlation at 0 Hz, which no choice of lanes removes.
+tg_cpr's output was 5.8% with ``8j + (k mod 8)``, and two 16QAM symbols at 24 dB gave zero LLRs.
+With ``s_k`` it is 2.0% to 3.9%, and 0.5% to 0.9% from cycle 37,000 on, once the matrices come
+from whole 16QAM windows (fits over 1,024 cycles). The rest is the framing's own I/Q correlation
+at 0 Hz, which no choice of lanes removes.
 
 With ``I = z`` of the XI (or YI) lane and ``Q = z`` of the XQ (or YQ) lane at the same position,
 each vector adds the products to three window sums per polarization:

@@ -170,7 +170,7 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
     const std::vector<int64_t>& zi = z[p ? lane_yi : lane_xi];
     const std::vector<int64_t>& zq = z[p ? lane_yq : lane_xq];
     for (int j = 0; j < ns_ / 8; ++j) {
-      int n = 8 * j + (lane_lfsr_ & 7);
+      int n = 8 * j + static_cast<int>((k + k / 64) & 7);
       sums_[p][0] += zi[n] * zi[n];
       sums_[p][1] += zq[n] * zq[n];
       sums_[p][2] += zi[n] * zq[n];
@@ -213,7 +213,6 @@ IngressOutput IngressModel::step(const AdcVector& in, const IngressConfig& confi
   out.los = los_;
   out.gsop_settled = settled_;
   out.suspect = (config.gsop_en && start_up) || los_;
-  lane_lfsr_ = ((lane_lfsr_ << 1) | (((lane_lfsr_ >> 14) ^ (lane_lfsr_ >> 13)) & 1)) & 0x7FFF;
   ++count_;
   return out;
 }

@@ -72,8 +72,6 @@ class IngressModel {
   int ns_;
   int lanes_log2_;
   long count_ = 0;
-  // Lane select of the statistics, a 15-bit LFSR stepped once a vector
-  int lane_lfsr_ = 1;
 
   std::array<std::deque<int>, 4> history_;
   std::array<int64_t, 4> dc_{};

@@ -341,21 +341,11 @@ module tg_ingress #(
     end
   endgenerate
 
-  // Statistics on lanes 8j + s, s the low three bits of a 15-bit LFSR that steps once a vector.
-  // Visiting every lane position cancels the power difference between symbol instants and
-  // midpoints. The sequence must not repeat with the 64 vectors of a superframe, or the same
-  // known symbols feed the sums in every superframe and bias them at 0 Hz.
-  reg               [14:0] lane_lfsr3_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lane_lfsr3_reg <= 15'h0001;
-    end else if (valid3_reg) begin
-      lane_lfsr3_reg <= {lane_lfsr3_reg[13:0], lane_lfsr3_reg[14] ^ lane_lfsr3_reg[13]};
-    end
-  end
-
-  wire              [2:0] phase3 = lane_lfsr3_reg[2:0];
+  // Statistics on lanes 8j + ((k + floor(k/64)) mod 8). Every lane position comes equally often
+  // in a window, which cancels the power difference between symbol instants and midpoints. The
+  // extra step once per 64 vectors keeps the choice from repeating with the superframe, or the
+  // same known symbols would feed the sums in every superframe and bias them at 0 Hz.
+  wire              [2:0] phase3 = index3_reg[2:0] + index3_reg[8:6];
 
   reg        [VSUM_W-1:0] vec_sii5_reg           [0:1];
   reg        [VSUM_W-1:0] vec_sqq5_reg           [0:1];

@@ -106,7 +106,6 @@ struct Model {
   std::vector<int> hist[4];
   int64_t dc[4] = {0, 0, 0, 0};
   uint64_t index = 0;
-  int lane_lfsr = 1;
   uint64_t acc_ii[2] = {0, 0}, acc_qq[2] = {0, 0};
   int64_t acc_iq[2] = {0, 0};
   bool pending_good = false;
@@ -168,7 +167,7 @@ struct Model {
       vec_ii[pol] = vec_qq[pol] = 0;
       vec_iq[pol] = 0;
       for (int j = 0; j < ndec; j++) {
-        int lane_index = 8 * j + (lane_lfsr & 7);
+        int lane_index = 8 * j + int((index + index / 64) & 7);
         int64_t i = z[2 * pol][lane_index];
         int64_t q = z[2 * pol + 1][lane_index];
         vec_ii[pol] += i * i;
@@ -215,7 +214,6 @@ struct Model {
       early_los = false;
     }
     index++;
-    lane_lfsr = ((lane_lfsr << 1) | (((lane_lfsr >> 14) ^ (lane_lfsr >> 13)) & 1)) & 0x7FFF;
 
     bool conj = cfg.conj ^ seq_conj;
     bool swap = cfg.swap ^ seq_swap;

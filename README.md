@@ -336,8 +336,9 @@ regression reads, each with its reason. The main causes behind them are these.
   offset (`top_qam16_probe_*`) failed while tg_ingress's GSOP statistics read lanes 0 and 1 only
   at NS = 8, because the clock offset slid the 16QAM pilots (inner ring, one symbol in four) onto
   and off those lanes and the GSOP gains stepped after tg_mimo's lock. The statistics now visit
-  all eight lane positions in the order of a 15-bit LFSR, which never repeats with the superframe
-  (a plain step through the lanes did, and at 0 Hz it biased X's matrix in `top_mode_change`). With 6 dB of PDL at 45 degrees tg_mimo's metric still
+  all eight lane positions equally, with one extra step per superframe so that the choice does
+  not repeat with the superframe (a plain step through the lanes did, and at 0 Hz it biased X's
+  matrix in `top_mode_change`). With 6 dB of PDL at 45 degrees tg_mimo's metric still
   settles above its lock threshold (`top_pol_cold_45_pdl6`).
 - tg_frm flags every data block within one pilot after a quadrant change or two pilots before
   it, because a slip of the blind phase search can take several symbols and straddle a pilot, and
