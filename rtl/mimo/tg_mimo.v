@@ -4,7 +4,7 @@
 // valid input vector on a gated clock, so the output sequence and the CMA/RDE update loop do not
 // depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
 // vectors (sixteen at NS = 8, eight at NS = 16) and added to the taps 17 vectors after the last
-// block (19 with per-tap steps). Until its first lock after a restart it adapts with CMA and the
+// block (20 with per-tap steps). Until its first lock after a restart it adapts with CMA and the
 // geared fixed step in both formats, the step in 16QAM until the gear has run down after that
 // lock, and when the lock does not come within its window it restarts from the next of three
 // center starts. It keeps a smoothed error power for its lock,
@@ -57,10 +57,10 @@ module tg_mimo #(
   localparam integer LOCK_FIRST = 20;
   localparam integer STEP_FIRST = 2 * UPDATE_BLOCKS + 16;
   localparam integer UPDATE_FIRST = 2 * UPDATE_BLOCKS + 17;
-  localparam integer UPDATE_STEP_FIRST = 2 * UPDATE_BLOCKS + 19;
+  localparam integer UPDATE_STEP_FIRST = 2 * UPDATE_BLOCKS + 20;
   localparam integer COUNT_LAST = 3 * UPDATE_BLOCKS + 16;
   localparam integer FIXED_PHASE = 1;
-  localparam integer STEP_PHASE = 3;
+  localparam integer STEP_PHASE = 4 % UPDATE_BLOCKS;
   localparam [CW_RESTART-1:0] COUNT_LOCK = LOCK_FIRST[CW_RESTART-1:0];
   localparam [CW_RESTART-1:0] COUNT_STEP = STEP_FIRST[CW_RESTART-1:0];
   localparam [CW_RESTART-1:0] COUNT_UPDATE = UPDATE_FIRST[CW_RESTART-1:0];
@@ -244,10 +244,22 @@ module tg_mimo #(
   wire step_enable = step_enable_q;
   wire step_update = valid_q && !hold_q && count_reg >= COUNT_STEP && block_first;
 
-  // Per-tap steps add two vectors to the update path
+  // Per-tap steps add three vectors to the update path
   wire apply_fixed = count_reg >= COUNT_UPDATE && update_phase == PHASE_FIXED;
   wire apply_step = count_reg >= COUNT_UPDATE_STEP && update_phase == PHASE_STEP;
   wire apply = valid_q && !hold_q && (step_enable ? apply_step : apply_fixed);
+
+  // Copies of block_first for the block sums. Each follows count_reg, because the single decode of
+  // count_reg ahead of every block sum is late.
+  (* keep *) reg [NCOEF-1:0] block_first_q;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || restart) begin
+      block_first_q <= {NCOEF{1'b1}};
+    end else if (valid_q) begin
+      block_first_q <= {NCOEF{update_phase == {UPDATE_LOG2{1'b1}}}};
+    end
+  end
 
   always @(posedge ctrl_clk) begin
     if (!rst_n || restart) begin
@@ -386,7 +398,7 @@ module tg_mimo #(
       .cfg_mu_shift   (geared_shift_q),
       .mucma_corr     (mucma_corr),
       .mucma_en       (mucma_en_q),
-      .block_first    (block_first),
+      .block_first    (block_first_q),
       .vector_phase   (count_reg[1:0]),
       .delta          (delta),
       .block_sum      (block_sum),
@@ -433,22 +445,14 @@ module tg_mimo #(
   end
 
   // Step source select. Each component takes its own copy of the step enable, because a single
-  // flag ahead of every tap sum is late.
+  // flag at every tap accumulator is late.
   (* keep *) reg [NCOEF-1:0] step_select_q;
-  reg [NCOEF*UW-1:0] delta_select;
-  integer coef;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       step_select_q <= {NCOEF{1'b0}};
     end else begin
       step_select_q <= {NCOEF{cfg_step_min < cfg_step_max}};
-    end
-  end
-
-  always @* begin
-    for (coef = 0; coef < NCOEF; coef = coef + 1) begin
-      delta_select[coef*UW+:UW] = step_select_q[coef] ? delta_step[coef*UW+:UW] : delta[coef*UW+:UW];
     end
   end
 
@@ -464,7 +468,9 @@ module tg_mimo #(
       .apply      (apply),
       .shift_late (shift_late),
       .shift_early(shift_early),
-      .delta      (delta_select),
+      .delta_fixed(delta),
+      .delta_step (delta_step),
+      .step_select(step_select_q),
       .taps       (taps),
       .taps_next  (taps_next),
       .sat_toggle (sat_toggle)

@@ -21,31 +21,33 @@ module tg_mimo_fir_group #(
 
   localparam CW = `TG_CW;
   localparam NTAP = `TG_NTAP;
-  localparam WIN = 2 * SYMBOLS + NTAP - 2;
   localparam TAPS_W = 4 * NTAP * 2 * `TG_TW;
 
-  // window and tap copies
-  reg [WIN*CW-1:0] win_x_reg;
-  reg [WIN*CW-1:0] win_y_reg;
+  // tap copies
   reg [TAPS_W-1:0] taps_reg;
-
-  always @(posedge win_clk) begin
-    win_x_reg <= win_x_next;
-    win_y_reg <= win_y_next;
-  end
 
   always @(posedge tap_clk) begin
     taps_reg <= taps_next;
   end
 
-  // symbols
+  // Symbols, each with its own copy of its 15 window samples. Samples shared by neighbouring
+  // symbols are copied rather than fanned out, because their multiplier decodes are late before
+  // repair.
   genvar n;
   generate
     for (n = 0; n < SYMBOLS; n = n + 1) begin : g_symbol
+      (* keep *) reg [NTAP*CW-1:0] win_x_reg;
+      (* keep *) reg [NTAP*CW-1:0] win_y_reg;
+
+      always @(posedge win_clk) begin
+        win_x_reg <= win_x_next[2*n*CW+:NTAP*CW];
+        win_y_reg <= win_y_next[2*n*CW+:NTAP*CW];
+      end
+
       tg_mimo_fir_symbol u_symbol (
           .clk     (clk),
-          .win_x   (win_x_reg[2*n*CW+:NTAP*CW]),
-          .win_y   (win_y_reg[2*n*CW+:NTAP*CW]),
+          .win_x   (win_x_reg),
+          .win_y   (win_y_reg),
           .taps    (taps_reg),
           .out_x   (out_x[n*CW+:CW]),
           .out_y   (out_y[n*CW+:CW]),

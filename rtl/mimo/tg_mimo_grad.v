@@ -21,7 +21,7 @@ module tg_mimo_grad #(
     input  wire [                          4:0] cfg_mu_shift,
     input  wire [        `TG_SRC_LAGS*2*16-1:0] mucma_corr,
     input  wire                                 mucma_en,
-    input  wire                                 block_first,
+    input  wire [             4*`TG_NTAP*2-1:0] block_first,
     input  wire [                          1:0] vector_phase,
     output wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta,
     output wire [          4*`TG_NTAP*2*32-1:0] block_sum,
@@ -461,7 +461,7 @@ module tg_mimo_grad #(
 
   always @* begin
     for (idx = 0; idx < NCOEF; idx = idx + 1) begin
-      acc_value = block_first ? {AW{1'b0}} : block_sum_reg[idx*AW+:AW];
+      acc_value = block_first[idx] ? {AW{1'b0}} : block_sum_reg[idx*AW+:AW];
       acc_value = acc_value + $signed(grad_sum[idx*AW+:AW]);
       if (idx % 2 == 1) begin
         acc_value = acc_value + LANES;

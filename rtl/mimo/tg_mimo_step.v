@@ -5,7 +5,7 @@
 // the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
 // factor comes near the clamp at 1/2. Until the gear has fallen to 0 after the first lock every
 // component takes the geared fixed step instead and the levels wait. The scaled update leaves
-// three vectors after the gradient.
+// four vectors after the gradient.
 module tg_mimo_step #(
     parameter NS = 128
 ) (
@@ -31,7 +31,6 @@ module tg_mimo_step #(
   localparam HW = 16;
   localparam PW = AW + MW;
   localparam signed [PW-1:0] UPDATE_MAX = 1 <<< (UW - 2);
-  localparam SHW = 6;
   localparam [LW-1:0] STEP_UP = 8'd1;
   localparam [LW-1:0] STEP_DOWN = 8'd2;
 
@@ -100,16 +99,42 @@ module tg_mimo_step #(
     end
   endgenerate
 
-  reg [LW-1:0] level_next[0:NCOEF-1];
-  reg [AW-1:0] smooth_reg[0:NCOEF-1];
+  reg [LW-1:0] level_next [0:NCOEF-1];
+  reg [AW-1:0] smooth_reg [0:NCOEF-1];
   reg [AW-1:0] smooth_next[0:NCOEF-1];
+
+  // Decoded level and block sum, the first stage of the scaled update below. Each half of the
+  // product takes its own copy of the mantissa.
+  localparam SHW = 6;
+  reg [NCOEF*SHW-1:0] shift_q;
+  reg [NCOEF*SHW-1:0] round_pos_q;
+  reg [ NCOEF*AW-1:0] sum_q;
+
+  (* keep *) reg [NCOEF*MW-1:0] mant_high_q;
+  (* keep *) reg [NCOEF*MW-1:0] mant_low_q;
+
+  // The smoothed gradient is summed over two edges, the low slice with its carry at the level
+  // update and the rest at the next control clock, because one 34-bit three-term carry chain is
+  // late. The next reader is the level update one period later. The low slice and the block sum
+  // of the update still stand in their registers at the second edge, because no valid vector can
+  // come between the two.
+  localparam SPLIT = 16;
+  localparam HIGH_W = AW + 2 - SPLIT;
+  reg [SPLIT+1:0] low_sum_reg[0:NCOEF-1];
+  reg [SPLIT+1:0] low_sum_next[0:NCOEF-1];
+  (* keep *) reg [NCOEF-1:0] smooth_pending_reg;
 
   integer i;
   reg signed [AW-1:0] grad;
   reg signed [AW-1:0] smooth;
+  reg signed [AW-1:0] grad_held;
+  reg [AW+1:0] term_single;
+  reg [AW+1:0] term_double;
+  reg [AW+1:0] term_grad;
+  reg [HIGH_W-1:0] high_sum;
   // The two low bits of the blend fall below the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [AW+1:0] blend;
+  reg [AW+1:0] blend;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Step level and smoothed gradient
@@ -128,7 +153,18 @@ module tg_mimo_step #(
       end
       // smooth + ((grad - smooth) >>> 2) as one three-term sum, (3 smooth + grad) >>> 2, which is
       // the same value without two carry chains in a row
-      blend = {{2{smooth[AW-1]}}, smooth} + {smooth[AW-1], smooth, 1'b0} + {{2{grad[AW-1]}}, grad};
+      term_single = {{2{smooth[AW-1]}}, smooth};
+      term_double = {smooth[AW-1], smooth, 1'b0};
+      term_grad = {{2{grad[AW-1]}}, grad};
+      low_sum_next[i] = {2'b00, term_single[SPLIT-1:0]} + {2'b00, term_double[SPLIT-1:0]} +
+          {2'b00, term_grad[SPLIT-1:0]};
+
+      // Second edge, with the held block sum
+      grad_held = sum_q[i*AW+:AW];
+      term_grad = {{2{grad_held[AW-1]}}, grad_held};
+      high_sum = term_single[AW+1:SPLIT] + term_double[AW+1:SPLIT] + term_grad[AW+1:SPLIT] +
+          {{(HIGH_W - 2) {1'b0}}, low_sum_reg[i][SPLIT+1:SPLIT]};
+      blend = {high_sum, low_sum_reg[i][SPLIT-1:0]};
       smooth_next[i] = blend[AW+1:2];
     end
   end
@@ -139,19 +175,30 @@ module tg_mimo_step #(
     end else if (level_update) begin
       fresh_reg <= {NCOEF{1'b0}};
     end
+    if (!rst_n || restart) begin
+      smooth_pending_reg <= {NCOEF{1'b0}};
+    end else begin
+      smooth_pending_reg <= {NCOEF{level_update}};
+    end
     for (i = 0; i < NCOEF; i = i + 1) begin
       if (!rst_n || restart) begin
         level_reg[i]  <= {LW{1'b0}};
         smooth_reg[i] <= {AW{1'b0}};
-      end else if (level_update) begin
-        level_reg[i]  <= level_next[i];
-        smooth_reg[i] <= smooth_next[i];
+      end else begin
+        if (level_update) begin
+          level_reg[i] <= level_next[i];
+        end
+        if (smooth_pending_reg[i]) begin
+          smooth_reg[i] <= smooth_next[i];
+        end
       end
     end
   end
 
-  // Scaled update in three stages, the product split in two halves. The rounding constant
-  // 2^(s-1) enters the half it falls in at the multiplier, so the last stage is a bare shift.
+  // Scaled update in four stages, the product split in two halves. The level is decoded and
+  // registered with the block sum first, because the level select and its decode ahead of the
+  // multipliers do not fit one clock with them. The rounding constant 2^(s-1) enters the half it
+  // falls in at the multiplier, so the last stage is a bare shift.
   localparam QW = HW + MW + 1;
   localparam [QW-1:0] ONE = 1;
   reg [NCOEF*2*QW-1:0] part_reg;
@@ -168,6 +215,10 @@ module tg_mimo_step #(
   reg [MW-1:0] mant;
   reg [SHW-1:0] shift;
   reg [SHW-1:0] round_pos;
+  reg [NCOEF*MW-1:0] mant_high_next;
+  reg [NCOEF*MW-1:0] mant_low_next;
+  reg [NCOEF*SHW-1:0] shift_next;
+  reg [NCOEF*SHW-1:0] round_pos_next;
   reg [QW-1:0] round_high;
   reg [QW-1:0] round_low;
   reg signed [PW-1:0] product;
@@ -175,13 +226,18 @@ module tg_mimo_step #(
 
   always @* begin
     for (i = 0; i < NCOEF; i = i + 1) begin
-      high = block_sum[i*AW+HW+:HW];
-      low = block_sum[i*AW+:HW];
+      // Level decode
       mant = mantissa(level_now[i][2:0]);
       shift = {1'b0, level_now[i][LW-1:3]} + 6'd8;
+      mant_high_next[i*MW+:MW] = mant;
+      mant_low_next[i*MW+:MW] = mant;
+      shift_next[i*SHW+:SHW] = shift;
+      round_pos_next[i*SHW+:SHW] = shift - 6'd1;
 
       // Rounding constant, bit s - 1 of the full product
-      round_pos = shift - 6'd1;
+      high = sum_q[i*AW+HW+:HW];
+      low = sum_q[i*AW+:HW];
+      round_pos = round_pos_q[i*SHW+:SHW];
       round_high = {QW{1'b0}};
       round_low = {QW{1'b0}};
       if (round_pos >= HW) begin
@@ -190,9 +246,10 @@ module tg_mimo_step #(
         round_low = ONE << round_pos;
       end
 
-      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant}) + $signed(round_high);
-      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant}) + $signed(round_low);
-      shift_a_next[i*SHW+:SHW] = shift;
+      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant_high_q[i*MW+:MW]}) + $signed(round_high);
+      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant_low_q[i*MW+:MW]}) +
+          $signed(round_low);
+      shift_a_next[i*SHW+:SHW] = shift_q[i*SHW+:SHW];
 
       product = $signed({part_reg[(2*i)*QW+:QW-1], {HW{1'b0}}}) +
           $signed({{(PW - QW) {part_reg[(2*i+1)*QW+QW-1]}}, part_reg[(2*i+1)*QW+:QW]});
@@ -211,6 +268,14 @@ module tg_mimo_step #(
   end
 
   always @(posedge data_clk) begin
+    mant_high_q <= mant_high_next;
+    mant_low_q  <= mant_low_next;
+    shift_q     <= shift_next;
+    round_pos_q <= round_pos_next;
+    for (i = 0; i < NCOEF; i = i + 1) begin
+      low_sum_reg[i] <= low_sum_next[i];
+    end
+    sum_q       <= block_sum;
     part_reg    <= part_next;
     shift_a_reg <= shift_a_next;
     product_reg <= product_next;

@@ -15,7 +15,9 @@ module tg_mimo_taps #(
     input  wire                                 apply,
     input  wire                                 shift_late,
     input  wire                                 shift_early,
-    input  wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta,
+    input  wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta_fixed,
+    input  wire [4*`TG_NTAP*2*`TG_UPDATE_W-1:0] delta_step,
+    input  wire [             4*`TG_NTAP*2-1:0] step_select,
     output wire [      4*`TG_NTAP*2*`TG_TW-1:0] taps,
     output wire [      4*`TG_NTAP*2*`TG_TW-1:0] taps_next,
     output wire [               SAT_GROUPS-1:0] sat_toggle
@@ -94,7 +96,10 @@ module tg_mimo_taps #(
   integer c;
   integer idx;
   reg [TW-1:0] mirror;
-  reg signed [SW-1:0] sum;
+  reg [ACCW-1:0] acc_fixed;
+  reg [ACCW-1:0] acc_step;
+  reg sat_fixed;
+  reg sat_step;
 
   // Y reload from the mirrored X taps, hyy from hxx and hyx from hxy
   always @* begin
@@ -116,10 +121,31 @@ module tg_mimo_taps #(
     end
   end
 
+  // Both updates are summed and saturated, and the step source is chosen after that, so that
+  // the select registers drive only the last multiplexers ahead of the accumulators
+  function [ACCW:0] add_saturate;
+    input [ACCW-1:0] acc;
+    input [DW-1:0] update;
+    reg signed [SW-1:0] total;
+    begin
+      total = $signed({{(SW - ACCW) {acc[ACCW-1]}}, acc}) + $signed({update[DW-1], update});
+      if (total > ACC_MAX) begin
+        add_saturate = {1'b1, ACC_MAX[ACCW-1:0]};
+      end else if (total < ACC_MIN) begin
+        add_saturate = {1'b1, ACC_MIN[ACCW-1:0]};
+      end else begin
+        add_saturate = {1'b0, total[ACCW-1:0]};
+      end
+    end
+  endfunction
+
   // A centering shift moves the reloaded Y taps with the rest and drops the update
   always @* begin
     saturated = {NGROUP{1'b0}};
-    sum = {SW{1'b0}};
+    acc_fixed = {ACCW{1'b0}};
+    acc_step  = {ACCW{1'b0}};
+    sat_fixed = 1'b0;
+    sat_step  = 1'b0;
     for (f = 0; f < 4; f = f + 1) begin
       for (k = 0; k < NTAP; k = k + 1) begin
         for (c = 0; c < 2; c = c + 1) begin
@@ -130,16 +156,11 @@ module tg_mimo_taps #(
           end else if (shift_early) begin
             acc_next[idx] = (k >= 2) ? reloaded[idx-4] : {ACCW{1'b0}};
           end else if (apply && !(y_restart && f >= FILTER_YX)) begin
-            sum = $signed({{(SW - ACCW) {acc_reg[idx][ACCW-1]}}, acc_reg[idx]}) +
-                $signed({delta[idx*DW+DW-1], delta[idx*DW+:DW]});
-            if (sum > ACC_MAX) begin
-              acc_next[idx] = ACC_MAX[ACCW-1:0];
+            {sat_fixed, acc_fixed} = add_saturate(acc_reg[idx], delta_fixed[idx*DW+:DW]);
+            {sat_step, acc_step} = add_saturate(acc_reg[idx], delta_step[idx*DW+:DW]);
+            acc_next[idx] = step_select[idx] ? acc_step : acc_fixed;
+            if (step_select[idx] ? sat_step : sat_fixed) begin
               saturated[idx>>GROUP_LOG2] = 1'b1;
-            end else if (sum < ACC_MIN) begin
-              acc_next[idx] = ACC_MIN[ACCW-1:0];
-              saturated[idx>>GROUP_LOG2] = 1'b1;
-            end else begin
-              acc_next[idx] = sum[ACCW-1:0];
             end
           end
 
