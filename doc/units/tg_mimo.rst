@@ -331,10 +331,9 @@ level from before this step update::
    delta = rnd_s(S * M)       s = (L >> 3) + 8
    acc   = sat_24(acc + delta)
 
-The level and ``S`` are registered first, ``S * M`` is then formed in two 16 x 9 halves over two
-vectors and rounded at the fourth, so update ``j`` reaches the accumulators at input vector
-``P j + P + 20`` and output blocks from ``P j + P + 20`` on, three vectors later than with the
-fixed step. Hold and Y restart act on that
+``S * M`` is formed in two 16 x 9 halves over two vectors and rounded at the third, so update
+``j`` reaches the accumulators at input vector ``P j + P + 19`` and output blocks from
+``P j + P + 19`` on, two vectors later than with the fixed step. Hold and Y restart act on that
 vector as for the fixed step. With ``L = 8 sh`` and no gear the result equals the fixed-step
 update.
 
@@ -348,8 +347,8 @@ source. For a 15-tap equalizer on a raised-cosine signal of 22 dB we get ``lambd
 with CMA and 21 for 16QAM with RDE, and at most about 8 in every other direction. One update
 sums ``N = P NSYM/4`` symbols, so its loop gain is ``K = mu lambda N``.
 
-Update ``m`` uses blocks ``P m .. P m + P - 1`` and reaches the taps at block ``P m + P + 20``.
-With ``20 = q P + r``, the first ``r`` blocks of an update still see the taps from before
+Update ``m`` uses blocks ``P m .. P m + P - 1`` and reaches the taps at block ``P m + P + 19``.
+With ``19 = q P + r``, the first ``r`` blocks of an update still see the taps from before
 update ``m - q - 1`` and the rest those from before update ``m - q``, so the error ``a`` before
 update ``m`` follows::
 
@@ -360,9 +359,9 @@ This loop is stable for ``K < Kmax``. At ``Kmax`` it rings with the period given
 ====== =========== ======= ====== ============================ ==================
 NS     ``P``       ``q``   ``r``  ``Kmax``                     period at ``Kmax``
 ====== =========== ======= ====== ============================ ==================
-8      16          1       4      0.944                        111 vectors
-16     8           2       4      0.536                        96 vectors
->= 32  4           5       0      0.285                        88 vectors
+8      16          1       3      0.967                        107 vectors
+16     8           2       3      0.560                        92 vectors
+>= 32  4           4       3      0.300                        84 vectors
 ====== =========== ======= ====== ============================ ==================
 
 At ``L = 8 cfg_step_min`` with the reset values, the gain direction of QPSK has ``K = 2.0`` at
@@ -371,15 +370,14 @@ the sign test keeps the loop stable all the same. A component that rings at the 
 sees ``S`` change sign against ``gbar``, which lags ``S`` by one update plus the phase of its
 average. Because a level falls by one on agreement and rises by two on disagreement, it climbs
 when more than a third of the updates disagree, which is when ``gbar`` lags by more than 60
-degrees. At the period of ``Kmax`` the lag is 100 degrees for ``P = 16`` and 77 degrees for
-``P = 8``, so the levels rise out of the ringing by themselves. For ``P = 4`` it is only 53
-degrees, because the loop delay spans five updates. The test then mostly agrees with a
+degrees. At the period of ``Kmax`` the lag is 101 degrees for ``P = 16`` and 79 degrees for
+``P = 8``, so the levels rise out of the ringing by themselves. For ``P = 4`` it is only 55
+degrees, because the loop delay spans almost five updates. The test then mostly agrees with a
 ringing component, and its level keeps falling while the ringing grows. That is why the floor
 applies only for ``P = 4``.
 
-There ``Lfloor`` gives ``K = lambda/128``, which is 0.44 ``Kmax`` for QPSK and 0.58 ``Kmax`` for
-16QAM. The runs below were made with the per-tap update one vector earlier (19 vectors), where
-the period at ``Kmax`` was 84 vectors. Without the floor, one run of ``make link-model`` in twelve ended cold at NS = 128
+There ``Lfloor`` gives ``K = lambda/128``, which is 0.42 ``Kmax`` for QPSK and 0.55 ``Kmax`` for
+16QAM. Without the floor, one run of ``make link-model`` in twelve ended cold at NS = 128
 (seed 11, rotation 25 degrees). In TRACK its block metric burst again and again, with an
 autocorrelation peak at 92 vectors, near the period above, while some levels sat at 48. With the
 floor every run held TRACK, and the time to TRACK did not change (see Verification).
@@ -680,7 +678,7 @@ Figure             Value
 FIR multipliers    NSYM x 2 x 120 (14 x 12), 15,360 at NS = 128
 Gradient products  4 filters x 15 taps x NSYM/4 lanes x 4 (12 x 12)
 FIR latency        5 vectors plus 2 cycles
-Update loop        17 vectors from the last gradient block to its first use (20 with
+Update loop        17 vectors from the last gradient block to its first use (19 with
                    per-tap steps)
 Update period      ``P`` = 16 vectors at NS = 8, 8 at NS = 16, 4 from NS = 32
 MUCMA path         ``mucma_corr`` at vector ``u + 4`` acts on block ``u``'s gradient

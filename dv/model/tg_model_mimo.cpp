@@ -312,7 +312,7 @@ MimoOutput MimoModel::step(const MimoInput& in) {
   }
 
   const bool per_tap = cfg.step_min < cfg.step_max;
-  const int apply_offset = period_ + (per_tap ? 20 : 17);
+  const int apply_offset = period_ + (per_tap ? 19 : 17);
 
   // MUCMA starts from the restart rule, unless the taps are reset on the same vector
   const bool mucma_start = in.mucma_en && !mucma_before_ && !restart_taps;

@@ -583,7 +583,7 @@ class Mimo:
         self.shift = shift
         self.per_tap = low < high
         self.period = update_blocks(nsym)
-        self.delay = self.period + (20 if self.per_tap else 17)
+        self.delay = self.period + (19 if self.per_tap else 17)
         self.floor = GEAR_FLOOR
         self.gear_top = GEAR_TOP + int(np.log2(nsym // 4))
         self.levels = StepLevels(low, high, level_floor(nsym)) if self.per_tap else None

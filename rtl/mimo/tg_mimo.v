@@ -4,7 +4,7 @@
 // valid input vector on a gated clock, so the output sequence and the CMA/RDE update loop do not
 // depend on bubbles. Gradients from every fourth symbol lane are summed over blocks of four
 // vectors (sixteen at NS = 8, eight at NS = 16) and added to the taps 17 vectors after the last
-// block (20 with per-tap steps). Until its first lock after a restart it adapts with CMA and the
+// block (19 with per-tap steps). Until its first lock after a restart it adapts with CMA and the
 // geared fixed step in both formats, the step in 16QAM until the gear has run down after that
 // lock, and when the lock does not come within its window it restarts from the next of three
 // center starts. It keeps a smoothed error power for its lock,
@@ -57,10 +57,10 @@ module tg_mimo #(
   localparam integer LOCK_FIRST = 20;
   localparam integer STEP_FIRST = 2 * UPDATE_BLOCKS + 16;
   localparam integer UPDATE_FIRST = 2 * UPDATE_BLOCKS + 17;
-  localparam integer UPDATE_STEP_FIRST = 2 * UPDATE_BLOCKS + 20;
+  localparam integer UPDATE_STEP_FIRST = 2 * UPDATE_BLOCKS + 19;
   localparam integer COUNT_LAST = 3 * UPDATE_BLOCKS + 16;
   localparam integer FIXED_PHASE = 1;
-  localparam integer STEP_PHASE = 4 % UPDATE_BLOCKS;
+  localparam integer STEP_PHASE = 3;
   localparam [CW_RESTART-1:0] COUNT_LOCK = LOCK_FIRST[CW_RESTART-1:0];
   localparam [CW_RESTART-1:0] COUNT_STEP = STEP_FIRST[CW_RESTART-1:0];
   localparam [CW_RESTART-1:0] COUNT_UPDATE = UPDATE_FIRST[CW_RESTART-1:0];
@@ -244,7 +244,7 @@ module tg_mimo #(
   wire step_enable = step_enable_q;
   wire step_update = valid_q && !hold_q && count_reg >= COUNT_STEP && block_first;
 
-  // Per-tap steps add three vectors to the update path
+  // Per-tap steps add two vectors to the update path
   wire apply_fixed = count_reg >= COUNT_UPDATE && update_phase == PHASE_FIXED;
   wire apply_step = count_reg >= COUNT_UPDATE_STEP && update_phase == PHASE_STEP;
   wire apply = valid_q && !hold_q && (step_enable ? apply_step : apply_fixed);

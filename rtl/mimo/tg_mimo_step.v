@@ -5,7 +5,7 @@
 // the smoothed one the step grows by 2^(1/8), otherwise it shrinks by 2^(-1/4), so no update
 // factor comes near the clamp at 1/2. Until the gear has fallen to 0 after the first lock every
 // component takes the geared fixed step instead and the levels wait. The scaled update leaves
-// four vectors after the gradient.
+// three vectors after the gradient.
 module tg_mimo_step #(
     parameter NS = 128
 ) (
@@ -103,15 +103,7 @@ module tg_mimo_step #(
   reg [AW-1:0] smooth_reg [0:NCOEF-1];
   reg [AW-1:0] smooth_next[0:NCOEF-1];
 
-  // Decoded level and block sum, the first stage of the scaled update below. Each half of the
-  // product takes its own copy of the mantissa.
   localparam SHW = 6;
-  reg [NCOEF*SHW-1:0] shift_q;
-  reg [NCOEF*SHW-1:0] round_pos_q;
-  reg [ NCOEF*AW-1:0] sum_q;
-
-  (* keep *) reg [NCOEF*MW-1:0] mant_high_q;
-  (* keep *) reg [NCOEF*MW-1:0] mant_low_q;
 
   // The smoothed gradient is summed over two edges, the low slice with its carry at the level
   // update and the rest at the next control clock, because one 34-bit three-term carry chain is
@@ -120,6 +112,7 @@ module tg_mimo_step #(
   // come between the two.
   localparam SPLIT = 16;
   localparam HIGH_W = AW + 2 - SPLIT;
+  reg [NCOEF*AW-1:0] sum_q;
   reg [SPLIT+1:0] low_sum_reg[0:NCOEF-1];
   reg [SPLIT+1:0] low_sum_next[0:NCOEF-1];
   (* keep *) reg [NCOEF-1:0] smooth_pending_reg;
@@ -195,10 +188,8 @@ module tg_mimo_step #(
     end
   end
 
-  // Scaled update in four stages, the product split in two halves. The level is decoded and
-  // registered with the block sum first, because the level select and its decode ahead of the
-  // multipliers do not fit one clock with them. The rounding constant 2^(s-1) enters the half it
-  // falls in at the multiplier, so the last stage is a bare shift.
+  // Scaled update in three stages, the product split in two halves. The rounding constant
+  // 2^(s-1) enters the half it falls in at the multiplier, so the last stage is a bare shift.
   localparam QW = HW + MW + 1;
   localparam [QW-1:0] ONE = 1;
   reg [NCOEF*2*QW-1:0] part_reg;
@@ -215,10 +206,6 @@ module tg_mimo_step #(
   reg [MW-1:0] mant;
   reg [SHW-1:0] shift;
   reg [SHW-1:0] round_pos;
-  reg [NCOEF*MW-1:0] mant_high_next;
-  reg [NCOEF*MW-1:0] mant_low_next;
-  reg [NCOEF*SHW-1:0] shift_next;
-  reg [NCOEF*SHW-1:0] round_pos_next;
   reg [QW-1:0] round_high;
   reg [QW-1:0] round_low;
   reg signed [PW-1:0] product;
@@ -226,18 +213,13 @@ module tg_mimo_step #(
 
   always @* begin
     for (i = 0; i < NCOEF; i = i + 1) begin
-      // Level decode
+      high = block_sum[i*AW+HW+:HW];
+      low = block_sum[i*AW+:HW];
       mant = mantissa(level_now[i][2:0]);
       shift = {1'b0, level_now[i][LW-1:3]} + 6'd8;
-      mant_high_next[i*MW+:MW] = mant;
-      mant_low_next[i*MW+:MW] = mant;
-      shift_next[i*SHW+:SHW] = shift;
-      round_pos_next[i*SHW+:SHW] = shift - 6'd1;
 
       // Rounding constant, bit s - 1 of the full product
-      high = sum_q[i*AW+HW+:HW];
-      low = sum_q[i*AW+:HW];
-      round_pos = round_pos_q[i*SHW+:SHW];
+      round_pos = shift - 6'd1;
       round_high = {QW{1'b0}};
       round_low = {QW{1'b0}};
       if (round_pos >= HW) begin
@@ -246,10 +228,9 @@ module tg_mimo_step #(
         round_low = ONE << round_pos;
       end
 
-      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant_high_q[i*MW+:MW]}) + $signed(round_high);
-      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant_low_q[i*MW+:MW]}) +
-          $signed(round_low);
-      shift_a_next[i*SHW+:SHW] = shift_q[i*SHW+:SHW];
+      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant}) + $signed(round_high);
+      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant}) + $signed(round_low);
+      shift_a_next[i*SHW+:SHW] = shift;
 
       product = $signed({part_reg[(2*i)*QW+:QW-1], {HW{1'b0}}}) +
           $signed({{(PW - QW) {part_reg[(2*i+1)*QW+QW-1]}}, part_reg[(2*i+1)*QW+:QW]});
@@ -268,10 +249,6 @@ module tg_mimo_step #(
   end
 
   always @(posedge data_clk) begin
-    mant_high_q <= mant_high_next;
-    mant_low_q  <= mant_low_next;
-    shift_q     <= shift_next;
-    round_pos_q <= round_pos_next;
     for (i = 0; i < NCOEF; i = i + 1) begin
       low_sum_reg[i] <= low_sum_next[i];
     end
