@@ -144,11 +144,12 @@ that follows input vector ``u + 5``. Without bubbles that is seven cycles after 
 The FIR pipeline has five stages: registered products (the taps and the window registers are the
 multiplier inputs), three adder stages that each add groups of up to four terms, and the rounding
 and clipping into the output register. The multipliers read copies of the taps and of the window
-that sit in the filter slices, one copy per four output symbols. A copy loads the next value of
-the register it follows, on the same clock, so it always holds the same contents and no result
-moves. Each gradient lane keeps its own register of the error terms in the same way. ``out_suspect`` of block ``u`` is the OR of the suspect
-flags of input vectors ``u - 1``, ``u`` and ``u + 1`` and of ``mimo_lock`` being low when the
-block enters the output register.
+that sit in the filter slices, one copy of the taps per two output symbols and one copy of its 15
+window samples per output symbol. A copy loads the next value of the register it follows, on the
+same clock, so it always holds the same contents and no result moves. Each gradient lane keeps
+its own registers of the error terms in the same way, two per filter. ``out_suspect`` of block
+``u`` is the OR of the suspect flags of input vectors ``u - 1``, ``u`` and ``u + 1`` and of
+``mimo_lock`` being low when the block enters the output register.
 
 Adaptation
 ----------
@@ -331,7 +332,8 @@ level from before this step update::
    delta = rnd_s(S * M)       s = (L >> 3) + 8
    acc   = sat_24(acc + delta)
 
-``S * M`` is formed in two 16 x 9 halves over two vectors and rounded at the third, so update
+``S * M`` is formed from the products of ``M`` with the four bytes of ``S`` and rounded over two
+vectors and shifted at the third, so update
 ``j`` reaches the accumulators at input vector ``P j + P + 19`` and output blocks from
 ``P j + P + 19`` on, two vectors later than with the fixed step. Hold and Y restart act on that
 vector as for the fixed step. With ``L = 8 sh`` and no gear the result equals the fixed-step
@@ -693,20 +695,31 @@ registered inputs. The squares take the gradient path's copy of the output regis
 
 The adder trees reduce each group of four terms (eight in tg_srcmon's first stage) with
 carry-save adders and finish with one carry-propagate add per stage. Each stage is only as wide
-as its exact sum, so the FIR trees add 28, 30 and 32 bits in their three stages. The tap update
-rounds ``S`` at one vector and adds it at the next.
+as its exact sum, so the FIR trees add 28, 30 and 32 bits in their three stages. In the FIR trees
+each of these adds is a carry-select add: the upper half is formed for both carries and picked by
+the carry out of the lower half, because synthesis builds a plain add as one ripple chain. The
+rounding offset of a FIR output is below ``2^12`` and only carries into bit 12, so the output
+register takes the clip tests and the rounded value formed for both carries, with no add across
+the 32-bit sum. The tap update rounds ``S`` at one vector and adds it at the next.
 
-In the per-tap step path, the rounding constant ``2^(s-1)`` of ``rnd_s(S * M)`` is added to the
-partial product of the half it falls in, so the third stage is a bare arithmetic shift by ``s``.
-The step enable ``cfg_step_min < cfg_step_max`` is compared before it is registered with the
-vector, and the level bounds ``Llo`` and ``Lhi`` are formed from the registered settings. The
-restart counter that schedules the updates counts to ``3P + 16`` and then
-wraps to ``2P + 17``, which keeps its phase modulo ``P`` and 4, so it is 7 bits wide at NS = 8.
+In the per-tap step path, the mantissa ``M`` of each component is registered beside its level,
+from the values that the level and its flags take at the same edge. The acquisition and start
+levels are whole octaves, so an acquiring or fresh component takes ``M = 256``. The first stage
+multiplies ``M`` by the four bytes of ``S`` and packs the four products into two rows in which
+they do not overlap. The second adds both rows and the rounding constant ``2^(s-1)`` with one
+carry-select add, and the third is a bare arithmetic shift by ``s``. The step enable
+``cfg_step_min < cfg_step_max`` that schedules the update is compared before it is registered
+with the vector. The step source select of each group of eight accumulator components compares
+its own copy of the two settings, registered with the vector, so it takes the same value at the
+same edge without one compare driving all 120 components. The level bounds ``Llo`` and ``Lhi``
+are formed from the registered settings. The restart counter that schedules the updates counts
+to ``3P + 16`` and then wraps to ``2P + 17``, which keeps its phase modulo ``P`` and 4, so it is
+7 bits wide at NS = 8.
 The gear and its fall counter sit beside the lock register on the control clock, and the geared
 exponent is registered beside ``cfg_mu_shift`` from the values that both take at the same edge,
-so the shifters of the fixed-step update are driven by a register as before. Saturation is flagged in 15 groups of eight accumulator components, each with its own
-toggle register, and a register on the free-running clock takes the OR of the groups' edges to
-``tap_saturated``. ``mimo_lock``, ``mimo_centroid`` and ``out_suspect`` come from registers on the
+so the shifters of the fixed-step update are driven by a register as before. Saturation is
+flagged in 15 groups of eight accumulator components, each with its own toggle register, and a
+register on the free-running clock takes the OR of the groups' edges to ``tap_saturated``. ``mimo_lock``, ``mimo_centroid`` and ``out_suspect`` come from registers on the
 free-running clock as well. The copies of the lock and the centroid load the value that their
 registers behind the control clock gate take at the same edge, and ``out_suspect`` loads on the
 valid vectors (it is set by a reset), because the clock tree behind a gate alone used up most of
@@ -714,7 +727,16 @@ the output budget. The smoothed gradient of the per-tap steps is formed as
 ``(3 gbar + S) >>> 2``, one sum of three terms, which equals the update written above. Both
 step paths clamp their rounded update to ``+-2^24`` before its register, so the accumulator adds
 26 bits. An update of that size saturates every 24-bit accumulator in its own direction with or
-without the clamp, so ``acc`` and ``tap_saturated`` are the same. None of this changes a result.
+without the clamp, so ``acc`` and ``tap_saturated`` are the same.
+
+The block sums of the gradient path end in a carry-select add, and each MUCMA weight product
+has its own copy of ``gamma_code``. In the centroid, the moment ``N`` and its negation are summed
+side by side (the negation as the sum of the inverted group sums plus four), so the magnitude
+needs no second carry chain. The divisor is registered at the weight of the next division step,
+so no shifter sits between the step counter and the division, and each division step takes its
+compare from the borrow of the subtract. The 41-bit adds of the step product and of the
+division are split into three carry-select parts, and the tap accumulators add each update with a
+carry-select add ahead of their saturation flags. None of this changes a result.
 
 Verification
 ------------

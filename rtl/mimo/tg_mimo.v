@@ -444,17 +444,32 @@ module tg_mimo #(
     end
   end
 
-  // Step source select. Each component takes its own copy of the step enable, because a single
-  // flag at every tap accumulator is late.
-  (* keep *) reg [NCOEF-1:0] step_select_q;
+  // Step source select. Each group of eight components compares its own copy of the bounds,
+  // loaded with the vector like step_min_q, so the select takes the same value at the same edge
+  // as a registered compare would. One compare of the ports ahead of every component's register
+  // is late.
+  localparam SELECT_GROUP_LOG2 = 3;
+  (* keep *) reg [SAT_GROUPS*5-1:0] select_min_q;
+  (* keep *) reg [SAT_GROUPS*5-1:0] select_max_q;
+  wire [NCOEF-1:0] step_select;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_select_q <= {NCOEF{1'b0}};
+      select_min_q <= {(SAT_GROUPS * 5) {1'b0}};
+      select_max_q <= {(SAT_GROUPS * 5) {1'b0}};
     end else begin
-      step_select_q <= {NCOEF{cfg_step_min < cfg_step_max}};
+      select_min_q <= {SAT_GROUPS{cfg_step_min}};
+      select_max_q <= {SAT_GROUPS{cfg_step_max}};
     end
   end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NCOEF; gs = gs + 1) begin : g_select
+      localparam SELECT_GROUP = gs >> SELECT_GROUP_LOG2;
+      assign step_select[gs] = select_min_q[SELECT_GROUP*5+:5] < select_max_q[SELECT_GROUP*5+:5];
+    end
+  endgenerate
 
   // Taps
   tg_mimo_taps #(
@@ -470,7 +485,7 @@ module tg_mimo #(
       .shift_early(shift_early),
       .delta_fixed(delta),
       .delta_step (delta_step),
-      .step_select(step_select_q),
+      .step_select(step_select),
       .taps       (taps),
       .taps_next  (taps_next),
       .sat_toggle (sat_toggle)

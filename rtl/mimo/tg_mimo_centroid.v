@@ -51,9 +51,12 @@ module tg_mimo_centroid (
   reg        [NW-1:0] energy_group_next                            [0:NGROUP-1];
   reg        [RW-1:0] remainder_reg;
   reg        [RW-1:0] remainder_start;
-  reg        [RW-1:0] shifted;
+  reg        [RW-1:0] shifted_reg;
+  wire       [RW-1:0] difference;
   reg        [NW-1:0] divisor_reg;
-  reg        [NW-1:0] divisor_next;
+  wire       [NW-1:0] divisor_next;
+  localparam [NW-1:0] NEGATE_CARRY = 4;
+  localparam [RW:0] ONE_WIDE = 1;
   reg                 negative_reg;
   reg                 negative_next;
   reg        [   6:0] quotient_reg;
@@ -68,8 +71,10 @@ module tg_mimo_centroid (
   reg signed [   4:0] weight;
   reg signed [NW-1:0] moment_sum;
   reg        [NW-1:0] energy_sum;
-  reg signed [NW-1:0] moment_total;
+  wire       [NW-1:0] moment_total;
+  wire       [NW-1:0] moment_negated;
   wire       [   2:0] div_bit = STEP_DIV_LAST[2:0] - step_reg[2:0];
+  wire       [   2:0] div_bit_after = STEP_DIV_LAST[2:0] - step_reg[2:0] - 3'd1;
 
   always @* begin
     for (i = 0; i < NCOEF; i = i + 1) begin
@@ -101,19 +106,67 @@ module tg_mimo_centroid (
       energy_group_next[g] = energy_sum;
     end
 
-    moment_total = $signed(moment_group_reg[0]) + $signed(moment_group_reg[1]) +
-        $signed(moment_group_reg[2]) + $signed(moment_group_reg[3]);
-    negative_next = moment_total < 0;
-    if (moment_total < 0) begin
-      moment_total = -moment_total;
-    end
-    remainder_start = {{(RW - NW - 4) {1'b0}}, moment_total, 4'd0};
-    divisor_next = energy_group_reg[0] + energy_group_reg[1] + energy_group_reg[2]
-        + energy_group_reg[3];
-
-    shifted = {{(RW - NW) {1'b0}}, divisor_reg} << div_bit;
+    negative_next = moment_total[NW-1];
+    remainder_start = {{(RW - NW - 4) {1'b0}}, negative_next ? moment_negated : moment_total,
+                       4'd0};
     quotient_bit = 7'd1 << div_bit;
   end
+
+  // The total moment and its negation are summed side by side, the negation as the sum of the
+  // inverted groups plus four, so the magnitude needs no second carry chain
+  tg_mimo_add #(
+      .NIN   (4),
+      .W     (NW),
+      .SELECT(NW / 2)
+  ) u_moment (
+      .in_terms({
+        moment_group_reg[3], moment_group_reg[2], moment_group_reg[1], moment_group_reg[0]
+      }),
+      .out_sum (moment_total)
+  );
+
+  tg_mimo_add #(
+      .NIN   (8),
+      .W     (NW),
+      .SELECT(NW / 2)
+  ) u_moment_negated (
+      .in_terms({
+        {(3 * NW) {1'b0}},
+        NEGATE_CARRY,
+        ~moment_group_reg[3],
+        ~moment_group_reg[2],
+        ~moment_group_reg[1],
+        ~moment_group_reg[0]
+      }),
+      .out_sum(moment_negated)
+  );
+
+  tg_mimo_add #(
+      .NIN   (4),
+      .W     (NW),
+      .SELECT(NW / 2)
+  ) u_divisor (
+      .in_terms({
+        energy_group_reg[3], energy_group_reg[2], energy_group_reg[1], energy_group_reg[0]
+      }),
+      .out_sum (divisor_next)
+  );
+
+  // Division step: the borrow of remainder - shifted divisor is the compare
+  wire [RW:0] difference_wide;
+
+  tg_mimo_add #(
+      .NIN        (4),
+      .W          (RW + 1),
+      .SELECT     (14),
+      .SELECT_HIGH(28)
+  ) u_difference (
+      .in_terms({{(RW + 1) {1'b0}}, ONE_WIDE, {1'b1, ~shifted_reg}, {1'b0, remainder_reg}}),
+      .out_sum (difference_wide)
+  );
+
+  assign difference = difference_wide[RW-1:0];
+  wire remainder_fits = !difference_wide[RW];
 
   // The value of the centroid after this edge, also for the unit's copy on the free-running clock
   wire signed [7:0] quotient_signed = {1'b0, quotient_reg};
@@ -165,10 +218,18 @@ module tg_mimo_centroid (
         quotient_reg  <= 7'd0;
       end
 
+      // The divisor at the weight of the next step's quotient bit, so no shifter sits between
+      // the step counter and the division. It is read in the division steps only.
+      if (step_reg == STEP_TOTAL) begin
+        shifted_reg <= {{(RW - NW) {1'b0}}, divisor_next} << 6;
+      end else begin
+        shifted_reg <= {{(RW - NW) {1'b0}}, divisor_reg} << div_bit_after;
+      end
+
       // Restoring division, quotient bit 6 first
       if (step_reg >= STEP_DIV_FIRST && step_reg <= STEP_DIV_LAST) begin
-        if (divisor_reg != {NW{1'b0}} && remainder_reg >= shifted) begin
-          remainder_reg <= remainder_reg - shifted;
+        if (divisor_reg != {NW{1'b0}} && remainder_fits) begin
+          remainder_reg <= difference;
           quotient_reg  <= quotient_reg | quotient_bit;
         end
       end

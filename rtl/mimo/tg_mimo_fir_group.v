@@ -23,11 +23,13 @@ module tg_mimo_fir_group #(
   localparam NTAP = `TG_NTAP;
   localparam TAPS_W = 4 * NTAP * 2 * `TG_TW;
 
-  // tap copies
-  reg [TAPS_W-1:0] taps_reg;
+  // Tap copies, one per two symbols. A tap bit drives the partial products of every symbol that
+  // reads it, and a single copy for four symbols is late at full size.
+  localparam PAIRS = (SYMBOLS + 1) / 2;
+  (* keep *) reg [PAIRS*TAPS_W-1:0] taps_reg;
 
   always @(posedge tap_clk) begin
-    taps_reg <= taps_next;
+    taps_reg <= {PAIRS{taps_next}};
   end
 
   // Symbols, each with its own copy of its 15 window samples. Samples shared by neighbouring
@@ -48,7 +50,7 @@ module tg_mimo_fir_group #(
           .clk     (clk),
           .win_x   (win_x_reg),
           .win_y   (win_y_reg),
-          .taps    (taps_reg),
+          .taps    (taps_reg[(n/2)*TAPS_W+:TAPS_W]),
           .out_x   (out_x[n*CW+:CW]),
           .out_y   (out_y[n*CW+:CW]),
           .result_x(result_x[n*CW+:CW]),

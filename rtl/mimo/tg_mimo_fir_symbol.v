@@ -24,9 +24,9 @@ module tg_mimo_fir_symbol (
   localparam OUT_MAX = 2047;
   localparam [11:0] OUT_MAX_NEG = 12'h801;
 
-  // Inverted products of the real sums each lack a +1
-  localparam [AW-1:0] ROUND_RE = 2048 + 2 * NTAP;
-  localparam [AW-1:0] ROUND_IM = 2048;
+  // Rounding offsets, below 2^12. Inverted products of the real sums each lack a +1.
+  localparam [11:0] ROUND_RE = 2048 + 2 * NTAP;
+  localparam [11:0] ROUND_IM = 2048;
 
   // Products, one set per polarization
   reg        [2*NTERM*PW-1:0] prod_re_reg;
@@ -97,7 +97,8 @@ module tg_mimo_fir_symbol (
           .N     (NTERM),
           .IW    (PW),
           .OW    (AW),
-          .STAGES(3)
+          .STAGES(3),
+          .CARRY_SELECT(1)
       ) u_tree_re (
           .clk     (clk),
           .in_terms(prod_re_reg[gp*NTERM*PW+:NTERM*PW]),
@@ -107,7 +108,8 @@ module tg_mimo_fir_symbol (
           .N     (NTERM),
           .IW    (PW),
           .OW    (AW),
-          .STAGES(3)
+          .STAGES(3),
+          .CARRY_SELECT(1)
       ) u_tree_im (
           .clk     (clk),
           .in_terms(prod_im_reg[gp*NTERM*PW+:NTERM*PW]),
@@ -116,21 +118,34 @@ module tg_mimo_fir_symbol (
     end
   endgenerate
 
-  // Round and clip
+  // Round and clip. The offset only carries into bit 12, so the clip tests and the rounded
+  // value are formed for both carries and picked by it, with no add across the sum.
   function [DW-1:0] round_clip;
     input [AW-1:0] sum;
-    input [AW-1:0] offset;
-    reg signed [AW-1:0] total;
-    reg signed [AW-1:0] scaled;
+    input [11:0] offset;
+    reg                  carry;
+    reg signed [AW-13:0] base;
+    reg                  over;
+    reg                  under;
+    reg        [ DW-1:0] value;
     begin
-      total  = sum + offset;
-      scaled = total >>> 12;
-      if (scaled > OUT_MAX) begin
+      carry = {1'b0, sum[11:0]} >= 13'd4096 - {1'b0, offset};
+      base  = sum[AW-1:12];
+      if (carry) begin
+        over  = base >= OUT_MAX;
+        under = base < -OUT_MAX - 1;
+        value = base[DW-1:0] + 1'b1;
+      end else begin
+        over  = base > OUT_MAX;
+        under = base < -OUT_MAX;
+        value = base[DW-1:0];
+      end
+      if (over) begin
         round_clip = OUT_MAX;
-      end else if (scaled < -OUT_MAX) begin
+      end else if (under) begin
         round_clip = OUT_MAX_NEG;
       end else begin
-        round_clip = scaled[DW-1:0];
+        round_clip = value;
       end
     end
   endfunction

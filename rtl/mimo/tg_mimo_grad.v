@@ -121,8 +121,10 @@ module tg_mimo_grad #(
   // MUCMA weights
   // The correlations reach the unit late, so they are registered with gamma ahead of the
   // product. The weights are therefore ready a vector later, and the lag samples wait for them.
+  // Each product has its own copy of gamma, because one register drives the decode of every
+  // product and is late at full size.
   reg [NLAG*2*16-1:0] corr_reg;
-  reg [7:0] gamma_reg;
+  (* keep *) reg [NLAG*2*8-1:0] gamma_reg;
   reg [NLAG*2*PW-1:0] weight_prod_reg;
   reg [NLAG*2*PW-1:0] weight_prod_next;
   reg [NLAG*2*GW-1:0] weight_reg;
@@ -134,7 +136,7 @@ module tg_mimo_grad #(
   always @* begin
     for (l = 0; l < NLAG * 2; l = l + 1) begin
       corr_value = corr_reg[l*16+:16];
-      weight_prod_next[l*PW+:PW] = corr_value * $signed({1'b0, gamma_reg});
+      weight_prod_next[l*PW+:PW] = corr_value * $signed({1'b0, gamma_reg[l*8+:8]});
       weight_sum = $signed(weight_prod_reg[l*PW+:PW]) + 256;
       if ((weight_sum >>> 9) > CLIP14) begin
         weight_next[l*GW+:GW] = CLIP14;
@@ -148,7 +150,7 @@ module tg_mimo_grad #(
 
   always @(posedge clk) begin
     corr_reg        <= mucma_corr;
-    gamma_reg       <= cfg_mucma_gamma;
+    gamma_reg       <= {(NLAG * 2) {cfg_mucma_gamma}};
     weight_prod_reg <= weight_prod_next;
     weight_reg      <= weight_next;
   end
@@ -442,7 +444,8 @@ module tg_mimo_grad #(
           .N     (GTERM),
           .IW    (PW),
           .OW    (AW),
-          .STAGES(3)
+          .STAGES(3),
+          .CARRY_SELECT(1)
       ) u_tree (
           .clk     (clk),
           .in_terms(grad_prod[gc*GTERM*PW+:GTERM*PW]),
@@ -451,22 +454,22 @@ module tg_mimo_grad #(
     end
   endgenerate
 
-  // Block accumulation and step, the imaginary sums carry LANES inverted products
+  // Block accumulation and step, the imaginary sums carry LANES inverted products. Each block sum
+  // ends in a carry-select add.
   reg [NCOEF*AW-1:0] block_sum_reg;
-  reg [NCOEF*AW-1:0] block_sum_next;
+  wire [NCOEF*AW-1:0] block_sum_next;
+  reg [NCOEF*4*AW-1:0] block_terms;
   reg [NCOEF*UW-1:0] delta_reg;
   reg [NCOEF*UW-1:0] delta_next;
-  reg signed [AW-1:0] acc_value;
   reg signed [AW:0] rounded;
+  localparam [AW-1:0] LANES_TERM = LANES;
 
   always @* begin
     for (idx = 0; idx < NCOEF; idx = idx + 1) begin
-      acc_value = block_first[idx] ? {AW{1'b0}} : block_sum_reg[idx*AW+:AW];
-      acc_value = acc_value + $signed(grad_sum[idx*AW+:AW]);
-      if (idx % 2 == 1) begin
-        acc_value = acc_value + LANES;
-      end
-      block_sum_next[idx*AW+:AW] = acc_value;
+      block_terms[(4*idx)*AW+:AW] = block_first[idx] ? {AW{1'b0}} : block_sum_reg[idx*AW+:AW];
+      block_terms[(4*idx+1)*AW+:AW] = grad_sum[idx*AW+:AW];
+      block_terms[(4*idx+2)*AW+:AW] = (idx % 2 == 1) ? LANES_TERM : {AW{1'b0}};
+      block_terms[(4*idx+3)*AW+:AW] = {AW{1'b0}};
       rounded = {block_sum_reg[idx*AW+AW-1], block_sum_reg[idx*AW+:AW]};
       if (cfg_mu_shift != 5'd0) begin
         // Shifting one bit short and adding one before the last bit rounds half up, with a
@@ -476,6 +479,19 @@ module tg_mimo_grad #(
       delta_next[idx*UW+:UW] = clamp_update(rounded);
     end
   end
+
+  generate
+    for (gc = 0; gc < NCOEF; gc = gc + 1) begin : g_block
+      tg_mimo_add #(
+          .NIN   (4),
+          .W     (AW),
+          .SELECT(AW / 2)
+      ) u_add (
+          .in_terms(block_terms[4*gc*AW+:4*AW]),
+          .out_sum (block_sum_next[gc*AW+:AW])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     block_sum_reg <= block_sum_next;

@@ -30,13 +30,15 @@ module tg_mimo_grad_lane #(
     end
   end
 
-  // Error terms, one copy per filter. Each copy still drives 30 multipliers, and one register
-  // for all four filters made the lane's products late at full size.
-  (* keep *) reg [2*DW-1:0] z_reg[0:3];
+  // Error terms, two copies per filter, each for seven or eight taps. One register for all four
+  // filters, and later one per filter driving 30 multipliers, made the lane's products late at
+  // full size.
+  localparam TAP_HALF = (NTAP + 1) / 2;
+  (* keep *) reg [2*DW-1:0] z_reg[0:7];
 
   always @(posedge clk) begin
-    for (d = 0; d < 4; d = d + 1) begin
-      z_reg[d] <= z_next[(d/2)*2*DW+:2*DW];
+    for (d = 0; d < 8; d = d + 1) begin
+      z_reg[d] <= z_next[(d/4)*2*DW+:2*DW];
     end
   end
 
@@ -60,8 +62,8 @@ module tg_mimo_grad_lane #(
     for (f = 0; f < 4; f = f + 1) begin
       for (k = 0; k < NTAP; k = k + 1) begin
         q = f % 2;
-        z_re = z_reg[f][0+:DW];
-        z_im = z_reg[f][DW+:DW];
+        z_re = z_reg[2*f+k/TAP_HALF][0+:DW];
+        z_im = z_reg[2*f+k/TAP_HALF][DW+:DW];
         v_re = delay_reg[DEPTH-1][(q*NTAP+k)*CW+:DW];
         v_im = delay_reg[DEPTH-1][(q*NTAP+k)*CW+DW+:DW];
         gprod_a = z_re * v_re;

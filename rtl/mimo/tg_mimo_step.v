@@ -28,7 +28,6 @@ module tg_mimo_step #(
   localparam UW = `TG_UPDATE_W;
   localparam LW = 8;
   localparam MW = 9;
-  localparam HW = 16;
   localparam PW = AW + MW;
   localparam signed [PW-1:0] UPDATE_MAX = 1 <<< (UW - 2);
   localparam [LW-1:0] STEP_UP = 8'd1;
@@ -188,53 +187,77 @@ module tg_mimo_step #(
     end
   end
 
-  // Scaled update in three stages, the product split in two halves. The rounding constant
-  // 2^(s-1) enters the half it falls in at the multiplier, so the last stage is a bare shift.
-  localparam QW = HW + MW + 1;
-  localparam [QW-1:0] ONE = 1;
-  reg [NCOEF*2*QW-1:0] part_reg;
-  reg [NCOEF*2*QW-1:0] part_next;
+  // Mantissa of each component's level, registered beside the level from the values that the
+  // flags and the level take at the same edge. The acquisition and start levels are whole octaves,
+  // because every bound is a multiple of eight, so an acquiring or fresh component takes 256.
+  localparam [MW-1:0] MANT_ONE = 9'd256;
+  reg [MW-1:0] mant_reg[0:NCOEF-1];
+
+  always @(posedge ctrl_clk) begin
+    for (i = 0; i < NCOEF; i = i + 1) begin
+      if (!rst_n || restart || acquire_restart) begin
+        mant_reg[i] <= MANT_ONE;
+      end else if ((acquiring_reg[i] && !acquire_done) || (fresh_reg[i] && !level_update)) begin
+        mant_reg[i] <= MANT_ONE;
+      end else if (level_update) begin
+        mant_reg[i] <= mantissa(level_next[i][2:0]);
+      end else begin
+        mant_reg[i] <= mantissa(level_reg[i][2:0]);
+      end
+    end
+  end
+
+  // Scaled update in three stages. The first forms the products of the mantissa with the four
+  // bytes of S, and packs them into two rows that do not overlap within themselves. The second adds
+  // both rows and the rounding constant 2^(s-1), and the third is a bare shift and clamp. The
+  // position s - 1 of the rounding constant is registered as two one-hot parts, its eighth and its
+  // bit within the eighth, so the constant is one AND per bit at the second stage.
+  localparam SLICE_W = 16;
+  localparam ROW_A_W = 2 * SLICE_W;
+  localparam ROW_B_W = 2 * SLICE_W + 1;
+  localparam PART_W = ROW_A_W + ROW_B_W;
+  reg [NCOEF*PART_W-1:0] part_reg;
+  reg [NCOEF*PART_W-1:0] part_next;
   reg [NCOEF*SHW-1:0] shift_a_reg;
   reg [NCOEF*SHW-1:0] shift_a_next;
   reg [NCOEF*SHW-1:0] shift_b_reg;
+  localparam ROUND_W = 6 + 8;
+  reg [NCOEF*ROUND_W-1:0] round_reg;
+  reg [NCOEF*ROUND_W-1:0] round_next;
+  reg [SHW-1:0] round_pos;
+  integer b;
   reg [NCOEF*PW-1:0] product_reg;
-  reg [NCOEF*PW-1:0] product_next;
+  wire [NCOEF*PW-1:0] product_next;
+  reg [NCOEF*4*PW-1:0] product_rows;
   reg [NCOEF*UW-1:0] delta_reg;
   reg [NCOEF*UW-1:0] delta_next;
-  reg signed [HW-1:0] high;
-  reg [HW-1:0] low;
   reg [MW-1:0] mant;
-  reg [SHW-1:0] shift;
-  reg [SHW-1:0] round_pos;
-  reg [QW-1:0] round_high;
-  reg [QW-1:0] round_low;
-  reg signed [PW-1:0] product;
+  reg signed [SLICE_W:0] slice_top;
+  reg [SLICE_W-1:0] slice_2;
+  reg [SLICE_W-1:0] slice_1;
+  reg [SLICE_W-1:0] slice_0;
+  reg [ROW_B_W-1:0] row_b;
   reg signed [PW-1:0] shifted;
 
   always @* begin
     for (i = 0; i < NCOEF; i = i + 1) begin
-      high = block_sum[i*AW+HW+:HW];
-      low = block_sum[i*AW+:HW];
-      mant = mantissa(level_now[i][2:0]);
-      shift = {1'b0, level_now[i][LW-1:3]} + 6'd8;
+      mant = mant_reg[i];
+      slice_top = $signed(block_sum[i*AW+24+:8]) * $signed({1'b0, mant});
+      slice_2 = block_sum[i*AW+16+:8] * mant;
+      slice_1 = block_sum[i*AW+8+:8] * mant;
+      slice_0 = block_sum[i*AW+:8] * mant;
+      part_next[i*PART_W+:PART_W] = {slice_top, slice_1, slice_2, slice_0};
+      shift_a_next[i*SHW+:SHW] = {1'b0, level_now[i][LW-1:3]} + 6'd8;
+      round_pos = {1'b0, level_now[i][LW-1:3]} + 6'd7;
+      round_next[i*ROUND_W+:ROUND_W] = {6'd1 << round_pos[5:3], 8'd1 << round_pos[2:0]};
 
-      // Rounding constant, bit s - 1 of the full product
-      round_pos = shift - 6'd1;
-      round_high = {QW{1'b0}};
-      round_low = {QW{1'b0}};
-      if (round_pos >= HW) begin
-        round_high = ONE << (round_pos - HW);
-      end else begin
-        round_low = ONE << round_pos;
+      row_b = part_reg[i*PART_W+ROW_A_W+:ROW_B_W];
+      product_rows[(4*i)*PW+:PW] = {{(PW - ROW_A_W) {1'b0}}, part_reg[i*PART_W+:ROW_A_W]};
+      product_rows[(4*i+1)*PW+:PW] = {row_b, 8'd0};
+      for (b = 0; b < PW; b = b + 1) begin
+        product_rows[(4*i+2)*PW+b] = round_reg[i*ROUND_W+8+b/8] & round_reg[i*ROUND_W+b%8];
       end
-
-      part_next[(2*i)*QW+:QW] = high * $signed({1'b0, mant}) + $signed(round_high);
-      part_next[(2*i+1)*QW+:QW] = $signed({1'b0, low}) * $signed({1'b0, mant}) + $signed(round_low);
-      shift_a_next[i*SHW+:SHW] = shift;
-
-      product = $signed({part_reg[(2*i)*QW+:QW-1], {HW{1'b0}}}) +
-          $signed({{(PW - QW) {part_reg[(2*i+1)*QW+QW-1]}}, part_reg[(2*i+1)*QW+:QW]});
-      product_next[i*PW+:PW] = product;
+      product_rows[(4*i+3)*PW+:PW] = {PW{1'b0}};
 
       shifted = $signed(product_reg[i*PW+:PW]) >>> shift_b_reg[i*SHW+:SHW];
       // The accumulators hold 24 bits, so an update beyond +-2^24 saturates them like its clamp
@@ -248,6 +271,21 @@ module tg_mimo_step #(
     end
   end
 
+  genvar gc;
+  generate
+    for (gc = 0; gc < NCOEF; gc = gc + 1) begin : g_product
+      tg_mimo_add #(
+          .NIN        (4),
+          .W          (PW),
+          .SELECT     (14),
+          .SELECT_HIGH(28)
+      ) u_add (
+          .in_terms(product_rows[4*gc*PW+:4*PW]),
+          .out_sum (product_next[gc*PW+:PW])
+      );
+    end
+  endgenerate
+
   always @(posedge data_clk) begin
     for (i = 0; i < NCOEF; i = i + 1) begin
       low_sum_reg[i] <= low_sum_next[i];
@@ -255,6 +293,7 @@ module tg_mimo_step #(
     sum_q       <= block_sum;
     part_reg    <= part_next;
     shift_a_reg <= shift_a_next;
+    round_reg   <= round_next;
     product_reg <= product_next;
     shift_b_reg <= shift_a_reg;
     delta_reg   <= delta_next;

@@ -122,13 +122,27 @@ module tg_mimo_taps #(
   end
 
   // Both updates are summed and saturated, and the step source is chosen after that, so that
-  // the select registers drive only the last multiplexers ahead of the accumulators
+  // the select registers drive only the last multiplexers ahead of the accumulators. Each sum is
+  // a carry-select add, because one 27-bit ripple chain ahead of the saturation flags is late.
+  localparam SUM_LOW = 12;
+  localparam SUM_HIGH = SW - SUM_LOW;
+
   function [ACCW:0] add_saturate;
     input [ACCW-1:0] acc;
     input [DW-1:0] update;
+    reg [SW-1:0] acc_wide;
+    reg [SW-1:0] update_wide;
+    reg [SUM_LOW:0] low;
+    reg [SUM_HIGH-1:0] high_0;
+    reg [SUM_HIGH-1:0] high_1;
     reg signed [SW-1:0] total;
     begin
-      total = $signed({{(SW - ACCW) {acc[ACCW-1]}}, acc}) + $signed({update[DW-1], update});
+      acc_wide = {{(SW - ACCW) {acc[ACCW-1]}}, acc};
+      update_wide = {update[DW-1], update};
+      low = {1'b0, acc_wide[SUM_LOW-1:0]} + {1'b0, update_wide[SUM_LOW-1:0]};
+      high_0 = acc_wide[SW-1:SUM_LOW] + update_wide[SW-1:SUM_LOW];
+      high_1 = acc_wide[SW-1:SUM_LOW] + update_wide[SW-1:SUM_LOW] + {{(SUM_HIGH - 1) {1'b0}}, 1'b1};
+      total = {low[SUM_LOW] ? high_1 : high_0, low[SUM_LOW-1:0]};
       if (total > ACC_MAX) begin
         add_saturate = {1'b1, ACC_MAX[ACCW-1:0]};
       end else if (total < ACC_MIN) begin

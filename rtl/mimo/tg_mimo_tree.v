@@ -2,13 +2,15 @@
 
 // Pipelined adder tree. The first stage adds groups of FIRST terms (4 or 8) and every later stage
 // groups of four, each with one carry-propagate add as wide as its exact sum. The inputs must be
-// registers, and the sum leaves STAGES clocks after them (2, 3 or 4 stages).
+// registers, and the sum leaves STAGES clocks after them (2, 3 or 4 stages). With CARRY_SELECT
+// set, every carry-propagate add is split in two halves with a carry select.
 module tg_mimo_tree #(
     parameter N = 60,
     parameter IW = 26,
     parameter OW = 32,
     parameter STAGES = 3,
-    parameter FIRST = 4
+    parameter FIRST = 4,
+    parameter CARRY_SELECT = 0
 ) (
     input  wire            clk,
     input  wire [N*IW-1:0] in_terms,
@@ -46,8 +48,9 @@ module tg_mimo_tree #(
     end
     for (g = 0; g < N1; g = g + 1) begin : g_add1
       tg_mimo_add #(
-          .NIN(FIRST),
-          .W  (W1)
+          .NIN   (FIRST),
+          .W     (W1),
+          .SELECT(CARRY_SELECT ? W1 / 2 : 0)
       ) u_add (
           .in_terms(level0[g*FIRST*W1+:FIRST*W1]),
           .out_sum (sum1[g*W1+:W1])
@@ -63,8 +66,9 @@ module tg_mimo_tree #(
     end
     for (g = 0; g < N2; g = g + 1) begin : g_add2
       tg_mimo_add #(
-          .NIN(4),
-          .W  (W2)
+          .NIN   (4),
+          .W     (W2),
+          .SELECT(CARRY_SELECT ? W2 / 2 : 0)
       ) u_add (
           .in_terms(level1[g*4*W2+:4*W2]),
           .out_sum (sum2[g*W2+:W2])
@@ -94,8 +98,9 @@ module tg_mimo_tree #(
       end
       for (g = 0; g < N3; g = g + 1) begin : g_add3
         tg_mimo_add #(
-            .NIN(4),
-            .W  (W3)
+            .NIN   (4),
+            .W     (W3),
+            .SELECT(CARRY_SELECT ? W3 / 2 : 0)
         ) u_add (
             .in_terms(level2[g*4*W3+:4*W3]),
             .out_sum (sum3[g*W3+:W3])
@@ -122,8 +127,9 @@ module tg_mimo_tree #(
         end
         for (g = 0; g < N4; g = g + 1) begin : g_add4
           tg_mimo_add #(
-              .NIN(4),
-              .W  (W4)
+              .NIN   (4),
+              .W     (W4),
+              .SELECT(CARRY_SELECT ? W4 / 2 : 0)
           ) u_add (
               .in_terms(level3[g*4*W4+:4*W4]),
               .out_sum (sum4[g*W4+:W4])
