@@ -199,12 +199,14 @@ a longer period than the SDC's.
        path inside the unit meets, the latest with 11 ps to spare, in the Farrow
        (``b85_5_reg`` to ``n85_6_reg``)
    * - tg_mimo
-     - 799,327
-     - 97,723
-     - -159
-     - a filter window register ``u_fir...win_y_reg`` to a tap product
-       (``g_symbol[1].u_symbol.prod_re_reg``); the static timing before repair gives -365 on a
-       neighbouring product
+     - 864,784
+     - 111,210
+     - -40
+     - ``centroid_out_reg`` to the output ``mimo_centroid`` (see the port table below). Every
+       path inside the unit meets, the latest with 15.8 ps to spare, from a FIR tap copy
+       (``u_fir...taps_reg``) to a tap product. The kept FIR symbol module's own list, which
+       models its window port with a buffer, has that product at +1.7 ps. The static timing
+       before repair gives -205 in a gradient lane product
    * - tg_srcmon
      - 68,346
      - 9,731
@@ -260,11 +262,11 @@ output budget with 65 ps to spare.
      - Slack (ps)
      - Cause
    * - tg_mimo
-     - ``lock_reg`` to ``mimo_lock``, ``u_centroid.centroid_reg`` to ``mimo_centroid``,
-       ``out_suspect_reg`` to ``out_suspect``
-     - -93, -76, -58
-     - plain register outputs behind the control and datapath clock gates, whose clock trees
-       the estimate charges to the output budget
+     - ``centroid_out_reg`` to ``mimo_centroid``
+     - -39.7
+     - plain register outputs on the free-running clock, whose clock tree the estimate charges
+       to the output budget. In the run before, ``mimo_lock``, ``out_suspect``, ``out_valid`` and
+       ``tap_saturated`` missed by 34.5 to 35.5 ps in the same way
    * - tg_cpr
      - ``out_valid_reg``, ``lock_reg``, ``out_suspect_reg`` and the derotators' ``out_im_reg``
        to ``out_valid``, ``cpr_lock``, ``out_suspect`` and ``out_y_data``
@@ -1073,14 +1075,13 @@ every unit input. The figures under the present budgets are in "Synthesis of the
        the estimate misses
    * - tg_mimo
      - ``u_fir.g_group[0].u_group.win_y_reg[61]`` to a tap product
-       (``g_symbol[1].u_symbol.prod_re_reg[3118]``), under the present budgets
-       (``make synth-unit DESIGN=tg_mimo NS=8``)
+       (``g_symbol[1].u_symbol.prod_re_reg[3118]``)
      - -159
      - a window sample through its fan-out into a 14 x 12 tap product. The estimate's own
-       path list also misses in a FIR sum tree (``sum1_reg`` to ``sum2_reg``, -93 ps) and from
+       path list also missed in a FIR sum tree (``sum1_reg`` to ``sum2_reg``, -93 ps) and from
        ``count_reg`` to ``u_grad.block_sum_reg`` (-41 ps). The per-tap step product
-       (``u_step.acquiring_reg`` to ``u_step.part_reg``) misses by up to 124 ps, depending on
-       the run
+       (``u_step.acquiring_reg`` to ``u_step.part_reg``) missed by up to 124 ps, depending on
+       the run. These are now fixed (see "Synthesis of the units")
 
 The path from ``seq_ted_select`` into the detector difference of tg_tr (-30 ps) did not miss in
 the synthesis that followed the lock detector's energy contrast and the new division by 6 of the
