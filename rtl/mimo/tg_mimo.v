@@ -249,6 +249,18 @@ module tg_mimo #(
   wire apply_step = count_reg >= COUNT_UPDATE_STEP && update_phase == PHASE_STEP;
   wire apply = valid_q && !hold_q && (step_enable ? apply_step : apply_fixed);
 
+  // Copies of block_first for the block sums. Each follows count_reg, because the single decode of
+  // count_reg ahead of every block sum is late.
+  (* keep *) reg [NCOEF-1:0] block_first_q;
+
+  always @(posedge ctrl_clk) begin
+    if (!rst_n || restart) begin
+      block_first_q <= {NCOEF{1'b1}};
+    end else if (valid_q) begin
+      block_first_q <= {NCOEF{update_phase == {UPDATE_LOG2{1'b1}}}};
+    end
+  end
+
   always @(posedge ctrl_clk) begin
     if (!rst_n || restart) begin
       count_reg <= {CW_RESTART{1'b0}};
@@ -386,7 +398,7 @@ module tg_mimo #(
       .cfg_mu_shift   (geared_shift_q),
       .mucma_corr     (mucma_corr),
       .mucma_en       (mucma_en_q),
-      .block_first    (block_first),
+      .block_first    (block_first_q),
       .vector_phase   (count_reg[1:0]),
       .delta          (delta),
       .block_sum      (block_sum),
@@ -432,25 +444,32 @@ module tg_mimo #(
     end
   end
 
-  // Step source select. Each component takes its own copy of the step enable, because a single
-  // flag ahead of every tap sum is late.
-  (* keep *) reg [NCOEF-1:0] step_select_q;
-  reg [NCOEF*UW-1:0] delta_select;
-  integer coef;
+  // Step source select. Each group of eight components compares its own copy of the bounds,
+  // loaded with the vector like step_min_q, so the select takes the same value at the same edge
+  // as a registered compare would. One compare of the ports ahead of every component's register
+  // is late.
+  localparam SELECT_GROUP_LOG2 = 3;
+  (* keep *) reg [SAT_GROUPS*5-1:0] select_min_q;
+  (* keep *) reg [SAT_GROUPS*5-1:0] select_max_q;
+  wire [NCOEF-1:0] step_select;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_select_q <= {NCOEF{1'b0}};
+      select_min_q <= {(SAT_GROUPS * 5) {1'b0}};
+      select_max_q <= {(SAT_GROUPS * 5) {1'b0}};
     end else begin
-      step_select_q <= {NCOEF{cfg_step_min < cfg_step_max}};
+      select_min_q <= {SAT_GROUPS{cfg_step_min}};
+      select_max_q <= {SAT_GROUPS{cfg_step_max}};
     end
   end
 
-  always @* begin
-    for (coef = 0; coef < NCOEF; coef = coef + 1) begin
-      delta_select[coef*UW+:UW] = step_select_q[coef] ? delta_step[coef*UW+:UW] : delta[coef*UW+:UW];
+  genvar gs;
+  generate
+    for (gs = 0; gs < NCOEF; gs = gs + 1) begin : g_select
+      localparam SELECT_GROUP = gs >> SELECT_GROUP_LOG2;
+      assign step_select[gs] = select_min_q[SELECT_GROUP*5+:5] < select_max_q[SELECT_GROUP*5+:5];
     end
-  end
+  endgenerate
 
   // Taps
   tg_mimo_taps #(
@@ -464,7 +483,9 @@ module tg_mimo #(
       .apply      (apply),
       .shift_late (shift_late),
       .shift_early(shift_early),
-      .delta      (delta_select),
+      .delta_fixed(delta),
+      .delta_step (delta_step),
+      .step_select(step_select),
       .taps       (taps),
       .taps_next  (taps_next),
       .sat_toggle (sat_toggle)
