@@ -82,7 +82,8 @@ pnr-report:
 # synthesized netlist, and EQ_RSS caps the checker's memory in GB.
 EQ_DIR ?= $(UNIT_DIR)/eqcheck
 EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
-EQ_WALL ?= 1800
+# tg_cdc's check took 3,825 s of wall time at a load of 20 to 35
+EQ_WALL ?= $(if $(filter tg_cdc,$(DESIGN)),14400,1800)
 EQ_RSS ?=
 # The reset that the check applies, as name: value pairs
 EQ_RESET ?=
