@@ -927,9 +927,14 @@ routed with no router violation, and the per-corner report passes: setup +24.3 p
 +65.1 ps at the slow corner, setup +267.3 ps and hold +5.1 ps at the fast corner. The worst
 setup path runs from the coefficient read register ``u_coef.coef_rd_data`` behind 377 ps of clock
 tree to the output ``coef_rd_data``. The repair after global routing still saw it 58.6 ps short
-by its estimate of the wires, and the extracted parasitics meet it. The routed netlist has no
-equivalence verdict yet (see the known issues), so the layout is not signed off. The earlier
-layout below is kept for its stage times.
+by its estimate of the wires, and the extracted parasitics meet it. The equivalence step of
+``make pnr`` proves the routed netlist equal to the RTL. Its job matches registers by search
+(mode replace, no reset) starting from the kept names. ``make eqcheck-unit DESIGN=tg_cdc NS=8``
+with three threads and an 8 GB memory budget took 3,825 s of wall time and 2,533 s of CPU at a
+peak of 6.1 GB, at a load of 20 to 35. A job that pairs the registers one to one is refused on
+this netlist, because synthesis drops 1,676 low bits of the fixed twiddle products that no output
+needs, and the reference wires them into the logic of kept registers. The earlier layout below is
+kept for its stage times.
 
 tg_cdc was laid out by ``make pnr DESIGN=tg_cdc NS=8`` with three threads on the RTL of commit
 ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of 30 to 40 on the
@@ -1028,10 +1033,8 @@ the synthesized netlist equal to the RTL, with a ladder that ends exactly at tha
 
 The second step needs half the memory of the check in one step, and its certificate folder held
 nine files when the budget ran out, against two. But it got the same 1,000 s of CPU in 4,000 s of
-wall time, at a load of 17 to 27. So the routed tg_cdc netlist is proved equal to the synthesized
-one, and the synthesized netlist is still not proved equal to the RTL. The next attempt should give
-the second step the checker's default budget of 7,200 s on a machine with its threads free (the split
-target of tools/ with ``EQ_WALL=7200``).
+wall time, at a load of 17 to 27. So that routed netlist was proved equal to the synthesized one,
+and the synthesized netlist was not proved equal to the RTL.
 
 The second step was run again on the present RTL with both resets named (``rst_n`` and
 ``csr_rst_n`` held low for two cycles), on a netlist of 442,217 cells that meets the clock by
@@ -1039,8 +1042,8 @@ The second step was run again on the present RTL with both resets named (``rst_n
 either. The walk of the synthesis stages passed its share of the budget after about 1,700 s, the
 check started again on the flat netlists without it, and the memory budget ran out after 3,603 s
 of wall time at a peak of 6.2 GB. So naming the resets did not bring the proof within an hour and
-7 GB, and tg_cdc's synthesized netlist is still not proved equal to the RTL. The layout of tg_cdc
-on its present RTL was started but stopped unfinished, with no figure.
+7 GB, and that synthesized netlist was not proved equal to the RTL. Keeping every register under
+its source name, as above, is what brought the check within its budget.
 
 The hold repair after the clock tree found 26,553 endpoints below the margin. The worst,
 -392.6 ps, was ``u_pol_x.history_reg[0][26]``, the first history register of the input vector,

@@ -181,8 +181,8 @@ layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on t
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
 tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
 timing and routing check on an RTL one select away from the present one (see below). tg_csr and
-the pre-rotator passed on their present RTL and budgets earlier, and tg_cdc passes every timing and
-routing check on its present RTL and budgets. The other rows are from the
+the pre-rotator passed on their present RTL and budgets earlier, and tg_cdc passes on its present
+RTL and budgets, with the routed netlist proved equal to the RTL. The other rows are from the
 earlier SDC and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
@@ -197,7 +197,7 @@ earlier SDC and from before `make pnr` checked the figures.
 | tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
 | tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
 | tg_cpr | +54.5 | +62.2 | +306.1 | +8.6 |
-| tg_cdc (equivalence not proved, see below) | +24.3 | +65.1 | +267.3 | +5.1 |
+| tg_cdc | +24.3 | +65.1 | +267.3 | +5.1 |
 
 tg_tr passes at both corners (297,924 nets routed, no router violation). It had missed setup by
 27.9 ps on paths from `rst_n` and `seq_freewheel` that carried 8 to 30 hold buffers, because the
@@ -209,8 +209,9 @@ equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2
 not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc was laid out on its present RTL and budgets from a
 synthesis that keeps every register under its source name (455,134 cells, 531,797 after layout
 besides fill and tap cells, 74,395 um2 at 55% utilization, 30:54 of layout with four threads at
-a peak of 6.4 GB). All 621,181 signal nets are routed with no router violation, and both corners
-meet, but the routed netlist has no equivalence verdict yet (see the known issues). tg_cpr had missed setup by 64.2 ps on paths from `cfg_mode` padded
+a peak of 6.4 GB). All 621,181 signal nets are routed with no router violation, both corners
+meet, and the routed netlist is proved equal to the RTL (64 minutes with three threads at a peak
+of 6.1 GB). tg_cpr had missed setup by 64.2 ps on paths from `cfg_mode` padded
 with about 35 hold buffers, as tg_tr had. With the minimum input delay that counts the sender's
 clock tree it passes on its present RTL (453,371 nets routed, no router violation, routed netlist
 proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
@@ -370,21 +371,13 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr and tg_seq pass
+- Layout after the mends: tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr, tg_seq and tg_cdc pass
   `make pnr` on their present RTL and budgets, and tg_ingress on its RTL before the DC shift
   register. tg_tr passes every timing and routing check
   but has no equivalence verdict, and was laid out one select away from its present RTL. tg_mimo
   (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
-  again. tg_cdc passes every routing and timing check on its present RTL and budgets but has no
-  equivalence verdict.
-- tg_cdc's routed netlist has no equivalence verdict against the RTL, so its layout is not
-  signed off, although it passes every routing and timing check. On a netlist with merged
-  registers the check found no relation between the registers within an hour, and with both
-  resets held low its 7 GB budget ran out after 3,603 s. Synthesis now keeps every register of
-  tg_cdc under its source name. A check that pairs the registers one to one is refused, because
-  synthesis still drops 1,676 low bits of the fixed twiddle products that no output needs, which
-  the reference wires into the logic of kept registers. The check in mode replace on the routed
-  netlist had not finished when this was written. The netlist test (`make gate-test`) on the present
+  again.
+- The netlist test (`make gate-test`) on the present
   tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
   (every control output known through 266 cycles). On the clean test the netlist changed state
   at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, and reached
