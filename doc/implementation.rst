@@ -174,11 +174,12 @@ a longer period than the SDC's.
      - Worst slack (ps)
      - Latest path
    * - tg_ingress
-     - 39,194
-     - 6,445
-     - +13
-     - GSOP coefficient ``m11_reg`` to a product register (``p11_4_reg``). Its static timing
-       misses by 168 ps from ``cfg_dc_shift`` to ``dc_reg`` (see "Paths between units")
+     - 39,378
+     - 6,449
+     - +31
+     - the DC estimate ``dc_reg[2]`` through its own 34-bit add. The static timing before
+       repair misses by 131 ps from a GSOP coefficient (``m21_reg``) to a product register
+       (``p21_4_reg``), and every input path meets, the tightest (``rst_n``) by 98 ps
    * - tg_foe_prerotator
      - 43,416
      - 4,186
@@ -191,13 +192,14 @@ a longer period than the SDC's.
      - +28
      - the block cycle of the accumulators (``tag_reg``) to an output register of tg_cdc_acc
        (``u_pol_x.g_acc[51].u_acc.out_data``)
-   * - tg_tr
-     - 195,935
-     - 37,080
-     - -104
-     - ``u_repack.fill_reg`` to the output ``repack_fill`` (see "Paths between units"). Every
-       path inside the unit meets, the latest with 11 ps to spare, in the Farrow
-       (``b85_5_reg`` to ``n85_6_reg``)
+   * - tg_tr (every register kept)
+     - 207,891
+     - 40,227
+     - -23
+     - ``seq_freewheel`` to the detector's smoothed tones (``u_determinant.smoothed_reg``) through
+       a gate with a fan-out of 132, which layout buffers. The worst path that the estimate
+       lists inside the unit misses by 2 ps in the tone sums (``u_tones.tone16_reg`` to
+       ``group17_reg``), and no path of the sum tone's power products is among the worst
    * - tg_mimo
      - 799,327
      - 97,723
@@ -777,10 +779,12 @@ Each line comes from ``make pnr DESIGN=<unit> NS=8``. Slacks are in ps, after ro
 extracted parasitics. Open nets are signal nets of two or more pins without a wire. The wall time
 is that of layout and of the equivalence check, on a shared machine with four threads each. The
 rows of tg_srcmon, tg_demap and tg_foe come from runs on the RTL of their full-size fixes, with
-two threads (``IMPL_THREADS=2``) under a load of about 30. The rows of tg_cpr and tg_ingress
-come from runs on the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load
-of 25 to 40. The row of tg_tr (the determinant detector) is from the RTL of commit 7981f20, with
-two threads under a load of 17 to 40, and that of tg_frm from the RTL of commit ae200df (the
+two threads (``IMPL_THREADS=2``) under a load of about 30. The row of tg_cpr comes from a run on
+the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load of 25 to 40, and
+that of tg_ingress from the RTL of commit fee918b (the registered DC shift and the GSOP statistics
+over all eight lane positions), with four threads under a load of about 35. The row of tg_tr is
+from the RTL of commit fee918b, synthesized with every register kept under its source name, with
+four threads under a load of about 35, and that of tg_frm from the RTL of commit ae200df (the
 alignment check), with two threads, under the earlier SDC. The rows of tg_seq and tg_csr are from
 runs with the present port budgets, three threads (``IMPL_THREADS=3``) at a load of about 20, in
 which ``make pnr`` checked the figures and passed, and so is the first layout of the pre-rotator,
@@ -813,7 +817,14 @@ A later tg_tr layout, with its register outputs on registers of their own and th
 delay below, passes every timing and routing check (297,924 nets routed, no router violation,
 setup +42.2 and +323.4 ps, hold +52.1 and +8.7 ps at the slow and fast corners), but its one-step
 equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, and it was
-made with a holdover rule since taken back (one select in front of the frequency register). Its earlier miss came from the minimum input
+made with a holdover rule since taken back (one select in front of the frequency register).
+The present tg_tr, with the sum tone's power in the detector's reference and the mean frequency
+in every holdover, was synthesized with every register kept, as tg_cdc is, so that the check can
+pair the registers one to one. Its layout routes 316,329 nets with no router violation and meets
+both corners (setup +39.5 and +309.7 ps, hold +54.2 and +9.6 ps). Its routed netlist is proved equal to the synthesized one register by register, but the
+synthesized netlist has no verdict against the RTL (see the known issues), and the check that
+pairs the registers of the routed netlist with the RTL's is refused where clock tree synthesis has
+cloned the clock gates. The setup miss of the layouts before came from the minimum input
 delay of 50 ps against an ideal launch clock, which padded ``rst_n`` and ``seq_freewheel`` with 8
 to 30 hold buffers, and tg_cpr's ``cfg_mode`` misses the same way. Every unit input comes from a
 register on the one balanced clock tree of tg_top, so its minimum input delay now counts 250 ps
@@ -887,14 +898,14 @@ of the sender's tree, and the chip ports keep 50 ps. tg_seq on its present RTL p
      - equivalent
      - 124 s and 38 s
    * - tg_ingress
-     - 0 of 55,697
+     - 0 of 55,742
      - 0
-     - +75.2
-     - +63.0
-     - +737.9
-     - +3.6
+     - +130.4
+     - +68.3
+     - +423.6
+     - +5.8
      - equivalent
-     - 349 s and 300 s
+     - 473 s and 349 s
    * - tg_foe
      - 0 of 92,122
      - 0
@@ -914,14 +925,14 @@ of the sender's tree, and the chip ports keep 50 ps. tg_seq on its present RTL p
      - not run, the layout check failed
      - 771 s
    * - tg_tr
-     - 0 of 298,098
+     - 0 of 316,329
      - 0
-     - +54.4
-     - +45.8
-     - +751.1
-     - **-0.2**
-     - stopped unfinished
-     - 5,646 s and 1,050 s
+     - +39.5
+     - +54.2
+     - +309.7
+     - +9.6
+     - no verdict
+     - 1,935 s, 23 s and 1438 s
 
 tg_cdc was laid out by ``make pnr DESIGN=tg_cdc NS=8`` with three threads on the RTL of commit
 ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of 30 to 40 on the
