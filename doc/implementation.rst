@@ -193,13 +193,12 @@ a longer period than the SDC's.
      - the block cycle of the accumulators (``tag_reg``) to an output register of tg_cdc_acc
        (``u_pol_x.g_acc[51].u_acc.out_data``)
    * - tg_tr (every register kept)
-     - 207,891
-     - 40,227
+     - 206,948
+     - 40,071
      - -23
-     - ``seq_freewheel`` to the detector's smoothed tones (``u_determinant.smoothed_reg``) through
-       a gate with a fan-out of 132, which layout buffers. The worst path that the estimate
-       lists inside the unit misses by 2 ps in the tone sums (``u_tones.tone16_reg`` to
-       ``group17_reg``), and no path of the sum tone's power products is among the worst
+     - the tone sums (``u_tones.tone16_reg`` to ``group17_reg``) by the timing of the whole,
+       where the estimate's own path list meets them by 5.6 ps. No path of the sum tone's power
+       products is among the worst, and the layout meets every path
    * - tg_mimo
      - 799,327
      - 97,723
@@ -784,8 +783,8 @@ the RTL of commit 9747749, with three threads (``IMPL_THREADS=3``) under a load 
 that of tg_ingress from the RTL of commit fee918b (the registered DC shift and the GSOP statistics
 over all eight lane positions), with four threads under a load of about 35. The row of tg_tr is
 from the RTL of commit fee918b, synthesized with every register kept under its source name, with
-four threads under a load of about 35, and that of tg_frm from the RTL of commit ae200df (the
-alignment check), with two threads, under the earlier SDC. The rows of tg_seq and tg_csr are from
+four threads for the layout and three for the check under a load of 11 to 16, and that of tg_frm
+from the RTL of commit ae200df (the alignment check), with two threads, under the earlier SDC. The rows of tg_seq and tg_csr are from
 runs with the present port budgets, three threads (``IMPL_THREADS=3``) at a load of about 20, in
 which ``make pnr`` checked the figures and passed, and so is the first layout of the pre-rotator,
 with its kept phase sum. tg_frm, tg_demap and tg_cpr were laid out on their present RTL and
@@ -820,11 +819,14 @@ equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2
 made with a holdover rule since taken back (one select in front of the frequency register).
 The present tg_tr, with the sum tone's power in the detector's reference and the mean frequency
 in every holdover, was synthesized with every register kept, as tg_cdc is, so that the check can
-pair the registers one to one. Its layout routes 316,329 nets with no router violation and meets
-both corners (setup +39.5 and +309.7 ps, hold +54.2 and +9.6 ps). Its routed netlist is proved equal to the synthesized one register by register, but the
-synthesized netlist has no verdict against the RTL (see the known issues), and the check that
-pairs the registers of the routed netlist with the RTL's is refused where clock tree synthesis has
-cloned the clock gates. The setup miss of the layouts before came from the minimum input
+find them by name. Its layout routes 314,340 nets with no router violation and meets both corners
+(setup +32.8 and +321.6 ps, hold +61.9 and +8.8 ps). The repair after clock tree synthesis adds
+45,431 hold buffers and the repair after global routing 6,951 more. The equivalence step of
+``make pnr`` (mode replace, no reset) proves the routed netlist equal to the RTL in 626 s at a
+peak of 5.1 GB. An earlier layout of the same RTL, from a synthesis that kept 156 more register
+bits, was proved equal by the same job in 772 s. On that netlist a check that pairs the registers
+one to one with the RTL's was refused, with or without leave for cloned clock gates, because some
+register had no partner. The setup miss of the layouts before came from the minimum input
 delay of 50 ps against an ideal launch clock, which padded ``rst_n`` and ``seq_freewheel`` with 8
 to 30 hold buffers, and tg_cpr's ``cfg_mode`` misses the same way. Every unit input comes from a
 register on the one balanced clock tree of tg_top, so its minimum input delay now counts 250 ps
@@ -925,14 +927,14 @@ of the sender's tree, and the chip ports keep 50 ps. tg_seq on its present RTL p
      - not run, the layout check failed
      - 771 s
    * - tg_tr
-     - 0 of 316,329
+     - 0 of 314,340
      - 0
-     - +39.5
-     - +54.2
-     - +309.7
-     - +9.6
-     - no verdict
-     - 1,935 s, 23 s and 1438 s
+     - +32.8
+     - +61.9
+     - +321.6
+     - +8.8
+     - equivalent
+     - 574 s and 626 s
 
 tg_cdc was laid out by ``make pnr DESIGN=tg_cdc NS=8`` with three threads on the RTL of commit
 ba47a2d, whose tg_cdc and tg_mimo are those of commit a23ad61, at a load of 30 to 40 on the

@@ -150,7 +150,7 @@ between runs of nearly the same RTL.
 | tg_ingress | 39,378 | 6,449 | +31 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc | 442,217 | 69,584 | +28 |
-| tg_tr (every register kept) | 207,891 | 40,227 | -23 (`seq_freewheel` into the detector's smoothed tones, a fan-out that layout buffers; inside the unit -2 in the tone sums) |
+| tg_tr (every register kept) | 206,948 | 40,071 | -23 (in the tone sums, `u_tones.tone16_reg` to `group17_reg`, which the layout meets) |
 | tg_mimo | 811,500 | 96,395 | -119 (the MUCMA weight product, `u_grad.gamma_reg` to `weight_prod_reg`; the register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` miss by 33 to 37 ps; the FIR tap product met by 5.5 and 17 ps in two runs; before the acquisition gear change, which touches no path at NS = 8) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
@@ -182,8 +182,8 @@ slack or a figure it cannot read. tg_ingress passes on the RTL of commit fee918b
 after layout, 55,742 nets) with the routed netlist proved equal to the RTL. tg_srcmon, tg_foe, tg_frm (22,013 cells after
 layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
-tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
-timing and routing check on the RTL of commit fee918b (see below). tg_csr and
+tg_seq passes on its present RTL with the routed netlist proved equal, and so does tg_tr on the
+RTL of commit fee918b (see below). tg_csr and
 the pre-rotator passed on their present RTL and budgets earlier. The other rows are from the
 earlier SDC and from before `make pnr` checked the figures.
 
@@ -192,7 +192,7 @@ earlier SDC and from before `make pnr` checked the figures.
 | tg_ingress | +130.4 | +68.3 | +423.6 | +5.8 |
 | tg_srcmon | +72.2 | +68.4 | +335.1 | +4.3 |
 | tg_foe | +41.2 | +55.0 | +114.3 | +5.7 |
-| tg_tr (equivalence not proved, see below) | +39.5 | +54.2 | +309.7 | +9.6 |
+| tg_tr | +32.8 | +61.9 | +321.6 | +8.8 |
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
 | tg_seq | +42.2 | +55.6 | +107.8 | +7.6 |
@@ -203,12 +203,10 @@ earlier SDC and from before `make pnr` checked the figures.
 
 tg_tr was laid out on the RTL of commit fee918b (the sum tone's power in the detector's
 reference and the mean frequency in every holdover) from a synthesis that keeps every register
-under its source name, as tg_cdc's does (207,891 cells, 275,207 after layout besides fill and tap
-cells, 37,643 um2 at 59% utilization, 32 minutes of layout with four threads at a peak of 3.4 GB).
-All 316,329 signal nets are routed with no router violation, and both corners meet. Its routed netlist is proved equal to the synthesized one register by register (23 s), but
-the synthesized netlist against the RTL has no verdict, and the one-step check that pairs the
-registers is refused because clock tree synthesis clones the clock gates, so tg_tr is not
-signed off (see the known issues). An
+under its source name, as tg_cdc's does (206,948 cells, 273,033 after layout besides fill and tap
+cells, 37,312 um2 at 59% utilization, 10 minutes of layout with four threads at a peak of 3.4 GB).
+All 314,340 signal nets are routed with no router violation, both corners meet, and the routed
+netlist is proved equal to the RTL (10 minutes with three threads at a peak of 5.1 GB). An
 earlier tg_tr layout had missed setup by 27.9 ps on paths from `rst_n` and `seq_freewheel` that
 carried 8 to 30 hold buffers, because the 50 ps minimum input delay was taken against an ideal
 clock while the capturing registers sit behind 315 to 320 ps of clock tree. Every unit input now
@@ -382,8 +380,7 @@ regression reads, each with its reason. The main causes behind them are these.
   contents undefined (tg_ingress's deskew history).
 - Layout after the mends: tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr and tg_seq pass
   `make pnr` on their present RTL and budgets, and so does tg_ingress with its DC shift register
-  and its GSOP statistics over all eight lane positions. tg_tr passes every timing and routing check
-  on its present RTL but has no equivalence verdict. tg_mimo
+  and its GSOP statistics over all eight lane positions, and tg_tr. tg_mimo
   (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
   again, and tg_cdc not under the present budgets (a run was started and stopped unfinished).
 - tg_cdc's synthesized netlist has no equivalence verdict against the RTL, so its layout is not
