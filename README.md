@@ -148,10 +148,10 @@ between runs of nearly the same RTL.
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 39,194 | 6,445 | +13 |
+| tg_ingress | 39,378 | 6,449 | +31 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc (every register kept) | 455,134 | 78,229 | +22 |
-| tg_tr | not recorded | not recorded | -9 (inside the unit, `lock_on_reg` to the amplitude threshold products; every port meets, the tightest by 17 ps) |
+| tg_tr (every register kept) | 206,948 | 40,071 | -23 (in the tone sums, `u_tones.tone16_reg` to `group17_reg`, which the layout meets) |
 | tg_mimo | 811,500 | 96,395 | -119 (the MUCMA weight product, `u_grad.gamma_reg` to `weight_prod_reg`; the register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` miss by 33 to 37 ps; the FIR tap product met by 5.5 and 17 ps in two runs; before the acquisition gear change, which touches no path at NS = 8) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
@@ -177,21 +177,22 @@ netlist against the period it can reach. The implementation document gives every
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
-slack or a figure it cannot read. tg_ingress (before its DC shift register), tg_srcmon, tg_foe, tg_frm (22,013 cells after
+slack or a figure it cannot read. tg_ingress passes on the RTL of commit fee918b (50,274 cells
+after layout, 55,742 nets) with the routed netlist proved equal to the RTL. tg_srcmon, tg_foe, tg_frm (22,013 cells after
 layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
 under the present port budgets and pass, with the routed netlist proved equal to the RTL.
-tg_seq passes on its present RTL with the routed netlist proved equal. tg_tr passes every
-timing and routing check on an RTL one select away from the present one (see below). tg_csr and
-the pre-rotator passed on their present RTL and budgets earlier, and tg_cdc passes on its present
-RTL and budgets, with the routed netlist proved equal to the RTL. The other rows are from the
+tg_seq passes on its present RTL with the routed netlist proved equal, and so does tg_tr on the
+RTL of commit fee918b (see below). tg_csr and the pre-rotator passed on their present RTL and
+budgets earlier, and tg_cdc passes on its present RTL and budgets, with the routed netlist proved
+equal to the RTL. The other rows are from the
 earlier SDC and from before `make pnr` checked the figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
-| tg_ingress | +47.5 | +57.0 | +417.0 | +1.0 |
+| tg_ingress | +130.4 | +68.3 | +423.6 | +5.8 |
 | tg_srcmon | +72.2 | +68.4 | +335.1 | +4.3 |
 | tg_foe | +41.2 | +55.0 | +114.3 | +5.7 |
-| tg_tr (equivalence not proved, see below) | +42.2 | +52.1 | +323.4 | +8.7 |
+| tg_tr | +32.8 | +61.9 | +321.6 | +8.8 |
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
 | tg_seq | +42.2 | +55.6 | +107.8 | +7.6 |
@@ -200,14 +201,17 @@ earlier SDC and from before `make pnr` checked the figures.
 | tg_cpr | +54.5 | +62.2 | +306.1 | +8.6 |
 | tg_cdc | +24.3 | +65.1 | +267.3 | +5.1 |
 
-tg_tr passes at both corners (297,924 nets routed, no router violation). It had missed setup by
-27.9 ps on paths from `rst_n` and `seq_freewheel` that carried 8 to 30 hold buffers, because the
-50 ps minimum input delay was taken against an ideal clock while the capturing registers sit
-behind 315 to 320 ps of clock tree. Every unit input now counts 250 ps of the sending unit's clock
-tree in its minimum delay, and the chip ports keep 50 ps. That layout was made with a holdover
-rule since taken back (one select in front of the frequency register), and its one-step
-equivalence check ran out of its 1,800 s budget with 659 points undecided at 7.2 GB, so tg_tr is
-not signed off. tg_ingress holds at the fast corner by 1.0 ps. tg_cdc was laid out on its present RTL and budgets from a
+tg_tr was laid out on the RTL of commit fee918b (the sum tone's power in the detector's
+reference and the mean frequency in every holdover) from a synthesis that keeps every register
+under its source name, as tg_cdc's does (206,948 cells, 273,033 after layout besides fill and tap
+cells, 37,312 um2 at 59% utilization, 10 minutes of layout with four threads at a peak of 3.4 GB).
+All 314,340 signal nets are routed with no router violation, both corners meet, and the routed
+netlist is proved equal to the RTL (10 minutes with three threads at a peak of 5.1 GB). An
+earlier tg_tr layout had missed setup by 27.9 ps on paths from `rst_n` and `seq_freewheel` that
+carried 8 to 30 hold buffers, because the 50 ps minimum input delay was taken against an ideal
+clock while the capturing registers sit behind 315 to 320 ps of clock tree. Every unit input now
+counts 250 ps of the sending unit's clock tree in its minimum delay, and the chip ports keep 50 ps.
+tg_ingress holds at the fast corner by 1.0 ps. tg_cdc was laid out on its present RTL and budgets from a
 synthesis that keeps every register under its source name (455,134 cells, 531,797 after layout
 besides fill and tap cells, 74,395 um2 at 55% utilization, 30:54 of layout with four threads at
 a peak of 6.4 GB). All 621,181 signal nets are routed with no router violation, both corners
@@ -367,10 +371,9 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_srcmon, tg_foe, tg_frm, tg_demap, tg_cpr, tg_seq and tg_cdc pass
-  `make pnr` on their present RTL and budgets, and tg_ingress on its RTL before the DC shift
-  register. tg_tr passes every timing and routing check
-  but has no equivalence verdict, and was laid out one select away from its present RTL. tg_mimo
+- Layout after the mends: tg_srcmon, tg_foe, tg_demap, tg_cdc and tg_tr pass `make pnr` on
+  their present RTL and budgets. tg_ingress, tg_seq, tg_frm and tg_cpr passed on their RTL
+  before this tree's last changes and are being laid out again. tg_mimo
   (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
   again.
 - The netlist test (`make gate-test`) on the present
