@@ -1,5 +1,6 @@
 // The top-level C++ testbench on the netlist in the event-driven simulator. The testbench runs on
 // a thread of its own, and each of its eval() calls is answered by one step of tb_gate_clean.
+#include <chrono>
 #include <condition_variable>
 #include <mutex>
 #include <string>
@@ -26,6 +27,9 @@ struct Handoff {
   bool released = false;
   uint64_t unknown_controls = 0;
   uint64_t unknown_data = 0;
+  uint64_t cycles = 0;
+  bool last_clk = false;
+  std::chrono::steady_clock::time_point start;
 };
 
 Handoff handoff;
@@ -66,6 +70,7 @@ void Vtg_top::eval() {
 // Starts the testbench with the plusargs that it reads
 extern "C" void gate_start(const char* args) {
   std::string text(args);
+  handoff.start = std::chrono::steady_clock::now();
   handoff.args = {"tb_gate_clean"};
   size_t start = 0;
   while (start < text.size()) {
@@ -114,6 +119,14 @@ extern "C" int gate_next(svBit* clk, svBit* rst_n, svBit* s_adc_valid, svBitVecV
   to_words(top->s_apb_pstrb, s_apb_pstrb, 4);
   to_words(top->s_apb_pprot, s_apb_pprot, 3);
   if (top->rst_n) handoff.released = true;
+
+  // Progress every 1,000 cycles, so that the rate of each phase of the case can be read
+  if (*clk && !handoff.last_clk && ++handoff.cycles % 1000 == 0) {
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - handoff.start).count();
+    printf("gate: cycle %lu after %.0f s\n", static_cast<unsigned long>(handoff.cycles), seconds);
+    fflush(stdout);
+  }
+  handoff.last_clk = *clk;
   return 1;
 }
 
