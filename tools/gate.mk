@@ -43,7 +43,8 @@ between-units: flow-home $(GATE_NETLIST)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_RUN := $(GATE_DIR)/clean_s$(SEED)
-# The clean case has 40,000 cycles, and the netlist ran its first 1,182 in up to 316 s
+# The clean case has 40,000 cycles. The netlist runs about 13 cycles/s up to the timing search
+# (cycle 8,200) and 2.7 to 3.8 cycles/s after it, some 3.5 hours in all on a loaded machine.
 GATE_TIMEOUT ?= 21600
 GATE_SIM_THREADS ?= 2
 
@@ -73,15 +74,29 @@ $(GATE_BRIDGE): dv/gate/gate_bridge.cpp dv/gate/shim/Vtg_top.h $(wildcard dv/tb/
 
 gate-bridge: $(GATE_BRIDGE)
 
-gate-clean: flow-home $(GATE_NETLIST) $(GATE_BRIDGE)
+# The bench's own checks, then every beat against the bit-true model. gate-compare repeats the
+# comparison on a finished run folder without simulating again.
+GATE_BITTRUE := $(BUILD)/accept/bittrue
+
+.PHONY: gate-compare
+
+gate-clean: flow-home $(GATE_NETLIST) $(GATE_BRIDGE) $(GATE_BITTRUE)
 	@mkdir -p $(GATE_RUN)
 	$(PYTHON) dv/py/channel.py --case dv/tests/cases/clean.json --ns $(GATE_NS) --seed $(SEED) --out $(GATE_RUN)
-	cd $(GATE_RUN) && timeout $(GATE_TIMEOUT) /usr/bin/time -f "gate clean: %e s wall, %M KB" \
+	@cd $(GATE_RUN) && timeout $(GATE_TIMEOUT) /usr/bin/time -f "gate clean: %e s wall, %M KB" \
 		$(POPPY) sim -nospecify --threads $(GATE_SIM_THREADS) -initreg random:$(SEED) --top tb_gate_clean \
 		-GNS=$(GATE_NS) $(CURDIR)/dv/gate/tb_gate_clean.sv $(abspath $(GATE_NETLIST)) $(GATE_CELLS) \
 		-sv_lib $(abspath $(basename $(GATE_BRIDGE))) +test=clean +stim=. +seed=$(SEED) > clean.log 2>&1; \
 		status=$$?; grep -v "warning" clean.log | tail -25; \
-		[ $$status -eq 0 ] && grep -q "PASS clean" clean.log
+		[ $$status -eq 0 ] && grep -q "PASS clean" clean.log; bench=$$?; \
+		$(MAKE) --no-print-directory -C $(CURDIR) gate-compare SEED=$(SEED) && exit $$bench
+
+gate-compare: $(GATE_BITTRUE)
+	@cd $(GATE_RUN) && rm -f bittrue.txt && $(abspath $(GATE_BITTRUE)) . > bittrue.log 2>&1; \
+		grep -v "model states" bittrue.log; \
+		awk '$$1 == "symbols" {symbols = $$2} $$1 == "mismatches" {wrong = $$2} \
+			END {if (symbols > 0 && wrong == 0) exit 0; print "gate clean: netlist and bit-true model differ"; exit 1}' \
+			bittrue.txt
 
 # The clean bench on the RTL, which must pass before a failure of gate-clean can be put on the
 # netlist. The bench gives tg_top its NS under GATE_RTL, because -G reaches only the top module
