@@ -1,10 +1,8 @@
-// The top-level C++ testbench on the netlist in the event-driven simulator. The testbench runs on
-// a thread of its own, and each of its eval() calls is answered by one step of tb_gate_clean.
+// The top-level C++ testbench on the netlist in the event-driven simulator. The testbench runs
+// inside the imported task gate_run, and each of its eval() calls steps tb_gate_clean through the
+// exported task gate_eval, so the bench needs no thread of its own.
 #include <chrono>
-#include <condition_variable>
-#include <mutex>
 #include <string>
-#include <thread>
 #include <vector>
 
 #include "svdpi.h"
@@ -13,17 +11,17 @@
 #include "tb_top.cpp"
 #undef main
 
+extern "C" int gate_eval(svBit clk, svBit rst_n, svBit s_adc_valid, const svBitVecVal* s_adc_xi_data,
+                         const svBitVecVal* s_adc_xq_data, const svBitVecVal* s_adc_yi_data,
+                         const svBitVecVal* s_adc_yq_data, svBit m_axis_tready, svBit s_apb_psel,
+                         svBit s_apb_penable, svBit s_apb_pwrite, const svBitVecVal* s_apb_paddr,
+                         const svBitVecVal* s_apb_pwdata, const svBitVecVal* s_apb_pstrb,
+                         const svBitVecVal* s_apb_pprot);
+
 namespace {
 
-struct Handoff {
-  std::mutex mutex;
-  std::condition_variable changed;
-  bool simulator_turn = false;
-  bool bench_done = false;
-  int bench_status = 0;
+struct Bridge {
   Vtg_top* top = nullptr;
-  std::thread bench;
-  std::vector<std::string> args;
   bool released = false;
   uint64_t unknown_controls = 0;
   uint64_t unknown_data = 0;
@@ -32,7 +30,7 @@ struct Handoff {
   std::chrono::steady_clock::time_point start;
 };
 
-Handoff handoff;
+Bridge bridge;
 
 template <typename T>
 void to_words(const T& port, svBitVecVal* words, int width) {
@@ -57,77 +55,61 @@ void from_words(VlWide<Words>& port, const svBitVecVal* words, int width) {
   for (int w = 0; w < (width + 31) / 32; w++) port[w] = words[w];
 }
 
+constexpr int kAdcWords = (Vtg_top::kAdcWidth + 31) / 32;
+
 }  // namespace
 
+// One step of the netlist with the testbench's inputs, whose outputs come back through gate_sample
 void Vtg_top::eval() {
-  std::unique_lock<std::mutex> lock(handoff.mutex);
-  handoff.top = this;
-  handoff.simulator_turn = true;
-  handoff.changed.notify_all();
-  handoff.changed.wait(lock, [] { return !handoff.simulator_turn; });
+  bridge.top = this;
+  svBitVecVal xi[kAdcWords], xq[kAdcWords], yi[kAdcWords], yq[kAdcWords];
+  svBitVecVal paddr, pwdata, pstrb, pprot;
+  to_words(s_adc_xi_data, xi, kAdcWidth);
+  to_words(s_adc_xq_data, xq, kAdcWidth);
+  to_words(s_adc_yi_data, yi, kAdcWidth);
+  to_words(s_adc_yq_data, yq, kAdcWidth);
+  to_words(s_apb_paddr, &paddr, 16);
+  to_words(s_apb_pwdata, &pwdata, 32);
+  to_words(s_apb_pstrb, &pstrb, 4);
+  to_words(s_apb_pprot, &pprot, 3);
+  if (rst_n) bridge.released = true;
+
+  // Progress every 1,000 cycles, so that the rate of each phase of the case can be read
+  if (clk && !bridge.last_clk && ++bridge.cycles % 1000 == 0) {
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - bridge.start).count();
+    printf("gate: cycle %lu after %.0f s\n", static_cast<unsigned long>(bridge.cycles), seconds);
+    fflush(stdout);
+  }
+  bridge.last_clk = clk;
+
+  gate_eval(clk, rst_n, s_adc_valid, xi, xq, yi, yq, m_axis_tready, s_apb_psel, s_apb_penable, s_apb_pwrite,
+            &paddr, &pwdata, &pstrb, &pprot);
 }
 
-// Starts the testbench with the plusargs that it reads
-extern "C" void gate_start(const char* args) {
+// Runs the testbench with the plusargs that it reads, and gives its exit status, failed as well
+// where an output was unknown after the first reset
+extern "C" int gate_run(const char* args, int* status) {
   std::string text(args);
-  handoff.start = std::chrono::steady_clock::now();
-  handoff.args = {"tb_gate_clean"};
+  std::vector<std::string> words = {"tb_gate_clean"};
   size_t start = 0;
   while (start < text.size()) {
     size_t end = text.find(' ', start);
     if (end == std::string::npos) end = text.size();
-    if (end > start) handoff.args.push_back(text.substr(start, end - start));
+    if (end > start) words.push_back(text.substr(start, end - start));
     start = end + 1;
   }
-  handoff.bench = std::thread([] {
-    std::vector<char*> argv;
-    for (auto& arg : handoff.args) argv.push_back(&arg[0]);
-    argv.push_back(nullptr);
-    int status = gate_bench_main(static_cast<int>(argv.size()) - 1, argv.data());
-    fflush(stdout);
-    std::lock_guard<std::mutex> lock(handoff.mutex);
-    handoff.bench_status = status;
-    handoff.bench_done = true;
-    handoff.simulator_turn = true;
-    handoff.changed.notify_all();
-  });
-}
+  std::vector<char*> argv;
+  for (auto& word : words) argv.push_back(&word[0]);
+  argv.push_back(nullptr);
 
-// Waits for the next eval() and gives its inputs, or returns 0 once the testbench has ended
-extern "C" int gate_next(svBit* clk, svBit* rst_n, svBit* s_adc_valid, svBitVecVal* s_adc_xi_data,
-                         svBitVecVal* s_adc_xq_data, svBitVecVal* s_adc_yi_data, svBitVecVal* s_adc_yq_data,
-                         svBit* m_axis_tready, svBit* s_apb_psel, svBit* s_apb_penable, svBit* s_apb_pwrite,
-                         svBitVecVal* s_apb_paddr, svBitVecVal* s_apb_pwdata, svBitVecVal* s_apb_pstrb,
-                         svBitVecVal* s_apb_pprot) {
-  std::unique_lock<std::mutex> lock(handoff.mutex);
-  handoff.changed.wait(lock, [] { return handoff.simulator_turn; });
-  if (handoff.bench_done) return 0;
-  Vtg_top* top = handoff.top;
-  *clk = top->clk;
-  *rst_n = top->rst_n;
-  *s_adc_valid = top->s_adc_valid;
-  to_words(top->s_adc_xi_data, s_adc_xi_data, Vtg_top::kAdcWidth);
-  to_words(top->s_adc_xq_data, s_adc_xq_data, Vtg_top::kAdcWidth);
-  to_words(top->s_adc_yi_data, s_adc_yi_data, Vtg_top::kAdcWidth);
-  to_words(top->s_adc_yq_data, s_adc_yq_data, Vtg_top::kAdcWidth);
-  *m_axis_tready = top->m_axis_tready;
-  *s_apb_psel = top->s_apb_psel;
-  *s_apb_penable = top->s_apb_penable;
-  *s_apb_pwrite = top->s_apb_pwrite;
-  to_words(top->s_apb_paddr, s_apb_paddr, 16);
-  to_words(top->s_apb_pwdata, s_apb_pwdata, 32);
-  to_words(top->s_apb_pstrb, s_apb_pstrb, 4);
-  to_words(top->s_apb_pprot, s_apb_pprot, 3);
-  if (top->rst_n) handoff.released = true;
-
-  // Progress every 1,000 cycles, so that the rate of each phase of the case can be read
-  if (*clk && !handoff.last_clk && ++handoff.cycles % 1000 == 0) {
-    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - handoff.start).count();
-    printf("gate: cycle %lu after %.0f s\n", static_cast<unsigned long>(handoff.cycles), seconds);
-    fflush(stdout);
-  }
-  handoff.last_clk = *clk;
-  return 1;
+  bridge.start = std::chrono::steady_clock::now();
+  int bench_status = gate_bench_main(static_cast<int>(argv.size()) - 1, argv.data());
+  printf("gate: %lu steps with an unknown control output, %lu with an unknown presented beat\n",
+         static_cast<unsigned long>(bridge.unknown_controls), static_cast<unsigned long>(bridge.unknown_data));
+  fflush(stdout);
+  if (bridge.unknown_controls || bridge.unknown_data) bench_status = bench_status ? bench_status : 1;
+  *status = bench_status;
+  return 0;
 }
 
 // Outputs after the step, with counts of unknown control outputs and of unknown presented beats
@@ -135,8 +117,7 @@ extern "C" void gate_sample(svBit m_axis_tvalid, const svBitVecVal* m_axis_tdata
                             svBit m_axis_tlast, svBit m_axis_tuser, const svBitVecVal* s_apb_prdata,
                             svBit s_apb_pready, svBit s_apb_pslverr, svBit irq, int unknown_controls,
                             int unknown_data) {
-  std::lock_guard<std::mutex> lock(handoff.mutex);
-  Vtg_top* top = handoff.top;
+  Vtg_top* top = bridge.top;
   top->m_axis_tvalid = m_axis_tvalid;
   from_words(top->m_axis_tdata, m_axis_tdata, Vtg_top::kDataWidth);
   from_words(top->m_axis_tkeep, m_axis_tkeep, Vtg_top::kKeepWidth);
@@ -146,20 +127,8 @@ extern "C" void gate_sample(svBit m_axis_tvalid, const svBitVecVal* m_axis_tdata
   top->s_apb_pready = s_apb_pready;
   top->s_apb_pslverr = s_apb_pslverr;
   top->irq = irq;
-  if (handoff.released) {
-    handoff.unknown_controls += unknown_controls != 0;
-    handoff.unknown_data += unknown_data != 0;
+  if (bridge.released) {
+    bridge.unknown_controls += unknown_controls != 0;
+    bridge.unknown_data += unknown_data != 0;
   }
-  handoff.simulator_turn = false;
-  handoff.changed.notify_all();
-}
-
-// The testbench's exit status, failed as well where an output was unknown after the first reset
-extern "C" int gate_status() {
-  if (handoff.bench.joinable()) handoff.bench.join();
-  printf("gate: %lu steps with an unknown control output, %lu with an unknown presented beat\n",
-         static_cast<unsigned long>(handoff.unknown_controls), static_cast<unsigned long>(handoff.unknown_data));
-  fflush(stdout);
-  if (handoff.unknown_controls || handoff.unknown_data) return handoff.bench_status ? handoff.bench_status : 1;
-  return handoff.bench_status;
 }

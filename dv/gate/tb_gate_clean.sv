@@ -9,24 +9,11 @@ module tb_gate_clean #(
   localparam TDATA_W = (NS / 2 - 1) * 32;
   localparam TKEEP_W = (NS / 2 - 1) * 4;
 
-  import "DPI-C" context function void gate_start(input string args);
-  import "DPI-C" function int gate_next(
-    output bit clk,
-    output bit rst_n,
-    output bit s_adc_valid,
-    output bit [ADC_W-1:0] s_adc_xi_data,
-    output bit [ADC_W-1:0] s_adc_xq_data,
-    output bit [ADC_W-1:0] s_adc_yi_data,
-    output bit [ADC_W-1:0] s_adc_yq_data,
-    output bit m_axis_tready,
-    output bit s_apb_psel,
-    output bit s_apb_penable,
-    output bit s_apb_pwrite,
-    output bit [15:0] s_apb_paddr,
-    output bit [31:0] s_apb_pwdata,
-    output bit [3:0] s_apb_pstrb,
-    output bit [2:0] s_apb_pprot
+  import "DPI-C" context task gate_run(
+    input string args,
+    output int status
   );
+  export "DPI-C" task gate_eval;
   import "DPI-C" function void gate_sample(
     input bit m_axis_tvalid,
     input bit [TDATA_W-1:0] m_axis_tdata,
@@ -40,7 +27,6 @@ module tb_gate_clean #(
     input int unknown_controls,
     input int unknown_data
   );
-  import "DPI-C" function int gate_status();
 
   bit               clk;
   bit               rst_n;
@@ -113,37 +99,51 @@ module tb_gate_clean #(
     return args;
   endfunction
 
-  // Inputs change before the clock in each step, so no register samples a changing input
+  // One eval() of the testbench. Inputs change before the clock, so no register samples a
+  // changing input.
+  task automatic gate_eval(
+      input bit step_clk,
+      input bit step_rst_n,
+      input bit step_adc_valid,
+      input bit [ADC_W-1:0] step_adc_xi_data,
+      input bit [ADC_W-1:0] step_adc_xq_data,
+      input bit [ADC_W-1:0] step_adc_yi_data,
+      input bit [ADC_W-1:0] step_adc_yq_data,
+      input bit step_axis_tready,
+      input bit step_apb_psel,
+      input bit step_apb_penable,
+      input bit step_apb_pwrite,
+      input bit [15:0] step_apb_paddr,
+      input bit [31:0] step_apb_pwdata,
+      input bit [3:0] step_apb_pstrb,
+      input bit [2:0] step_apb_pprot
+  );
+    rst_n = step_rst_n;
+    s_adc_valid = step_adc_valid;
+    s_adc_xi_data = step_adc_xi_data;
+    s_adc_xq_data = step_adc_xq_data;
+    s_adc_yi_data = step_adc_yi_data;
+    s_adc_yq_data = step_adc_yq_data;
+    m_axis_tready = step_axis_tready;
+    s_apb_psel = step_apb_psel;
+    s_apb_penable = step_apb_penable;
+    s_apb_pwrite = step_apb_pwrite;
+    s_apb_paddr = step_apb_paddr;
+    s_apb_pwdata = step_apb_pwdata;
+    s_apb_pstrb = step_apb_pstrb;
+    s_apb_pprot = step_apb_pprot;
+    #0.5;
+    clk = step_clk;
+    #0.5;
+    gate_sample(m_axis_tvalid, m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser, s_apb_prdata, s_apb_pready,
+                s_apb_pslverr, irq,
+                $isunknown({m_axis_tvalid, m_axis_tlast, m_axis_tuser, s_apb_pready, s_apb_pslverr, irq}),
+                m_axis_tvalid === 1'b1 && $isunknown({m_axis_tdata, m_axis_tkeep}));
+  endtask
+
   initial begin
     int status;
-    bit step_clk;
-    gate_start(bench_args());
-    while (gate_next(
-        step_clk,
-        rst_n,
-        s_adc_valid,
-        s_adc_xi_data,
-        s_adc_xq_data,
-        s_adc_yi_data,
-        s_adc_yq_data,
-        m_axis_tready,
-        s_apb_psel,
-        s_apb_penable,
-        s_apb_pwrite,
-        s_apb_paddr,
-        s_apb_pwdata,
-        s_apb_pstrb,
-        s_apb_pprot
-    ) != 0) begin
-      #0.5;
-      clk = step_clk;
-      #0.5;
-      gate_sample(m_axis_tvalid, m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser, s_apb_prdata, s_apb_pready,
-                  s_apb_pslverr, irq,
-                  $isunknown({m_axis_tvalid, m_axis_tlast, m_axis_tuser, s_apb_pready, s_apb_pslverr, irq}),
-                  m_axis_tvalid === 1'b1 && $isunknown({m_axis_tdata, m_axis_tkeep}));
-    end
-    status = gate_status();
+    gate_run(bench_args(), status);
     if (status != 0) $error("gate clean: testbench status %0d", status);
     $finish;
   end
