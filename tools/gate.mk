@@ -43,9 +43,10 @@ between-units: flow-home $(GATE_NETLIST)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_RUN := $(GATE_DIR)/clean_s$(SEED)
-# The clean case has 40,000 cycles. The netlist runs about 13 cycles/s up to the timing search
-# (cycle 8,200) and 2.7 to 3.8 cycles/s after it, some 3.5 hours in all on a loaded machine.
-GATE_TIMEOUT ?= 21600
+# The clean case has 40,000 cycles, which the netlist ran in about 6 minutes on a loaded machine.
+# A DPI library that starts a thread keeps Poppy in its slower form (note 1522), some 40 times
+# slower here, so the bridge runs the testbench inside an imported task instead.
+GATE_TIMEOUT ?= 3600
 GATE_SIM_THREADS ?= 2
 
 .PHONY: gate-reset gate-clean gate-bridge
