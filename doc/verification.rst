@@ -2029,6 +2029,38 @@ means. With the ingress DC removal in the model, ``qam16_clean`` gives 23.3 dB S
 (``make top-test NS=8 TEST=qam16_clean``). With the line moved to 200 MHz by a carrier offset, the
 design reads 26.0, 19.0 and -25.9 dB against the model's 26.5, 19.5 and -26.5 dB.
 
+Netlist simulation
+------------------
+
+The netlist check takes tg_top synthesized flat at NS = 8 and runs it in the simulator with the
+kit's cell models, without their timing (``make gate-test``, outside CI). It has two runs. The
+reset run starts every register at x and passes when every control output is known through
+reset. The clean run starts every register from a random 0 or 1, keeps every net in four states
+and drives the netlist with the top-level testbench of the RTL tests on the clean case. It passes
+when the testbench passes, when no control output and no presented beat is unknown after the
+first reset, and when the bit-true model gives every beat (``make gate-compare``).
+
+The testbench is built as a DPI library. It runs inside an imported task, and each of its
+``eval()`` calls steps the netlist through an exported task: the inputs change, the clock moves
+half a step later, and the outputs are sampled half a step after that. We keep the testbench on
+the simulator's own thread, because a library that starts a thread holds the simulator in a
+slower form, about 40 times slower on this netlist.
+
+On the RTL of commit ff75113 the netlist has 2,043,790 cells.
+
+============= ====================================================================== ==========================
+Run           Result                                                                 Target
+============= ====================================================================== ==========================
+reset from x  every control output known through 266 cycles                          ``make gate-reset``
+clean, seed 1 passes, first beat at cycle 11,922, 27,612 beats, 0 of 165,672 symbols  ``make gate-clean SEED=1``
+              differ from the bit-true model
+============= ====================================================================== ==========================
+
+In a trial by hand, an inverter that drives ``m_axis_tdata[5]`` was replaced by a buffer in a copy
+of the netlist. The clean run then failed (99 wrong bits over the placed beats, none allowed),
+and one symbol of every beat differed from the model. Only seed 1 of the clean case has been run
+on the netlist, and the cell timing is not simulated, so the check says nothing about paths.
+
 Limitations
 -----------
 

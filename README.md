@@ -64,7 +64,7 @@ The status of each feature is kept in the known-issues list below.
 | `make link-model` | twelve cold starts of the whole-block bit-true model alone at NS = 128 on static clean channels with rotations up to 0.5 rad, each to TRACK within 60,000 cycles and held to the end (outside CI) |
 | `make synth-unit DESIGN=<unit> NS=8`, `make pnr DESIGN=<unit> NS=8` | unit synthesis and layout at NS = 8; `make pnr` fails on an open net, a router violation, a negative slack at either corner or a figure it cannot read |
 | `make between-units` | tg_top synthesized flat at NS = 8 and the worst path into each unit from the others, failing on a negative slack (outside CI) |
-| `make gate-test` | tg_top synthesized flat at NS = 8, its netlist taken from X through reset (control outputs known) and run on the `clean` test (outside CI) |
+| `make gate-test` | tg_top synthesized flat at NS = 8, its netlist taken from X through reset (control outputs known) and run on the `clean` test from random register values, every beat compared with the bit-true model (outside CI) |
 
 CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs
 `make lint`, `make elab`, `make test` (which builds every model with coverage counters),
@@ -105,6 +105,7 @@ the 77 made on the present RTL, and both pass (see the known issues).
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) five pass and three cold starts fail (see the known issues); 2.6% to 6.7% of the beats flagged, and no unflagged block a quadrant off or of no sent block in any run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,495 of 2,512) and 97.8% of branch points (1,179 of 1,206) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
+| flat netlist of tg_top at NS = 8 (2,043,790 cells, kit cell models without timing, four states), RTL of commit ff75113 | from X every control output known through 266 cycles of reset; on the clean test with seed 1 from random register values the test passes, first beat at cycle 11,922, all 27,612 beats as the bit-true model gives them and no unknown output after reset, 175 s and 3.1 GB for the 40,000 cycles | `make gate-reset`, `make gate-clean SEED=1` (the two parts of `make gate-test`) |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,038, 290 counted errors in 541,284 bits (5.4e-4, 282 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
@@ -376,13 +377,8 @@ regression reads, each with its reason. The main causes behind them are these.
   before this tree's last changes and are being laid out again. tg_mimo
   (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
   again.
-- The netlist test (`make gate-test`) on the present
-  tree synthesized tg_top flat at NS = 8 (1,982,563 cells, 15:39, 7.6 GB). Its reset check passes
-  (every control output known through 266 cycles). On the clean test the netlist changed state
-  at the same cycles as the RTL and gave its first beat at cycle 11,922, as the RTL does, and reached
-  TRACK at cycle 12,980, but the run advances 2.4 to 2.6 cycles a second once the equalizer runs
-  (about 3.5 hours for the case) and was stopped unfinished, so whether all of the netlist's beats
-  match is not known. The clean test on
+- The netlist test (`make gate-test`) is a functional check at NS = 8 only. It runs the kit's cell
+  models without their timing and one seed of the clean test, which passes. The clean test on
   the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
   RTL does not lock, because tg_cpr_vv's window sums stay unknown.
 - CI has not been timed pinned to two cores on the present tree. By its CPU time on 8 cores
