@@ -2044,7 +2044,8 @@ The testbench is built as a DPI library. It runs inside an imported task, and ea
 ``eval()`` calls steps the netlist through an exported task: the inputs change, the clock moves
 half a step later, and the outputs are sampled half a step after that. We keep the testbench on
 the simulator's own thread, because a library that starts a thread holds the simulator in a
-slower form, about 40 times slower on this netlist.
+slower form. With such a thread the clean case would take about 3.5 hours on this netlist, by the
+rate of a run that was stopped, against 3 minutes without it.
 
 On the RTL of commit ff75113 the netlist has 2,043,790 cells.
 
@@ -2054,12 +2055,16 @@ Run           Result                                                            
 reset from x  every control output known through 266 cycles                          ``make gate-reset``
 clean, seed 1 passes, first beat at cycle 11,922, 27,612 beats, 0 of 165,672 symbols  ``make gate-clean SEED=1``
               differ from the bit-true model
+clean, seed 2 passes, first beat at cycle 11,899, 27,635 beats, 0 of 165,810 symbols  ``make gate-clean SEED=2``
+              differ
+clean, seed 3 passes, first beat at cycle 12,023, 27,513 beats, 0 of 165,078 symbols  ``make gate-clean SEED=3``
+              differ
 ============= ====================================================================== ==========================
 
 In a trial by hand, an inverter that drives ``m_axis_tdata[5]`` was replaced by a buffer in a copy
 of the netlist. The clean run then failed (99 wrong bits over the placed beats, none allowed),
-and one symbol of every beat differed from the model. Only seed 1 of the clean case has been run
-on the netlist, and the cell timing is not simulated, so the check says nothing about paths.
+and one symbol of every beat differed from the model. Only the clean case has been run on the
+netlist, and the cell timing is not simulated, so the check says nothing about paths.
 
 Limitations
 -----------
