@@ -1236,27 +1236,25 @@ the RTL's ``if`` statements hide, and differences between the RTL and the synthe
        event-driven simulator. Every cell register starts from a random 0 or 1 and the nets are
        four-state
      - the test passes as it does on the RTL, no control output is unknown after the first reset
-       ends, and no presented beat holds an unknown bit
+       ends, no presented beat holds an unknown bit, and the bit-true model gives every beat
+       (``make gate-compare``)
 
-.. list-table:: Results on the present RTL at NS = 8, seed 1
+.. list-table:: Results on the RTL of commit ff75113 at NS = 8
    :header-rows: 1
 
    * - Make target
      - Result
    * - ``make gate-synth``
-     - 1,982,563 cells, 312,723 of them registers, 289,661 um2, missing the clock by 432 ps by
-       the estimate inside tg_mimo (see "Paths between units"). 15:39 of wall time with three
-       threads, peak 7.6 GB
+     - 2,043,790 cells, 311,489 of them registers, 296,135 um2, missing the clock by 74 ps by the
+       estimate inside tg_mimo (``step_select_q`` to the taps' ``sat_toggle_reg``). 39:42 of wall
+       time with three threads at a load of about 20 to 30, peak 7.3 GB
    * - ``make gate-reset``
-     - passes. Every control output is known from reset through 266 cycles. 27 s of wall time,
-       3.6 GB
+     - passes. Every control output is known from reset through 266 cycles. 36 s of wall time,
+       3.4 GB
    * - ``make gate-clean``
-     - running when this was written, 2.7 GB. The netlist leaves reset and changes state at
-       cycles 1,182, 8,364, 9,390 and 11,442 and gives its first beat at cycle 11,922, exactly
-       as the RTL does in ``make top-test NS=8 TEST=clean SEED=1``. It reached cycle 11,922
-       after 31 minutes, about 6 cycles a second on average, but only 2.4 to 2.6 cycles a second
-       once the equalizer runs, so the 40,000 cycles need about 3.5 hours in all. Whether its
-       beats match the RTL's is known only from the end of that run
+     - passes with seeds 1, 2 and 3, every beat equal to the bit-true model (the figures are in
+       the verification document, section "Netlist simulation"). 165 to 185 s of wall time for
+       the 40,000 cycles, 3.1 GB
 
 An earlier netlist, from the RTL of commit 9747749, gave the results below. That was before
 tg_demap drove ``m_axis_tlast`` and ``m_axis_tuser`` low between beats and before the tg_cpr change described
@@ -1280,14 +1278,6 @@ below.
        twice, under limits of 8 GB and 12.5 GB of virtual memory (``ulimit -v``), the second time
        after 25 minutes at a peak of 9.6 GB. The test has not run on the netlist
 
-``make gate-synth`` was started again on the RTL of commit ba47a2d, with two threads, to run
-both checks on today's RTL. At a load of 30 to 40 it got about a fifth of a core, and it was
-stopped after 73 minutes of wall time and 15 minutes of CPU, at 5.6 GB, still in synthesis. It
-was not run on the RTL of commit 7981f20 either, because the tg_mimo layout and the tg_cdc
-equivalence check held most of the memory that these runs may share. So neither
-``make gate-reset`` nor ``make gate-clean`` has run on a netlist with the tg_demap and tg_cpr
-changes, and the clean test in the form below has not run on any netlist.
-
 ``m_axis_tlast`` and ``m_axis_tuser`` came from the read register of the output FIFO's RAM
 (``tg_demap_fifo``), which holds no value until the first beat is read. tg_demap now drives both
 low between beats.
@@ -1299,10 +1289,13 @@ at 3.4 GB (about 7.8 KB a cell), which would be some 15 GB for tg_top. So ``make
 runs the netlist in the event-driven simulator, which took the netlist of commit 9747749 through
 ``gate-reset`` in 3.4 GB. The testbench is compiled unchanged into
 a DPI library together with a stand-in for the translated class (``dv/gate/shim/Vtg_top.h``)
-and runs on a thread of its own. Each ``eval()`` of the testbench hands its inputs to
-``tb_gate_clean``, which applies them, lets the clock change half a step later and returns the
+and runs inside an imported task of ``tb_gate_clean``. Each ``eval()`` of the testbench calls an
+exported task, which applies the inputs, lets the clock change half a step later and returns the
 outputs after another half step. The data inputs never change in the step that raises the
-clock, so no register samples a changing input.
+clock, so no register samples a changing input. The testbench first ran on a thread of its own,
+which kept the simulator in a slower form for the whole run. The netlist then ran 2.7 to 13
+cycles a second and a run of the clean case was stopped at cycle 14,000, where the bench without
+the thread runs at about 248 cycles a second.
 
 ``make gate-clean-rtl`` runs the same bench on the RTL, so that a failure of ``gate-clean`` can be
 put on the netlist. The bench failed ``clean`` on the RTL at first because the simulator's ``-G``
