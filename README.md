@@ -98,12 +98,12 @@ the 77 made on the present RTL, and both pass (see the known issues).
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), same RTL as the clean run | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss and no cold start, 20.6 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 23,413 and 23,285, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
 | static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit ba3b524 | both pass: first beat at cycles 12,005 and 12,069, BER 2.11e-3 and 2.12e-3 (Q 9.13 dB) against 2.04e-3 (Q 9.16 dB) from the double-precision model, `MON_SNR` 16.79 and 16.78 dB and `MON_Q` 9.55 and 9.54 dB against the model's 16.81 and 9.58 dB, 9 and 16 slips in 884 superframes, 2.7% and 2.8% of the beats flagged, no unflagged block a quadrant off | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
 | acceptance targets at NS = 128 | 2 of 77 runs made on the RTL of commit ba3b524, both pass: DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. The other 75 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
-| top-level tests, NS = 8 | 130 of 144 pass; the 14 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states and four DP-16QAM probes at offsets with a clock offset (their cause is in tg_ingress, and the change that mends them is held back), the cold start at 6 dB PDL, the two held-edge runs, three DP-16QAM timing-lock cases behind DGD or PDL and the Q-inverted channel with CD (`top_conj_cd`). Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py` (see the verification document) |
+| top-level tests, NS = 8 | 139 of 144 pass; the 5 that fail are listed with their causes: the cold start at 6 dB PDL, the two held-edge runs and two DP-16QAM timing-lock cases behind DGD or DGD and PDL, where the double-precision model's equalizer does not lock either. Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
-| timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 15 reach TRACK (11,921 to 32,933 cycles) and pass with every unflagged beat placed against the sent payload; of the three DP-16QAM cases that fail, two (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because EQUALIZE times out, where the double-precision model's equalizer does not lock either, and one (3 dB PDL on X and Y) reaches TRACK but slips and loses the frame once (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
+| timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 16 reach TRACK and pass with every unflagged beat placed against the sent payload; the two DP-16QAM cases that fail (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because the equalizer does not lock in time, where the double-precision model's equalizer does not lock either (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
-| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; of eight drawn states (0.5% to 100% of X in X) five pass and three cold starts fail (see the known issues); 2.6% to 6.7% of the beats flagged, and no unflagged block a quadrant off or of no sent block in any run | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>` |
+| DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; the eight drawn states (0.5% to 100% of X in X) pass, and so do seven probes across -5 to +5 GHz with clock offsets of 50 to 200 ppm, drawn states and 0.1T to 0.3T of DGD with 1 dB of PDL (`qam16_probe_<case>`); no unflagged block a quadrant off or of no sent block in any run. On the tree before tg_frm's five-pilot rule, which flags one block more per slip, 2.6% to 6.7% of the beats were flagged | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>`, `qam16_probe_<case>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,495 of 2,512) and 97.8% of branch points (1,179 of 1,206) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | flat netlist of tg_top at NS = 8 (2,043,790 cells, kit cell models without timing, four states), RTL of commit ff75113 | from X every control output known through 266 cycles of reset; on the clean test with seeds 1, 2 and 3 from random register values the test passes, first beat at cycles 11,922, 11,899 and 12,023, every beat (27,612, 27,635 and 27,513) as the bit-true model gives it and no unknown output after reset, 165 to 185 s and 3.1 GB for the 40,000 cycles | `make gate-reset`, `make gate-clean SEED=<seed>` (the two parts of `make gate-test`) |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
