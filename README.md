@@ -256,19 +256,15 @@ regression reads, each with its reason. The main causes behind them are these.
   that add up to the period (an output settles 600 ps after the clock, the reading unit starts at
   700 ps), so every path between units is timed in its two parts. The misses on `mucma_corr` and
   `tap_saturated` (tg_mimo), `in_valid` and `cfg_fine_shift` (tg_foe), `out_suspect` (tg_cpr),
-  the determinant detector (tg_tr) and the monitor (tg_demap) are fixed in the RTL. Still missed:
-  tg_mimo by 119 ps in the MUCMA weight product (a 16 x 8 product from registers, which met in
-  earlier runs, since the estimate moves by 50 to 80 ps between runs of nearly the same RTL) and
-  on its register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` (33 to 37 ps), which now
-  come from registers on the free-running clock; tg_tr by 9 ps inside the unit, where its register
-  outputs `repack_fill`, `tr_lock` and `tr_freq` now meet from registers of their own; tg_cpr on
-  its register outputs (5 ps), which now sit on the free-running clock, whose tree the estimate
-  makes deeper for the 192 output data registers; the pre-rotator by 21 ps in a lane product.
-  A plain register output on the free-running clock (`out_valid` of tg_mimo) also misses by
-  about 33 ps, so that share is the estimate's charge for the clock tree against the output
-  budget, which no change of the logic shortens. In tg_mimo the per-tap step update
-  (`u_step.fresh_reg` to `part_reg`) reached -124 ps in one earlier run and met in the two latest,
-  and retiming it would move the step a vector later in the update loop. Hold between units is
+  the determinant detector (tg_tr) and the monitor (tg_demap) are fixed in the RTL. Every path
+  inside tg_mimo now meets by the estimate, the tightest (a FIR tap copy into a tap product) by
+  15.8 ps, after carry-select sums, a registered step mantissa and register copies that keep
+  every value and the update loop's latency (`make synth-unit DESIGN=tg_mimo NS=8`). Still
+  missed by the estimate: the register outputs of tg_mimo (35 to 42 ps), tg_tr and tg_cpr, which
+  sit on the free-running clock, whose tree the estimate charges to the 600 ps output budget (a
+  plain register output such as tg_mimo's `out_valid` misses alike, so no change of the logic
+  shortens it, and the layouts of tg_tr and tg_cpr meet); tg_tr by 23 ps in its tone sums, which
+  its layout meets; the pre-rotator by 21 ps in a lane product. Hold between units is
   not budgeted, because it rests on the skew between clock trees that only a layout of tg_top
   gives. Each unit's minimum input delay counts 250 ps of the sending unit's clock tree (see the
   layout above). At NS = 128 only tg_seq, tg_csr, tg_demap, tg_cdc and the pre-rotator have been
