@@ -353,6 +353,13 @@ regression reads, each with its reason. The main causes behind them are these.
   tg_cpr's input. Its cause is not found. Together these rules flag 2.6% to 6.7% of the beats of DP-16QAM at 17 dB at
   NS = 8 (2.3% to 5.1% from tg_frm's rule alone), by the rows `top_freq_qam16_*`,
   `top_qam16_state_*`, `top_qam16_operating_*` and the passing `top_qam16_drawn_*`.
+- The fiber's CD acts ahead of the hybrid, so a hybrid with Q inverted needs the conjugation at
+  tg_ingress, ahead of tg_cdc. When tg_frm finds the frame conjugated, tg_seq moves the
+  conjugation to tg_ingress and starts cold once, so that tg_cdc removes the CD with the right
+  sign (`top_conj_cd`, `bittrue_conj_cd`), and a cold start keeps the conjugation once the
+  equalizer has held its lock through SOURCE. A cold start after an attempt whose equalizer never
+  locked still tries the other sign, which on a channel without Q inversion doubles the CD and
+  can cost a whole EQUALIZE timeout (`conj_attempt_cd_ns8`).
 - X's known symbols carry a DC line that the ingress DC removal takes out at 0 Hz (3 dB on the
   clean 16QAM channel, `ingress_framed_dc_ns8`). Seeds balanced at every NS from 8 to 128
   (`15'h02E3` for X, `15'h0FBB` for Y) fix it, and with the determinant detector
