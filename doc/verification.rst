@@ -2589,9 +2589,41 @@ run. The testbench ran at 141 and 136 cycles per second beside other jobs, and t
 took 35 to 45 s. The accuracy bench does not read the monitors, so the stimulus of
 ``q_qam16_m2500`` was also run with the link test (``+test=link_operating`` in a folder linked to
 the run's inputs). It passes with ``MON_SNR`` 16.78 dB, ``MON_Q`` 9.54 dB and 11 slips in 884
-superframes. The other 8 accuracy runs and the
-other 67 acceptance runs have not been made on this RTL, so ``make accept-q`` and ``make accept``
-have no verdict.
+superframes.
+
+The DP-QPSK accuracy runs at 12 dB and +-2.5 GHz meet the figure on the same RTL but fail the
+unflagged-block count. Both reach TRACK in their first cold attempt with no timeout, the
+Q-factor is 0.03 and 0.05 dB below the model's, no unflagged block is a quadrant off, and the
+design's beats match the bit-true model in every symbol.
+
+============= ========== ============== ============== ============= ============== ====================
+Run           TRACK      Unflagged BER  Model BER      Figure        Unflagged      Bit-true differences
+              after                                                  blocks
+              ENABLE
+============= ========== ============== ============== ============= ============== ====================
+q_qpsk_m2500  10,181     1.26e-4        1.20e-4        -0.03 dB      50,536 of      0 of 7,085,232
+              cycles     (Q 11.27 dB)   (Q 11.30 dB)                 51,156
+                                                                     (51,063
+                                                                     needed)
+q_qpsk_p2500  10,117     1.31e-4        1.21e-4        -0.05 dB      50,576 of      0 of 7,092,666
+              cycles     (Q 11.25 dB)   (Q 11.29 dB)                 51,156
+                                                                     (51,055
+                                                                     needed)
+============= ========== ============== ============== ============= ============== ====================
+
+The design flags 706 and 648 beats, in runs of five, where the model flags 22 and 24 blocks for
+its 11 and 12 wrong pilots. The bit-true model, run again with the suspect vectors of each stage
+listed, places most of them at tg_cpr: after TRACK 384 and 355 of its output vectors are suspect,
+in runs of three, so 128 and 118 single windows failed the QPSK lock test (``|S| / I`` below 0.5,
+see the tg_cpr specification, section Lock). With tg_frm's OR over three vectors each of them
+flags five beats, about 640 and 590 in all, and the few wrong pilots flag the rest. The
+double-precision model has no such test, so the needed count, which comes from the model's own
+flags, cannot be met by a design that flags its doubtful windows. Both runs are listed in the
+known issues (``accept_q_qpsk_ns128``). The testbench ran at 42 and 44 cycles per second at a
+load of 30 to 56 on 8 cores.
+
+The other 6 accuracy runs and the other 67 acceptance runs have not been made on this RTL, so
+``make accept-q`` and ``make accept`` have no verdict.
 
 On earlier RTL, before this tree's unit changes, both runs reached TRACK (13,129 and 34,013
 cycles after ENABLE, the second in its third cold attempt) with BER 3.89e-3 and 3.83e-3,

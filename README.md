@@ -85,8 +85,9 @@ The register map and the software view are in `doc/interface.rst` and `sw/tg_reg
 
 Each row names the NS it was measured at. The top-level tests at NS = 8 ran with seed 1, and
 none of them stands for the product size. The system targets of the requirements are specified
-at NS = 128, where the two DP-16QAM accuracy runs at +-2.5 GHz are the only acceptance runs of
-the 77 made on the present RTL, and both pass (see the known issues).
+at NS = 128, where the accuracy runs at +-2.5 GHz, two in DP-16QAM and two in DP-QPSK, are the
+only acceptance runs of the 77 made on the present RTL. The DP-16QAM runs pass, and the DP-QPSK
+runs meet the figure but flag more blocks than the judge allows (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
@@ -97,7 +98,7 @@ the 77 made on the present RTL, and both pass (see the known issues).
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
 | half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), RTL of commit ba3b524 | warm restart after 5,333 cycles without signal at a rotation of -0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss after LOS_HOLD and no cold start, 20.8 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 12,135 and 12,071 in the first attempt, no error. The same warm restart at +0.37 rad reached TRACK 2,528 cycles after the return on the RTL with tg_mimo's CMA acquisition and has not been run on the present RTL | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `pol_cold_45`, `pol_cold_45_pdl02` (`los_warm_dgd_p037` earlier) |
 | static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit ba3b524 | both pass: first beat at cycles 12,005 and 12,069, BER 2.11e-3 and 2.12e-3 (Q 9.13 dB) against 2.04e-3 (Q 9.16 dB) from the double-precision model, `MON_SNR` 16.79 and 16.78 dB and `MON_Q` 9.55 and 9.54 dB against the model's 16.81 and 9.58 dB, 9 and 16 slips in 884 superframes, 2.7% and 2.8% of the beats flagged, no unflagged block a quadrant off | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
-| acceptance targets at NS = 128 | 2 of 77 runs made on the RTL of commit ba3b524, both pass: DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. The other 75 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
+| acceptance targets at NS = 128 | 4 of 77 runs made on the RTL of commit ba3b524, 2 pass. DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. DP-QPSK at 12 dB at -2.5 and +2.5 GHz reaches TRACK 10,181 and 10,117 cycles after ENABLE, Q 11.27 and 11.25 dB against 11.30 and 11.29 dB (-0.03 and -0.05 dB), every symbol as the bit-true model gives it, but only 50,536 and 50,576 of 51,156 blocks are unflagged (51,063 and 51,055 needed), because tg_cpr flags its doubtful phase windows and the model does not. The other 73 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
 | top-level tests, NS = 8 | 130 of 144 pass; the 14 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states and four DP-16QAM probes at offsets with a clock offset (their cause is in tg_ingress, and the change that mends them is held back), the cold start at 6 dB PDL, the two held-edge runs, three DP-16QAM timing-lock cases behind DGD or PDL and the Q-inverted channel with CD (`top_conj_cd`). Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
@@ -225,7 +226,11 @@ regression reads, each with its reason. The main causes behind them are these.
   (`make NS=128 build/accept/ns128/<run>.result`) and the two static rotations of
   `qam16_rot_003` and `qam16_rot_022` (`make top-test NS=128 SEED=1 TEST=<case>`) pass against
   the double-precision model, 0.03 dB below its Q-factor, with no unflagged block a quadrant off
-  and, in the accuracy runs, every symbol as the bit-true model gives it. The rotation of 0.22 rad
+  and, in the accuracy runs, every symbol as the bit-true model gives it. The two DP-QPSK
+  accuracy runs at 12 dB and +-2.5 GHz come within 0.05 dB of the model and match the bit-true
+  model, but fail because tg_cpr's phase-doubt flag leaves about 1.2% of the beats flagged, where
+  the model, which has no such flag, flags 0.05% of its blocks and so sets the count of unflagged
+  blocks needed (`accept_q_qpsk_ns128`). The rotation of 0.22 rad
   now costs 0.01 dB on `MON_Q`, where the RTL before this tree's unit changes read 0.21 dB less
   and slipped three times as often. The clean 10,000 ps/nm run passes on the same RTL
   (`make full-top`, first beat at cycle 11,557, no error). The warm restart at 0.45T of DGD
@@ -233,7 +238,7 @@ regression reads, each with its reason. The main causes behind them are these.
   the cold starts reaching TRACK near cycle 12,100 where earlier RTL needed about 23,300. The warm
   restart at +0.37 rad, the bit-true cold starts on twelve static channels, the loss of signal
   and the phase steps passed on the RTL with tg_mimo's CMA acquisition, before its lane-phase lock
-  metric and this tree's timing and framing mends, and have not been run again. The remaining 75
+  metric and this tree's timing and framing mends, and have not been run again. The remaining 73
   acceptance runs have not been made. The testbench build at NS = 128 needs about 7 GB and took
   33 to 53 minutes.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
