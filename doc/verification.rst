@@ -1789,9 +1789,10 @@ and the build should be started only where that much stays free for the whole tr
 The half-symbol DGD cases run at NS = 128 as they stand. Their DGD is given in symbols, and the
 state timeouts that the testbench checks, their records and the lock limit of 60,000 cycles are
 counted in cycles, which hold 16 times as many symbols as at NS = 8. The loss of signal in
-``los_warm_dgd_m037`` lasts 341,312 symbols (5,333 cycles), set by the case's ``ns128`` key. On
-the RTL of commit ba3b524 the three cases below pass (``make top-test NS=128 SEED=1
-TEST=<case>``, the channel prepared ahead of the build and then the testbench step). Every
+``los_warm_dgd_m037`` and ``los_warm_dgd_p037`` lasts 341,312 symbols (5,333 cycles), set by the
+cases' ``ns128`` key. On the RTL of commit ba3b524 the four cases below pass (``make top-test
+NS=128 SEED=1 TEST=<case>``, the channel prepared ahead of the build and then the testbench
+step). Every
 unflagged beat is placed against its sent block, and no unflagged bit is wrong or zero.
 
 ================== ====== ========================================================================
@@ -1802,19 +1803,20 @@ los_warm_dgd_m037  pass   first TRACK at cycle 11,636. The signal goes at 62,000
                           2,048, and TRACK comes 2,528 cycles after the return, with ``TR_LOCK``
                           258 vectors after LOS_HOLD ends. No cold start, HOLDOVER or timeout,
                           and no timing loss after LOS_HOLD. 3 suspect beats as the signal goes,
-                          one cut superframe, 20,794,032 bits
+                          one cut superframe, one slip counted, 20,794,032 bits
+los_warm_dgd_p037  pass   as los_warm_dgd_m037 at +0.37 rad: the same state times, TRACK 2,528
+                          cycles after the return, ``TR_LOCK`` 256 vectors after LOS_HOLD ends,
+                          no slip, 20,794,032 bits
 pol_cold_45        pass   TRACK at cycle 12,135 in the first cold attempt (EQUALIZE 660 cycles),
                           no timeout, no slip, no suspect beat, 13,208,832 bits
 pol_cold_45_pdl02  pass   TRACK at cycle 12,071 in the first cold attempt (EQUALIZE 643 cycles),
                           no timeout, no slip, no suspect beat, 13,224,708 bits
 ================== ====== ========================================================================
 
-The testbench ran at 58 to 101 cycles per second beside other jobs. In ``los_warm_dgd_m037`` the
+The testbench ran at 58 to 101 cycles per second beside other jobs. In the warm restarts the
 output cuts the open superframe as the signal goes, so tg_csr logs a burst of dropped beats and
 loses two of its events (``CNT_EV_LOST``), none of them a state change. On the RTL with tg_mimo's
-CMA acquisition the two cold starts reached TRACK only at cycles 23,413 and 23,285, and
-``los_warm_dgd_p037`` (the same loss at +0.37 rad) reached TRACK 2,528 cycles after the return.
-That case has not been run on the present RTL.
+CMA acquisition the two cold starts reached TRACK only at cycles 23,413 and 23,285.
 
 Without the testbench, ``make link-model`` runs the whole-block bit-true model alone at NS = 128.
 It plays the testbench's programming sequence with unit CD coefficients on twelve static clean

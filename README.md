@@ -96,7 +96,7 @@ runs meet the figure but flag more blocks than the judge allows (see the known i
 | testbench build at NS = 128 (flat, six compilers) | 53 min wall, peak 6.93 GB, on 6 of 8 cores at a load of 20 to 40 on the RTL of commit ba3b524 (earlier RTL: 20 min beside other builds, and 61 to 65 min at a load of 20 to 32) | `make top-build NS=128` |
 | simulation rate at NS = 128 | 75 cycles/s in the clean run above at a load of about 25 on 8 cores, 115 to 141 cycles/s in the 16QAM runs at a load of 13 to 25 (233 cycles/s on earlier RTL beside fewer jobs) | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
-| half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), RTL of commit ba3b524 | warm restart after 5,333 cycles without signal at a rotation of -0.37 rad: TRACK 2,528 cycles after the signal returns, no timing loss after LOS_HOLD and no cold start, 20.8 M bits without error; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 12,135 and 12,071 in the first attempt, no error. The same warm restart at +0.37 rad reached TRACK 2,528 cycles after the return on the RTL with tg_mimo's CMA acquisition and has not been run on the present RTL | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `pol_cold_45`, `pol_cold_45_pdl02` (`los_warm_dgd_p037` earlier) |
+| half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), RTL of commit ba3b524 | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns in both, no timing loss after LOS_HOLD and no cold start, 20.8 M bits without error in each; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 12,135 and 12,071 in the first attempt, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
 | static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit ba3b524 | both pass: first beat at cycles 12,005 and 12,069, BER 2.11e-3 and 2.12e-3 (Q 9.13 dB) against 2.04e-3 (Q 9.16 dB) from the double-precision model, `MON_SNR` 16.79 and 16.78 dB and `MON_Q` 9.55 and 9.54 dB against the model's 16.81 and 9.58 dB, 9 and 16 slips in 884 superframes, 2.7% and 2.8% of the beats flagged, no unflagged block a quadrant off | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
 | acceptance targets at NS = 128 | 4 of 77 runs made on the RTL of commit ba3b524, 2 pass. DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. DP-QPSK at 12 dB at -2.5 and +2.5 GHz reaches TRACK 10,181 and 10,117 cycles after ENABLE, Q 11.27 and 11.25 dB against 11.30 and 11.29 dB (-0.03 and -0.05 dB), every symbol as the bit-true model gives it, but only 50,536 and 50,576 of 51,156 blocks are unflagged (51,063 and 51,055 needed), because tg_cpr flags its doubtful phase windows and the model does not. The other 73 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
 | top-level tests, NS = 8 | 130 of 144 pass; the 14 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states and four DP-16QAM probes at offsets with a clock offset (their cause is in tg_ingress, and the change that mends them is held back), the cold start at 6 dB PDL, the two held-edge runs, three DP-16QAM timing-lock cases behind DGD or PDL and the Q-inverted channel with CD (`top_conj_cd`). Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py` (see the verification document) |
@@ -234,9 +234,9 @@ regression reads, each with its reason. The main causes behind them are these.
   now costs 0.01 dB on `MON_Q`, where the RTL before this tree's unit changes read 0.21 dB less
   and slipped three times as often. The clean 10,000 ps/nm run passes on the same RTL
   (`make full-top`, first beat at cycle 11,557, no error). The warm restart at 0.45T of DGD
-  at 45 degrees (-0.37 rad) and the cold starts at 0.5T (no PDL and 0.2 dB) pass on the same RTL,
-  the cold starts reaching TRACK near cycle 12,100 where earlier RTL needed about 23,300. The warm
-  restart at +0.37 rad, the bit-true cold starts on twelve static channels, the loss of signal
+  at 45 degrees (-0.37 and +0.37 rad) and the cold starts at 0.5T (no PDL and 0.2 dB) pass on the same RTL,
+  the cold starts reaching TRACK near cycle 12,100 where earlier RTL needed about 23,300. The
+  bit-true cold starts on twelve static channels, the loss of signal
   and the phase steps passed on the RTL with tg_mimo's CMA acquisition, before its lane-phase lock
   metric and this tree's timing and framing mends, and have not been run again. The remaining 73
   acceptance runs have not been made. The testbench build at NS = 128 needs about 7 GB and took
