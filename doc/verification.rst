@@ -1792,8 +1792,8 @@ counted in cycles, which hold 16 times as many symbols as at NS = 8. The loss of
 ``los_warm_dgd_m037`` and ``los_warm_dgd_p037`` lasts 341,312 symbols (5,333 cycles), set by the
 cases' ``ns128`` key. On the RTL of commit ba3b524 the four cases below pass (``make top-test
 NS=128 SEED=1 TEST=<case>``, the channel prepared ahead of the build and then the testbench
-step). Every
-unflagged beat is placed against its sent block, and no unflagged bit is wrong or zero.
+step). Every unflagged beat is placed against its sent block, and no unflagged bit is wrong or
+zero.
 
 ================== ====== ========================================================================
 Case               Result Seen
@@ -1818,6 +1818,28 @@ output cuts the open superframe as the signal goes, so tg_csr logs a burst of dr
 loses two of its events (``CNT_EV_LOST``), none of them a state change. On the RTL with tg_mimo's
 CMA acquisition the two cold starts reached TRACK only at cycles 23,413 and 23,285.
 
+The RTL of commit b9f836d adds GSOP statistics over all eight lane positions in tg_ingress, the
+bounded detector gain and the mean holdover of tg_tr, the conjugation move of tg_seq, the wider
+pilot rule and near header hit of tg_frm and the QPSK doubt test of tg_cpr. On it
+``pol_cold_45`` and ``los_warm_dgd_m037`` were run again in the same way, with channel and model
+made by that commit's generator ahead of its build.
+
+================== ====== ========================================================================
+Case               Result Seen
+================== ====== ========================================================================
+los_warm_dgd_m037  pass   first TRACK near cycle 11,828 (status poll), then the same path as on
+                          ba3b524: LOS_HOLD 5,338 cycles, TIMING 450, EQUALIZE 1, SOURCE 2,048,
+                          TRACK 2,528 cycles after the return, ``TR_LOCK`` 256 vectors after
+                          LOS_HOLD ends, no cold start, HOLDOVER, timeout or timing loss after
+                          LOS_HOLD, 3 suspect beats as the signal goes, one slip counted,
+                          20,746,656 bits, 136 cycles per second
+pol_cold_45        pass   TRACK at cycle 11,623 in the first cold attempt (EQUALIZE 52 cycles),
+                          no timeout, no slip, no suspect beat, 13,335,840 bits, 143 cycles per
+                          second
+================== ====== ========================================================================
+
+``los_warm_dgd_p037`` and ``pol_cold_45_pdl02`` have not been run on that RTL.
+
 Without the testbench, ``make link-model`` runs the whole-block bit-true model alone at NS = 128.
 It plays the testbench's programming sequence with unit CD coefficients on twelve static clean
 channels (case ``static_rotation``, DP-QPSK at 22 dB, 40,000 cycles, seeds 1 to 12 with rotations
@@ -1841,9 +1863,11 @@ and prints the simulation rate. ``make full-top`` runs the clean DP-QPSK channel
 10,000 ps/nm of CD (case ``clean_cd``, 70,000 cycles) through the product framing. It passes on
 frame lock within 60,000 cycles, every payload bit right, ``m_axis_tlast`` on every 63rd beat and
 no suspect beat after lock, and prints the cycle of the first beat as the lock time.
-On the RTL of commit ba3b524 it passes with the first beat at cycle 11,557, 14,478,912 payload
-bits without error in 912 superframes and no suspect beat, at 75 cycles per second beside other
-jobs.
+On the RTL of commit b9f836d it passes with the first beat at cycle 11,428, 14,510,664 payload
+bits without error in 914 superframes and no suspect beat, at 137 cycles per second (the
+testbench step on a channel made ahead of the build with that commit's generator). On the RTL of
+commit ba3b524 it passed with the first beat at cycle 11,557 and 14,478,912 bits without error
+in 912 superframes, at 75 cycles per second beside other jobs.
 
 The model alone runs as ``python3 dv/py/refchain.py <run folder>``. ``make model-check`` runs it on
 the clean channel, where its hard-decision BER must stay at or below 1e-5, and on the
@@ -2563,6 +2587,46 @@ lane-phase lock metric and the four-pilot rule of tg_frm, ``los_01`` (TRACK 2,62
 signal returns) and ``slips_01`` (20 of 20 steps corrected) passed with the bit-true model giving
 the same beats, and ``q_qam16_m2500`` left block 43 of Y unflagged a quadrant off at cycle 16,210.
 
+On the RTL of commit b9f836d the accuracy runs at +-2.5 GHz gave the following (``make NS=128
+build/accept/ns128/<run>.result``, with stimulus and model made ahead of the build by that
+commit's generator and model). Every run reaches TRACK in its first cold attempt with no timeout,
+no unflagged block is a quadrant off, and the design's beats match the bit-true model in every
+symbol.
+
+============= ========== ============== ============== ============= ============== ====================
+Run           TRACK      Unflagged BER  Model BER      Figure        Unflagged      Bit-true differences
+              after                                                  blocks
+              ENABLE
+============= ========== ============== ============== ============= ============== ====================
+q_qam16_m2500 9,995      2.12e-3        2.06e-3        -0.02 dB      49,809 of      0 of 7,109,172
+              cycles     (Q 9.13 dB)    (Q 9.15 dB)                  51,156
+                                                                     (49,736
+                                                                     needed)
+q_qam16_p2500 10,117     2.11e-3        2.06e-3        -0.03 dB      49,748 of      0 of 7,093,170
+              cycles     (Q 9.13 dB)    (Q 9.15 dB)                  51,156
+                                                                     (49,762
+                                                                     needed)
+q_qpsk_m2500  9,867      1.31e-4        1.23e-4        -0.04 dB      51,059 of      0 of 7,124,292
+              cycles     (Q 11.25 dB)   (Q 11.29 dB)                 51,156
+                                                                     (51,050
+                                                                     needed)
+q_qpsk_p2500  10,507     1.25e-4        1.23e-4        -0.01 dB      51,088 of      0 of 7,045,038
+              cycles     (Q 11.28 dB)   (Q 11.29 dB)                 51,156
+                                                                     (51,068
+                                                                     needed)
+============= ========== ============== ============== ============= ============== ====================
+
+``q_qam16_m2500`` passes. ``q_qam16_p2500`` meets the figure but misses the unflagged count by 14
+blocks, where it passed on the RTL of commit ba3b524. The design now flags 1,537 of its beats
+against 1,442 before, and 1,518 against 1,433 in ``q_qam16_m2500``, while the model's own suspect
+blocks moved only from 499 to 504 and from 502 to 511. Of the changes since, tg_frm's rule that
+trusts a data block only when no quadrant changes up to the third pilot after it is the one that
+flags more blocks for each wrong pilot. The run is listed in the known issues
+(``accept_q_ns128``). Both DP-QPSK runs now pass. tg_cpr's doubt test at three quarters of the
+lock ratio leaves 111 and 78 flagged beats, where the lock ratio itself flagged 706 and 648 on
+the RTL of commit ba3b524. The testbench ran at 135 to 169 cycles per second at a load of about
+8.
+
 On the RTL of commit ba3b524 ``q_qam16_m2500`` and ``q_qam16_p2500`` pass (``make NS=128
 build/accept/ns128/<run>.result``). Both reach TRACK in their first cold attempt with no timeout,
 the Q-factor is 0.03 dB below the double-precision model's, every unflagged beat carries its sent
@@ -2613,18 +2677,18 @@ q_qpsk_p2500  10,117     1.31e-4        1.21e-4        -0.05 dB      50,576 of  
                                                                      needed)
 ============= ========== ============== ============== ============= ============== ====================
 
-The design flags 706 and 648 beats, in runs of five, where the model flags 22 and 24 blocks for
-its 11 and 12 wrong pilots. The bit-true model, run again with the suspect vectors of each stage
+On that RTL the design flags 706 and 648 beats, in runs of five, where the model flags 22 and 24
+blocks for its 11 and 12 wrong pilots. The bit-true model, run again with the suspect vectors of each stage
 listed, places most of them at tg_cpr: after TRACK 384 and 355 of its output vectors are suspect,
 in runs of three, so 128 and 118 single windows failed the QPSK lock test (``|S| / I`` below 0.5,
 see the tg_cpr specification, section Lock). With tg_frm's OR over three vectors each of them
 flags five beats, about 640 and 590 in all, and the few wrong pilots flag the rest. The
 double-precision model has no such test, so the needed count, which comes from the model's own
-flags, cannot be met by a design that flags its doubtful windows. Both runs are listed in the
-known issues (``accept_q_qpsk_ns128``). The testbench ran at 42 and 44 cycles per second at a
-load of 30 to 56 on 8 cores.
+flags, cannot be met by a design that flags its doubtful windows. The QPSK doubt test of the
+later RTL above removes most of these flags. The testbench ran at 42 and 44 cycles per second at
+a load of 30 to 56 on 8 cores.
 
-The other 6 accuracy runs and the other 67 acceptance runs have not been made on this RTL, so
+The other 6 accuracy runs and the other 67 acceptance runs have not been made on either RTL, so
 ``make accept-q`` and ``make accept`` have no verdict.
 
 On earlier RTL, before this tree's unit changes, both runs reached TRACK (13,129 and 34,013
@@ -2655,6 +2719,18 @@ bits and counts 59,032 and 59,065, and it places every unflagged beat against it
 slip counts cover 884 superframes each. The larger rotation now costs 0.01 dB on ``MON_Q``, where
 the RTL before this tree's unit changes read 0.21 dB less at 0.22 rad and slipped 39 times
 against 13. The testbench ran at 115 and 119 cycles per second beside other jobs.
+
+On the RTL of commit b9f836d ``qam16_rot_022`` passes again (the testbench step on a channel and
+model made ahead of the build with that commit's generator and model). Its first beat comes at
+cycle 12,261, the BER of the unflagged bits is 2.11e-3 (Q 9.13 dB, 58,571 errors of 93,996
+allowed) against 2.04e-3 (Q 9.16 dB) from the model, ``MON_SNR`` reads 16.78 dB and ``MON_Q``
+9.55 dB against the model's 16.81 and 9.58 dB, 17 slips are counted in 884 superframes, 3.0% of
+the beats are flagged and no unflagged block is a quadrant off. The testbench ran at 135 cycles
+per second. ``qam16_rot_003`` passes as well, with its first beat at cycle 12,197, BER 2.11e-3
+(Q 9.13 dB, 58,777 errors of 94,119 allowed) against 2.03e-3 (Q 9.17 dB), ``MON_SNR`` 16.78 dB
+and ``MON_Q`` 9.55 dB, 13 slips, 2.7% of the beats flagged and no unflagged block a quadrant off,
+at 155 cycles per second. On this RTL the rotation of 0.22 rad costs nothing that the monitors
+show (``MON_Q`` 9.55 dB at both angles).
 
 ``make accept-ci`` was run with the judging rules above (LLR scale 128, sweep outcomes apart,
 the warm path through LOS_HOLD), four steps per run, with these results at NS = 8. They are not

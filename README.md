@@ -86,19 +86,19 @@ The register map and the software view are in `doc/interface.rst` and `sw/tg_reg
 Each row names the NS it was measured at. The top-level tests at NS = 8 ran with seed 1, and
 none of them stands for the product size. The system targets of the requirements are specified
 at NS = 128, where the accuracy runs at +-2.5 GHz, two in DP-16QAM and two in DP-QPSK, are the
-only acceptance runs of the 77 made on the present RTL. The DP-16QAM runs pass, and the DP-QPSK
-runs meet the figure but flag more blocks than the judge allows (see the known issues).
+only acceptance runs of the 77 made on the present RTL. Three pass, and `q_qam16_p2500` meets the
+figure but flags more blocks than the judge allows (see the known issues).
 
 | result | figure | measured by |
 |---|---|---|
-| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,557; 14,478,912 payload bits with no error; 912 superframes; no suspect beat after lock, every unflagged beat placed against the sent payload, on the RTL of commit ba3b524 (the same figures as on the RTL with tg_mimo's CMA acquisition) | `make full-top` |
+| clean DP-QPSK channel at NS = 128 (20 dB, 10,000 ps/nm, 70,000 cycles) | first beat (frame lock) at cycle 11,428; 14,510,664 payload bits with no error; 914 superframes; no suspect beat after lock, every unflagged beat placed against the sent payload, on the RTL of commit b9f836d (on ba3b524: first beat at cycle 11,557, no error) | `make full-top` |
 | static clean DP-QPSK channels at NS = 128 in the whole-block bit-true model alone (22 dB, unit CD coefficients, rotations up to 0.5 rad, 12 seeds of 40,000 cycles) | 12 of 12 cold starts reach TRACK 8,867 to 10,214 cycles after ENABLE and hold it with `mimo_lock` high, mean tg_mimo metric 292 to 402 in TRACK, on the RTL with tg_mimo's CMA acquisition (not run on the present RTL) | `make link-model` |
-| testbench build at NS = 128 (flat, six compilers) | 53 min wall, peak 6.93 GB, on 6 of 8 cores at a load of 20 to 40 on the RTL of commit ba3b524 (earlier RTL: 20 min beside other builds, and 61 to 65 min at a load of 20 to 32) | `make top-build NS=128` |
-| simulation rate at NS = 128 | 75 cycles/s in the clean run above at a load of about 25 on 8 cores, 115 to 141 cycles/s in the 16QAM runs at a load of 13 to 25 (233 cycles/s on earlier RTL beside fewer jobs) | `make full-top` (its `rate:` line) |
+| testbench build at NS = 128 (flat, six compilers) | 21 min wall, peak 6.93 GB, on 6 of 8 cores at a load of about 8 on the RTL of commit b9f836d, after two attempts that the kernel stopped when the machine ran out of memory during the translation; 53 min at a load of 20 to 40 on the RTL of commit ba3b524 | `make top-build NS=128` |
+| simulation rate at NS = 128 | 137 cycles/s in the clean run above and 135 to 169 cycles/s in the accuracy and rotation runs on the RTL of commit b9f836d at a load of about 8 on 8 cores; 42 to 141 cycles/s on ba3b524 at loads of 13 to 56 | `make full-top` (its `rate:` line) |
 | tg_cdc at NS = 128 | 17 of 17 checks, numpy.fft within 3.2 LSB, unit coefficients within 1 LSB, bank swap under traffic (on the RTL before the last tg_cdc timing change, which keeps every value) | `make unit-cdc NS=128` |
-| half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees), RTL of commit ba3b524 | warm restart after 5,333 cycles without signal at rotations of -0.37 and +0.37 rad: TRACK 2,528 cycles after the signal returns in both, no timing loss after LOS_HOLD and no cold start, 20.8 M bits without error in each; cold starts at 0.5T with no PDL and with 0.2 dB of PDL: TRACK at cycles 12,135 and 12,071 in the first attempt, no error | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
-| static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit ba3b524 | both pass: first beat at cycles 12,005 and 12,069, BER 2.11e-3 and 2.12e-3 (Q 9.13 dB) against 2.04e-3 (Q 9.16 dB) from the double-precision model, `MON_SNR` 16.79 and 16.78 dB and `MON_Q` 9.55 and 9.54 dB against the model's 16.81 and 9.58 dB, 9 and 16 slips in 884 superframes, 2.7% and 2.8% of the beats flagged, no unflagged block a quadrant off | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
-| acceptance targets at NS = 128 | 4 of 77 runs made on the RTL of commit ba3b524, 2 pass. DP-16QAM at 17 dB at -2.5 and +2.5 GHz reaches TRACK 10,053 and 10,245 cycles after ENABLE in the first cold attempt, Q 9.12 and 9.13 dB from the unflagged BER (2.13e-3 and 2.11e-3) against 9.15 and 9.16 dB from the double-precision model (-0.03 dB, target within 0.5 dB), 49,888 and 49,841 of 51,156 blocks unflagged (49,766 and 49,779 needed), no unflagged block a quadrant off, and every symbol as the bit-true model gives it. DP-QPSK at 12 dB at -2.5 and +2.5 GHz reaches TRACK 10,181 and 10,117 cycles after ENABLE, Q 11.27 and 11.25 dB against 11.30 and 11.29 dB (-0.03 and -0.05 dB), every symbol as the bit-true model gives it, but only 50,536 and 50,576 of 51,156 blocks are unflagged (51,063 and 51,055 needed), because tg_cpr flags its doubtful phase windows and the model does not. The other 73 runs have not been made on this RTL, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
+| half-symbol DGD at NS = 128 (DP-QPSK 20 dB, 0.45T or 0.5T at 45 degrees) | on the RTL of commit b9f836d the warm restart after 5,333 cycles without signal at -0.37 rad reaches TRACK 2,528 cycles after the signal returns, with no timing loss after LOS_HOLD and no cold start, 20.7 M bits without error, and the cold start at 0.5T without PDL reaches TRACK at cycle 11,623 in the first attempt with no error; on the RTL of commit ba3b524 these two, the warm restart at +0.37 rad (TRACK 2,528 cycles after the return) and the cold start with 0.2 dB of PDL (TRACK at cycle 12,071) pass, every bit right | `make top-test NS=128 SEED=1 TEST=los_warm_dgd_m037`, `_p037`, `pol_cold_45`, `pol_cold_45_pdl02` |
+| static rotation in DP-16QAM at NS = 128 (17 dB, +2.22 GHz, 500 kHz per laser, 10,000 ps/nm, 0.03 and 0.22 rad, 70,000 cycles), RTL of commit b9f836d | both pass: first beat at cycles 12,197 and 12,261, BER 2.11e-3 (Q 9.13 dB) in both against 2.03e-3 and 2.04e-3 (Q 9.17 and 9.16 dB) from the double-precision model, `MON_SNR` 16.78 dB and `MON_Q` 9.55 dB in both against the model's 16.81 and 9.58 dB, 13 and 17 slips in 884 superframes, 2.7% and 3.0% of the beats flagged, no unflagged block a quadrant off (on ba3b524 both passed with the same Q-factor) | `make top-test NS=128 SEED=1 TEST=qam16_rot_003`, `qam16_rot_022` |
+| acceptance targets at NS = 128 | 4 of 77 runs made on the RTL of commit b9f836d, 3 pass. The DP-16QAM runs at 17 dB and -2.5 and +2.5 GHz reach TRACK 9,995 and 10,117 cycles after ENABLE in the first cold attempt, with Q 9.13 dB from the unflagged BER (2.12e-3 and 2.11e-3) against 9.15 dB from the double-precision model (-0.02 and -0.03 dB, target within 0.5 dB); 49,809 and 49,748 of 51,156 blocks are unflagged, where 49,736 and 49,762 are needed, so `q_qam16_p2500` fails on its count (it passed on the RTL of commit ba3b524). The DP-QPSK runs at 12 dB reach TRACK 9,867 and 10,507 cycles after ENABLE, with Q 11.25 and 11.28 dB against 11.29 dB (-0.04 and -0.01 dB), and 51,059 and 51,088 blocks unflagged (51,050 and 51,068 needed). No unflagged block is a quadrant off, and every symbol is as the bit-true model gives it. The other 73 runs have not been made, so no target has a verdict over its runs. The budget of the whole set is about 16 to 20 core-hours (see the verification document) | `make NS=128 build/accept/ns128/<run>.result`, `make accept` |
 | top-level tests, NS = 8 | 130 of 144 pass; the 14 that fail are listed with their causes: three DP-16QAM cold starts in drawn polarization states and four DP-16QAM probes at offsets with a clock offset (their cause is in tg_ingress, and the change that mends them is held back), the cold start at 6 dB PDL, the two held-edge runs, three DP-16QAM timing-lock cases behind DGD or PDL and the Q-inverted channel with CD (`top_conj_cd`). Every test places each unflagged beat of its run against the sent payload. No test that passed on the last landed tree fails | `python3 dv/regress.py` (see the verification document) |
 | framing after a moved symbol stream, NS = 8 (22 dB) | no unflagged beat of no sent block after jumps of 5, 66 and 131 symbols, TRACK again 283 to 315 cycles after the jump; with the last X data symbol of block 63 equal to the header's quadrant, X at its own header in 15 of 15 acquisitions on two seeds; `CNT_PILOT_ERR` 129 of 55,692 pilot bits at 10 dB against 103 to 283 from the model | `make top-test NS=8 SEED=1 TEST=frame_jump_<k>`, `frame_early_x`, `frame_pilot_errors` |
 | format change on a running link, NS = 8 (24 dB, QPSK to 16QAM and back) | output dropped for 2,047 cycles after each commit, first full superframe in the new format 2,304 cycles after the commit, 0 unflagged beats of no sent block with no beat excused, 0 errors in 786,240 bits | `make top-test NS=8 SEED=1 TEST=mode_change ARGS=+strict_commit RUN_TAG=_strict` |
@@ -222,25 +222,24 @@ proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out o
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- Full size: on the RTL of commit ba3b524 the two DP-16QAM accuracy runs at +-2.5 GHz
-  (`make NS=128 build/accept/ns128/<run>.result`) and the two static rotations of
-  `qam16_rot_003` and `qam16_rot_022` (`make top-test NS=128 SEED=1 TEST=<case>`) pass against
-  the double-precision model, 0.03 dB below its Q-factor, with no unflagged block a quadrant off
-  and, in the accuracy runs, every symbol as the bit-true model gives it. The two DP-QPSK
-  accuracy runs at 12 dB and +-2.5 GHz come within 0.05 dB of the model and match the bit-true
-  model, but fail because tg_cpr's phase-doubt flag leaves about 1.2% of the beats flagged, where
-  the model, which has no such flag, flags 0.05% of its blocks and so sets the count of unflagged
-  blocks needed (`accept_q_qpsk_ns128`). The rotation of 0.22 rad
-  now costs 0.01 dB on `MON_Q`, where the RTL before this tree's unit changes read 0.21 dB less
-  and slipped three times as often. The clean 10,000 ps/nm run passes on the same RTL
-  (`make full-top`, first beat at cycle 11,557, no error). The warm restart at 0.45T of DGD
-  at 45 degrees (-0.37 and +0.37 rad) and the cold starts at 0.5T (no PDL and 0.2 dB) pass on the same RTL,
-  the cold starts reaching TRACK near cycle 12,100 where earlier RTL needed about 23,300. The
-  bit-true cold starts on twelve static channels, the loss of signal
-  and the phase steps passed on the RTL with tg_mimo's CMA acquisition, before its lane-phase lock
-  metric and this tree's timing and framing mends, and have not been run again. The remaining 73
-  acceptance runs have not been made. The testbench build at NS = 128 needs about 7 GB and took
-  33 to 53 minutes.
+- Full size: on the RTL of commit b9f836d three of the four accuracy runs at +-2.5 GHz
+  (`make NS=128 build/accept/ns128/<run>.result`) pass, 0.01 to 0.04 dB below the
+  double-precision model's Q-factor, with no unflagged block a quadrant off and every symbol as
+  the bit-true model gives it. `q_qam16_p2500` meets the figure but leaves 14 blocks fewer
+  unflagged than the model's share allows, because tg_frm's wider trust rule flags about 6% more
+  beats than on the RTL of commit ba3b524, where it passed (`accept_q_ns128`). tg_cpr's QPSK doubt
+  test cut the flagged beats of the DP-QPSK runs from 706 and 648 to 111 and 78, so they now pass.
+  On the same RTL the static rotation `qam16_rot_022` (`make top-test NS=128 SEED=1 TEST=<case>`),
+  the clean 10,000 ps/nm run (`make full-top`, first beat at cycle 11,428, no error), the warm
+  restart at 0.45T of DGD at 45 degrees (-0.37 rad) and the cold start at 0.5T pass, and so does
+  `qam16_rot_003`. The rotation of 0.22 rad costs nothing that `MON_Q` shows (9.55 dB at both
+  angles), where the RTL before this tree's unit changes read 0.21 dB less and slipped three
+  times as often. On the RTL of commit ba3b524 the warm restart at +0.37 rad and the cold start
+  with 0.2 dB of PDL passed as well, and have not been run on b9f836d. The bit-true cold starts on twelve static channels, the loss of signal and the
+  phase steps passed on the RTL with tg_mimo's CMA acquisition, before its lane-phase lock metric
+  and this tree's timing and framing mends, and have not been run again. The remaining 73
+  acceptance runs have not been made. The testbench build at NS = 128 needs about 7 GB for a
+  quarter of an hour and took 21 to 53 minutes.
 - `make lint` at NS = 128 lints each unit alone and tg_top against port-only copies of the
   units, which brought it within its budget. Verilator finds UNOPTFLAT only on a flattened
   design, so a combinational loop that runs through two units at NS = 128 is no longer seen by
