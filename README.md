@@ -228,7 +228,10 @@ proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out o
 Tests that fail today stay in the regression and are listed in `dv/known_issues.list`, which the
 regression reads, each with its reason. The main causes behind them are these.
 
-- Full size: on the RTL of commit b9f836d three of the four accuracy runs at +-2.5 GHz
+- Full size: the present RTL differs from that of commit b9f836d in tg_frm (the alignment check
+  also watches the lanes beside lane 0), tg_ingress (the GSOP lane select) and tg_mimo (timing
+  changes that keep every value), and has not been run at NS = 128. On the RTL of commit b9f836d
+  three of the four accuracy runs at +-2.5 GHz
   (`make NS=128 build/accept/ns128/<run>.result`) pass, 0.01 to 0.04 dB below the
   double-precision model's Q-factor, with no unflagged block a quadrant off and every symbol as
   the bit-true model gives it. `q_qam16_p2500` meets the figure but leaves 14 blocks fewer
