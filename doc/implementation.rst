@@ -1239,22 +1239,25 @@ the RTL's ``if`` statements hide, and differences between the RTL and the synthe
        ends, no presented beat holds an unknown bit, and the bit-true model gives every beat
        (``make gate-compare``)
 
-.. list-table:: Results on the RTL of commit ff75113 at NS = 8
+.. list-table:: Results on the RTL of commit d5d5216 at NS = 8
    :header-rows: 1
 
    * - Make target
      - Result
    * - ``make gate-synth``
-     - 2,043,790 cells, 311,489 of them registers, 296,135 um2, missing the clock by 74 ps by the
-       estimate inside tg_mimo (``step_select_q`` to the taps' ``sat_toggle_reg``). 39:42 of wall
-       time with three threads at a load of about 20 to 30, peak 7.3 GB
+     - 2,100,817 cells, 327,673 of them registers, 303,068 um2, missing the clock by 69 ps by the
+       estimate inside tg_cdc (``tag_reg`` to an accumulator's ``out_data`` in ``u_pol_y``). 11:17
+       of wall time with three threads, peak 8.2 GB
    * - ``make gate-reset``
-     - passes. Every control output is known from reset through 266 cycles. 36 s of wall time,
-       3.4 GB
+     - passes. Every control output is known from reset through 266 cycles. 17 s of wall time,
+       3.6 GB
    * - ``make gate-clean``
      - passes with seeds 1, 2 and 3, every beat equal to the bit-true model (the figures are in
-       the verification document, section "Netlist simulation"). 165 to 185 s of wall time for
-       the 40,000 cycles, 3.1 GB
+       the verification document, section "Netlist simulation"). 85 to 94 s of wall time for
+       the 40,000 cycles, 3.3 GB
+
+The netlist of the RTL of commit ff75113 (2,043,790 cells) passed the same checks with the same
+beats.
 
 An earlier netlist, from the RTL of commit 9747749, gave the results below. That was before
 tg_demap drove ``m_axis_tlast`` and ``m_axis_tuser`` low between beats and before the tg_cpr change described
@@ -1295,7 +1298,7 @@ outputs after another half step. The data inputs never change in the step that r
 clock, so no register samples a changing input. The testbench first ran on a thread of its own,
 which kept the simulator in a slower form for the whole run. The netlist then ran 2.7 to 13
 cycles a second and a run of the clean case was stopped at cycle 14,000, where the bench without
-the thread runs at about 248 cycles a second.
+the thread runs at 250 to 500 cycles a second, depending on the load.
 
 ``make gate-clean-rtl`` runs the same bench on the RTL, so that a failure of ``gate-clean`` can be
 put on the netlist. The bench failed ``clean`` on the RTL at first because the simulator's ``-G``

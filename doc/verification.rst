@@ -2097,9 +2097,9 @@ The testbench is built as a DPI library. It runs inside an imported task, and ea
 half a step later, and the outputs are sampled half a step after that. We keep the testbench on
 the simulator's own thread, because a library that starts a thread holds the simulator in a
 slower form. With such a thread the clean case would take about 3.5 hours on this netlist, by the
-rate of a run that was stopped, against 3 minutes without it.
+rate of a run that was stopped, against 2 to 3 minutes without it.
 
-On the RTL of commit ff75113 the netlist has 2,043,790 cells.
+On the RTL of commit d5d5216 the netlist has 2,100,817 cells.
 
 ============= ====================================================================== ==========================
 Run           Result                                                                 Target
@@ -2114,7 +2114,7 @@ clean, seed 3 passes, first beat at cycle 12,023, 27,513 beats, 0 of 165,078 sym
 ============= ====================================================================== ==========================
 
 In a trial by hand, an inverter that drives ``m_axis_tdata[5]`` was replaced by a buffer in a copy
-of the netlist. The clean run then failed (99 wrong bits over the placed beats, none allowed),
+of the netlist. The clean run then failed (160 wrong bits over the placed beats, none allowed),
 and one symbol of every beat differed from the model. Only the clean case has been run on the
 netlist, and the cell timing is not simulated, so the check says nothing about paths.
 

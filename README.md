@@ -106,7 +106,7 @@ figure but flags more blocks than the judge allows (see the known issues).
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; the eight drawn states (0.5% to 100% of X in X) pass, and so do seven probes across -5 to +5 GHz with clock offsets of 50 to 200 ppm, drawn states and 0.1T to 0.3T of DGD with 1 dB of PDL (`qam16_probe_<case>`); no unflagged block a quadrant off or of no sent block in any run. On the tree before tg_frm's five-pilot rule, which flags one block more per slip, 2.6% to 6.7% of the beats were flagged | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>`, `qam16_probe_<case>` |
 | regression coverage at NS = 8 | 99.3% of line points (2,495 of 2,512) and 97.8% of branch points (1,179 of 1,206) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
-| flat netlist of tg_top at NS = 8 (2,043,790 cells, kit cell models without timing, four states), RTL of commit ff75113 | from X every control output known through 266 cycles of reset; on the clean test with seeds 1, 2 and 3 from random register values the test passes, first beat at cycles 11,922, 11,899 and 12,023, every beat (27,612, 27,635 and 27,513) as the bit-true model gives it and no unknown output after reset, 165 to 185 s and 3.1 GB for the 40,000 cycles | `make gate-reset`, `make gate-clean SEED=<seed>` (the two parts of `make gate-test`) |
+| flat netlist of tg_top at NS = 8 (2,100,817 cells, kit cell models without timing, four states), RTL of commit d5d5216 | from X every control output known through 266 cycles of reset; on the clean test with seeds 1, 2 and 3 from random register values the test passes, first beat at cycles 11,922, 11,899 and 12,023, every beat (27,612, 27,635 and 27,513) as the bit-true model gives it and no unknown output after reset, 85 to 94 s and 3.3 GB for the 40,000 cycles | `make gate-reset`, `make gate-clean SEED=<seed>` (the two parts of `make gate-test`) |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,038, 290 counted errors in 541,284 bits (5.4e-4, 282 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
 | backpressure inside and outside the tready contract, NS = 8 | no drop inside, drops counted and cut superframes closed with tlast and tuser outside | `make top-test NS=8 TEST=backpressure_in` and `backpressure_out` |
