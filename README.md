@@ -149,17 +149,17 @@ between runs of nearly the same RTL.
 
 | unit | cells | registers | worst slack (ps) |
 |---|---|---|---|
-| tg_ingress | 39,378 | 6,449 | +31 |
+| tg_ingress | 39,075 | 6,449 | +11 |
 | tg_foe_prerotator | 43,416 | 4,186 | -21 (a lane's 12 x 14 product) |
 | tg_cdc (every register kept) | 455,134 | 78,229 | +22 |
 | tg_tr (every register kept) | 206,948 | 40,071 | -23 (in the tone sums, `u_tones.tone16_reg` to `group17_reg`, which the layout meets) |
-| tg_mimo | 811,500 | 96,395 | -119 (the MUCMA weight product, `u_grad.gamma_reg` to `weight_prod_reg`; the register outputs `mimo_lock`, `mimo_centroid` and `out_suspect` miss by 33 to 37 ps; the FIR tap product met by 5.5 and 17 ps in two runs; before the acquisition gear change, which touches no path at NS = 8) |
+| tg_mimo | 864,784 | 111,210 | -40 (the register outputs alone, `centroid_out_reg` to `mimo_centroid`, because the estimate charges the clock tree to the output budget; every path inside the unit meets) |
 | tg_srcmon | 68,346 | 9,731 | +4 |
 | tg_foe | 70,078 | 10,157 | +7 |
-| tg_cpr | 306,170 | 63,107 | -5 (the register outputs on the free-running clock, `out_valid` -4.9, `cpr_lock` -4.3, `out_suspect` -4.1, `out_y_data` -2.8) |
-| tg_frm | 14,852 | 3,503 | +4 (the register output `pilot_lane_y`) |
+| tg_cpr | 306,914 | 63,153 | -11 (the register output `out_x_data`, which the layout meets) |
+| tg_frm | 15,673 | 3,731 | +16 |
 | tg_demap | 29,995 | 7,151 | +24 |
-| tg_seq | 644 | 79 | +2 (before the timing dwell) |
+| tg_seq | 659 | 81 | +3 |
 | tg_csr | 14,713 | 3,845 | 0 |
 
 At NS = 128 (`make synth-block DESIGN=tg_demap`), tg_demap now meets by 22 ps, where the output
@@ -178,29 +178,29 @@ netlist against the period it can reach. The implementation document gives every
 
 Layout of single units at NS = 8 (`make pnr DESIGN=<unit> NS=8`). Every net is routed with no
 router violation in every row. `make pnr` fails on an open net, a router violation, a negative
-slack or a figure it cannot read. tg_ingress passes on the RTL of commit fee918b (50,274 cells
-after layout, 55,742 nets) with the routed netlist proved equal to the RTL. tg_srcmon, tg_foe, tg_frm (22,013 cells after
-layout, 21,550 nets) and tg_demap (45,684 cells, 47,746 nets) were laid out on their present RTL
-under the present port budgets and pass, with the routed netlist proved equal to the RTL.
-tg_seq passes on its present RTL with the routed netlist proved equal, and so does tg_tr on the
-RTL of commit fee918b (see below). tg_csr and the pre-rotator passed on their present RTL and
-budgets earlier, and tg_cdc passes on its present RTL and budgets, with the routed netlist proved
-equal to the RTL. The other rows are from the
-earlier SDC and from before `make pnr` checked the figures.
+slack or a figure it cannot read. tg_ingress (49,633 cells after layout besides fill and tap
+cells, 55,196 nets), tg_seq, tg_frm (20,689 cells, 20,942 nets) and tg_cpr (430,189 cells, 455,532
+nets) were laid out on the RTL of this tree and pass, with the routed netlist proved equal to the
+RTL. So do tg_tr and tg_cdc (see below), whose RTL has not changed since their layout. tg_srcmon,
+tg_foe and tg_demap (45,684 cells, 47,746 nets) pass on their present RTL under the present port
+budgets. tg_csr and the pre-rotator passed on their present RTL and budgets earlier. tg_mimo fails
+(see below). The other rows are from the earlier SDC and from before `make pnr` checked the
+figures.
 
 | unit | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|
-| tg_ingress | +130.4 | +68.3 | +423.6 | +5.8 |
+| tg_ingress | +137.2 | +67.7 | +415.1 | +4.9 |
 | tg_srcmon | +72.2 | +68.4 | +335.1 | +4.3 |
 | tg_foe | +41.2 | +55.0 | +114.3 | +5.7 |
 | tg_tr | +32.8 | +61.9 | +321.6 | +8.8 |
 | tg_csr | +51.1 | +66.6 | +75.5 | +4.0 |
 | tg_foe_prerotator | +159.6 | +63.4 | +433.4 | +4.4 |
-| tg_seq | +42.2 | +55.6 | +107.8 | +7.6 |
-| tg_frm | +271.6 | +64.7 | +426.0 | +3.4 |
+| tg_seq | +39.4 | +77.1 | +107.0 | +6.9 |
+| tg_frm | +246.7 | +66.2 | +411.7 | +5.1 |
 | tg_demap | +117.4 | +58.8 | +259.4 | +4.5 |
-| tg_cpr | +54.5 | +62.2 | +306.1 | +8.6 |
+| tg_cpr | +45.2 | +54.5 | +310.3 | +8.3 |
 | tg_cdc | +24.3 | +65.1 | +267.3 | +5.1 |
+| tg_mimo (fails, see below) | **-133.3** | +9.9 | +181.6 | **-5.2** |
 
 tg_tr was laid out on the RTL of commit fee918b (the sum tone's power in the detector's
 reference and the mean frequency in every holdover) from a synthesis that keeps every register
@@ -220,7 +220,17 @@ meet, and the routed netlist is proved equal to the RTL (64 minutes with three t
 of 6.1 GB). tg_cpr had missed setup by 64.2 ps on paths from `cfg_mode` padded
 with about 35 hold buffers, as tg_tr had. With the minimum input delay that counts the sender's
 clock tree it passes on its present RTL (453,371 nets routed, no router violation, routed netlist
-proved equal to the RTL, 11 minutes and 7.7 GB). tg_mimo has not been laid out on its present RTL; the last tg_mimo layout took over 3 hours and 11 GB.
+proved equal to the RTL, 11 minutes and 7.7 GB). On this tree its check took 12 minutes at a peak
+of 8.7 GB with four threads.
+
+tg_mimo fails `make pnr` on this tree. Its synthesis gives 864,784 cells, and the layout (42
+minutes with four threads at a peak of 11.0 GB) routes all 1,172,788 signal nets with no router
+violation. Setup misses by 133.3 ps at the slow corner on register outputs of the filter
+(`out_x_reg` to `out_x_data`), because the launching registers sit behind 532 ps of clock tree
+and the output budget is 600 ps. Hold misses by 5.2 ps at the fast corner from
+`u_taps.sat_toggle_reg` to `sat_toggle_q`. Both must be fixed in the RTL, never by relaxing the
+clock. The check of its routed netlist against the RTL is listed with
+the known issues.
 
 ## Known issues
 
@@ -372,11 +382,9 @@ regression reads, each with its reason. The main causes behind them are these.
   within about 32 blocks (design review R20).
 - The bit-true model parts from the design in a few symbols where the specification leaves reset
   contents undefined (tg_ingress's deskew history).
-- Layout after the mends: tg_srcmon, tg_foe, tg_demap, tg_cdc and tg_tr pass `make pnr` on
-  their present RTL and budgets. tg_ingress, tg_seq, tg_frm and tg_cpr passed on their RTL
-  before this tree's last changes and are being laid out again. tg_mimo
-  (CMA acquisition, lane-phase lock, output registers, acquisition gear) has not been laid out
-  again.
+- Layout after the mends: tg_ingress, tg_seq, tg_frm, tg_cpr, tg_srcmon, tg_foe, tg_demap, tg_cdc
+  and tg_tr pass `make pnr` on their present RTL and budgets. tg_mimo routes but misses setup by
+  133.3 ps on its filter outputs and hold by 5.2 ps (see flow_pnr_mimo_ns8).
 - The netlist test (`make gate-test`) is a functional check at NS = 8 only. It runs the kit's cell
   models without their timing and only the clean test, which passes with seeds 1 to 3. The clean test on
   the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
