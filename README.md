@@ -225,9 +225,10 @@ of 8.7 GB with four threads.
 
 tg_mimo fails `make pnr` on this tree. Its synthesis gives 864,784 cells, and the layout (42
 minutes with four threads at a peak of 11.0 GB) routes all 1,172,788 signal nets with no router
-violation. Setup misses by 133.3 ps at the slow corner on register outputs of the filter
-(`out_x_reg` to `out_x_data`), because the launching registers sit behind 532 ps of clock tree
-and the output budget is 600 ps. Hold misses by 5.2 ps at the fast corner from
+violation. Every register-to-register and input path meets at the slow corner, the tightest a
+filter product by 105.0 ps, but every register output misses, the filter outputs (`out_x_reg` to
+`out_x_data`) by up to 133.3 ps, because the output registers sit behind up to 532 ps of clock
+tree and the output budget is 600 ps. Hold misses by 5.2 ps at the fast corner from
 `u_taps.sat_toggle_reg` to `sat_toggle_q`. Both must be fixed in the RTL, never by relaxing the
 clock. The check of its routed netlist against the RTL is listed with
 the known issues.
