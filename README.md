@@ -71,11 +71,10 @@ CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` a
 `make coverage`, `make formal` and `make mutants`. Builds go through a compiler cache in the
 build folder, and the regression builds the bit-true model once beside the testbench. `.ci/run`
 prints the wall and CPU time of each stage, and the regression those of each row, sorted by CPU
-time. On a clean clone of the present tree with an empty HOME on 8 cores, `.ci/run` passed in
-20 minutes with 6,450 s of CPU (5,423 s in the regression, 641 s in the mutants). Pinned to two
-cores that is about 54 minutes by the CPU time, inside the 90-minute budget, but the pinned run
-has not been made on this tree (the previous tree took 46 minutes through the proofs, with the
-other six cores busy). The
+time. On a clean clone of the present tree with an empty HOME, `.ci/run` passed in 27 minutes on
+8 cores (7,947 s of CPU) and in 60 minutes pinned to two cores (`taskset -c 6,7`, 3,573 s wall
+including the package installs, 50 minutes of it in the regression), inside the 90-minute
+budget. The
 commands of the team's synthesis, simulation, layout and equivalence tools are kept in
 [tools/](tools/README.rst).
 
@@ -105,7 +104,7 @@ figure but flags more blocks than the judge allows (see the known issues).
 | timing lock across polarization states, NS = 8 (cold starts on static channels, principal states linear at 0 to 90 degrees, circular, elliptic and drawn, DGD 0 to 0.5T, PDL up to 3 dB, DP-QPSK at 12, 16 and 20 dB, DP-16QAM at 17 dB) | 18 cases: timing lock 284 to 432 cycles into every TIMING visit and never lost after it outside a cold start; 16 reach TRACK and pass with every unflagged beat placed against the sent payload; the two DP-16QAM cases that fail (0.5T, and 0.25T with 3 dB PDL) reach no frame lock because the equalizer does not lock in time, where the double-precision model's equalizer does not lock either (see the known issues); 11 to 26 s of CPU per row | `python3 dv/regress.py --only top_tr_pol_` |
 | inputs without a clock tone and warm restart at half-symbol DGD, NS = 8 | no timing lock on a CW carrier at 0.2 to 1.2 GHz; after 5,333 cycles without signal at 0.45T of DGD at 45 degrees, TRACK 2,584 to 2,592 cycles after the signal returns at four rotations, with no timing loss and no cold start | `make top-test NS=8 SEED=1 TEST=tr_tone_<f>`, `los_warm_dgd_<r>` |
 | DP-16QAM at 17 dB, NS = 8 | frame lock and BER within the margin of the double-precision model at -5, -2.5, 0, +2.5 and +5 GHz and at +-0.98 Rs/8; cold starts in the fixed states at 22.5, 45 and 67.5 degrees, circular and elliptic, at +-200 ppm and in a random state at 40 dB reach frame lock (first beat 13,331 to 33,575 cycles) within the model's margin; the eight drawn states (0.5% to 100% of X in X) pass, and so do seven probes across -5 to +5 GHz with clock offsets of 50 to 200 ppm, drawn states and 0.1T to 0.3T of DGD with 1 dB of PDL (`qam16_probe_<case>`); no unflagged block a quadrant off or of no sent block in any run. On the tree before tg_frm's five-pilot rule, which flags one block more per slip, 2.6% to 6.7% of the beats were flagged | `make top-test NS=8 SEED=1 TEST=freq_qam16_<offset>`, `qam16_state_<state>`, `qam16_drawn_<offset>`, `qam16_probe_<case>` |
-| regression coverage at NS = 8 | 99.3% of line points (2,495 of 2,512) and 97.8% of branch points (1,179 of 1,206) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
+| regression coverage at NS = 8 | 99.3% of line points (2,507 of 2,524) and 97.9% of branch points (1,206 of 1,232) of the RTL, every unit above 90%, 22 of 22 cover points | `make test` then `make coverage` |
 | flat netlist of tg_top at NS = 8 (2,100,817 cells, kit cell models without timing, four states), RTL of commit d5d5216 | from X every control output known through 266 cycles of reset; on the clean test with seeds 1, 2 and 3 from random register values the test passes, first beat at cycles 11,922, 11,899 and 12,023, every beat (27,612, 27,635 and 27,513) as the bit-true model gives it and no unknown output after reset, 85 to 94 s and 3.3 GB for the 40,000 cycles | `make gate-reset`, `make gate-clean SEED=<seed>` (the two parts of `make gate-test`) |
 | clean DP-QPSK channel (20 dB, no CD), NS = 8 | first beat at cycle 11,922, 331,128 payload bits with no error, no suspect beat after lock, 8,225 cycles/s | `make top-test NS=8 TEST=clean SEED=1` |
 | operating channel at -200 ppm, NS = 8 (12 dB, -1.5 GHz, 500 kHz per laser, random polarization, 200 ps/nm) | first beat at cycle 14,038, 290 counted errors in 541,284 bits (5.4e-4, 282 of them zero LLRs) against 5.4e-4 for the double-precision model counted the same way, and no fallback after the first beat | `make top-test NS=8 TEST=operating_neg SEED=1` |
@@ -116,7 +115,7 @@ figure but flags more blocks than the judge allows (see the known issues).
 | acquisition seeds and singularity sweep at NS = 8 (bounds scaled in symbols, not product figures) | on the tree with the timing mends of tg_tr and the four-pilot rule of tg_frm: 16 of 16 seeds reach TRACK 11,745 to 23,625 cycles after ENABLE in their first cold attempt (seed 7 the latest) and pass every check, with the bit-true model giving the same beats; 40 of 40 sweep cases made, no source loss, all 40 separated in their first cold attempt with no Y restart; TIMING lasts 479 to 1,919 cycles in the 56 runs and none enters HOLDOVER. The sweep set, run again after the mend of the bit-true model of tg_tr: all 40 pass every check, the bit-true comparison included | `make -j3 NS=8 ACCEPT_SET=full ACCEPT_ONLY=acquire accept-summary`, `ACCEPT_ONLY=sweep` |
 | formal proofs | 3 of 3 proved by k-induction | `make formal` |
 | deliberate test bugs (mutants) | 28 of 30 killed by their unit test, 2 waived with a reason (M24, and M32, which changes no value); M06 left the table when its line was restructured and M32 was drawn in its place, so 14 rows are control and 16 data | `make mutants` |
-| lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 329 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
+| lint of tg_top at NS = 8 and 128 (Verilator -Wall per unit and on tg_top at NS = 128, slang on the whole) | 216 s wall in CI pinned to two cores; the longest run is tg_cdc at NS = 128 (314 s CPU, 3.9 GB) | `make lint` |
 
 Full-size synthesis at NS = 128, slow corner, by the layout estimate, with the earlier SDC
 that gave every unit port the chip budgets (not run with the present budgets). tg_seq, tg_csr and
@@ -402,5 +401,5 @@ regression reads, each with its reason. The main causes behind them are these.
   models without their timing and only the clean test, which passes with seeds 1 to 3. The clean test on
   the RTL (`make gate-clean-rtl`) passes from a random two-state start. From four-state X the
   RTL does not lock, because tg_cpr_vv's window sums stay unknown.
-- CI has not been timed pinned to two cores on the present tree. By its CPU time on 8 cores
-  (6,450 s) it needs about 54 minutes there, inside the 90-minute budget.
+- CI pinned to two cores takes 60 minutes on the present tree, inside the 90-minute budget, with
+  no margin for a regression twice as long.
