@@ -817,7 +817,7 @@ in every holdover, was synthesized with every register kept, as tg_cdc is, so th
 find them by name. Its layout routes 314,340 nets with no router violation and meets both corners
 (setup +32.8 and +321.6 ps, hold +61.9 and +8.8 ps). The repair after clock tree synthesis adds
 45,431 hold buffers and the repair after global routing 6,951 more. The equivalence step of
-``make pnr`` (mode replace, no reset) proves the routed netlist equal to the RTL in 626 s at a
+``make pnr`` (a search from the kept names, without a reset) proves the routed netlist equal to the RTL in 626 s at a
 peak of 5.1 GB. An earlier layout of the same RTL, from a synthesis that kept 156 more register
 bits, was proved equal by the same job in 772 s. On that netlist a check that pairs the registers
 one to one with the RTL's was refused, with or without leave for cloned clock gates, because some
@@ -943,8 +943,8 @@ routed with no router violation, and the per-corner report passes: setup +24.3 p
 setup path runs from the coefficient read register ``u_coef.coef_rd_data`` behind 377 ps of clock
 tree to the output ``coef_rd_data``. The repair after global routing still saw it 58.6 ps short
 by its estimate of the wires, and the extracted parasitics meet it. The equivalence step of
-``make pnr`` proves the routed netlist equal to the RTL. Its job matches registers by search
-(mode replace, no reset) starting from the kept names. ``make eqcheck-unit DESIGN=tg_cdc NS=8``
+``make pnr`` proves the routed netlist equal to the RTL. Its job matches registers by a search
+that starts from the kept names, without a reset. That step for tg_cdc at NS = 8 (``make pnr``)
 with three threads and an 8 GB memory budget took 3,825 s of wall time and 2,533 s of CPU at a
 peak of 6.1 GB, at a load of 20 to 35. A job that pairs the registers one to one is refused on
 this netlist, because synthesis drops 1,676 low bits of the fixed twiddle products that no output
